@@ -1,0 +1,32 @@
+// simulation model of the ASAP7 one-port RAM macro, never synthesized
+module fakeram7_2048x39 (
+  input  logic          clk,
+  input  logic          ce_in,
+  input  logic          we_in,
+  input  logic [10:0]   addr_in,
+  input  logic [38:0]  wd_in,
+  output logic [38:0]  rd_out
+);
+
+  logic [38:0] mem [2048];
+
+`ifndef SYNTHESIS
+  // power-up contents are random, as in silicon
+  initial begin
+    for (int i = 0; i < 2048; i++) begin
+      mem[i] = 39'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+  end
+`endif
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,32 @@
+// simulation model of the ASAP7 one-port RAM macro, never synthesized
+module fakeram7_256x256 (
+  input  logic          clk,
+  input  logic          ce_in,
+  input  logic          we_in,
+  input  logic [7:0]   addr_in,
+  input  logic [255:0]  wd_in,
+  output logic [255:0]  rd_out
+);
+
+  logic [255:0] mem [256];
+
+`ifndef SYNTHESIS
+  // power-up contents are random, as in silicon
+  initial begin
+    for (int i = 0; i < 256; i++) begin
+      mem[i] = 256'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+  end
+`endif
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

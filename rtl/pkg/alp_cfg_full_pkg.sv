@@ -1,0 +1,10 @@
+package alp_cfg_pkg;
+
+  localparam int unsigned NUM_QUADS = 8;
+  localparam int unsigned NUM_SLICES = 8;
+  localparam int unsigned NUM_BANKS = 8;
+
+  // 32-byte rows per bank (256 KB)
+  localparam int unsigned BANK_ROWS = 8192;
+
+endpackage

@@ -1,0 +1,10 @@
+package alp_cfg_pkg;
+
+  localparam int unsigned NUM_QUADS = 2;
+  localparam int unsigned NUM_SLICES = 2;
+  localparam int unsigned NUM_BANKS = 2;
+
+  // 32-byte rows per bank (16 KB)
+  localparam int unsigned BANK_ROWS = 512;
+
+endpackage
