@@ -19,6 +19,21 @@ TEST_TARGETS :=
 all: lint test elab
 
 include $(sort $(wildcard dv/mk/*.mk))
+-include tools/flow.mk
+
+# lint: both builds, both linters; waivers sit in the RTL beside their reasons
+LINT_BUILDS := full reduced
+lint_f_full := $(RTL_F)
+lint_f_reduced := $(RTL_REDUCED_F)
+
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+	@echo "lint: passed"
+
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(lint_f_$*) -f $(MACROS_F)
+
+lint-slang-%:
+	$(SLANG) --quiet --top $(TOP) -Wextra --error-limit 50 -f $(lint_f_$*) -f $(MACROS_F)
 
 test: $(TEST_TARGETS)
 	@echo "test: $(words $(TEST_TARGETS)) suites passed"

@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""Draw the mutant lines once and write the mutant table.
+
+Lines are drawn with shuf from the RTL of the units, half from control logic and half
+from datapath logic, and each drawn line gets one fault from a fixed list of operators.
+An existing table is never redrawn: later draws only add rows.
+"""
+import argparse
+import csv
+import pathlib
+import random
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+NOTE = ("# deliberate test bugs: each row is applied to a copy of the tree, never to the product, "
+        "and run against the test named in its row")
+
+UNITS = {
+    "thread": "test-thread",
+    "fpu": "test-fpu",
+    "slice": "test-slice",
+    "switch": "test-switch",
+    "icache": "test-icache",
+    "mem": "test-mem",
+    "ctrl": "test-ctrl",
+    "barrier": "test-barrier",
+}
+
+# files whose own unit test is not the one of their folder
+FILE_TESTS = {
+    "rtl/thread/alp_thread_csr.sv": "test-csr",
+    "rtl/thread/alp_pmp.sv": "test-csr",
+    "rtl/thread/alp_thread_mul.sv": "test-csr",
+    "rtl/ctrl/alp_axi_iso.sv": "test-ctrl",
+}
+
+CONTROL_NAMES = re.compile(
+    r"\b\w*(valid|ready|state|gnt|grant|req|ack|kill|stall|hold|busy|full|empty|count|ptr|"
+    r"credit|sel|pending|hit|miss|done|start|stop|run|lock|fault|trap|enable|en)\w*\s*(<=|=)")
+CONTROL_TOKENS = re.compile(r"\bif\s*\(|\bcase\b|\?|&&|\|\||==|!=")
+
+# the fixed operator list, tried in this order of kinds
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("lt_to_le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt_to_ge", r"(?<=\s)>(?=\s)", ">="),
+    ("inc_to_dec", r"\+\s*1'b1", "- 1'b1"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("drop_not", r"!(?!=)", ""),
+    ("drop_invert", r"~", ""),
+    ("bitand_to_or", r"(?<![&])&(?![&])", "|"),
+    ("xor_to_or", r"\^", "|"),
+]
+
+
+def candidates(unit_dirs):
+    rows = []
+    for unit, directory in unit_dirs:
+        for path in sorted((ROOT / "rtl" / directory).glob("*.sv")):
+            in_assert = False
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                code = text.split("//")[0].rstrip()
+                stripped = code.strip()
+                if re.match(r"^\w+\s*:\s*(assert|assume|cover)\b", stripped) or stripped.startswith("assert"):
+                    in_assert = not stripped.endswith(";")
+                    continue
+                if in_assert:
+                    in_assert = not stripped.endswith(";")
+                    continue
+                if not stripped or stripped.startswith((".", "input", "output", "logic", "localparam",
+                                                        "parameter", "typedef", "import", "module",
+                                                        "end", "begin", "`", "function", "return")):
+                    continue
+                if not re.search(r"(<=|=)|\bif\s*\(", stripped) or re.match(r"^for\s*\(", stripped):
+                    continue
+                kind = "control" if (CONTROL_TOKENS.search(stripped) or CONTROL_NAMES.search(stripped)) else "data"
+                rows.append((unit, str(path.relative_to(ROOT)), number, kind, code))
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = ROOT / "build" / "mutants" / f"random_{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(random.Random(seed).randbytes(1 << 20))
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def mutate(code, key):
+    choices = [op for op in OPERATORS if re.search(op[1], code)]
+    if not choices:
+        assign = re.match(r"^(\s*)(\w[\w\[\]\.:]*)\s*<=\s*(.+);$", code)
+        if assign:
+            return "hold_register", f"{assign.group(1)}{assign.group(2)} <= {assign.group(2)};"
+        return None
+    name, pattern, replacement = random.Random(key).choice(choices)
+    matches = list(re.finditer(pattern, code))
+    match = matches[random.Random(key + "m").randrange(len(matches))]
+    return name, code[:match.start()] + replacement + code[match.end():]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=2026)
+    args = parser.parse_args()
+
+    existing = []
+    if TABLE.exists():
+        existing = [row for row in csv.DictReader(l for l in TABLE.read_text().splitlines() if not l.startswith("#"))]
+    taken = {(row["file"], row["line"]) for row in existing}
+
+    unit_dirs = [(unit, unit) for unit in UNITS]
+    pool = [row for row in candidates(unit_dirs) if (row[1], str(row[2])) not in taken]
+    keyed = {f"{row[1]}:{row[2]}": row for row in pool}
+    control = [key for key, row in keyed.items() if row[3] == "control"]
+    data = [key for key, row in keyed.items() if row[3] == "data"]
+
+    half = args.count // 2
+    drawn = shuf(control, half * 3, args.seed) + shuf(data, (args.count - half) * 3, args.seed + 1)
+    rows = list(existing)
+    next_id = len(existing) + 1
+    per_kind = {"control": 0, "data": 0}
+    limit = {"control": half, "data": args.count - half}
+    for key in drawn:
+        unit, file, number, kind, code = keyed[key]
+        if per_kind[kind] >= limit[kind]:
+            continue
+        result = mutate(code, key)
+        if result is None:
+            continue
+        operator, new = result
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": str(number), "kind": kind,
+                     "operator": operator, "old": code.strip(), "new": new.strip(), "test": FILE_TESTS.get(file, UNITS[unit]),
+                     "status": "not run"})
+        next_id += 1
+        per_kind[kind] += 1
+
+    fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
+    with TABLE.open("w", newline="") as handle:
+        handle.write(NOTE + "\n")
+        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(rows) - len(existing)} rows drawn, {len(rows)} in the table")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

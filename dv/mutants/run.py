@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+"""Run mutants from the table against their tests, each on a copy of the tree.
+
+A mutant is killed when its test fails, including by the testbench's cycle watchdog. A
+build error or a wall-clock time-out is not a kill and is reported as such.
+"""
+import argparse
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+BUILD_ERROR_MARKS = ("%Error:", "error: ", "make: *** No rule", "Cannot find file")
+
+
+def load():
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines))
+
+
+def copy_tree(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    for name in files:
+        source = ROOT / name
+        if source.is_file():
+            target = destination / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, target)
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run(row, timeout):
+    tree = ROOT / "build" / "mutants" / row["id"]
+    copy_tree(tree)
+    if not apply(row, tree):
+        return "line gone"
+    try:
+        result = subprocess.run(["make", "-C", str(tree), row["test"], f"BUILD={tree / 'build'}"],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out (not a kill)"
+    log = result.stdout + result.stderr
+    (tree / "mutant.log").write_text(log)
+    if result.returncode == 0:
+        return "survived"
+    if "PASS" not in log and "FAIL" not in log and any(mark in log for mark in BUILD_ERROR_MARKS):
+        return "build error (not a kill)"
+    return "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", help="only the mutants of these units")
+    parser.add_argument("--ids", nargs="*")
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    rows = load()
+    selected = [row for row in rows
+                if (not args.units or row["unit"] in args.units) and (not args.ids or row["id"] in args.ids)]
+    if not selected:
+        print("mutants: no mutant selected")
+        return 1
+    failed = 0
+    for row in selected:
+        outcome = run(row, args.timeout)
+        print(f"{row['id']} {row['unit']:8} {row['test']:20} {outcome}")
+        if outcome != "killed":
+            failed += 1
+    print(f"mutants: {len(selected) - failed} killed, {failed} not killed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

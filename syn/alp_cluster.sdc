@@ -1,0 +1,29 @@
+# one clock for the cluster, the mesh links and both AXI ports; ASAP7 times are in picoseconds
+set clock_period 2500
+set io_max [expr {$clock_period * 0.3}]
+set io_min [expr {$clock_period * 0.05}]
+set reset_ports {i_rst_n i_axi_rst_n}
+
+create_clock -name core_clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks core_clk]
+
+set data_inputs {}
+foreach port [all_inputs] {
+  set name [get_property $port name]
+  if {$name ne "i_clk" && [lsearch -exact $reset_ports $name] < 0} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay -clock core_clk -max $io_max $data_inputs
+set_input_delay -clock core_clk -min $io_min $data_inputs
+set_input_delay -clock core_clk -max $io_max [get_ports $reset_ports]
+set_input_delay -clock core_clk -min $io_min [get_ports $reset_ports]
+set_output_delay -clock core_clk -max $io_max [all_outputs]
+set_output_delay -clock core_clk -min $io_min [all_outputs]
+
+# both resets are held for many cycles and reach their flops through an unbuffered
+# net until a reset tree is built, so they are not timed as single-cycle paths
+set_false_path -from [get_ports $reset_ports]
+
+set_load 5 [all_outputs]
