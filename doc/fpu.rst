@@ -1,0 +1,199 @@
+Quad FPU
+========
+
+Each quad has one FPU (``alp_fpu``) shared by its four threads. It contains a fully
+pipelined unit for fused multiply-add, add, multiply, conversions and compares, an iterative
+unit for floating-point divide and square root, and an iterative integer divider. It supports
+IEEE 754 binary32 and binary64 with all five rounding modes, subnormal inputs and outputs,
+and the five exception flags. Floating-point moves, sign injection and ``fclass`` stay in the
+thread.
+
+Ports
+-----
+
+Every port except the clock and reset is a vector with one element per thread of the quad.
+
+================ ========= ======= ==========================================================
+Port             Direction Type    Meaning
+================ ========= ======= ==========================================================
+``i_req_valid``  in        logic   The thread offers a request
+``i_req``        in        freq_t  Operation, format, rounding mode, operands and destination
+``o_req_ready``  out       logic   The FPU accepts the thread's request in this cycle
+``o_rsp_valid``  out       logic   A result for the thread is available
+``o_rsp``        out       frsp_t  Result value, flags, ``rd`` and ``rd_fp``
+``i_rsp_ready``  in        logic   The thread's FPU result register is empty
+================ ========= ======= ==========================================================
+
+``o_req_ready`` depends only on FPU state and never on ``i_req_valid`` or ``i_req``. A request
+is accepted only when its result is sure to find room, so results are never dropped and the
+thread never has to refuse one for lack of space. A result is transferred in a cycle with
+both ``o_rsp_valid`` and ``i_rsp_ready`` high, and an offered result stays stable until it is
+taken.
+
+Operations
+----------
+
+Operands ``a``, ``b`` and ``c`` are raw 64-bit register values. A binary32 operand must be
+NaN-boxed (bits 63:32 all ones), and an operand that is not is read as the canonical NaN.
+Every binary32 result is NaN-boxed. ``rm`` is the resolved rounding mode (0 to 4, as in
+``frm``). The thread resolves the dynamic mode before it sends the request, and the values 5
+to 7 must not be sent.
+
+============= ========================= =====================================================
+``op``        Result                    Format fields
+============= ========================= =====================================================
+``FOP_ADD``   a + b                     ``dbl``
+``FOP_SUB``   a - b                     ``dbl``
+``FOP_MUL``   a * b                     ``dbl``
+``FOP_MADD``  a * b + c                 ``dbl``
+``FOP_MSUB``  a * b - c                 ``dbl``
+``FOP_NMSUB`` -(a * b) + c              ``dbl``
+``FOP_NMADD`` -(a * b) - c              ``dbl``
+``FOP_MIN``   minimum of a and b        ``dbl``
+``FOP_MAX``   maximum of a and b        ``dbl``
+``FOP_EQ``    1 if a = b, else 0        ``dbl`` gives the source format
+``FOP_LT``    1 if a < b, else 0        ``dbl`` gives the source format
+``FOP_LE``    1 if a <= b, else 0       ``dbl`` gives the source format
+``FOP_F2F``   a converted               ``dbl`` gives the result format, the source is the other one
+``FOP_F2I``   a rounded to an integer   ``dbl`` gives the source format, ``ifmt`` the result
+``FOP_I2F``   integer a converted       ``dbl`` gives the result format, ``ifmt`` the source
+``FOP_DIV``   a / b                     ``dbl``
+``FOP_SQRT``  square root of a          ``dbl``
+``FOP_IDIV``  signed quotient a / b     ``ifmt`` W or WU selects 32 bits, otherwise 64
+``FOP_IDIVU`` unsigned quotient         as ``FOP_IDIV``
+``FOP_IREM``  signed remainder          as ``FOP_IDIV``
+``FOP_IREMU`` unsigned remainder        as ``FOP_IDIV``
+============= ========================= =====================================================
+
+Issue
+-----
+
+Each thread has one request slot, which accepts a request when it is empty or is being
+emptied in the same cycle. A slot holding a pipe operation competes for the pipe, which takes
+one operation a cycle from the slots in round-robin order. A slot holding a divide or square
+root moves to the thread's wait register as soon as that is empty, so that later pipe
+operations of the thread are not held behind it. The FP divide unit and the integer divider
+each take the next operation from the wait registers in round-robin order whenever they are
+idle. In every case a waiting thread sees at most three grants to other threads before its
+own.
+
+Each thread has a credit count of its results in flight, from acceptance until the thread
+takes the result. A thread's requests are refused while it has nine results in flight. Its
+response buffer holds nine results, so every finished result has room. Nine covers the pipe
+latency and the cycle in which a credit returns, so one thread alone can issue a pipe
+operation every cycle if it takes every result at once.
+
+The pipe returns a thread's results in request order. Results of the iterative units can
+overtake or fall behind the thread's pipe results, and the destination in every result tells
+them apart. A thread must not have two operations with the same destination in flight, which
+its scoreboard already guarantees.
+
+Pipeline
+--------
+
+The pipe has seven stages. Every operation takes the same path, so a result leaves the pipe
+seven cycles after issue.
+
+===== ==============================================================================
+Stage Work
+===== ==============================================================================
+I     Round-robin issue, operand unpacking, subnormal normalization, special values,
+      compares, min and max, integer operand magnitude
+M     Sixteen 16 x 16 partial products, addend alignment, F2I shift
+T     Carry-save tree of the products and the aligned addend, F2I rounding
+A     162-bit carry-propagate add, F2I saturation
+L     Absolute value of the sum and leading-zero count
+N     Normalizing shift, stopped at the subnormal boundary
+R     Rounding, overflow and underflow, result select, write into the response buffer
+===== ==============================================================================
+
+Add, subtract and F2F use the multiply-add datapath with a multiplier of 1.0. I2F places the
+integer magnitude in the addend position with a zero product.
+
+Latency
+-------
+
+Latency is counted from the cycle in which the request is accepted to the first cycle in
+which its result is offered, without contention.
+
+================================ ==========================================================
+Operation                        Cycles
+================================ ==========================================================
+Every pipe operation             8
+FP divide, binary32 / binary64   34 / 63
+Square root, binary32 / binary64 33 / 62
+Integer divide and remainder     7 plus the number of significant bits of the dividend's
+                                 magnitude, at most 39 for W forms and 71 otherwise
+================================ ==========================================================
+
+Divides with a NaN, infinite or zero operand and square roots of such values or of negative
+numbers finish in 5 cycles, and integer divides by zero in 6. The integer divider skips the
+leading zeros of the dividend, so that small dividends finish early.
+
+When a pipe result and an iterative result for the same thread finish in one cycle, the
+iterative result waits in the unit's result register, and the unit starts no new operation
+until the result has left. If every pipe stage then holds that thread's operations and no
+other thread is requesting, the thread's pipe issue is held for one cycle to open a write
+slot. A divide or square root result waits at most 7 cycles. An integer result may also wait
+behind a divide result of the same thread, so it waits at most 15.
+
+Result rules
+------------
+
+The FPU follows the RISC-V F and D extensions:
+
+- Every NaN result is the canonical NaN (``0x7FF8000000000000``, or
+  ``0xFFFFFFFF7FC00000`` for binary32). The payload of an input NaN is never propagated.
+- Tininess is detected after rounding. Underflow is raised only for an inexact tiny result.
+- Overflow returns infinity or the largest finite number by the rounding mode and raises
+  overflow and inexact.
+- An exact zero sum of operands of opposite sign is +0, or -0 when rounding down.
+- A fused multiply-add raises invalid for infinity times zero even when the addend is a quiet
+  NaN.
+- ``FOP_MIN`` and ``FOP_MAX`` order -0 below +0. When one operand is a NaN the other is
+  returned, and when both are, the canonical NaN. A signaling NaN raises invalid.
+- ``FOP_EQ`` raises invalid only for a signaling NaN, ``FOP_LT`` and ``FOP_LE`` for any NaN.
+  Every compare with a NaN returns 0.
+- ``FOP_F2I`` saturates as the table below gives and then raises only invalid. Otherwise it
+  raises inexact when the value was not an integer. A negative value that rounds to 0 gives
+  0 for the unsigned formats without invalid. W and WU results are sign-extended from 32 bits.
+
+========== =============================== ============================
+``ifmt``   NaN or too large a positive     Too large a negative
+========== =============================== ============================
+W          ``0x000000007FFFFFFF``          ``0xFFFFFFFF80000000``
+WU         ``0xFFFFFFFFFFFFFFFF``          0
+L          ``0x7FFFFFFFFFFFFFFF``          ``0x8000000000000000``
+LU         ``0xFFFFFFFFFFFFFFFF``          0
+========== =============================== ============================
+
+The integer divider returns all ones for a quotient by zero and the dividend for a remainder
+by zero. The signed overflow case (the most negative value divided by -1) returns the dividend
+as quotient and 0 as remainder. W forms operate on bits 31:0 of the operands and sign-extend
+the 32-bit result. Integer operations raise no flags.
+
+Reset
+-----
+
+Reset clears every slot, wait register, credit, pipe stage, iterative unit and response
+buffer, and the results of accepted operations are lost. ``o_req_ready`` and ``o_rsp_valid``
+are low during reset and in the first cycle after it.
+
+Verification
+------------
+
+``make test-fpu`` runs the unit testbench ``dv/units/fpu/alp_fpu_tb.sv``. The script
+``dv/units/fpu/gen_vectors.py`` first writes about 200,000 vectors into the build folder, each
+with the result and flags that SoftFloat (``softfloatpy``, RISC-V specialization, tininess
+after rounding) gives, and with integer divide results computed in Python from the RISC-V
+rules. The operands mix random values with zeros, subnormals, infinities, quiet and signaling
+NaNs, the largest and smallest normals, sparse significands that produce ties, sums and
+products aimed at the subnormal boundary, addends that cancel the product, improperly boxed
+binary32 values and integer extremes, in every rounding mode.
+
+All four threads issue at once with random request and drain rates, and the testbench checks
+every result, the pipe order per thread, that every accepted operation returns exactly once,
+that no thread sees more than three grants to others while it waits, the shortest pipe latency
+of 8 cycles and a pipe throughput of one operation a cycle. A reset in mid-traffic checks that
+both ports are idle during reset and that a request offered in the first cycle after it
+completes. The run prints pass and fail counts for each operation and format.

@@ -1,0 +1,205 @@
+module alp_fpu_idiv
+  import alp_pkg::*;
+  import alp_fpu_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic         i_valid,
+    output logic         o_ready,
+    input  fop_e         i_op,
+    input  ifmt_e        i_ifmt,
+    input  logic  [63:0] i_a,
+    input  logic  [63:0] i_b,
+    input  ftag_t        i_tag,
+
+    output logic         o_valid,
+    output logic  [63:0] o_data,
+    output ftag_t        o_tag,
+    input  logic         i_taken
+);
+
+  typedef enum logic [2:0] {
+    IDLE  = 3'd0,
+    PREP  = 3'd1,
+    ALIGN = 3'd2,
+    ITER  = 3'd3,
+    FIX   = 3'd4,
+    DONE  = 3'd5
+  } state_e;
+
+  state_e state_r;
+  state_e state_nxt;
+  logic [6:0] count_r;
+  logic [63:0] a_r;
+  logic [63:0] b_r;
+  logic word_r;
+  logic signed_r;
+  logic rem_r;
+  logic div_zero_r;
+  logic neg_quot_r;
+  logic neg_rem_r;
+  logic [63:0] quot_r;
+  logic [64:0] part_r;
+  logic [63:0] divisor_r;
+  logic [63:0] result_r;
+  ftag_t tag_r;
+
+  logic [63:0] dividend_ext;
+  logic [63:0] divisor_ext;
+  logic [63:0] dividend_mag;
+  logic [63:0] divisor_mag;
+  logic [64:0] part_shift;
+  logic [64:0] part_diff;
+  logic [63:0] quot_fix;
+  logic [63:0] rem_fix;
+  logic [63:0] result_fix;
+  logic [6:0] lead;
+
+  function automatic logic [6:0] lzc64(logic [63:0] value);
+    logic [6:0] count;
+    count = 7'd64;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) begin
+        count = 7'(63 - i);
+      end
+    end
+    return count;
+  endfunction
+
+  // leading zeros of the dividend are skipped, so small dividends take few steps
+  assign lead = lzc64(quot_r);
+
+  assign o_ready = (state_r == IDLE);
+  assign o_valid = (state_r == DONE);
+  assign o_data = result_r;
+  assign o_tag = tag_r;
+
+  // operands widened to 64 bits by the signedness of the operation
+  always_comb begin
+    if (word_r) begin
+      dividend_ext = signed_r ? {{32{a_r[31]}}, a_r[31:0]} : {32'd0, a_r[31:0]};
+      divisor_ext  = signed_r ? {{32{b_r[31]}}, b_r[31:0]} : {32'd0, b_r[31:0]};
+    end else begin
+      dividend_ext = a_r;
+      divisor_ext  = b_r;
+    end
+    dividend_mag = (signed_r && dividend_ext[63]) ? -dividend_ext : dividend_ext;
+    divisor_mag  = (signed_r && divisor_ext[63]) ? -divisor_ext : divisor_ext;
+  end
+
+  // restoring step
+  assign part_shift = {part_r[63:0], quot_r[63]};
+  assign part_diff  = part_shift - {1'b0, divisor_r};
+
+  // sign fix and result select
+  always_comb begin
+    quot_fix = neg_quot_r ? -quot_r : quot_r;
+    rem_fix  = neg_rem_r ? -part_r[63:0] : part_r[63:0];
+    if (div_zero_r) begin
+      quot_fix = '1;
+      rem_fix  = dividend_ext;
+    end
+    result_fix = rem_r ? rem_fix : quot_fix;
+    if (word_r) begin
+      result_fix = {{32{result_fix[31]}}, result_fix[31:0]};
+    end
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      IDLE: begin
+        if (i_valid) begin
+          state_nxt = PREP;
+        end
+      end
+      PREP: begin
+        state_nxt = (divisor_ext == '0) ? FIX : ALIGN;
+      end
+      ALIGN: begin
+        state_nxt = (quot_r == '0) ? FIX : ITER;
+      end
+      ITER: begin
+        if (count_r == 7'd1) begin
+          state_nxt = FIX;
+        end
+      end
+      FIX: begin
+        state_nxt = DONE;
+      end
+      DONE: begin
+        if (i_taken) begin
+          state_nxt = IDLE;
+        end
+      end
+      default: begin
+        state_nxt = IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    case (state_r)
+      IDLE: begin
+        if (i_valid) begin
+          a_r <= i_a;
+          b_r <= i_b;
+          word_r <= (i_ifmt == IFMT_W) || (i_ifmt == IFMT_WU);
+          signed_r <= (i_op == FOP_IDIV) || (i_op == FOP_IREM);
+          rem_r <= (i_op == FOP_IREM) || (i_op == FOP_IREMU);
+          tag_r <= i_tag;
+        end
+      end
+      PREP: begin
+        div_zero_r <= (divisor_ext == '0);
+        neg_quot_r <= signed_r && (dividend_ext[63] ^ divisor_ext[63]);
+        neg_rem_r <= signed_r && dividend_ext[63];
+        divisor_r <= divisor_mag;
+        part_r <= '0;
+        quot_r <= word_r ? {dividend_mag[31:0], 32'd0} : dividend_mag;
+      end
+      ALIGN: begin
+        quot_r  <= quot_r << lead;
+        count_r <= (word_r ? 7'd32 : 7'd64) - lead;
+      end
+      ITER: begin
+        count_r <= count_r - 1'b1;
+        if (!part_diff[64]) begin
+          part_r <= part_diff;
+          quot_r <= {quot_r[62:0], 1'b1};
+        end else begin
+          part_r <= part_shift;
+          quot_r <= {quot_r[62:0], 1'b0};
+        end
+      end
+      FIX: begin
+        result_r <= result_fix;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  a_hold_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_taken |=> o_valid && $stable(
+      o_data
+  ) && $stable(
+      o_tag
+  ));
+  a_taken_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken |-> o_valid);
+  a_remainder_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ITER) |-> (part_r < {1'b0, divisor_r}));
+
+endmodule
