@@ -33,7 +33,7 @@ lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(lint_f_$*) -f $(MACROS_F)
 
 lint-slang-%:
-	$(SLANG) --quiet --top $(TOP) -Wextra --error-limit 50 -f $(lint_f_$*) -f $(MACROS_F)
+	$(SLANG) --quiet --top $(TOP) --error-limit 50 -Werror -f $(lint_f_$*) -f $(MACROS_F)
 
 test: $(TEST_TARGETS)
 	@echo "test: $(words $(TEST_TARGETS)) suites passed"

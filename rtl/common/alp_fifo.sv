@@ -28,7 +28,12 @@ module alp_fifo #(
 
   assign o_ready = (count_r != CNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
-  assign o_data = mem_r[rd_ptr_r];
+  // a depth that is not a power of two leaves pointer codes that never occur
+  if (DEPTH == (1 << PTR_W) || DEPTH == 1) begin : g_read_pow2
+    assign o_data = mem_r[rd_ptr_r];
+  end else begin : g_read_guarded
+    assign o_data = (rd_ptr_r < PTR_W'(DEPTH)) ? mem_r[rd_ptr_r] : '0;
+  end
   assign o_count = count_r;
   assign push = i_valid && o_ready;
   assign pop = o_valid && i_ready;

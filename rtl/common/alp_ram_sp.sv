@@ -39,7 +39,6 @@ module alp_ram_sp #(
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] rdata;
     logic [COLS*MACRO_WIDTH-1:0] wdata;
     logic [ROW_SEL_W-1:0] row_sel;
-    logic [ROW_SEL_W-1:0] row_sel_r;
     logic [MACRO_ADDR_W-1:0] macro_addr;
 
     assign wdata = (COLS * MACRO_WIDTH)'(i_wdata);
@@ -49,12 +48,6 @@ module alp_ram_sp #(
       assign row_sel = i_addr[ADDR_W-1:MACRO_ADDR_W];
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_ce && !i_we) begin
-        row_sel_r <= row_sel;
-      end
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -101,7 +94,19 @@ module alp_ram_sp #(
       end
     end
 
-    assign o_rdata = rdata[row_sel_r][WIDTH-1:0];
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_SEL_W-1:0] row_sel_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_ce && !i_we) begin
+          row_sel_r <= row_sel;
+        end
+      end
+
+      assign o_rdata = rdata[row_sel_r][WIDTH-1:0];
+    end else begin : g_one_row_out
+      assign o_rdata = rdata[0][WIDTH-1:0];
+    end
 
   end
 

@@ -40,7 +40,6 @@ module alp_rf_1r1w #(
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] rdata;
     logic [COLS*MACRO_WIDTH-1:0] wdata;
     logic [ROW_SEL_W-1:0] rsel;
-    logic [ROW_SEL_W-1:0] rsel_r;
     logic [ROW_SEL_W-1:0] wsel;
 
     assign wdata = (COLS * MACRO_WIDTH)'(i_wdata);
@@ -51,12 +50,6 @@ module alp_rf_1r1w #(
     end else begin : g_one_row
       assign rsel = '0;
       assign wsel = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rsel_r <= rsel;
-      end
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -89,7 +82,19 @@ module alp_rf_1r1w #(
       end
     end
 
-    assign o_rdata = rdata[rsel_r][WIDTH-1:0];
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_SEL_W-1:0] rsel_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          rsel_r <= rsel;
+        end
+      end
+
+      assign o_rdata = rdata[rsel_r][WIDTH-1:0];
+    end else begin : g_one_row_out
+      assign o_rdata = rdata[0][WIDTH-1:0];
+    end
 
   end
 

@@ -1,7 +1,10 @@
 module alp_secded_fix
   import alp_pkg::*;
 (
+  // the check bits have done their work in the syndrome
+  // verilator lint_off UNUSEDSIGNAL
   input  logic [CW_W-1:0]  i_cw,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [CHK_W-1:0] i_syndrome,
   output logic [63:0]      o_data,
   output logic             o_corrected,

@@ -19,7 +19,7 @@ module fakeram7_128x64 (
   end
 `endif
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;

@@ -23,13 +23,13 @@ module fakeregfile_64x64 (
 `endif
 
   // a read in the cycle of a write to the same row returns the old contents
-  always_ff @(posedge rclk) begin
+  always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end
   end
 
-  always_ff @(posedge wclk) begin
+  always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
     end

@@ -23,7 +23,6 @@ package alp_pkg;
   typedef logic [SLICE_W-1:0] slice_id_t;
 
   // local memory geometry
-  localparam int unsigned LINE_BYTES = 64;
   localparam int unsigned ROW_BYTES = 32;
   localparam int unsigned OFFSET_W = 21;
   localparam int unsigned LINE_W = OFFSET_W - 6;
@@ -69,7 +68,6 @@ package alp_pkg;
 
   // placement tags
   localparam ptag_t PTAG_PRIVATE = 5'b00000;
-  localparam ptag_t PTAG_ALL = 5'b00001;
 
   // space of a request after decode
   typedef enum logic [2:0] {
@@ -81,7 +79,6 @@ package alp_pkg;
   } space_e;
 
   // cache switch targets
-  localparam int unsigned NUM_TARGETS = 10;
   localparam int unsigned TGT_W = 4;
   localparam logic [TGT_W-1:0] TGT_CTRL = 4'd8;
   localparam logic [TGT_W-1:0] TGT_MESH = 4'd9;
@@ -292,9 +289,12 @@ package alp_pkg;
     return line[2:0] ^ line[5:3] ^ line[8:6] ^ line[11:9] ^ line[14:12];
   endfunction
 
+  // only the top bit decides; the whole tag is passed to keep callers plain
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic ptag_reserved(ptag_t tag);
     return tag[4];
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [SLICE_W-1:0] home_slice(ptag_t tag, line_t line,
                                                     logic [QID_W-1:0] own_quad);
