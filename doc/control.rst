@@ -1,0 +1,166 @@
+Control block and AXI isolation
+===============================
+
+``alp_ctrl`` holds the cluster's control and status registers and the memory window. It is
+reached from the AXI4-Lite slave through ``alp_axi_iso_lite`` and from the threads through the
+cache switch (target ``TGT_CTRL``). The register map and its fields are given in the interface
+chapter and in ``sw/alp_regs.h``. This chapter describes how the block works.
+
+Access paths
+------------
+
+The block has three request ports, each holding one request until its response has been taken.
+
+==========  =====================================================================
+Port        Requests
+==========  =====================================================================
+Write       AXI4-Lite writes (address and data are accepted together)
+Read        AXI4-Lite reads
+Thread      Loads and stores from the cache switch (``creq_t``), answered with
+            ``crsp_t``
+==========  =====================================================================
+
+A round robin grants one register access a cycle among the ports. Reads return the register value
+in the cycle of the grant and writes take effect at the end of it, so accesses from different
+ports are performed in grant order. A port takes a new request only after its previous response
+has been handed over, so each AXI4-Lite channel and the thread port have at most one request in
+the block.
+
+The following requests are answered with an error (SLVERR on AXI4-Lite, ``err`` on the thread
+port, with ``poison`` for a thread load) without touching any register, and are counted in
+ERR_ACCESS:
+
+* an address with bits 1:0 not zero,
+* an AXI4-Lite register write whose WSTRB is not 0xF,
+* a window access at or above MEM_SIZE,
+* a thread request that is not a 32-bit load or store to ``SPACE_CTRL``.
+
+A write of BANK_DEFECT or QUAD_DEFECT while a thread is not stopped or the block engine is busy
+is refused the same way and has no effect. Writes to read-only registers are ignored, and
+offsets without a register read as 0, both with an OKAY response.
+
+Run control
+-----------
+
+================  ===========================================================================
+Output            Behavior
+================  ===========================================================================
+``o_start``       One-cycle pulse per thread on a RUN_START write, only for threads that are
+                  stopped and whose quad is enabled
+``o_stop``        One-cycle pulse per thread on a RUN_STOP write, the thread completes the stop
+``o_msip``        MSIP, set by MSIP_SET and cleared by MSIP_CLEAR
+``o_tick``        One pulse every TICK_PERIOD cycles, none while TICK_PERIOD is 0
+``o_boot_pc``     BOOT_PC, reset 0x8000_0000
+================  ===========================================================================
+
+BAR_PRESET pulses ``o_mbar_preset_valid`` for every thread that is stopped and enabled at the time
+of the write, with the written value on ``o_mbar_preset``. The same write lets a cluster that has
+been reset rejoin the mesh barrier tree (see the barrier chapter). ``o_thread_enable`` is 0 for the
+threads of quads set in QUAD_DEFECT. The barrier masks those threads and RUN_START cannot start
+them.
+
+Defect maps
+-----------
+
+BANK_DEFECT and QUAD_DEFECT reset to 0 for present units and always read 1 for absent ones. From
+them the block registers MEM_SIZE (good banks x bank size) and the slice substitution table, in
+which slice ``s`` maps to itself when its quad is enabled and otherwise to the next enabled slice
+above it, wrapping. Both are valid one cycle after the write. With every quad disabled each
+slice maps to itself.
+
+Errors and interrupts
+---------------------
+
+The error counters saturate at 0xFFFF_FFFF and clear on any write. Each cycle they add the number
+of pulses on their inputs, so simultaneous events from several slices are all counted.
+
+================  ===========================================================================
+Counter           Sources
+================  ===========================================================================
+ERR_CORRECTED     Slices, I-caches and the memory window
+ERR_UNCORRECTED   Slices, I-caches and the memory window (poison read back is not counted)
+ERR_TAG           Slice tag parity and I-cache parity
+ERR_MESH          Mesh packets dropped (mesh interface, not yet built)
+ERR_AXI           AXI error responses (block engine, not yet built)
+ERR_ACCESS        Error responses of the control block itself
+================  ===========================================================================
+
+IRQ_STATUS bits are set by their events and cleared by writing 1. ``o_irq`` is the registered OR
+of IRQ_STATUS and IRQ_ENABLE, so it follows a status change by one cycle.
+
+Memory window
+-------------
+
+An AXI4-Lite access with AxADDR[21] set reaches local memory at offset AxADDR[20:0], after the
+bank remap. The window reads the addressed row through the memory switch (requester
+``MREQ_CTRL``), decodes the addressed 64-bit code word and, for a write, merges the WSTRB bytes
+into the corrected word, encodes it and writes the row back. The write is answered after the
+bank's write acknowledgment. The window serves one access at a time and alternates between the
+two channels when both wait.
+
+=================================  ==========================================================
+Old word                           Result
+=================================  ==========================================================
+Clean                              Data returned, or merged and written
+Single-bit error                   Corrected, counted in ERR_CORRECTED, then as above
+Double-bit error                   SLVERR, counted in ERR_UNCORRECTED. A write keeps the
+                                   word poisoned (merged data, poison check bits)
+Poison                             SLVERR, not counted. A write keeps it poisoned
+=================================  ==========================================================
+
+Window accesses wait until every bank has finished its power-up sweep.
+
+AXI isolation stages
+--------------------
+
+Both stages are reset only by ``i_axi_rst_n`` and see ``i_rst_n`` as an input, so they keep
+their state across a cluster reset.
+
+``alp_axi_iso_lite`` accepts one write (AW and W in the same cycle) and one read at a time and
+passes them to the control block. Its ready signals are low while either reset is asserted.
+
+========================  ======================================================================
+Event                     Behavior of the AXI4-Lite stage
+========================  ======================================================================
+Cluster reset             Every accepted transfer without a response is answered with SLVERR.
+                          No transfer is accepted until ``i_rst_n`` is high, and one offered in
+                          the first cycle after that is accepted at once.
+Fabric reset              The stage returns to idle and drops any pending response. Responses
+                          that the control block still sends for older transfers are discarded,
+                          and a new transfer is only passed on once the block is idle.
+========================  ======================================================================
+
+``alp_axi_iso_master`` sits between the block engine and the AXI4 master port. Write and read
+addresses and write data pass through one register each in the fabric's reset domain, so a
+valid address or data beat stays valid and stable until the fabric takes it, even when the
+cluster resets. Write data may be sent as soon as its address is held, before the fabric has
+accepted the address. The stage allows at most four open bursts per direction and one per ID,
+and records every open burst on both sides.
+
+========================  ======================================================================
+Event                     Behavior of the AXI4 master stage
+========================  ======================================================================
+Cluster reset             Open write bursts are completed with WSTRB zero and the right WLAST.
+                          Read data and write responses of the old bursts are accepted and
+                          discarded. No new address is issued until all of them have ended.
+Fabric reset              Every open burst of the block engine is answered by the stage:
+                          remaining write data is taken and discarded, each write gets a SLVERR
+                          response, and each read gets its remaining beats with SLVERR and
+                          RLAST. New bursts start once all are answered.
+========================  ======================================================================
+
+Verification
+------------
+
+``make test-ctrl`` runs two testbenches. ``dv/units/ctrl`` connects the lite isolation stage, the
+control block, the memory switch and the banks, with a thread port driver and a run-control
+model, and checks every register, the start, stop and preset rules, defect map refusal and
+MEM_SIZE, the substitution table against an independent function, counters, interrupts and the
+tick, the error-response rules, window byte merges and ECC cases against an independent encoder,
+and both resets in mid-traffic followed by an access in the first cycle after the reset, then
+each reset in each of the first eight cycles of a window access.
+``dv/units/ctrl/alp_axi_iso_tb.sv`` drives the master stage with a block engine model and a
+fabric memory model that checks burst framing and at times waits for write data before it takes
+an address. It resets each side alone in mid-burst, and resets the cluster while the fabric holds
+off an address.
+Counter saturation is checked from a count that the testbench places just below the top.

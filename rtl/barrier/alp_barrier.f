@@ -1,0 +1,2 @@
+rtl/barrier/alp_barrier.sv
+rtl/barrier/alp_barrier_tree.sv

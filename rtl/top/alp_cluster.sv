@@ -1,0 +1,615 @@
+module alp_cluster
+  import alp_pkg::*, alp_cfg_pkg::*;
+#(
+  parameter int unsigned MESH_X = 0,
+  parameter int unsigned MESH_Y = 0
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_axi_rst_n,
+
+  // AXI4-Lite slave
+  input  logic                   i_lite_awvalid,
+  output logic                   o_lite_awready,
+  input  logic [LITE_ADDR_W-1:0] i_lite_awaddr,
+  input  logic [            2:0] i_lite_awprot,
+  input  logic                   i_lite_wvalid,
+  output logic                   o_lite_wready,
+  input  logic [           31:0] i_lite_wdata,
+  input  logic [            3:0] i_lite_wstrb,
+  output logic                   o_lite_bvalid,
+  input  logic                   i_lite_bready,
+  output logic [            1:0] o_lite_bresp,
+  input  logic                   i_lite_arvalid,
+  output logic                   o_lite_arready,
+  input  logic [LITE_ADDR_W-1:0] i_lite_araddr,
+  input  logic [            2:0] i_lite_arprot,
+  output logic                   o_lite_rvalid,
+  input  logic                   i_lite_rready,
+  output logic [           31:0] o_lite_rdata,
+  output logic [            1:0] o_lite_rresp,
+
+  // AXI4 master
+  output logic                    o_axi_awvalid,
+  input  logic                    i_axi_awready,
+  output logic [    AXI_ID_W-1:0] o_axi_awid,
+  output logic [  AXI_ADDR_W-1:0] o_axi_awaddr,
+  output logic [             7:0] o_axi_awlen,
+  output logic [             2:0] o_axi_awsize,
+  output logic [             1:0] o_axi_awburst,
+  output logic [             3:0] o_axi_awcache,
+  output logic [             2:0] o_axi_awprot,
+  output logic                    o_axi_wvalid,
+  input  logic                    i_axi_wready,
+  output logic [  AXI_DATA_W-1:0] o_axi_wdata,
+  output logic [AXI_DATA_W/8-1:0] o_axi_wstrb,
+  output logic                    o_axi_wlast,
+  input  logic                    i_axi_bvalid,
+  output logic                    o_axi_bready,
+  input  logic [    AXI_ID_W-1:0] i_axi_bid,
+  input  logic [             1:0] i_axi_bresp,
+  output logic                    o_axi_arvalid,
+  input  logic                    i_axi_arready,
+  output logic [    AXI_ID_W-1:0] o_axi_arid,
+  output logic [  AXI_ADDR_W-1:0] o_axi_araddr,
+  output logic [             7:0] o_axi_arlen,
+  output logic [             2:0] o_axi_arsize,
+  output logic [             1:0] o_axi_arburst,
+  output logic [             3:0] o_axi_arcache,
+  output logic [             2:0] o_axi_arprot,
+  input  logic                    i_axi_rvalid,
+  output logic                    o_axi_rready,
+  input  logic [    AXI_ID_W-1:0] i_axi_rid,
+  input  logic [  AXI_DATA_W-1:0] i_axi_rdata,
+  input  logic [             1:0] i_axi_rresp,
+  input  logic                    i_axi_rlast,
+
+  // mesh links, indexed by DIR_N, DIR_E, DIR_S, DIR_W
+  output logic  [NUM_DIRS-1:0]              o_mesh_valid,
+  output flit_t [NUM_DIRS-1:0]              o_mesh_flit,
+  input  logic  [NUM_DIRS-1:0][NUM_VCS-1:0] i_mesh_credit,
+  input  logic  [NUM_DIRS-1:0]              i_mesh_link_up,
+  input  logic  [NUM_DIRS-1:0]              i_mesh_valid,
+  input  flit_t [NUM_DIRS-1:0]              i_mesh_flit,
+  output logic  [NUM_DIRS-1:0][NUM_VCS-1:0] o_mesh_credit,
+  output logic  [NUM_DIRS-1:0]              o_mesh_link_up,
+
+  // barrier tree wires
+  output logic [NUM_DIRS-1:0][MBAR_W-1:0] o_bar_up,
+  output logic [NUM_DIRS-1:0][MBAR_W-1:0] o_bar_down,
+  output logic [NUM_DIRS-1:0]             o_bar_link_up,
+  input  logic [NUM_DIRS-1:0][MBAR_W-1:0] i_bar_up,
+  input  logic [NUM_DIRS-1:0][MBAR_W-1:0] i_bar_down,
+  input  logic [NUM_DIRS-1:0]             i_bar_link_up,
+
+  output logic o_irq
+);
+
+
+  localparam logic [CLUSTER_W-1:0] CLUSTER_ID = CLUSTER_W'(MESH_Y * 4 + MESH_X);
+  localparam int unsigned ERR_SOURCES = NUM_SLICES + NUM_ICACHES;
+  localparam int unsigned PAIR_THREADS = 2 * THREADS_PER_QUAD;
+  localparam int unsigned BANK_TAG_W = $clog2(NUM_MREQ) + MREQ_ID_W;
+
+  // run control and configuration
+  logic [31:0] boot_pc;
+  logic [NUM_THREADS-1:0] start;
+  logic [NUM_THREADS-1:0] stop;
+  logic [NUM_THREADS-1:0] running;
+  logic [NUM_THREADS-1:0] stopped;
+  logic [NUM_THREADS-1:0] msip;
+  logic tick;
+  logic [NUM_THREADS-1:0] mbar_preset_valid;
+  logic [MBAR_W-1:0] mbar_preset;
+  logic [NUM_THREADS-1:0] thread_enable;
+  logic [NUM_BARRIERS-1:0] bar_scope;
+  logic [MAX_BANKS-1:0] bank_defect;
+  mem_size_t mem_size;
+  subst_t slice_subst;
+  logic mem_ready;
+
+  // threads
+  logic [NUM_THREADS-1:0] fetch_valid;
+  row_t [NUM_THREADS-1:0] fetch_addr;
+  logic [NUM_THREADS-1:0] fetch_ready;
+  logic [NUM_THREADS-1:0] fetch_rsp_valid;
+  logic [NUM_THREADS-1:0][FETCH_W-1:0] fetch_rsp_data;
+  logic [NUM_THREADS-1:0] fetch_rsp_err;
+  logic [NUM_THREADS-1:0] icache_inval;
+  logic [NUM_THREADS-1:0] req_valid;
+  creq_t [NUM_THREADS-1:0] req;
+  tgt_t [NUM_THREADS-1:0] req_tgt;
+  logic [NUM_THREADS-1:0] req_ready;
+  logic [NUM_THREADS-1:0] req_kill;
+  logic [NUM_THREADS-1:0] lrsp_valid;
+  crsp_t [NUM_THREADS-1:0] lrsp;
+  logic [NUM_THREADS-1:0] rsp_valid;
+  crsp_t [NUM_THREADS-1:0] rsp;
+  logic [NUM_THREADS-1:0][MBAR_W-1:0] mbar;
+  logic [NUM_THREADS-1:0][MBAR_W-1:0] mbar_view;
+
+  for (genvar q = 0; q < NUM_QUADS; q++) begin : g_quad
+    alp_quad u_quad (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cluster_id(CLUSTER_ID),
+      .i_quad_id(QID_W'(q)),
+      .i_mem_size(mem_size),
+      .i_slice_subst(slice_subst),
+      .i_start(start[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_stop(stop[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_boot_pc(boot_pc),
+      .o_running(running[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_stopped(stopped[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_msip(msip[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_tick(tick),
+      .i_mbar_preset_valid(mbar_preset_valid[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_mbar_preset(mbar_preset),
+      .o_fetch_valid(fetch_valid[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_fetch_addr(fetch_addr[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_fetch_ready(fetch_ready[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_fetch_rsp_valid(fetch_rsp_valid[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_fetch_rsp_data(fetch_rsp_data[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_fetch_rsp_err(fetch_rsp_err[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_icache_inval(icache_inval[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_req_valid(req_valid[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_req(req[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_req_tgt(req_tgt[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_req_ready(req_ready[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_req_kill(req_kill[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_lrsp_valid(lrsp_valid[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_lrsp(lrsp[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_rsp_valid(rsp_valid[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_rsp(rsp[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_mbar(mbar[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_mbar_view(mbar_view[q*THREADS_PER_QUAD+:THREADS_PER_QUAD])
+    );
+  end
+
+  // memory requesters: slices, I-caches, block engine, control window
+  logic [NUM_MREQ-1:0] mreq_valid;
+  mreq_t [NUM_MREQ-1:0] mreq;
+  logic [NUM_MREQ-1:0] mreq_ready;
+  logic [NUM_MREQ-1:0] mrsp_valid;
+  mrsp_t [NUM_MREQ-1:0] mrsp;
+
+  logic [ERR_SOURCES-1:0] err_corrected;
+  logic [ERR_SOURCES-1:0] err_uncorrected;
+  logic [ERR_SOURCES-1:0] err_tag;
+
+  // I-caches, one per quad pair, with threads 8k to 8k+7 as ports
+  for (genvar i = 0; i < NUM_ICACHES; i++) begin : g_icache
+    localparam int unsigned PORTS = (2 * i + 1 < NUM_QUADS) ? PAIR_THREADS : THREADS_PER_QUAD;
+    localparam int unsigned FIRST = i * PAIR_THREADS;
+
+    alp_icache #(
+      .PORTS(PORTS)
+    ) u_icache (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_fetch_valid(fetch_valid[FIRST+:PORTS]),
+      .i_fetch_addr(fetch_addr[FIRST+:PORTS]),
+      .o_fetch_ready(fetch_ready[FIRST+:PORTS]),
+      .o_fetch_rsp_valid(fetch_rsp_valid[FIRST+:PORTS]),
+      .o_fetch_rsp_data(fetch_rsp_data[FIRST+:PORTS]),
+      .o_fetch_rsp_err(fetch_rsp_err[FIRST+:PORTS]),
+      .i_inval(icache_inval[FIRST+:PORTS]),
+      .o_mreq_valid(mreq_valid[NUM_SLICES+i]),
+      .o_mreq(mreq[NUM_SLICES+i]),
+      .i_mreq_ready(mreq_ready[NUM_SLICES+i]),
+      .i_mrsp_valid(mrsp_valid[NUM_SLICES+i]),
+      .i_mrsp(mrsp[NUM_SLICES+i]),
+      .o_err_corrected(err_corrected[NUM_SLICES+i]),
+      .o_err_uncorrected(err_uncorrected[NUM_SLICES+i]),
+      .o_err_parity(err_tag[NUM_SLICES+i])
+    );
+  end
+
+  // cache switch
+  logic [NUM_SLICES-1:0] slice_req_valid;
+  creq_t [NUM_SLICES-1:0] slice_req;
+  logic [NUM_SLICES-1:0] slice_req_ready;
+  logic [NUM_SLICES-1:0] slice_req_kill;
+  logic [NUM_SLICES-1:0] slice_rsp_valid;
+  crsp_t [NUM_SLICES-1:0] slice_rsp;
+  logic [NUM_SLICES-1:0] slice_rsp_ready;
+  logic ctrl_req_valid;
+  creq_t ctrl_req;
+  logic ctrl_req_ready;
+  logic ctrl_rsp_valid;
+  crsp_t ctrl_rsp;
+  logic ctrl_rsp_ready;
+
+  // Remote requests leave through the mesh egress, which is not built. It takes every request
+  // and never answers, so the threads' timeouts complete them with poison.
+  logic meg_req_valid;
+  creq_t meg_req;
+  logic meg_rsp_ready;
+  logic min_req_ready;
+  logic min_rsp_valid;
+  crsp_t min_rsp;
+
+  alp_cache_switch u_cache_switch (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req_valid(req_valid),
+    .i_req(req),
+    .i_req_tgt(req_tgt),
+    .o_req_ready(req_ready),
+    .i_req_kill(req_kill),
+    .o_lrsp_valid(lrsp_valid),
+    .o_lrsp(lrsp),
+    .o_rsp_valid(rsp_valid),
+    .o_rsp(rsp),
+    .o_slice_req_valid(slice_req_valid),
+    .o_slice_req(slice_req),
+    .i_slice_req_ready(slice_req_ready),
+    .o_slice_req_kill(slice_req_kill),
+    .i_slice_rsp_valid(slice_rsp_valid),
+    .i_slice_rsp(slice_rsp),
+    .o_slice_rsp_ready(slice_rsp_ready),
+    .o_ctrl_req_valid(ctrl_req_valid),
+    .o_ctrl_req(ctrl_req),
+    .i_ctrl_req_ready(ctrl_req_ready),
+    .i_ctrl_rsp_valid(ctrl_rsp_valid),
+    .i_ctrl_rsp(ctrl_rsp),
+    .o_ctrl_rsp_ready(ctrl_rsp_ready),
+    .o_meg_req_valid(meg_req_valid),
+    .o_meg_req(meg_req),
+    .i_meg_req_ready(1'b1),
+    .i_meg_rsp_valid(1'b0),
+    .i_meg_rsp('0),
+    .o_meg_rsp_ready(meg_rsp_ready),
+    .i_min_req_valid(1'b0),
+    .i_min_req('0),
+    .i_min_req_tgt('0),
+    .o_min_req_ready(min_req_ready),
+    .o_min_rsp_valid(min_rsp_valid),
+    .o_min_rsp(min_rsp),
+    .i_min_rsp_ready(1'b1)
+  );
+
+  // slices
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    alp_slice u_slice (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slice_id(slice_id_t'(s)),
+      .i_req_valid(slice_req_valid[s]),
+      .i_req(slice_req[s]),
+      .o_req_ready(slice_req_ready[s]),
+      .i_req_kill(slice_req_kill[s]),
+      .o_rsp_valid(slice_rsp_valid[s]),
+      .o_rsp(slice_rsp[s]),
+      .i_rsp_ready(slice_rsp_ready[s]),
+      .o_mreq_valid(mreq_valid[s]),
+      .o_mreq(mreq[s]),
+      .i_mreq_ready(mreq_ready[s]),
+      .i_mrsp_valid(mrsp_valid[s]),
+      .i_mrsp(mrsp[s]),
+      .o_err_corrected(err_corrected[s]),
+      .o_err_uncorrected(err_uncorrected[s]),
+      .o_err_tag(err_tag[s])
+    );
+  end
+
+  // block engine port, idle until the engine is built
+  assign mreq_valid[MREQ_BLOCK] = 1'b0;
+  assign mreq[MREQ_BLOCK] = '0;
+
+  // memory switch and banks
+  logic [NUM_BANKS-1:0] bank_init_done;
+  logic [NUM_BANKS-1:0] bank_valid;
+  logic [NUM_BANKS-1:0] bank_we;
+  logic [NUM_BANKS-1:0][BANK_ROW_W-1:0] bank_row;
+  logic [NUM_BANKS-1:0][BANK_TAG_W-1:0] bank_tag;
+  beat_t [NUM_BANKS-1:0] bank_wdata;
+  logic [NUM_BANKS-1:0] bank_rsp_valid;
+  logic [NUM_BANKS-1:0] bank_rsp_ack;
+  logic [NUM_BANKS-1:0][BANK_TAG_W-1:0] bank_rsp_tag;
+  beat_t [NUM_BANKS-1:0] bank_rsp_rdata;
+
+  alp_mem_switch u_mem_switch (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_bank_defect(bank_defect),
+    .o_mem_ready(mem_ready),
+    .i_mreq_valid(mreq_valid),
+    .i_mreq(mreq),
+    .o_mreq_ready(mreq_ready),
+    .o_mrsp_valid(mrsp_valid),
+    .o_mrsp(mrsp),
+    .i_bank_init_done(bank_init_done),
+    .o_bank_valid(bank_valid),
+    .o_bank_we(bank_we),
+    .o_bank_row(bank_row),
+    .o_bank_tag(bank_tag),
+    .o_bank_wdata(bank_wdata),
+    .i_bank_rsp_valid(bank_rsp_valid),
+    .i_bank_rsp_ack(bank_rsp_ack),
+    .i_bank_rsp_tag(bank_rsp_tag),
+    .i_bank_rsp_rdata(bank_rsp_rdata)
+  );
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    alp_bank #(
+      .ROWS (BANK_ROWS),
+      .TAG_W(BANK_TAG_W)
+    ) u_bank (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(bank_init_done[b]),
+      .i_req_valid(bank_valid[b]),
+      .i_req_we(bank_we[b]),
+      .i_req_row(bank_row[b]),
+      .i_req_tag(bank_tag[b]),
+      .i_req_wdata(bank_wdata[b]),
+      .o_rsp_valid(bank_rsp_valid[b]),
+      .o_rsp_ack(bank_rsp_ack[b]),
+      .o_rsp_tag(bank_rsp_tag[b]),
+      .o_rsp_rdata(bank_rsp_rdata[b])
+    );
+  end
+
+  // barrier, with the mesh tree for global barriers
+  logic [MBAR_W-1:0] cluster_or;
+  logic [MBAR_W-1:0] global_or;
+  logic bar_join;
+
+  alp_barrier u_barrier (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_thread_enable(thread_enable),
+    .i_scope(bar_scope),
+    .i_mbar(mbar),
+    .o_mbar_view(mbar_view),
+    .o_cluster_or(cluster_or),
+    .i_global_or(global_or)
+  );
+
+  alp_barrier_tree #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y)
+  ) u_barrier_tree (
+    .i_clk(i_clk),
+    .i_axi_rst_n(i_axi_rst_n),
+    .i_rst_n(i_rst_n),
+    .i_cluster_or(cluster_or),
+    .i_scope(bar_scope),
+    .i_join(bar_join),
+    .o_global_or(global_or),
+    .o_bar_up(o_bar_up),
+    .o_bar_down(o_bar_down),
+    .o_bar_link_up(o_bar_link_up),
+    .i_bar_up(i_bar_up),
+    .i_bar_down(i_bar_down),
+    .i_bar_link_up(i_bar_link_up)
+  );
+
+  // AXI4-Lite slave
+  logic                   lw_valid;
+  logic                   lw_ready;
+  logic [LITE_ADDR_W-1:0] lw_addr;
+  logic [           31:0] lw_data;
+  logic [            3:0] lw_strb;
+  logic                   lw_rsp_valid;
+  logic                   lw_rsp_err;
+  logic                   lw_rsp_ready;
+  logic                   lr_valid;
+  logic                   lr_ready;
+  logic [LITE_ADDR_W-1:0] lr_addr;
+  logic                   lr_rsp_valid;
+  logic [           31:0] lr_rsp_data;
+  logic                   lr_rsp_err;
+  logic                   lr_rsp_ready;
+
+  alp_axi_iso_lite u_lite_iso (
+    .i_clk(i_clk),
+    .i_axi_rst_n(i_axi_rst_n),
+    .i_rst_n(i_rst_n),
+    .i_awvalid(i_lite_awvalid),
+    .o_awready(o_lite_awready),
+    .i_awaddr(i_lite_awaddr),
+    .i_wvalid(i_lite_wvalid),
+    .o_wready(o_lite_wready),
+    .i_wdata(i_lite_wdata),
+    .i_wstrb(i_lite_wstrb),
+    .o_bvalid(o_lite_bvalid),
+    .i_bready(i_lite_bready),
+    .o_bresp(o_lite_bresp),
+    .i_arvalid(i_lite_arvalid),
+    .o_arready(o_lite_arready),
+    .i_araddr(i_lite_araddr),
+    .o_rvalid(o_lite_rvalid),
+    .i_rready(i_lite_rready),
+    .o_rdata(o_lite_rdata),
+    .o_rresp(o_lite_rresp),
+    .o_wr_valid(lw_valid),
+    .i_wr_ready(lw_ready),
+    .o_wr_addr(lw_addr),
+    .o_wr_data(lw_data),
+    .o_wr_strb(lw_strb),
+    .i_wr_rsp_valid(lw_rsp_valid),
+    .i_wr_rsp_err(lw_rsp_err),
+    .o_wr_rsp_ready(lw_rsp_ready),
+    .o_rd_valid(lr_valid),
+    .i_rd_ready(lr_ready),
+    .o_rd_addr(lr_addr),
+    .i_rd_rsp_valid(lr_rsp_valid),
+    .i_rd_rsp_data(lr_rsp_data),
+    .i_rd_rsp_err(lr_rsp_err),
+    .o_rd_rsp_ready(lr_rsp_ready)
+  );
+
+  // AXI4 master, idle on the block engine side until the engine is built
+  logic block_idle;
+  logic be_awready;
+  logic be_wready;
+  logic be_bvalid;
+  logic [AXI_ID_W-1:0] be_bid;
+  logic [1:0] be_bresp;
+  logic be_arready;
+  logic be_rvalid;
+  logic [AXI_ID_W-1:0] be_rid;
+  logic [AXI_DATA_W-1:0] be_rdata;
+  logic [1:0] be_rresp;
+  logic be_rlast;
+
+  alp_axi_iso_master u_axi_iso (
+    .i_clk(i_clk),
+    .i_axi_rst_n(i_axi_rst_n),
+    .i_rst_n(i_rst_n),
+    .i_be_awvalid(1'b0),
+    .o_be_awready(be_awready),
+    .i_be_awid('0),
+    .i_be_awaddr('0),
+    .i_be_awlen('0),
+    .i_be_awsize('0),
+    .i_be_awburst('0),
+    .i_be_wvalid(1'b0),
+    .o_be_wready(be_wready),
+    .i_be_wdata('0),
+    .i_be_wstrb('0),
+    .i_be_wlast(1'b0),
+    .o_be_bvalid(be_bvalid),
+    .i_be_bready(1'b1),
+    .o_be_bid(be_bid),
+    .o_be_bresp(be_bresp),
+    .i_be_arvalid(1'b0),
+    .o_be_arready(be_arready),
+    .i_be_arid('0),
+    .i_be_araddr('0),
+    .i_be_arlen('0),
+    .i_be_arsize('0),
+    .i_be_arburst('0),
+    .o_be_rvalid(be_rvalid),
+    .i_be_rready(1'b1),
+    .o_be_rid(be_rid),
+    .o_be_rdata(be_rdata),
+    .o_be_rresp(be_rresp),
+    .o_be_rlast(be_rlast),
+    .o_axi_awvalid(o_axi_awvalid),
+    .i_axi_awready(i_axi_awready),
+    .o_axi_awid(o_axi_awid),
+    .o_axi_awaddr(o_axi_awaddr),
+    .o_axi_awlen(o_axi_awlen),
+    .o_axi_awsize(o_axi_awsize),
+    .o_axi_awburst(o_axi_awburst),
+    .o_axi_wvalid(o_axi_wvalid),
+    .i_axi_wready(i_axi_wready),
+    .o_axi_wdata(o_axi_wdata),
+    .o_axi_wstrb(o_axi_wstrb),
+    .o_axi_wlast(o_axi_wlast),
+    .i_axi_bvalid(i_axi_bvalid),
+    .o_axi_bready(o_axi_bready),
+    .i_axi_bid(i_axi_bid),
+    .i_axi_bresp(i_axi_bresp),
+    .o_axi_arvalid(o_axi_arvalid),
+    .i_axi_arready(i_axi_arready),
+    .o_axi_arid(o_axi_arid),
+    .o_axi_araddr(o_axi_araddr),
+    .o_axi_arlen(o_axi_arlen),
+    .o_axi_arsize(o_axi_arsize),
+    .o_axi_arburst(o_axi_arburst),
+    .i_axi_rvalid(i_axi_rvalid),
+    .o_axi_rready(o_axi_rready),
+    .i_axi_rid(i_axi_rid),
+    .i_axi_rdata(i_axi_rdata),
+    .i_axi_rresp(i_axi_rresp),
+    .i_axi_rlast(i_axi_rlast),
+    .o_idle(block_idle)
+  );
+
+  // normal non-cacheable bufferable, data, secure
+  assign o_axi_awcache = 4'b0011;
+  assign o_axi_awprot  = 3'b000;
+  assign o_axi_arcache = 4'b0011;
+  assign o_axi_arprot  = 3'b000;
+
+  // control block
+  alp_ctrl #(
+    .ERR_SOURCES(ERR_SOURCES)
+  ) u_ctrl (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cluster_id(CLUSTER_ID),
+    .i_lw_valid(lw_valid),
+    .o_lw_ready(lw_ready),
+    .i_lw_addr(lw_addr),
+    .i_lw_data(lw_data),
+    .i_lw_strb(lw_strb),
+    .o_lw_rsp_valid(lw_rsp_valid),
+    .o_lw_rsp_err(lw_rsp_err),
+    .i_lw_rsp_ready(lw_rsp_ready),
+    .i_lr_valid(lr_valid),
+    .o_lr_ready(lr_ready),
+    .i_lr_addr(lr_addr),
+    .o_lr_rsp_valid(lr_rsp_valid),
+    .o_lr_rsp_data(lr_rsp_data),
+    .o_lr_rsp_err(lr_rsp_err),
+    .i_lr_rsp_ready(lr_rsp_ready),
+    .i_req_valid(ctrl_req_valid),
+    .o_req_ready(ctrl_req_ready),
+    .i_req(ctrl_req),
+    .o_rsp_valid(ctrl_rsp_valid),
+    .o_rsp(ctrl_rsp),
+    .i_rsp_ready(ctrl_rsp_ready),
+    .o_mreq_valid(mreq_valid[MREQ_CTRL]),
+    .o_mreq(mreq[MREQ_CTRL]),
+    .i_mreq_ready(mreq_ready[MREQ_CTRL]),
+    .i_mrsp_valid(mrsp_valid[MREQ_CTRL]),
+    .i_mrsp(mrsp[MREQ_CTRL]),
+    .i_mem_ready(mem_ready),
+    .o_boot_pc(boot_pc),
+    .o_start(start),
+    .o_stop(stop),
+    .i_running(running),
+    .i_stopped(stopped),
+    .o_msip(msip),
+    .o_tick(tick),
+    .o_thread_enable(thread_enable),
+    .o_bar_scope(bar_scope),
+    .o_mbar_preset_valid(mbar_preset_valid),
+    .o_mbar_preset(mbar_preset),
+    .o_bar_join(bar_join),
+    .o_bank_defect(bank_defect),
+    .o_mem_size(mem_size),
+    .o_slice_subst(slice_subst),
+    .i_block_idle(block_idle),
+    .i_err_corrected(err_corrected),
+    .i_err_uncorrected(err_uncorrected),
+    .i_err_tag(err_tag),
+    .i_err_mesh(1'b0),
+    .i_err_axi(1'b0),
+    .i_block_done(1'b0),
+    .i_block_err(1'b0),
+    .o_irq(o_irq)
+  );
+
+  // the router is not built, so every mesh link reads as down to the neighbors
+  assign o_mesh_valid = '0;
+  assign o_mesh_flit = '0;
+  assign o_mesh_credit = '0;
+  assign o_mesh_link_up = '0;
+
+  // inputs of the units that are not built yet, and tie-offs that have no consumer
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused;
+  assign unused = ^{i_lite_awprot, i_lite_arprot, i_mesh_credit, i_mesh_link_up, i_mesh_valid,
+                    i_mesh_flit, meg_req_valid, meg_req,
+                    meg_rsp_ready, min_req_ready, min_rsp_valid, min_rsp, mrsp_valid[MREQ_BLOCK],
+                    mrsp[MREQ_BLOCK], mreq_ready[MREQ_BLOCK], be_awready, be_wready, be_bvalid,
+                    be_bid, be_bresp, be_arready, be_rvalid, be_rid, be_rdata, be_rresp, be_rlast};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // top-level invariants
+  a_no_mesh_traffic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mesh_valid == '0 && o_mesh_link_up == '0);
+  a_disabled_never_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (start & ~thread_enable) == '0);
+  a_lite_idle_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_lite_awready && !o_lite_wready && !o_lite_arready);
+
+endmodule

@@ -1,0 +1,128 @@
+#ifndef ALP_REGS_H
+#define ALP_REGS_H
+
+/* plain integer constants, so that assembly sources can include this file too */
+
+/* address map */
+#define ALP_LOCAL_BASE          0x80000000
+#define ALP_REMOTE_BASE         0xC0000000
+#define ALP_SCRATCH_BASE        0x40000000
+#define ALP_OWN_SCRATCH_BASE    0x40040000
+#define ALP_SLICE_REG_BASE      0x40080000
+#define ALP_CTRL_BASE           0x40100000
+
+#define ALP_PTAG_SHIFT          21
+#define ALP_PTAG_MASK           0x1F
+#define ALP_CLUSTER_SHIFT       26
+#define ALP_CLUSTER_MASK        0xF
+#define ALP_OFFSET_MASK         0x1FFFFF
+
+/* placement tags */
+#define ALP_PTAG_PRIVATE        0x00
+#define ALP_PTAG_ALL            0x01
+#define ALP_PTAG_FOUR(f)        (0x02 | ((f) & 0x1))
+#define ALP_PTAG_PAIR(p)        (0x04 | ((p) & 0x3))
+#define ALP_PTAG_SLICE(s)       (0x08 | ((s) & 0x7))
+
+#define ALP_LOCAL_ADDR(tag, offset) \
+  (ALP_LOCAL_BASE + ((tag) << ALP_PTAG_SHIFT) + (offset))
+#define ALP_REMOTE_ADDR(cluster, tag, offset) \
+  (ALP_REMOTE_BASE + ((cluster) << ALP_CLUSTER_SHIFT) + ((tag) << ALP_PTAG_SHIFT) + (offset))
+
+/* scratchpad windows: slice << 15, way << 12, byte within the way */
+#define ALP_SCRATCH_SLICE_SHIFT 15
+#define ALP_SCRATCH_WAY_SHIFT   12
+#define ALP_SCRATCH_ADDR(slice, way, byte) \
+  (ALP_SCRATCH_BASE + ((slice) << ALP_SCRATCH_SLICE_SHIFT) + ((way) << ALP_SCRATCH_WAY_SHIFT) + (byte))
+#define ALP_OWN_SCRATCH_ADDR(way, byte) \
+  (ALP_OWN_SCRATCH_BASE + ((way) << ALP_SCRATCH_WAY_SHIFT) + (byte))
+
+/* slice control registers, one 4 KB block per slice */
+#define ALP_SLICE_REG_SHIFT     12
+#define ALP_SLICE_REG(slice)    (ALP_SLICE_REG_BASE + ((slice) << ALP_SLICE_REG_SHIFT))
+#define ALP_SLICE_PARTITION     0x000
+#define ALP_SLICE_FLUSH         0x008
+#define ALP_SLICE_STATUS        0x010
+
+#define ALP_PARTITION_K_MASK    0x7
+#define ALP_STATUS_BUSY         0x1
+#define ALP_STATUS_K_SHIFT      4
+#define ALP_STATUS_K_MASK       0x7
+
+/* control block, byte offsets */
+#define ALP_REG_ID              0x000
+#define ALP_REG_CONFIG          0x004
+#define ALP_REG_BOOT_PC         0x008
+#define ALP_REG_MEM_STATUS      0x00C
+#define ALP_REG_RUN_START       0x010
+#define ALP_REG_RUN_STOP        0x014
+#define ALP_REG_RUNNING         0x018
+#define ALP_REG_STOPPED         0x01C
+#define ALP_REG_MSIP_SET        0x020
+#define ALP_REG_MSIP_CLEAR      0x024
+#define ALP_REG_MSIP            0x028
+#define ALP_REG_BANK_DEFECT     0x030
+#define ALP_REG_QUAD_DEFECT     0x034
+#define ALP_REG_MEM_SIZE        0x038
+#define ALP_REG_SLICE_SUBST     0x03C
+#define ALP_REG_BAR_SCOPE       0x040
+#define ALP_REG_BAR_PRESET      0x044
+#define ALP_REG_TICK_PERIOD     0x048
+#define ALP_REG_IRQ_ENABLE      0x050
+#define ALP_REG_IRQ_STATUS      0x054
+#define ALP_REG_ERR_CORRECTED   0x080
+#define ALP_REG_ERR_UNCORRECTED 0x084
+#define ALP_REG_ERR_TAG         0x088
+#define ALP_REG_ERR_MESH        0x08C
+#define ALP_REG_ERR_AXI         0x090
+#define ALP_REG_ERR_ACCESS      0x094
+#define ALP_REG_MAILBOX(t)      (0x100 + 4 * (t))
+#define ALP_NUM_MAILBOXES       32
+
+#define ALP_CTRL_REG(offset)    (ALP_CTRL_BASE + (offset))
+
+/* register fields */
+#define ALP_ID_VALUE            0x414C5031
+
+#define ALP_CONFIG_QUADS_SHIFT   0
+#define ALP_CONFIG_SLICES_SHIFT  4
+#define ALP_CONFIG_BANKS_SHIFT   8
+#define ALP_CONFIG_CLUSTER_SHIFT 12
+#define ALP_CONFIG_FIELD_MASK    0xF
+
+#define ALP_BOOT_PC_RESET       0x80000000
+#define ALP_MEM_STATUS_READY    0x1
+
+#define ALP_SLICE_SUBST_BITS    3
+#define ALP_SLICE_SUBST_MASK    0x7
+#define ALP_SLICE_SUBST(value, s) (((value) >> (ALP_SLICE_SUBST_BITS * (s))) & ALP_SLICE_SUBST_MASK)
+
+#define ALP_BAR_PRESET_MASK     0xFF
+#define ALP_TICK_PERIOD_RESET   4096
+
+#define ALP_IRQ_UNCORRECTED     0x1
+#define ALP_IRQ_MESH_DROP       0x2
+#define ALP_IRQ_BLOCK_DONE      0x4
+#define ALP_IRQ_BLOCK_ERROR     0x8
+
+/* AXI4-Lite view: bit 21 selects the memory window */
+#define ALP_LITE_WINDOW         0x200000
+#define ALP_LITE_REG(offset)    (offset)
+#define ALP_LITE_MEM(offset)    (ALP_LITE_WINDOW | ((offset) & ALP_OFFSET_MASK))
+
+/* barrier CSR: barrier k owns bits 2k and 2k+1, which take turns as its current and next phase */
+#define ALP_CSR_MBAR            0x7C0
+#define ALP_CSR_MSTERR          0x7C1
+#define ALP_NUM_BARRIERS        4
+#define ALP_MBAR_BIT(k, phase)  (1 << (2 * (k) + (phase)))
+
+/* test convention */
+#define ALP_MAILBOX_PASS        0x600D
+#define ALP_MAILBOX_FAIL(code)  (0xBAD00000 | ((code) & 0xFFFFF))
+
+/* sizes */
+#define ALP_MAX_THREADS         32
+#define ALP_LINE_BYTES          64
+#define ALP_ROW_BYTES           32
+
+#endif
