@@ -1,0 +1,127 @@
+module alp_thread_tb_quad
+  import alp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      [CLUSTER_W-1:0] i_cluster_id,
+    input tid_t                      i_thread_id,
+    input mem_size_t                 i_mem_size,
+    input subst_t                    i_slice_subst,
+
+    input  logic              i_start,
+    input  logic              i_stop,
+    input  logic [      31:0] i_boot_pc,
+    output logic              o_running,
+    output logic              o_stopped,
+    input  logic              i_msip,
+    input  logic              i_tick,
+    input  logic              i_mbar_preset_valid,
+    input  logic [MBAR_W-1:0] i_mbar_preset,
+
+    output logic               o_fetch_valid,
+    output row_t               o_fetch_addr,
+    input  logic               i_fetch_ready,
+    input  logic               i_fetch_rsp_valid,
+    input  logic [FETCH_W-1:0] i_fetch_rsp_data,
+    input  logic               i_fetch_rsp_err,
+    output logic               o_icache_inval,
+
+    output logic  o_req_valid,
+    output creq_t o_req,
+    output tgt_t  o_req_tgt,
+    input  logic  i_req_ready,
+    output logic  o_req_kill,
+
+    input logic  i_lrsp_valid,
+    input crsp_t i_lrsp,
+    input logic  i_rsp_valid,
+    input crsp_t i_rsp,
+
+    // verilator lint_off UNUSEDSIGNAL
+    output logic  o_fpu_req_valid,
+    output freq_t o_fpu_req,
+    input  logic  i_fpu_req_ready,
+    input  logic  i_fpu_rsp_valid,
+    input  frsp_t i_fpu_rsp,
+    output logic  o_fpu_rsp_ready,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic [MBAR_W-1:0] o_mbar,
+    input  logic [MBAR_W-1:0] i_mbar_view
+);
+
+  localparam int unsigned T = THREADS_PER_QUAD;
+
+  logic [1:0] sel;
+  logic [T-1:0] running;
+  logic [T-1:0] stopped;
+  logic [T-1:0] fetch_valid;
+  row_t [T-1:0] fetch_addr;
+  logic [T-1:0] icache_inval;
+  logic [T-1:0] req_valid;
+  creq_t [T-1:0] req;
+  tgt_t [T-1:0] req_tgt;
+  logic [T-1:0] req_kill;
+  logic [T-1:0][MBAR_W-1:0] mbar;
+  logic [T-1:0] one;
+
+  assign sel = i_thread_id[1:0];
+  assign one = T'(1) << sel;
+
+  // the thread named by i_thread_id runs, with the quad's own FPU
+  alp_quad u_quad (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cluster_id       (i_cluster_id),
+      .i_quad_id          (i_thread_id[TID_W-1:2]),
+      .i_mem_size         (i_mem_size),
+      .i_slice_subst      (i_slice_subst),
+      .i_start            (one & {T{i_start}}),
+      .i_stop             (one & {T{i_stop}}),
+      .i_boot_pc          (i_boot_pc),
+      .o_running          (running),
+      .o_stopped          (stopped),
+      .i_msip             (one & {T{i_msip}}),
+      .i_tick             (i_tick),
+      .i_mbar_preset_valid(one & {T{i_mbar_preset_valid}}),
+      .i_mbar_preset      (i_mbar_preset),
+      .o_fetch_valid      (fetch_valid),
+      .o_fetch_addr       (fetch_addr),
+      .i_fetch_ready      (one & {T{i_fetch_ready}}),
+      .i_fetch_rsp_valid  (one & {T{i_fetch_rsp_valid}}),
+      .i_fetch_rsp_data   ({T{i_fetch_rsp_data}}),
+      .i_fetch_rsp_err    ({T{i_fetch_rsp_err}}),
+      .o_icache_inval     (icache_inval),
+      .o_req_valid        (req_valid),
+      .o_req              (req),
+      .o_req_tgt          (req_tgt),
+      .i_req_ready        (one & {T{i_req_ready}}),
+      .o_req_kill         (req_kill),
+      .i_lrsp_valid       (one & {T{i_lrsp_valid}}),
+      .i_lrsp             ({T{i_lrsp}}),
+      .i_rsp_valid        (one & {T{i_rsp_valid}}),
+      .i_rsp              ({T{i_rsp}}),
+      .o_mbar             (mbar),
+      .i_mbar_view        ({T{i_mbar_view}})
+  );
+
+  assign o_running = running[sel];
+  assign o_stopped = stopped[sel];
+  assign o_fetch_valid = fetch_valid[sel];
+  assign o_fetch_addr = fetch_addr[sel];
+  assign o_icache_inval = icache_inval[sel];
+  assign o_req_valid = req_valid[sel];
+  assign o_req = req[sel];
+  assign o_req_tgt = req_tgt[sel];
+  assign o_req_kill = req_kill[sel];
+  assign o_mbar = mbar[sel];
+
+  assign o_fpu_req_valid = 1'b0;
+  assign o_fpu_req = '0;
+  assign o_fpu_rsp_ready = 1'b0;
+
+  // the other threads stay stopped
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stopped | one) == '1);
+
+endmodule

@@ -1,0 +1,1011 @@
+#include <cfenv>
+#include <cinttypes>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+// the same bench drives one thread, or one thread of a quad with the quad's own FPU
+#ifdef TB_QUAD
+#include "Valp_thread_tb_quad.h"
+#include "Valp_thread_tb_quad___024root.h"
+#include "Valp_thread_tb_quad_alp_thread.h"
+using Top = Valp_thread_tb_quad;
+// thread 5 is thread 1 of quad 1
+#define SIG(name) \
+  __PVT__alp_thread_tb_quad__DOT__u_quad__DOT__g_thread__BRA__1__KET____DOT__u_thread->name
+#else
+#include "Valp_thread.h"
+#include "Valp_thread___024root.h"
+using Top = Valp_thread;
+#define SIG(name) alp_thread__DOT__##name
+#endif
+
+namespace {
+
+constexpr uint32_t kMemSize = 2u << 20;
+constexpr uint64_t kLocalBase = 0x80000000ull;
+constexpr uint32_t kPoisonBase = 0x1FF000;  // 2 KB below the end of local memory read poisoned
+constexpr uint32_t kMemSizeSeen = 0x1FF800;  // the last 2 KB of offsets are beyond MEM_SIZE
+constexpr uint32_t kMailbox = 0x100;
+constexpr uint32_t kMsipSet = 0x020;
+constexpr uint32_t kMsipClear = 0x024;
+constexpr uint32_t kMsip = 0x028;
+constexpr unsigned kClusterId = 2;
+constexpr unsigned kThreadId = 5;
+constexpr unsigned kRemoteServed = 5;  // remote cluster that answers
+constexpr unsigned kRemoteSilent = 6;  // remote cluster that never answers
+constexpr unsigned kTickPeriod = 64;
+constexpr unsigned kDisabledSlice = 7;
+constexpr uint32_t kRestartCode = 0x5707;  // mailbox value that asks for a stop and a restart
+constexpr uint32_t kPreset = 0x5A;
+
+enum Mop { MOP_LOAD, MOP_STORE, MOP_LR, MOP_SC, MOP_AMO, MOP_CBO_CLEAN, MOP_CBO_FLUSH, MOP_CBO_INVAL };
+enum Space { SPACE_MEM, SPACE_SCRATCH, SPACE_SLICE_REG, SPACE_CTRL, SPACE_REMOTE };
+
+// packed-struct fields, least significant first, as laid out by alp_pkg
+struct Field {
+  unsigned lsb;
+  unsigned width;
+};
+
+uint64_t get_bits(const uint32_t* words, Field f) {
+  uint64_t v = 0;
+  for (unsigned i = 0; i < f.width; i++) {
+    unsigned b = f.lsb + i;
+    v |= uint64_t((words[b / 32] >> (b % 32)) & 1u) << i;
+  }
+  return v;
+}
+
+void set_bits(uint32_t* words, Field f, uint64_t v) {
+  for (unsigned i = 0; i < f.width; i++) {
+    unsigned b = f.lsb + i;
+    words[b / 32] = (words[b / 32] & ~(1u << (b % 32))) | (uint32_t((v >> i) & 1u) << (b % 32));
+  }
+}
+
+// creq_t: op amo size space addr wdata wpoison src{mesh,id} slot gen epoch (MSB first)
+struct CreqLayout {
+  Field epoch{0, 2}, gen{2, 2}, slot{4, 2}, src_id{6, 5}, src_mesh{11, 1}, wpoison{12, 1},
+      wdata{13, 64}, addr{77, 32}, space{109, 3}, size{112, 2}, amo{114, 4}, op{118, 4};
+} creq;
+// crsp_t: dst{mesh,id} ack slot gen epoch data poison err
+struct CrspLayout {
+  Field err{0, 1}, poison{1, 1}, data{2, 64}, epoch{66, 2}, gen{68, 2}, slot{70, 2}, ack{72, 1},
+      dst_id{73, 5}, dst_mesh{78, 1};
+} crsp;
+// freq_t: op dbl rm ifmt a b c rd rd_fp
+struct FreqLayout {
+  Field rd_fp{0, 1}, rd{1, 5}, c{6, 64}, b{70, 64}, a{134, 64}, ifmt{198, 2}, rm{200, 3},
+      dbl{203, 1}, op{204, 5};
+} freq;
+// frsp_t: data flags rd rd_fp
+struct FrspLayout {
+  Field rd_fp{0, 1}, rd{1, 5}, flags{6, 5}, data{11, 64};
+} frsp;
+
+struct Request {
+  unsigned op, amo, size, space;
+  uint32_t addr;
+  uint64_t wdata;
+  bool wpoison;
+  unsigned slot, gen, epoch;
+  unsigned tgt;
+  uint64_t cycle;
+};
+
+struct Response {
+  uint64_t due;
+  bool ack;
+  unsigned slot, gen, epoch;
+  uint64_t data;
+  bool poison, err;
+};
+
+struct FpuResult {
+  uint64_t due;
+  uint64_t data;
+  unsigned flags, rd;
+  bool rd_fp;
+};
+
+std::mt19937_64 rng;
+unsigned rand_below(unsigned n) { return unsigned(rng() % n); }
+bool chance(unsigned percent) { return rand_below(100) < percent; }
+
+// ------------------------------------------------------------------------------------------
+// FPU reference: host arithmetic with RISC-V NaN, saturation and flag rules
+
+constexpr uint32_t kNanS = 0x7FC00000u;
+constexpr uint64_t kNanD = 0x7FF8000000000000ull;
+enum { FL_NX = 1, FL_UF = 2, FL_OF = 4, FL_DZ = 8, FL_NV = 16 };
+
+float as_f(uint64_t v) {
+  uint32_t w = (uint32_t(v >> 32) == 0xFFFFFFFFu) ? uint32_t(v) : kNanS;
+  float f;
+  memcpy(&f, &w, 4);
+  return f;
+}
+double as_d(uint64_t v) {
+  double d;
+  memcpy(&d, &v, 8);
+  return d;
+}
+uint64_t box_f(float f) {
+  uint32_t w;
+  memcpy(&w, &f, 4);
+  if (std::isnan(f)) w = kNanS;
+  return 0xFFFFFFFF00000000ull | w;
+}
+uint64_t bits_d(double d) {
+  uint64_t v;
+  memcpy(&v, &d, 8);
+  if (std::isnan(d)) v = kNanD;
+  return v;
+}
+bool is_snan_f(uint64_t v) {
+  uint32_t w = (uint32_t(v >> 32) == 0xFFFFFFFFu) ? uint32_t(v) : kNanS;
+  return ((w >> 23) & 0xFF) == 0xFF && (w & 0x7FFFFF) && !(w & 0x400000);
+}
+bool is_snan_d(uint64_t v) {
+  return ((v >> 52) & 0x7FF) == 0x7FF && (v & 0xFFFFFFFFFFFFFull) && !(v & (1ull << 51));
+}
+
+unsigned host_flags() {
+  unsigned f = 0;
+  if (fetestexcept(FE_INEXACT)) f |= FL_NX;
+  if (fetestexcept(FE_UNDERFLOW)) f |= FL_UF;
+  if (fetestexcept(FE_OVERFLOW)) f |= FL_OF;
+  if (fetestexcept(FE_DIVBYZERO)) f |= FL_DZ;
+  if (fetestexcept(FE_INVALID)) f |= FL_NV;
+  return f;
+}
+
+void set_round(unsigned rm) {
+  static const int modes[] = {FE_TONEAREST, FE_TOWARDZERO, FE_DOWNWARD, FE_UPWARD};
+  fesetround(rm < 4 ? modes[rm] : FE_TONEAREST);
+}
+
+// round to an integer in the given RISC-V mode; RMM is done by hand
+long double round_int(long double x, unsigned rm) {
+  if (rm == 4) return roundl(x);
+  set_round(rm);
+  return nearbyintl(x);
+}
+
+uint64_t convert_to_int(long double x, bool nan, unsigned ifmt, unsigned rm, unsigned* flags) {
+  const long double lo[] = {-2147483648.0L, 0.0L, -9223372036854775808.0L, 0.0L};
+  const long double hi[] = {2147483647.0L, 4294967295.0L, 9223372036854775807.0L,
+                            18446744073709551615.0L};
+  const uint64_t max[] = {0x7FFFFFFFull, 0xFFFFFFFFull, 0x7FFFFFFFFFFFFFFFull, ~0ull};
+  const uint64_t min[] = {0x80000000ull, 0, 0x8000000000000000ull, 0};
+  uint64_t r;
+  if (nan) {
+    *flags = FL_NV;
+    r = max[ifmt];
+  } else {
+    long double y = round_int(x, rm);
+    if (y < lo[ifmt]) {
+      *flags = FL_NV;
+      r = min[ifmt];
+    } else if (y > hi[ifmt]) {
+      *flags = FL_NV;
+      r = max[ifmt];
+    } else {
+      *flags = (y != x) ? FL_NX : 0;
+      if (ifmt & 1) {
+        r = uint64_t(y);
+      } else {
+        r = uint64_t(int64_t(y));
+      }
+    }
+  }
+  if (ifmt < 2) r = uint64_t(int64_t(int32_t(uint32_t(r))));
+  return r;
+}
+
+FpuResult fpu_execute(const uint32_t* w) {
+  unsigned op = get_bits(w, freq.op), rm = get_bits(w, freq.rm), ifmt = get_bits(w, freq.ifmt);
+  bool dbl = get_bits(w, freq.dbl);
+  uint64_t a = get_bits(w, freq.a), b = get_bits(w, freq.b), c = get_bits(w, freq.c);
+  FpuResult r{};
+  r.rd = get_bits(w, freq.rd);
+  r.rd_fp = get_bits(w, freq.rd_fp);
+  unsigned flags = 0;
+  feclearexcept(FE_ALL_EXCEPT);
+  set_round(rm == 4 ? 0 : rm);
+  enum { ADD, SUB, MUL, MADD, MSUB, NMSUB, NMADD, MIN, MAX, EQ, LT, LE, F2F, F2I, I2F, DIV, SQRT,
+         IDIV, IDIVU, IREM, IREMU };
+  switch (op) {
+    case ADD: case SUB: case MUL: case DIV: case SQRT: case MADD: case MSUB: case NMSUB:
+    case NMADD: {
+      if (dbl) {
+        double x = as_d(a), y = as_d(b), z = as_d(c), v = 0;
+        switch (op) {
+          case ADD: v = x + y; break;
+          case SUB: v = x - y; break;
+          case MUL: v = x * y; break;
+          case DIV: v = x / y; break;
+          case SQRT: v = sqrt(x); break;
+          case MADD: v = fma(x, y, z); break;
+          case MSUB: v = fma(x, y, -z); break;
+          case NMSUB: v = fma(-x, y, z); break;
+          default: v = fma(-x, y, -z); break;
+        }
+        r.data = bits_d(v);
+      } else {
+        float x = as_f(a), y = as_f(b), z = as_f(c), v = 0;
+        switch (op) {
+          case ADD: v = x + y; break;
+          case SUB: v = x - y; break;
+          case MUL: v = x * y; break;
+          case DIV: v = x / y; break;
+          case SQRT: v = sqrtf(x); break;
+          case MADD: v = fmaf(x, y, z); break;
+          case MSUB: v = fmaf(x, y, -z); break;
+          case NMSUB: v = fmaf(-x, y, z); break;
+          default: v = fmaf(-x, y, -z); break;
+        }
+        r.data = box_f(v);
+      }
+      flags = host_flags();
+      break;
+    }
+    case MIN: case MAX: {
+      bool snan = dbl ? (is_snan_d(a) || is_snan_d(b)) : (is_snan_f(a) || is_snan_f(b));
+      if (dbl) {
+        double x = as_d(a), y = as_d(b), v;
+        if (std::isnan(x) && std::isnan(y)) v = NAN;
+        else if (std::isnan(x)) v = y;
+        else if (std::isnan(y)) v = x;
+        else if (x == y) v = (op == MIN) == bool(std::signbit(x)) ? x : y;
+        else v = (op == MIN) ? (x < y ? x : y) : (x > y ? x : y);
+        r.data = bits_d(v);
+      } else {
+        float x = as_f(a), y = as_f(b), v;
+        if (std::isnan(x) && std::isnan(y)) v = NAN;
+        else if (std::isnan(x)) v = y;
+        else if (std::isnan(y)) v = x;
+        else if (x == y) v = (op == MIN) == bool(std::signbit(x)) ? x : y;
+        else v = (op == MIN) ? (x < y ? x : y) : (x > y ? x : y);
+        r.data = box_f(v);
+      }
+      flags = snan ? FL_NV : 0;
+      break;
+    }
+    case EQ: case LT: case LE: {
+      long double x = dbl ? (long double)as_d(a) : (long double)as_f(a);
+      long double y = dbl ? (long double)as_d(b) : (long double)as_f(b);
+      bool nan = std::isnan(x) || std::isnan(y);
+      bool snan = dbl ? (is_snan_d(a) || is_snan_d(b)) : (is_snan_f(a) || is_snan_f(b));
+      if (op == EQ) {
+        r.data = !nan && x == y;
+        flags = snan ? FL_NV : 0;
+      } else {
+        r.data = !nan && (op == LT ? x < y : x <= y);
+        flags = nan ? FL_NV : 0;
+      }
+      break;
+    }
+    case F2F: {
+      if (dbl) {
+        float x = as_f(a);
+        r.data = bits_d(double(x));
+        flags = is_snan_f(a) ? FL_NV : 0;
+      } else {
+        double x = as_d(a);
+        float v = float(x);
+        r.data = box_f(v);
+        flags = host_flags();
+      }
+      break;
+    }
+    case F2I: {
+      long double x = dbl ? (long double)as_d(a) : (long double)as_f(a);
+      r.data = convert_to_int(x, std::isnan(x), ifmt, rm, &flags);
+      break;
+    }
+    case I2F: {
+      long double x;
+      switch (ifmt) {
+        case 0: x = (long double)int32_t(uint32_t(a)); break;
+        case 1: x = (long double)uint32_t(a); break;
+        case 2: x = (long double)int64_t(a); break;
+        default: x = (long double)a; break;
+      }
+      if (dbl) {
+        double v = (rm == 4) ? double(x) : double(x);
+        r.data = bits_d(v);
+      } else {
+        float v = float(x);
+        r.data = box_f(v);
+      }
+      flags = host_flags();
+      break;
+    }
+    default: {
+      bool word = (ifmt == 0);
+      int64_t sa = word ? int64_t(int32_t(a)) : int64_t(a);
+      int64_t sb = word ? int64_t(int32_t(b)) : int64_t(b);
+      uint64_t ua = word ? uint64_t(uint32_t(a)) : a;
+      uint64_t ub = word ? uint64_t(uint32_t(b)) : b;
+      int64_t smin = word ? int64_t(INT32_MIN) : INT64_MIN;
+      uint64_t v;
+      switch (op) {
+        case IDIV: v = (sb == 0) ? ~0ull : (sa == smin && sb == -1) ? uint64_t(sa) : uint64_t(sa / sb); break;
+        case IDIVU: v = (ub == 0) ? ~0ull : ua / ub; break;
+        case IREM: v = (sb == 0) ? uint64_t(sa) : (sa == smin && sb == -1) ? 0 : uint64_t(sa % sb); break;
+        default: v = (ub == 0) ? ua : ua % ub; break;
+      }
+      if (word) v = uint64_t(int64_t(int32_t(uint32_t(v))));
+      r.data = v;
+      break;
+    }
+  }
+  fesetround(FE_TONEAREST);
+  r.flags = flags;
+  return r;
+}
+
+// ------------------------------------------------------------------------------------------
+
+class Bench {
+ public:
+  Bench(const std::string& image, uint64_t seed, uint64_t max_cycles)
+      : max_cycles_(max_cycles), mem_(kMemSize, 0), remote_(kMemSize, 0),
+        scratch_(8 * 32768, 0), poison_(kMemSize / 8, false), remote_poison_(kMemSize / 8, false) {
+    rng.seed(seed);
+    FILE* f = fopen(image.c_str(), "rb");
+    if (!f) {
+      fprintf(stderr, "cannot open %s\n", image.c_str());
+      exit(2);
+    }
+    size_t n = fread(mem_.data(), 1, kMemSize, f);
+    fclose(f);
+    loaded_ = n;
+    for (uint32_t a = kPoisonBase; a < kMemSize; a += 8) poison_[a / 8] = true;
+    top_ = new Top;
+  }
+
+  ~Bench() { delete top_; }
+
+  int run();
+
+ private:
+  void drive();
+  void sample();
+  void perform(const Request& r);
+  void clear_in_flight();
+  unsigned expected_target(const Request& r);
+  void respond(const Request& r, uint64_t data, bool poison, bool err, bool ack);
+  uint64_t mem_read(std::vector<uint8_t>& m, uint32_t off, unsigned size);
+  void mem_write(std::vector<uint8_t>& m, uint32_t off, unsigned size, uint64_t v);
+  void trace();
+  void fail(const char* msg) {
+    if (!error_) fprintf(stderr, "ERROR cycle %" PRIu64 ": %s\n", cycle_, msg);
+    error_ = true;
+  }
+
+  Top* top_;
+  uint64_t cycle_ = 0;
+  uint64_t max_cycles_;
+  size_t loaded_;
+  bool error_ = false;
+  bool done_ = false;
+  bool restart_ = false;
+  uint32_t result_ = 0;
+
+  std::vector<uint8_t> mem_, remote_, scratch_;
+  std::vector<bool> poison_, remote_poison_;
+  uint32_t mailbox_[32] = {};
+  uint32_t msip_ = 0;
+  bool reservation_valid_ = false;
+  uint32_t reservation_ = 0;
+
+  // fetch
+  std::deque<std::pair<uint64_t, uint32_t>> fetch_q_;
+  bool fetch_ready_ = false;
+
+  // requests
+  bool req_ready_ = false;
+  bool last_handshake_ = false;
+  bool last_counted_ = false;
+  uint32_t launch_insn_ = 0;
+  Request last_req_{};
+  std::deque<Response> local_q_, switch_q_;
+  std::vector<Response> delayed_;
+  Response lrsp_{}, rsp_{};
+  bool lrsp_valid_ = false, rsp_valid_ = false;
+  unsigned outstanding_ = 0;
+  bool aq_pending_ = false;
+  unsigned aq_slot_ = 0;
+
+  // fpu
+  std::deque<FpuResult> fpu_q_;
+  bool fpu_req_ready_ = false;
+
+  // mbar view: the barrier OR of this thread alone, three cycles late
+  uint32_t mbar_pipe_[3] = {};
+
+  // load-to-use: retire cycle of the last load from the own slice
+  uint64_t last_load_retire_ = 0;
+  unsigned last_load_rd_ = 0;
+  bool last_load_valid_ = false;
+  uint64_t best_load_use_ = ~0ull;
+  uint64_t best_chase_ = ~0ull;
+  uint64_t retired_ = 0;
+  unsigned tick_count_ = 0;
+  unsigned restarts_ = 0;
+  uint64_t traps_ = 0;
+  uint64_t fetches_ = 0;
+  unsigned resets_ = 0;
+
+ public:
+  bool verbose_ = false;
+  bool measure_ = false;
+  unsigned irq_period_ = 0;
+  uint64_t reset_at_ = 0;
+};
+
+// placement written from the address map: tag rules, line hash and slice substitution
+unsigned Bench::expected_target(const Request& r) {
+  unsigned own_quad = kThreadId >> 2;
+  auto subst = [](unsigned slice) { return slice == kDisabledSlice ? 0u : slice; };
+  switch (r.space) {
+    case SPACE_CTRL:
+      return 8;
+    case SPACE_REMOTE:
+      return 9;
+    case SPACE_SLICE_REG:
+      return (r.addr >> 12) & 7;
+    case SPACE_SCRATCH:
+      return ((r.addr & 0xFFFC0000u) == 0x40000000u) ? ((r.addr >> 15) & 7) : own_quad;
+    default: {
+      unsigned tag = (r.addr >> 21) & 31;
+      unsigned line = (r.addr >> 6) & 0x7FFF;
+      unsigned hash = 0;
+      for (int i = 0; i < 5; i++) hash ^= (line >> (3 * i)) & 7;
+      unsigned slice;
+      if (tag == 0) slice = own_quad;
+      else if (tag == 1) slice = hash;
+      else if ((tag >> 1) == 1) slice = ((tag & 1) << 2) | (hash & 3);
+      else if ((tag >> 2) == 1) slice = ((tag & 3) << 1) | (hash & 1);
+      else slice = tag & 7;
+      return subst(slice);
+    }
+  }
+}
+
+void Bench::clear_in_flight() {
+  fetch_q_.clear();
+  local_q_.clear();
+  switch_q_.clear();
+  delayed_.clear();
+  fpu_q_.clear();
+  last_handshake_ = false;
+  outstanding_ = 0;
+  aq_pending_ = false;
+  reservation_valid_ = false;
+  msip_ = 0;
+  for (auto& m : mbar_pipe_) m = 0;
+}
+
+uint64_t Bench::mem_read(std::vector<uint8_t>& m, uint32_t off, unsigned size) {
+  uint64_t v = 0;
+  for (unsigned i = 0; i < (1u << size); i++) v |= uint64_t(m[(off + i) % m.size()]) << (8 * i);
+  return v;
+}
+
+void Bench::mem_write(std::vector<uint8_t>& m, uint32_t off, unsigned size, uint64_t v) {
+  for (unsigned i = 0; i < (1u << size); i++) m[(off + i) % m.size()] = uint8_t(v >> (8 * i));
+}
+
+void Bench::respond(const Request& r, uint64_t data, bool poison, bool err, bool ack) {
+  Response p{};
+  p.ack = ack;
+  p.slot = r.slot;
+  p.gen = r.gen;
+  p.epoch = r.epoch;
+  unsigned bytes = 1u << r.size;
+  p.data = (bytes == 8) ? data : (data & ((1ull << (8 * bytes)) - 1));
+  p.poison = poison;
+  p.err = err;
+  bool local = (r.tgt == (kThreadId >> 2));
+  if (local) {
+    // the own slice answers in the second cycle after the handshake at the earliest
+    p.due = r.cycle + 2 + (chance(70) ? 0 : rand_below(4));
+    local_q_.push_back(p);
+  } else if (r.space == SPACE_REMOTE) {
+    p.due = r.cycle + 20 + rand_below(20);
+    delayed_.push_back(p);
+  } else {
+    p.due = r.cycle + 5 + (chance(60) ? 0 : rand_below(6));
+    switch_q_.push_back(p);
+  }
+}
+
+static uint64_t amo_apply(unsigned amo, unsigned size, uint64_t old, uint64_t src) {
+  bool word = (size == 2);
+  int64_t so = word ? int64_t(int32_t(old)) : int64_t(old);
+  int64_t ss = word ? int64_t(int32_t(src)) : int64_t(src);
+  uint64_t uo = word ? uint64_t(uint32_t(old)) : old;
+  uint64_t us = word ? uint64_t(uint32_t(src)) : src;
+  switch (amo) {
+    case 0: return src;
+    case 1: return old + src;
+    case 2: return old ^ src;
+    case 3: return old & src;
+    case 4: return old | src;
+    case 5: return so < ss ? old : src;
+    case 6: return so > ss ? old : src;
+    case 7: return uo < us ? old : src;
+    default: return uo > us ? old : src;
+  }
+}
+
+void Bench::perform(const Request& r) {
+  bool store_type = (r.op == MOP_STORE) || (r.op >= MOP_CBO_CLEAN);
+  if (r.space == SPACE_CTRL) {
+    uint32_t off = r.addr & 0xFFF;
+    if (r.op == MOP_STORE) {
+      if (off >= kMailbox && off < kMailbox + 128) {
+        unsigned t = (off - kMailbox) / 4;
+        mailbox_[t] = uint32_t(r.wdata);
+        if (t == kThreadId && uint32_t(r.wdata) == kRestartCode) {
+          restart_ = true;
+        } else if (t == kThreadId) {
+          done_ = true;
+          result_ = uint32_t(r.wdata);
+        }
+      } else if (off == kMsipSet) {
+        msip_ |= uint32_t(r.wdata);
+      } else if (off == kMsipClear) {
+        msip_ &= ~uint32_t(r.wdata);
+      }
+      respond(r, 0, false, false, true);
+    } else {
+      uint64_t v = 0;
+      if (off == 0) v = 0x414C5031;
+      else if (off == kMsip) v = msip_;
+      else if (off >= kMailbox && off < kMailbox + 128) v = mailbox_[(off - kMailbox) / 4];
+      respond(r, v, false, false, false);
+    }
+    return;
+  }
+  if (r.space == SPACE_SLICE_REG) {
+    respond(r, 0, false, false, store_type);
+    return;
+  }
+  std::vector<uint8_t>* m = &mem_;
+  std::vector<bool>* pois = &poison_;
+  uint32_t off = r.addr & (kMemSize - 1);
+  if (r.space == SPACE_SCRATCH) {
+    m = &scratch_;
+    pois = nullptr;
+    unsigned slice = ((r.addr & 0xFFFC0000u) == 0x40000000u) ? ((r.addr >> 15) & 7) : (kThreadId >> 2);
+    off = slice * 32768 + (r.addr & 0x7FFF);
+  } else if (r.space == SPACE_REMOTE) {
+    unsigned cluster = (r.addr >> 26) & 15;
+    if (cluster == kRemoteSilent) return;
+    if (cluster != kRemoteServed) {
+      respond(r, 0, !store_type, store_type, store_type);
+      return;
+    }
+    m = &remote_;
+    pois = &remote_poison_;
+  }
+  bool poisoned = pois && (*pois)[off / 8];
+  switch (r.op) {
+    case MOP_LOAD:
+      respond(r, mem_read(*m, off, r.size), poisoned, false, false);
+      break;
+    case MOP_STORE:
+      mem_write(*m, off, r.size, r.wdata);
+      if (pois) (*pois)[off / 8] = (r.size == 3) ? r.wpoison : poisoned;
+      if (reservation_valid_ && (reservation_ >> 3) == (r.addr >> 3)) reservation_valid_ = false;
+      respond(r, 0, false, false, true);
+      break;
+    case MOP_LR:
+      reservation_valid_ = true;
+      reservation_ = r.addr;
+      respond(r, mem_read(*m, off, r.size), poisoned, false, false);
+      break;
+    case MOP_SC:
+      if (reservation_valid_ && reservation_ == r.addr && !poisoned) {
+        mem_write(*m, off, r.size, r.wdata);
+        respond(r, 0, false, false, false);
+      } else {
+        respond(r, 1, false, false, false);
+      }
+      reservation_valid_ = false;
+      break;
+    case MOP_AMO: {
+      uint64_t old = mem_read(*m, off, r.size);
+      if (!poisoned) mem_write(*m, off, r.size, amo_apply(r.amo, r.size, old, r.wdata));
+      respond(r, old, poisoned, false, false);
+      break;
+    }
+    default:
+      respond(r, 0, false, false, true);
+      break;
+  }
+}
+
+void Bench::drive() {
+  // fetch
+  fetch_ready_ = chance(80);
+  top_->i_fetch_ready = fetch_ready_;
+  top_->i_fetch_rsp_valid = 0;
+  if (!fetch_q_.empty() && fetch_q_.front().first <= cycle_) {
+    uint32_t row = fetch_q_.front().second;
+    uint32_t off = row * 32;
+    top_->i_fetch_rsp_valid = 1;
+    bool err = false;
+    for (unsigned i = 0; i < 8; i++) {
+      top_->i_fetch_rsp_data[i] = uint32_t(mem_read(mem_, off + 4 * i, 2));
+    }
+    // a block in the poisoned region arrives with an error
+    err = (off >= kPoisonBase);
+    top_->i_fetch_rsp_err = err;
+    fetch_q_.pop_front();
+  }
+
+  // request port
+  req_ready_ = chance(75);
+  top_->i_req_ready = req_ready_;
+
+  // responses
+  lrsp_valid_ = false;
+  rsp_valid_ = false;
+  for (size_t i = 0; i < delayed_.size(); i++) {
+    if (delayed_[i].due <= cycle_) {
+      switch_q_.push_back(delayed_[i]);
+      delayed_.erase(delayed_.begin() + i);
+      break;
+    }
+  }
+  if (!local_q_.empty() && local_q_.front().due <= cycle_) {
+    lrsp_ = local_q_.front();
+    local_q_.pop_front();
+    lrsp_valid_ = true;
+  }
+  if (!switch_q_.empty() && switch_q_.front().due <= cycle_) {
+    rsp_ = switch_q_.front();
+    switch_q_.pop_front();
+    rsp_valid_ = true;
+  }
+  auto put = [](uint32_t* w, const Response& p) {
+    memset(w, 0, 12);
+    set_bits(w, crsp.dst_id, kThreadId);
+    set_bits(w, crsp.ack, p.ack);
+    set_bits(w, crsp.slot, p.slot);
+    set_bits(w, crsp.gen, p.gen);
+    set_bits(w, crsp.epoch, p.epoch);
+    set_bits(w, crsp.data, p.data);
+    set_bits(w, crsp.poison, p.poison);
+    set_bits(w, crsp.err, p.err);
+  };
+  top_->i_lrsp_valid = lrsp_valid_;
+  top_->i_rsp_valid = rsp_valid_;
+  put(top_->i_lrsp.data(), lrsp_valid_ ? lrsp_ : Response{});
+  put(top_->i_rsp.data(), rsp_valid_ ? rsp_ : Response{});
+  for (int k = 0; k < 2; k++) {
+    const Response& p = k ? rsp_ : lrsp_;
+    bool v = k ? rsp_valid_ : lrsp_valid_;
+    if (!v) continue;
+    if (outstanding_ == 0) fail("response without a request");
+    else outstanding_--;
+    if (!p.ack) {
+      if (aq_pending_ && p.slot == aq_slot_) aq_pending_ = false;
+    }
+  }
+
+  // fpu
+  fpu_req_ready_ = chance(70);
+  top_->i_fpu_req_ready = fpu_req_ready_;
+  top_->i_fpu_rsp_valid = 0;
+  if (!fpu_q_.empty() && fpu_q_.front().due <= cycle_) {
+    const FpuResult& r = fpu_q_.front();
+    uint32_t* w = top_->i_fpu_rsp.data();
+    memset(w, 0, 12);
+    set_bits(w, frsp.data, r.data);
+    set_bits(w, frsp.flags, r.flags);
+    set_bits(w, frsp.rd, r.rd);
+    set_bits(w, frsp.rd_fp, r.rd_fp);
+    top_->i_fpu_rsp_valid = 1;
+  }
+
+  // random software interrupts, cleared by the program through MSIP_CLEAR
+  if (irq_period_ && !((msip_ >> kThreadId) & 1) && rand_below(irq_period_) == 0) {
+    msip_ |= 1u << kThreadId;
+  }
+  top_->i_msip = (msip_ >> kThreadId) & 1;
+  tick_count_ = (tick_count_ + 1) % kTickPeriod;
+  top_->i_tick = (tick_count_ == 0);
+  top_->i_mbar_view = mbar_pipe_[2];
+}
+
+void Bench::sample() {
+  // fetch handshake
+  if (top_->o_fetch_valid && fetch_ready_) {
+    fetch_q_.push_back({cycle_ + 1 + rand_below(3), uint32_t(top_->o_fetch_addr)});
+    fetches_++;
+    if (verbose_) printf("%8" PRIu64 "   fetch %05x\n", cycle_, unsigned(top_->o_fetch_addr));
+  }
+
+  // the request accepted in the previous cycle is performed unless it is cancelled now
+  if (last_handshake_) {
+    if (top_->o_req_kill) {
+      if (last_counted_) outstanding_--;
+      if (aq_pending_ && last_req_.slot == aq_slot_) aq_pending_ = false;
+    } else {
+      perform(last_req_);
+    }
+  } else if (top_->o_req_kill) {
+    fail("o_req_kill without a handshake in the previous cycle");
+  }
+  last_handshake_ = false;
+  if (top_->o_req_valid && req_ready_) {
+    const uint32_t* w = top_->o_req.data();
+    Request r{};
+    r.op = get_bits(w, creq.op);
+    r.amo = get_bits(w, creq.amo);
+    r.size = get_bits(w, creq.size);
+    r.space = get_bits(w, creq.space);
+    r.addr = get_bits(w, creq.addr);
+    r.wdata = get_bits(w, creq.wdata);
+    r.wpoison = get_bits(w, creq.wpoison);
+    r.slot = get_bits(w, creq.slot);
+    r.gen = get_bits(w, creq.gen);
+    r.epoch = get_bits(w, creq.epoch);
+    r.tgt = top_->o_req_tgt;
+    r.cycle = cycle_;
+    if (get_bits(w, creq.src_id) != kThreadId || get_bits(w, creq.src_mesh)) fail("bad source");
+    if (r.tgt != expected_target(r)) fail("request sent to the wrong target");
+    bool atomic = (r.op == MOP_LR) || (r.op == MOP_SC) || (r.op == MOP_AMO);
+    if (aq_pending_) fail("request sent while an acquire is outstanding");
+    // aq and rl are not in the request: take them from the instruction that launched it
+    uint32_t insn = top_->rootp->SIG(u_lsu__DOT__launch_valid_r)
+                        ? launch_insn_
+                        : top_->rootp->SIG(mem_insn_r);
+    bool aq = atomic && ((insn >> 26) & 1);
+    bool rl = atomic && ((insn >> 25) & 1);
+    if (rl && outstanding_ != 0) fail(".rl request sent while earlier accesses are outstanding");
+    if (aq) {
+      aq_pending_ = true;
+      aq_slot_ = r.slot;
+    }
+    // requests to the silent cluster never get an answer and are not counted
+    last_counted_ = !((r.space == SPACE_REMOTE) && (((r.addr >> 26) & 15) == kRemoteSilent));
+    if (last_counted_) outstanding_++;
+    last_req_ = r;
+    last_handshake_ = true;
+  }
+  if (top_->o_req_valid && !top_->rootp->SIG(u_lsu__DOT__launch_valid_r)) {
+    launch_insn_ = top_->rootp->SIG(mem_insn_r);
+  }
+
+  // fpu
+  if (top_->o_fpu_req_valid && fpu_req_ready_) {
+    FpuResult r = fpu_execute(top_->o_fpu_req.data());
+    r.due = cycle_ + 2 + rand_below(8);
+    if (!fpu_q_.empty() && r.due < fpu_q_.back().due) r.due = fpu_q_.back().due;
+    fpu_q_.push_back(r);
+  }
+  if (top_->i_fpu_rsp_valid && top_->o_fpu_rsp_ready) fpu_q_.pop_front();
+
+  for (int i = 2; i > 0; i--) mbar_pipe_[i] = mbar_pipe_[i - 1];
+  mbar_pipe_[0] = top_->o_mbar;
+  trace();
+}
+
+void Bench::trace() {
+  auto* root = top_->rootp;
+  if (verbose_) {
+    for (int p = 0; p < 2; p++) {
+      if ((root->SIG(trace_wb_valid) >> p) & 1) {
+        printf("%8" PRIu64 "   port %d %c%-2u = %016" PRIx64 "%s\n", cycle_, p,
+               ((root->SIG(trace_wb_fp) >> p) & 1) ? 'f' : 'x',
+               unsigned((root->SIG(trace_wb_rd) >> (5 * p)) & 31),
+               (uint64_t(root->SIG(trace_wb_data)[2 * p + 1]) << 32) |
+                   root->SIG(trace_wb_data)[2 * p],
+               ((root->SIG(trace_wb_poison) >> p) & 1) ? " poison" : "");
+      }
+    }
+  }
+  if (!root->SIG(trace_retire_valid)) return;
+  uint32_t insn = root->SIG(trace_retire_insn);
+  bool trap = root->SIG(trace_retire_trap);
+  if (verbose_) {
+    printf("%8" PRIu64 " %016" PRIx64 " %08x%s\n", cycle_,
+           uint64_t(root->SIG(trace_retire_pc)), insn, trap ? " trap" : "");
+  }
+  if (!trap) retired_++;
+  if (trap) traps_++;
+  // load-to-use: a dependent instruction retiring right behind a load from the own slice
+  unsigned opcode = insn & 0x7F;
+  unsigned rs1 = (insn >> 15) & 31, rs2 = (insn >> 20) & 31, rd = (insn >> 7) & 31;
+  bool uses = (opcode == 0x33 || opcode == 0x3B) ? (rs1 == last_load_rd_ || rs2 == last_load_rd_)
+              : (opcode == 0x13 || opcode == 0x1B || opcode == 0x03) ? (rs1 == last_load_rd_)
+                                                                      : false;
+  if (last_load_valid_ && !trap && uses) {
+    uint64_t d = cycle_ - last_load_retire_;
+    if (opcode == 0x03) {
+      if (d < best_chase_) best_chase_ = d;
+    } else if (d < best_load_use_) {
+      best_load_use_ = d;
+    }
+  }
+  last_load_valid_ = false;
+  if (!trap && opcode == 0x03 && rd != 0) {
+    last_load_valid_ = true;
+    last_load_rd_ = rd;
+    last_load_retire_ = cycle_;
+  }
+}
+
+int Bench::run() {
+  top_->i_clk = 0;
+  top_->i_rst_n = 0;
+  top_->i_cluster_id = kClusterId;
+  top_->i_thread_id = kThreadId;
+  top_->i_mem_size = kMemSizeSeen;
+  uint32_t subst = 0;
+  for (unsigned s = 0; s < 8; s++) {
+    unsigned to = (s == kDisabledSlice) ? 0 : s;
+    subst |= to << (3 * s);
+  }
+  top_->i_slice_subst = subst;
+  top_->i_boot_pc = uint32_t(kLocalBase);
+  top_->i_start = 0;
+  top_->i_stop = 0;
+  top_->i_mbar_preset_valid = 0;
+  top_->i_mbar_preset = 0;
+  for (int i = 0; i < 5; i++) {
+    top_->i_clk = 0;
+    top_->eval();
+    top_->i_clk = 1;
+    top_->eval();
+  }
+  top_->i_rst_n = 1;
+  bool started = false;
+  uint64_t done_cycle = 0;
+  bool stop_sent = false;
+  int restart_state = 0;
+  for (cycle_ = 0; cycle_ < max_cycles_; cycle_++) {
+    top_->i_clk = 0;
+    drive();
+    top_->i_start = (cycle_ == 3);
+    if (cycle_ == 3) started = true;
+    top_->i_stop = done_ && !stop_sent;
+    if (done_ && !stop_sent) {
+      stop_sent = true;
+      done_cycle = cycle_;
+    }
+
+    // stop, check the drain, preset mbar and start again at the boot PC
+    top_->i_mbar_preset_valid = 0;
+    switch (restart_state) {
+      case 0:
+        if (restart_) {
+          top_->i_stop = 1;
+          restart_ = false;
+          restart_state = 1;
+        }
+        break;
+      case 1:
+        if (top_->o_stopped) {
+          if (outstanding_ != 0) fail("stopped with requests outstanding");
+          if (top_->o_mbar != 0) fail("mbar not cleared by the stop");
+          top_->i_mbar_preset_valid = 1;
+          top_->i_mbar_preset = kPreset;
+          restart_state = 2;
+        }
+        break;
+      case 2:
+        top_->i_start = 1;
+        restarts_++;
+        restart_state = 0;
+        break;
+    }
+    // a reset in mid-traffic: the whole cluster resets, so everything in flight is lost,
+    // and the thread is started again in the first cycle after the reset
+    if (reset_at_ && cycle_ >= reset_at_ && cycle_ < reset_at_ + 3) {
+      top_->i_rst_n = 0;
+      top_->i_start = 0;
+      top_->i_stop = 0;
+      clear_in_flight();
+    } else if (reset_at_ && cycle_ == reset_at_ + 3) {
+      top_->i_rst_n = 1;
+      top_->i_start = 1;
+      resets_++;
+    }
+    top_->eval();
+    // the reset is synchronous, so the outputs are idle from the second cycle of it on
+    if (top_->i_rst_n) {
+      sample();
+    } else if (cycle_ > reset_at_ && (top_->o_fetch_valid || top_->o_req_valid || top_->o_fpu_req_valid ||
+               top_->o_fpu_rsp_ready || !top_->o_stopped)) {
+      fail("thread not idle in reset");
+    }
+    if (cycle_ == 2 && !top_->o_stopped) fail("thread not stopped after reset");
+    top_->i_clk = 1;
+    top_->eval();
+    if (error_) break;
+    if (stop_sent && top_->o_stopped && cycle_ > done_cycle + 1) break;
+  }
+  (void)started;
+  top_->final();
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write();
+#endif
+  bool pass = !error_ && done_ && result_ == 0x600D && top_->o_stopped && outstanding_ == 0;
+  if (measure_) {
+    printf("load-to-use local hit: %" PRIu64 " cycles (target <= 4)%s\n", best_load_use_,
+           best_load_use_ <= 4 ? "" : " MISSED");
+    printf("load-to-use local hit, load after load: %" PRIu64 " cycles (target <= 4)%s\n",
+           best_chase_, best_chase_ <= 4 ? "" : " MISSED");
+  }
+  if (reset_at_ && resets_ == 0) {
+    printf("FAIL: the run ended before the reset\n");
+    pass = false;
+  }
+  if (irq_period_) {
+    printf("traps taken: %" PRIu64 "\n", traps_);
+    if (traps_ == 0) {
+      printf("FAIL: no interrupt was taken\n");
+      pass = false;
+    }
+  }
+  if (!done_) {
+    printf("FAIL: no mailbox report within %" PRIu64 " cycles\n", max_cycles_);
+  } else if (result_ != 0x600D) {
+    printf("FAIL: mailbox 0x%08x (check %u)\n", result_, result_ & 0xFFFFF);
+  } else if (!top_->o_stopped) {
+    printf("FAIL: thread did not stop\n");
+  } else if (outstanding_ != 0) {
+    printf("FAIL: %u requests without a response\n", outstanding_);
+  }
+  printf("%s: %" PRIu64 " cycles, %" PRIu64 " instructions retired, %" PRIu64 " fetches\n",
+         pass ? "PASS" : "FAIL", cycle_, retired_, fetches_);
+  return pass ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string image;
+  uint64_t seed = 1;
+  uint64_t cycles = 200000;
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    if (a.rfind("+image=", 0) == 0) image = a.substr(7);
+    if (a.rfind("+seed=", 0) == 0) seed = strtoull(a.c_str() + 6, nullptr, 0);
+    if (a.rfind("+cycles=", 0) == 0) cycles = strtoull(a.c_str() + 8, nullptr, 0);
+  }
+  if (image.empty()) {
+    fprintf(stderr, "usage: tb +image=FILE [+seed=N] [+cycles=N]\n");
+    return 2;
+  }
+  Bench bench(image, seed, cycles);
+  for (int i = 1; i < argc; i++) {
+    if (std::string(argv[i]) == "+trace") bench.verbose_ = true;
+    if (std::string(argv[i]) == "+load_use") bench.measure_ = true;
+    if (std::string(argv[i]).rfind("+irq=", 0) == 0) bench.irq_period_ = atoi(argv[i] + 5);
+    if (std::string(argv[i]).rfind("+reset=", 0) == 0) bench.reset_at_ = atoi(argv[i] + 7);
+  }
+  return bench.run();
+}

@@ -1,0 +1,401 @@
+module alp_thread_lsu
+  import alp_pkg::*;
+  import alp_thread_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      [CLUSTER_W-1:0] i_cluster_id,
+    input tid_t                      i_thread_id,
+    input mem_size_t                 i_mem_size,
+    input subst_t                    i_slice_subst,
+    input logic                      i_clear,
+
+    input logic             i_priv_m,
+    input logic [7:0][ 7:0] i_pmp_cfg,
+    input logic [7:0][29:0] i_pmp_addr,
+
+    // memory instruction in MEM
+    input  mop_e                i_op,
+    input  amo_e                i_amo,
+    input  size_e               i_size,
+    input  logic                i_aq,
+    input  logic                i_rl,
+    input  logic  [   XLEN-1:0] i_addr,
+    input  logic  [SLICE_W-1:0] i_hash,
+    input  logic  [   XLEN-1:0] i_wdata,
+    input  logic                i_wpoison,
+    input  logic                i_go,
+    output logic                o_stall,
+    output logic                o_fault,
+    output logic  [        5:0] o_cause,
+    output logic                o_pmp_fault,
+    output logic                o_sc_fail,
+    output logic                o_noop,
+    output logic                o_drained,
+
+    // load slots
+    input  logic [LOAD_SLOTS-1:0] i_slot_free,
+    input  logic [LOAD_SLOTS-1:0] i_slot_busy,
+    input  logic [     GEN_W-1:0] i_alloc_gen,
+    output logic                  o_alloc,
+    output logic [    SLOT_W-1:0] o_alloc_slot,
+    output logic                  o_alloc_remote,
+
+    output logic  o_req_valid,
+    output creq_t o_req,
+    output tgt_t  o_req_tgt,
+    input  logic  i_req_ready,
+    output logic  o_req_kill,
+
+    // only acknowledgments are seen here
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic  i_lrsp_valid,
+    input  crsp_t i_lrsp,
+    input  logic  i_rsp_valid,
+    input  crsp_t i_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic  i_tick,
+    output logic  o_store_err
+);
+
+  localparam int unsigned COUNT_W = 6;
+  localparam int unsigned STORE_TICKS = 3;
+
+  logic [QID_W-1:0] own_quad;
+  logic [31:0] addr;
+  ptag_t tag;
+  logic hi_ok;
+  logic is_local;
+  logic is_remote;
+  logic is_own_remote;
+  logic is_scratch;
+  logic is_own_scratch;
+  logic is_slice_reg;
+  logic is_ctrl;
+  logic mem_like;
+  logic [SLICE_W-1:0] home;
+  logic [SLICE_W-1:0] window_slice;
+  logic window_enabled;
+  logic map_fault;
+  logic misaligned;
+  logic is_load_type;
+  logic is_store_type;
+  logic is_atomic;
+  logic is_cbo;
+  logic needs_slot;
+  logic send;
+  logic pmp_read;
+  logic pmp_write;
+  logic pmp_fault;
+  space_e space;
+  tgt_t tgt;
+  creq_t req;
+
+  logic launch_valid_r;
+  logic launch_fault_r;
+  creq_t launch_req_r;
+  tgt_t launch_tgt_r;
+  logic direct_valid;
+  logic handshake_direct;
+  logic kill_r;
+  logic last_counted_r;
+  logic last_fault_r;
+
+  logic [COUNT_W-1:0] count_r;
+  logic [EPOCH_W-1:0] epoch_r;
+  logic remote_store_r;
+  logic [1:0] store_ticks_r;
+  logic store_expire_r;
+  logic [1:0] acks;
+  logic ack_local;
+  logic ack_switch;
+
+  logic resv_valid_r;
+  logic [31:0] resv_addr_r;
+  logic aq_valid_r;
+  logic [SLOT_W-1:0] aq_slot_r;
+
+  assign own_quad = i_thread_id[TID_W-1:2];
+  assign addr = i_addr[31:0];
+  assign tag = addr[PTAG_LSB+:PTAG_W];
+
+  assign is_load_type = (i_op == MOP_LOAD) || (i_op == MOP_LR);
+  assign is_cbo = (i_op == MOP_CBO_CLEAN) || (i_op == MOP_CBO_FLUSH) || (i_op == MOP_CBO_INVAL);
+  assign is_store_type = (i_op == MOP_STORE) || is_cbo;
+  assign is_atomic = (i_op == MOP_LR) || (i_op == MOP_SC) || (i_op == MOP_AMO);
+  assign needs_slot = !is_store_type;
+
+  // address map
+  assign hi_ok = (i_addr[XLEN-1:32] == '0);
+  assign is_local = (addr & LOCAL_MASK) == LOCAL_BASE;
+  assign is_remote = (addr & REMOTE_MASK) == REMOTE_BASE;
+  assign is_own_remote = is_remote && (addr[CLUSTER_LSB+:CLUSTER_W] == i_cluster_id);
+  assign is_scratch = (addr & SCRATCH_MASK) == SCRATCH_BASE;
+  assign is_own_scratch = (addr & OWN_SCRATCH_MASK) == OWN_SCRATCH_BASE;
+  assign is_slice_reg = (addr & SLICE_REG_MASK) == SLICE_REG_BASE;
+  assign is_ctrl = (addr & CTRL_MASK) == CTRL_BASE;
+  assign mem_like = is_local || is_own_remote;
+
+  always_comb begin
+    unique casez (tag)
+      5'b00000: home = own_quad;
+      5'b00001: home = i_hash;
+      5'b0001?: home = {tag[0], i_hash[1:0]};
+      5'b001??: home = {tag[1:0], i_hash[0]};
+      default:  home = tag[2:0];
+    endcase
+  end
+
+  always_comb begin
+    if (is_own_scratch) begin
+      window_slice = own_quad;
+    end else if (is_scratch) begin
+      window_slice = addr[SCRATCH_OFFSET_W+:SLICE_W];
+    end else begin
+      window_slice = addr[SLICE_REG_OFFSET_W+:SLICE_W];
+    end
+    window_enabled = (i_slice_subst[window_slice] == window_slice);
+  end
+
+  always_comb begin
+    space = SPACE_MEM;
+    tgt = {1'b0, i_slice_subst[home]};
+    map_fault = !hi_ok;
+    o_noop = 1'b0;
+    if (mem_like) begin
+      map_fault = map_fault || ptag_reserved(tag) || ({1'b0, addr[OFFSET_W-1:0]} >= i_mem_size);
+    end else if (is_remote) begin
+      space = SPACE_REMOTE;
+      tgt = TGT_MESH;
+      map_fault = map_fault || ptag_reserved(tag) || (tag == PTAG_PRIVATE);
+      o_noop = is_cbo;
+    end else if (is_scratch || is_own_scratch) begin
+      space = SPACE_SCRATCH;
+      tgt = {1'b0, window_slice};
+      map_fault = map_fault || !window_enabled;
+      o_noop = is_cbo;
+    end else if (is_slice_reg) begin
+      space = SPACE_SLICE_REG;
+      tgt = {1'b0, window_slice};
+      map_fault = map_fault || !window_enabled || is_atomic;
+      o_noop = is_cbo;
+    end else if (is_ctrl) begin
+      space = SPACE_CTRL;
+      tgt = TGT_CTRL;
+      map_fault = map_fault || ((i_size != SIZE_W) && !is_cbo) || is_atomic;
+      o_noop = is_cbo;
+    end else begin
+      map_fault = 1'b1;
+    end
+  end
+
+  always_comb begin
+    unique case (i_size)
+      SIZE_B:  misaligned = 1'b0;
+      SIZE_H:  misaligned = addr[0];
+      SIZE_W:  misaligned = addr[1:0] != 2'd0;
+      default: misaligned = addr[2:0] != 3'd0;
+    endcase
+    misaligned = misaligned && !is_cbo;
+  end
+
+  assign o_fault = misaligned || map_fault;
+  always_comb begin
+    if (misaligned) begin
+      o_cause = is_load_type ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
+    end else begin
+      o_cause = is_load_type ? CAUSE_LOAD_FAULT : CAUSE_STORE_FAULT;
+    end
+  end
+
+  // PMP runs beside the launch; its registered result cancels the request
+  assign pmp_read = is_load_type || (i_op == MOP_AMO) || (i_op == MOP_CBO_CLEAN)
+                 || (i_op == MOP_CBO_FLUSH);
+  assign pmp_write = !is_load_type && (i_op != MOP_CBO_CLEAN) && (i_op != MOP_CBO_FLUSH);
+
+  alp_pmp u_pmp (
+      .i_cfg        (i_pmp_cfg),
+      .i_addr       (i_pmp_addr),
+      .i_priv_m     (i_priv_m),
+      .i_access_addr(addr),
+      .i_read       (pmp_read),
+      .i_write      (pmp_write),
+      .i_exec       (1'b0),
+      .o_fault      (pmp_fault)
+  );
+
+  assign o_pmp_fault = pmp_fault;
+
+  // reservation and local SC failure
+  assign o_sc_fail = (i_op == MOP_SC) && !(resv_valid_r && (resv_addr_r == addr));
+  assign send = i_go && !o_sc_fail && !o_noop;
+
+  // waits, all from flops
+  always_comb begin
+    o_stall = launch_valid_r || store_expire_r;
+    if (needs_slot && (i_slot_free == '0)) begin
+      o_stall = 1'b1;
+    end
+    if (is_store_type && (count_r == '1)) begin
+      o_stall = 1'b1;
+    end
+    if (aq_valid_r && i_slot_busy[aq_slot_r]) begin
+      o_stall = 1'b1;
+    end
+    if (i_rl && ((i_slot_busy != '0) || (count_r != '0))) begin
+      o_stall = 1'b1;
+    end
+  end
+
+  assign o_drained = !launch_valid_r && (i_slot_busy == '0) && (count_r == '0);
+
+  always_comb begin
+    o_alloc_slot = '0;
+    for (int s = LOAD_SLOTS - 1; s >= 0; s--) begin
+      if (i_slot_free[s]) begin
+        o_alloc_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign o_alloc = send && needs_slot;
+  assign o_alloc_remote = (tgt == TGT_MESH);
+
+  always_comb begin
+    req.op = i_op;
+    req.amo = i_amo;
+    req.size = i_size;
+    req.space = space;
+    req.addr = addr;
+    req.wdata = i_wdata;
+    req.wpoison = i_wpoison;
+    req.src.mesh = 1'b0;
+    req.src.id = i_thread_id;
+    req.slot = o_alloc_slot;
+    req.gen = i_alloc_gen;
+    req.epoch = epoch_r;
+  end
+
+  // launch: direct, or from the launch register after a lost arbitration
+  assign direct_valid = send && !launch_valid_r;
+  assign o_req_valid = launch_valid_r ? !launch_fault_r : direct_valid;
+  assign o_req = launch_valid_r ? launch_req_r : req;
+  assign o_req_tgt = launch_valid_r ? launch_tgt_r : tgt;
+  assign handshake_direct = direct_valid && i_req_ready;
+  assign o_req_kill = kill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_valid_r <= 1'b0;
+      launch_fault_r <= 1'b0;
+      kill_r <= 1'b0;
+      last_counted_r <= 1'b0;
+      last_fault_r <= 1'b0;
+    end else begin
+      kill_r <= handshake_direct && pmp_fault;
+      last_counted_r <= send && is_store_type;
+      last_fault_r <= send && pmp_fault;
+      if (launch_valid_r) begin
+        if (launch_fault_r || i_req_ready) begin
+          launch_valid_r <= 1'b0;
+        end
+      end else if (direct_valid && !i_req_ready) begin
+        launch_valid_r <= 1'b1;
+        launch_fault_r <= pmp_fault;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!launch_valid_r && direct_valid) begin
+      launch_req_r <= req;
+      launch_tgt_r <= tgt;
+    end
+  end
+
+  // store acknowledgments
+  assign ack_local = i_lrsp_valid && i_lrsp.ack && (i_lrsp.epoch == epoch_r);
+  assign ack_switch = i_rsp_valid && i_rsp.ack && (i_rsp.epoch == epoch_r);
+  assign acks = {1'b0, ack_local} + {1'b0, ack_switch};
+  assign o_store_err = store_expire_r || (ack_local && i_lrsp.err) || (ack_switch && i_rsp.err);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      epoch_r <= '0;
+      remote_store_r <= 1'b0;
+      store_ticks_r <= '0;
+      store_expire_r <= 1'b0;
+    end else begin
+      logic [COUNT_W-1:0] count_nxt;
+      count_nxt = count_r + COUNT_W'(send && is_store_type) - COUNT_W'(acks)
+                - COUNT_W'(last_counted_r && last_fault_r);
+      store_expire_r <= 1'b0;
+      if (store_expire_r) begin
+        // stores are held at MEM in this cycle, so nothing new carries the old epoch
+        count_nxt = '0;
+        epoch_r <= epoch_r + 1'b1;
+      end
+      count_r <= count_nxt;
+
+      if (send && is_store_type && (tgt == TGT_MESH)) begin
+        remote_store_r <= 1'b1;
+      end else if (count_nxt == '0) begin
+        remote_store_r <= 1'b0;
+      end
+
+      if ((acks != '0) || (count_r == '0) || store_expire_r) begin
+        store_ticks_r <= '0;
+      end else if (i_tick && remote_store_r) begin
+        store_ticks_r <= store_ticks_r + 1'b1;
+        if (store_ticks_r == 2'(STORE_TICKS - 1)) begin
+          store_expire_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // LR reservation and acquire ordering
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_valid_r <= 1'b0;
+      resv_addr_r <= '0;
+      aq_valid_r <= 1'b0;
+      aq_slot_r <= '0;
+    end else begin
+      if (i_clear) begin
+        resv_valid_r <= 1'b0;
+      end else if (i_go && (i_op == MOP_LR) && !o_fault) begin
+        resv_valid_r <= 1'b1;
+        resv_addr_r  <= addr;
+      end else if (i_go && (i_op == MOP_SC)) begin
+        resv_valid_r <= 1'b0;
+      end
+
+      if (i_clear) begin
+        aq_valid_r <= 1'b0;
+      end else if (o_alloc && i_aq) begin
+        aq_valid_r <= 1'b1;
+        aq_slot_r  <= o_alloc_slot;
+      end else if (aq_valid_r && !i_slot_busy[aq_slot_r]) begin
+        aq_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_kill |-> $past(
+      o_req_valid && i_req_ready
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   launch_valid_r && !launch_fault_r && !i_req_ready |=> launch_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   launch_valid_r && !launch_fault_r && !i_req_ready |=> $stable(
+      o_req
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (acks != '0) |-> ({1'b0, count_r} >= (COUNT_W + 1)'(acks)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go |-> !o_stall && !o_fault);
+
+endmodule
