@@ -1,0 +1,305 @@
+Data cache slice
+================
+
+A slice is a 32 KB write-back cache of local memory with 64 sets of 8 ways and 64-byte lines.
+It serves requests of every source alike: threads of its own quad through the direct port,
+threads of the other quads through the cache switch, and the remote request table of the mesh
+interface. It executes AMOs and LR/SC for the lines it is home to, performs Zicbom operations,
+and can set its top ways aside as addressed scratchpad. The slice is ``alp_slice`` in
+``rtl/slice``.
+
+Storage
+-------
+
+Each way is a 1R1W register-file RAM of 128 rows of 288 bits. Row ``set * 2 + half`` holds one
+32-byte half of a line as four (72,64) code words, word ``p`` in bits ``72p + 71 : 72p``. All
+eight ways are read in parallel by every lookup, each way has its own write port, and a line
+fills in two writes. A write and a read of one row in the same cycle return the old row to the
+read.
+
+Tags are 9 bits (local-memory offset bits 20:12) and are held in flops in two copies, each with
+an even parity bit. Valid and dirty bits are flops. A way is *bound* while an MSHR owns it for a
+fill, and a bound way is never chosen as a victim.
+
+============================ ========= ====================================================
+Table                        Entries   Contents
+============================ ========= ====================================================
+MSHR                         8         line, bound way, state, ordered queue of 8 requests
+Replay queue                 4         requests that found no MSHR or a full MSHR queue
+Victim buffer                4         line, two rows, rows sent, write acknowledgments
+Evict queue                  2         set, way and reserved victim-buffer entry of an eviction
+Held acknowledgments         2         response of a cbo waiting for bank acknowledgments
+Response queue               8         responses to destinations that may hold off
+Fill queue                   8         read beats from the memory switch
+Reservations                 32 + 4    one per cluster thread, four expiring mesh entries
+============================ ========= ====================================================
+
+Pipeline
+--------
+
+Every operation passes three stages. Requests, fills, evictions, replays and walker steps all
+use the same stages, so one ordering rule covers them.
+
+S0
+   One operation is chosen and its row address goes to the read port of every way. The
+   request port has the lowest priority. Above it, in falling order, are the second half of an
+   eviction, a fill beat, the first half of an eviction, a walker step, an MSHR replay and a
+   replay-queue retry. ``o_req_ready`` is computed from registered state and the reset only.
+S1
+   The tags of the set are read from the flops and compared in all ways, parity is checked,
+   and the syndrome of the addressed word is computed in every way. The row of the hitting way
+   (or the addressed way for the scratchpad, or the victim way) is selected and registered.
+   ``i_req_kill`` removes a request from S1, so a killed request changes nothing.
+S2
+   The hit is confirmed, the addressed word is corrected and aligned, and the response is
+   driven combinationally on ``o_rsp``. Every state change of the operation happens here:
+   tag, valid and dirty bits, MSHRs, the replay queue, the victim buffer, reservations, and
+   the row write. A store merges its bytes into the row read by its own lookup and writes the
+   row at the end of S2.
+S3
+   Only AMOs use it. The old value is answered in S2, the new value is computed and encoded in
+   S3 and written at its end. While an AMO is in S1 nothing enters S0, so the cycle behind an
+   AMO is empty and no operation meets it in S2.
+
+A load handshaken in cycle t is answered in cycle t + 2, which gives the own thread a
+load-to-use of 4 cycles. Hits, stores included, are accepted one a cycle, because a store writes
+through the write port and takes no lookup cycle.
+
+Hazards inside the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An operation reads its row in S0, two edges before it reaches S2. The writes made at those two
+edges are kept in two history registers with their way mask, row and the words they changed. In
+S2 the changed words of a matching way and row replace the words that were read, and the
+syndrome of a replaced word is taken as zero, or as the poison pattern for a poisoned word.
+Because a store writes back the whole row, the forwarded words also reach the row it writes,
+so two stores to one row never lose one.
+
+The tag compare in S1 runs one edge before the operation ahead of it changes the tags in S2. A
+register keeps the ways that the operation ahead invalidated in its set, and S2 removes them
+from the hit vector. A fill cannot make a line appear behind the compare, because every request
+for a line that is being filled finds its MSHR and is queued.
+
+Misses
+------
+
+A request to local memory that misses allocates an MSHR. The victim is chosen among the cache
+ways that are not bound, an invalid way first (lowest index), otherwise round robin. A clean
+victim is invalidated at once. A dirty victim is moved to the victim buffer by an eviction,
+two pipeline operations back to back that capture the two rows, and the line read is issued
+only after that. The read is two row requests with the MSHR number as id, and the beats come
+back in row order because a line lives in one bank. Reads are issued only while the fill queue
+has room for both beats.
+
+A fill beat is decoded in S1 and S2, corrected words are rewritten corrected and uncorrectable
+words are written as poison. The second beat writes the tags and sets the line valid and clean.
+If the request at the head of the MSHR queue is a load, it is answered from the beat that holds
+its word (critical-word forwarding). The other queued requests then replay through the pipeline
+back to back in queue order and hit. The MSHR is released only after its queue is empty. A
+replay that misses again, because a queued ``cbo.flush`` or a tag error removed the line, makes
+the MSHR fetch the line again into the same way. A replay that lacks a resource (an evict-queue
+or held-acknowledgment entry) waits until one is freed. In both cases the MSHR advances a
+2-bit generation number that every replay carries, and the replays of that MSHR already issued
+behind the failed one are dropped in S2 and issued again later.
+
+A request that finds a valid MSHR for its line is queued behind it, even if the line is already
+valid again. A request that finds no free MSHR, a full MSHR queue, or an older request for its
+line in the replay queue waits in the replay queue. The head of the replay queue is retried
+after any event that can free a resource and leaves the queue only when it succeeds, so requests
+to one line keep their order. ``o_req_ready`` falls when the replay queue or the response queue could
+not take every request in flight, so S1 is never held.
+
+Victim buffer
+~~~~~~~~~~~~~
+
+An entry is reserved when an eviction is queued, holds the line from the first capture, and is
+sent as two row writes with ids ``8 + entry``. It is free again when the bank has acknowledged
+both writes. A request that misses on a line that the victim buffer holds allocates an MSHR
+whose read waits until both rows of that entry have left. The memory switch keeps the order of
+one requester's requests to a bank, so the read returns the written data.
+
+Ordering rules
+--------------
+
+- Requests to one line are performed in the order the slice accepted them, whatever their
+  source. This includes the order among hits, misses queued in an MSHR and requests waiting in
+  the replay queue.
+- Requests to different lines may be performed in any order.
+- A response leaves S2 directly when the response queue is empty. Otherwise, or when
+  ``i_rsp_ready`` is low, it joins the queue, and the queue head is offered until it is taken,
+  unchanged. The queue is shared by all destinations, so responses keep their S2 order, and a
+  response to the own quad can wait behind a remote response that the switch holds off.
+- Reservations are taken and checked when an LR or SC is performed, which for a miss is after
+  the fill. Requests to different lines can be performed in another order than they were
+  accepted. Whether a mesh LR finds a free entry when the table is nearly full, and which of two
+  LRs of one thread to different lines holds that thread's entry, therefore depend on timing.
+  Threads keep their own reservation address and fail a mismatching SC locally.
+- ``cbo.clean``, ``cbo.flush``, ``PARTITION`` and ``FLUSH`` are acknowledged only after the bank
+  has acknowledged every write-back they cover. For a cbo these are its own write-back, every
+  victim-buffer entry holding the line, and every entry reserved for an eviction in progress.
+
+Requests
+--------
+
+============= =================================================================================
+Operation     Behavior
+============= =================================================================================
+Load          Data right-aligned and zero-extended. Poison flag if the word is uncorrectable.
+Store         Merged into the word. A full 8-byte store overwrites poison and writes poison when
+              ``wpoison`` is set. A partial store into a poisoned word keeps it poisoned.
+LR            Load, and the reservation of the source is set to the line.
+SC            Succeeds (answers 0) if the source holds a reservation of the line, then writes like
+              a store. Answers 1 otherwise. Every SC ends the reservation of its source. An SC
+              that misses without a reservation fails without a fill.
+AMO           Answers the old value (32-bit results zero-extended). A poisoned word is answered
+              with poison and nothing is written.
+``cbo.clean`` Writes a dirty line back and keeps it valid and clean.
+``cbo.flush`` Writes a dirty line back and invalidates it. A clean line is invalidated.
+``cbo.inval`` Invalidates the line and discards dirty data. It does not allocate on a miss. It
+              waits while a write-back of its line that an older clean or flush queued has not
+              yet been taken into the victim buffer.
+============= =================================================================================
+
+A store, AMO or successful SC clears every reservation of its line. A mesh LR takes the entry
+its source already holds, or a free one, or none, in which case it only returns data. Mesh
+entries expire 1024 cycles after their LR and are never taken away early.
+
+Scratchpad and walker
+---------------------
+
+The top k ways (``8 - k`` to 7) can be set aside, k from 0 to 7. Two values of k are kept.
+Allocation uses the new k from the moment the ``PARTITION`` write reaches S2, and scratchpad
+accesses are checked in S2 against the k of the last completed partition.
+
+Raising k waits until no MSHR is bound to a newly taken way. The walker then visits the sets
+in order. In each set it first evicts, one at a time, the dirty lines of the newly taken ways,
+and then issues two operations that clear the valid bits of those ways and write zero code
+words to both rows, because the register files power up with random check bits. A step aborts
+and is repeated if a way of the set has become dirty in the meantime. Lines of the taken ways
+keep hitting until the walker reaches their set. When the last set is done, the walker waits
+for the bank acknowledgments of every victim-buffer entry that was busy at that moment, sets
+the scratchpad k and acknowledges the write. Lowering k takes effect at once, because the
+returned ways hold no valid lines, and is acknowledged immediately.
+
+A ``FLUSH`` write runs the same walk over the cache ways. Bound ways are included, and an MSHR
+that loses its line fetches it again. A register write that finds the walker busy waits in the
+replay queue.
+
+A scratchpad access uses way ``addr[14:12]``, set ``addr[11:6]``, half ``addr[5]`` and word
+``addr[4:3]``. A valid access behaves like a hit on that way, with the same ECC rules and AMO
+support. A stale access writes nothing and is answered with poison if it is a load, LR, SC or
+AMO, and with an error acknowledgment otherwise. Cbo operations on the scratchpad are
+acknowledged and do nothing.
+
+Registers
+~~~~~~~~~
+
+========== ============= ====== ==================================================================
+Offset     Name          Access Meaning
+========== ============= ====== ==================================================================
+``0x000``  ``PARTITION`` RW     [2:0] k. Reads return the k of the last write
+``0x008``  ``FLUSH``     WO     Any write starts a flush of the cache ways
+``0x010``  ``STATUS``    RO     [0] walker busy, [6:4] k of the last completed partition
+========== ============= ====== ==================================================================
+
+Only ``sw``, ``sd``, ``lw`` and ``ld`` are accepted. Other sizes, other offsets, reads of
+``FLUSH`` and writes of ``STATUS`` are answered with an error.
+
+Errors
+------
+
+The addressed word of a lookup is checked with the syndrome from S1 and corrected in S2. Fills
+check all four words of a beat. A corrected word found by a load is written back corrected, and a
+newly found uncorrectable word is written back as poison, so neither is counted twice.
+``o_err_corrected`` and ``o_err_uncorrected`` pulse once per operation that found such a word
+(a fill beat with two bad words gives one pulse). Poison read back is reported and not counted.
+
+A way is valid with a tag error when a copy fails parity or both copies pass and differ. Such
+a way never hits. In the set that a lookup reads:
+
+- a clean way with a tag error is invalidated, so its line is fetched again,
+- a dirty way with one good copy is evicted using the good copy, and a request that finds no
+  good hit waits in the replay queue until the eviction is done,
+- a dirty way whose copies both fail is invalidated, counted as uncorrectable, and the access
+  that found it is answered with poison (an error acknowledgment for a store) and not performed.
+
+``o_err_tag`` pulses for every operation that finds a tag error.
+
+Reset
+-----
+
+``i_rst_n`` clears the valid and dirty bits, the MSHRs, the queues, the victim buffer, the
+reservations and the walker, and sets k to 0. Dirty data held at that moment is lost, and the
+RAM contents stay but are invalid. ``o_req_ready`` is low while ``i_rst_n`` is low and in the
+first cycle after it rises, and no memory request or response is driven during reset. Memory
+responses to requests issued before the reset must not arrive after it, which holds because
+the memory switch is reset with the slice.
+
+Memory port
+-----------
+
+``o_mreq`` comes from one output register, loaded with a victim-buffer row write if one is
+waiting and with an MSHR row read otherwise. Ids 0 to 7 are MSHR reads, 8 to 11 victim-buffer
+writes. Read data is always accepted into the fill queue. ``i_mrsp`` acknowledgments free
+victim-buffer entries.
+
+Protocol models
+---------------
+
+Two Murphi models in ``dv/murphi`` were checked before the RTL was written. ``make model`` runs
+each with its decisions in place, which must pass, and again with each decision turned off, which
+must fail.
+
+The message model (``alp_slice_msg.m``) has two threads issuing two loads, stores or cbo.flush
+each to two lines of one set, one way, one MSHR with a queue of two, a replay queue of two, one
+victim-buffer entry and one in-order bank. The slice handles a request in one atomic step. It
+checks that a line is in at most one way and never both cached and in the victim buffer, that a
+load returns the last stored value, that memory is current when the slice holds no copy, the
+per-source order of performed requests, and deadlock freedom.
+
+The pipeline model (``alp_slice_pipe.m``) steps the S0 to S2 pipeline cycle by cycle with two
+ways, one MSHR with back-to-back replays and their generation number, one victim-buffer entry,
+the replay queue retried on events, the RAM read in S0 with the two history registers, the tag
+compare in S1 and the invalidation register. It runs with MSHR queues of two and of three
+entries.
+
+============================= ========================================================= ==========================================
+Decision                      Counterexample when it is turned off                      Directed test
+============================= ========================================================= ==========================================
+Replay queue first            A later request of a source overtakes its own request     ``model_order_replay_queue``
+(message model)               waiting in the replay queue
+Read waits for write-back     The fill is read from the bank before the victim write    ``model_wait_victim_buffer``
+                              and returns old data
+Acknowledge after bank ack    ``cbo.flush`` is acknowledged while its data is in flight ``ack_after_bank_write``
+Forward recent writes         A load behind a store to the same row returns old data    ``store_load_same_row``
+Remove invalidated ways       A lookup behind an invalidation hits the old line         ``model_invalidate_then_lookup``
+MSHR before hit               A request hits a just-filled line ahead of older queued   ``model_mshr_before_hit``
+                              requests
+Replay queue before MSHR      A request joins the MSHR queue ahead of an older request  ``model_replay_queue_before_mshr``
+(pipeline model)              of its line in the replay queue
+Drop stale replays            A replay behind a failed one fetches the line a second    ``replay_refetch``
+                              time (queue of three)
+============================= ========================================================= ==========================================
+
+The replay-queue rule was found by the first version of the pipeline model, which had checked
+the MSHR before the replay queue and issued one replay at a time. With back-to-back replays the
+model no longer reaches that case at its size, because replays and retries keep new requests out
+of S0 until the queue has drained. The rule stays, because a replay held for a resource lets new
+requests of its line reach S2 while an older one waits in the replay queue. The models leave out AMOs, LR/SC, the walker, tag parity, ECC, kills,
+response backpressure, and more than one row per line. Each completes in well under a minute.
+
+Parameters and budgets
+----------------------
+
+================================== =======================================================
+Quantity                           Value
+================================== =======================================================
+Local hit, handshake to response   2 cycles
+Fill beat arrival to answer        3 cycles (fill queue, S1, S2)
+Miss, handshake to answer          7 cycles plus the memory round trip, one more for a
+                                   word in the second half
+Mesh reservation lifetime          1024 cycles
+Walk of 64 sets without dirty      about 6 cycles per set
+lines
+Loads streaming through misses     0.47 a cycle (8 loads per line, 8-cycle memory)
+================================== =======================================================

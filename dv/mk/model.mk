@@ -1,0 +1,18 @@
+# protocol models, run outside CI
+MODEL_OUT := $(BUILD)/model
+MODEL_MSG := dv/murphi/alp_slice_msg.m
+MODEL_PIPE := dv/murphi/alp_slice_pipe.m
+
+.PHONY: model
+
+model:
+	dv/murphi/run_model.sh $(MODEL_MSG) $(MODEL_OUT)
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT)
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT)/queue3 "" QD=3
+	dv/murphi/run_model.sh $(MODEL_MSG) $(MODEL_OUT) ORDER_RQ
+	dv/murphi/run_model.sh $(MODEL_MSG) $(MODEL_OUT) WAIT_VB
+	dv/murphi/run_model.sh $(MODEL_MSG) $(MODEL_OUT) FLUSH_AT_ACK
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) FWD_DATA
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) FIX_TAGS
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) MSHR_FIRST
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) DROP_STALE QD=3

@@ -1,0 +1,548 @@
+-- slice pipeline, cycle by cycle: S0 read, S1 tags, S2 decide and write
+
+const
+  NT: 2;
+  NL: 2;
+  NW: 2;
+  QD: 2;
+  RQD: 2;
+  OPS: 2;
+  MCH: 3;
+
+  -- pipeline decisions; make model also runs each one turned off
+  FWD_DATA: 1;
+  FIX_TAGS: 1;
+  MSHR_FIRST: 1;
+  RQ_FIRST: 1;
+  DROP_STALE: 1;
+
+type
+  thread_t: 0..NT-1;
+  line_t: 0..NL-1;
+  way_t: 0..NW-1;
+  value_t: 0..NT;
+  seq_t: 0..OPS;
+  op_t: enum {LD, ST, FL};
+  kind_t: enum {K_REQ, K_REPLAY, K_RQ, K_FILL, K_EVICT};
+  mstate_t: enum {M_EVICT, M_EVICTING, M_ISSUE, M_WAIT, M_FILL, M_FILLING, M_REPLAY};
+
+  req_t: record
+    op: op_t;
+    line: line_t;
+    src: thread_t;
+    seq: seq_t;
+  end;
+
+  stage_t: record
+    valid: boolean;
+    kind: kind_t;
+    req: req_t;
+    hit: array [way_t] of boolean;
+    data: array [way_t] of value_t;
+    gen: 0..3;
+  end;
+
+  wr_t: record
+    valid: boolean;
+    way: way_t;
+    data: value_t;
+  end;
+
+  -- tag change made at the last edge, applied to the hit vector of the op behind it
+  tagx_t: record
+    valid: boolean;
+    fill: boolean;
+    way: way_t;
+    line: line_t;
+  end;
+
+var
+  issued: array [thread_t] of seq_t;
+  done: array [thread_t] of seq_t;
+  valid: array [way_t] of boolean;
+  dirty: array [way_t] of boolean;
+  bound: array [way_t] of boolean;
+  tag: array [way_t] of line_t;
+  ram: array [way_t] of value_t;
+  s1: stage_t;
+  s2: stage_t;
+  h0: wr_t;
+  h1: wr_t;
+  tx: tagx_t;
+  mv: boolean;
+  mst: mstate_t;
+  mline: line_t;
+  mway: way_t;
+  mqn: 0..QD;
+  mq: array [0..QD-1] of req_t;
+  rqn: 0..RQD;
+  rq: array [0..RQD-1] of req_t;
+  inflight: boolean;
+  missued: 0..QD;
+  rqkick: boolean;
+  mgen: 0..3;
+  vbv: boolean;
+  vbsent: boolean;
+  vbline: line_t;
+  vbdata: value_t;
+  memn: 0..MCH;
+  memq: array [0..MCH-1] of record wr: boolean; line: line_t; data: value_t; end;
+  fillv: boolean;
+  filldata: value_t;
+  bank: array [line_t] of value_t;
+  ghost: array [line_t] of value_t;
+  last: array [thread_t] of array [line_t] of seq_t;
+
+procedure clear_stage(var s: stage_t);
+begin
+  s.valid := false;
+  undefine s.kind;
+  undefine s.req;
+  undefine s.hit;
+  undefine s.data;
+  undefine s.gen;
+end;
+
+procedure init();
+begin
+  for t: thread_t do
+    issued[t] := 0;
+    done[t] := 0;
+    for l: line_t do last[t][l] := 0; endfor;
+  endfor;
+  for w: way_t do
+    valid[w] := false;
+    dirty[w] := false;
+    bound[w] := false;
+    undefine tag[w];
+    ram[w] := 0;
+  endfor;
+  clear_stage(s1);
+  clear_stage(s2);
+  h0.valid := false;
+  undefine h0.way;
+  undefine h0.data;
+  h1.valid := false;
+  undefine h1.way;
+  undefine h1.data;
+  tx.valid := false;
+  undefine tx.fill;
+  undefine tx.way;
+  undefine tx.line;
+  mv := false;
+  undefine mst;
+  undefine mline;
+  undefine mway;
+  mqn := 0;
+  undefine mq;
+  rqn := 0;
+  undefine rq;
+  inflight := false;
+  missued := 0;
+  mgen := 0;
+  rqkick := false;
+  vbv := false;
+  vbsent := false;
+  undefine vbline;
+  undefine vbdata;
+  memn := 0;
+  undefine memq;
+  fillv := false;
+  undefine filldata;
+  for l: line_t do
+    bank[l] := 0;
+    ghost[l] := 0;
+  endfor;
+end;
+
+startstate
+begin
+  init();
+end;
+
+function rq_has(l: line_t): boolean;
+begin
+  for i: 0..RQD-1 do
+    if i < rqn then
+      if rq[i].line = l then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- requests in S1 and S2 that may still enter the replay queue
+function pending_reqs(): 0..2;
+var n: 0..2;
+begin
+  n := 0;
+  if s1.valid then
+    if s1.kind = K_REQ then n := n + 1; endif;
+  endif;
+  if s2.valid then
+    if s2.kind = K_REQ then n := n + 1; endif;
+  endif;
+  return n;
+end;
+
+procedure mem_push(w: boolean; l: line_t; d: value_t);
+begin
+  assert (memn < MCH) "memory queue overflow";
+  memq[memn].wr := w;
+  memq[memn].line := l;
+  memq[memn].data := d;
+  memn := memn + 1;
+end;
+
+ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
+  rule "clock"
+    t = NT | issued[t] < OPS
+  ==>
+  var wr: wr_t;
+  var nx: tagx_t;
+  var hit: array [way_t] of boolean;
+  var hw: 0..NW;
+  var d: value_t;
+  var r: req_t;
+  var next1: stage_t;
+  var queued: boolean;
+  var toq: boolean;
+  var fv: 0..NW;
+  var popped: boolean;
+  var ram_old: array [way_t] of value_t;
+  var stale: boolean;
+  begin
+    wr.valid := false;
+    undefine wr.way;
+    undefine wr.data;
+    nx.valid := false;
+    undefine nx.fill;
+    undefine nx.way;
+    undefine nx.line;
+    popped := false;
+    ram_old := ram;
+
+    -- S1 compares against the tags of this cycle, before S2 changes them at the edge
+    if s1.valid & s1.kind != K_FILL & s1.kind != K_EVICT then
+      for w: way_t do
+        s1.hit[w] := valid[w] & tag[w] = s1.req.line;
+      endfor;
+    endif;
+
+    -- S2, where a replay issued behind a failed one of its MSHR is dropped
+    stale := false;
+    if s2.valid then
+      if s2.kind = K_REPLAY then
+        stale := DROP_STALE = 1 & (!mv | s2.gen != mgen);
+      endif;
+    endif;
+    if s2.valid & !stale then
+      hw := NW;
+      if s2.kind != K_FILL & s2.kind != K_EVICT then
+        r := s2.req;
+        hit := s2.hit;
+        if FIX_TAGS = 1 & tx.valid then
+          if tx.fill then
+            if tx.line = r.line then hit[tx.way] := true; endif;
+          else
+            hit[tx.way] := false;
+          endif;
+        endif;
+        for w: way_t do
+          if hit[w] then
+            assert (hw = NW) "a line hits in two ways";
+            hw := w;
+          endif;
+        endfor;
+      endif;
+      if s2.kind = K_FILL | s2.kind = K_EVICT then
+        hw := mway;
+      endif;
+      if hw < NW & s2.kind != K_FILL then
+        if !isundefined(s2.data[hw]) then
+          d := s2.data[hw];
+        endif;
+        if FWD_DATA = 1 then
+          if h1.valid & h1.way = hw then d := h1.data; endif;
+          if h0.valid & h0.way = hw then d := h0.data; endif;
+        endif;
+      endif;
+
+      switch s2.kind
+      case K_FILL:
+        wr.valid := true;
+        wr.way := mway;
+        wr.data := filldata;
+        assert (!valid[mway]) "fill overwrites a valid way";
+        valid[mway] := true;
+        dirty[mway] := false;
+        tag[mway] := mline;
+        nx.valid := true;
+        nx.fill := true;
+        nx.way := mway;
+        nx.line := mline;
+        fillv := false;
+        undefine filldata;
+        mst := M_REPLAY;
+      case K_EVICT:
+        assert (!vbv) "victim entry in use";
+        assert (d = ghost[tag[mway]]) "victim read missed a write";
+        vbv := true;
+        vbsent := false;
+        vbline := tag[mway];
+        vbdata := d;
+        valid[mway] := false;
+        dirty[mway] := false;
+        undefine tag[mway];
+        nx.valid := true;
+        nx.fill := false;
+        nx.way := mway;
+        mst := M_ISSUE;
+      else
+        -- where the request goes: perform, MSHR queue, new MSHR, or replay queue
+        queued := false;
+        toq := false;
+        if s2.kind = K_REPLAY then
+          if hw = NW | (r.op = FL & dirty[hw] & vbv) then
+            -- the line left after the fill: fetch it again for the rest of the queue
+            if hw = NW then
+              mst := M_ISSUE;
+            endif;
+            queued := true;
+            mgen := (mgen + 1) % 4;
+            missued := 0;
+          endif;
+        elsif RQ_FIRST = 1 & s2.kind = K_REQ & rq_has(r.line) then
+          -- an older request to the line waits in the replay queue
+          queued := true;
+          toq := true;
+        elsif MSHR_FIRST = 1 & mv & mline = r.line then
+          queued := true;
+          if mqn < QD then
+            mq[mqn] := r;
+            mqn := mqn + 1;
+          else
+            toq := true;
+          endif;
+        elsif s2.kind = K_REQ & rq_has(r.line) then
+          queued := true;
+          toq := true;
+        elsif hw < NW then
+          if r.op = FL & dirty[hw] & vbv then
+            queued := true;
+            toq := true;
+          endif;
+        else
+          queued := true;
+          toq := true;
+          if !mv then
+            fv := NW;
+            for w: way_t do
+              if !valid[w] then fv := w; endif;
+            endfor;
+            if fv = NW & !vbv then
+              fv := 0;
+            endif;
+            if fv < NW then
+              toq := false;
+              mv := true;
+              mline := r.line;
+              mway := fv;
+              bound[fv] := true;
+              mqn := 1;
+              mgen := (mgen + 1) % 4;
+              missued := 0;
+              mq[0] := r;
+              if valid[fv] & dirty[fv] then
+                mst := M_EVICT;
+              else
+                valid[fv] := false;
+                undefine tag[fv];
+                nx.valid := true;
+                nx.fill := false;
+                nx.way := fv;
+                mst := M_ISSUE;
+              endif;
+            endif;
+          endif;
+        endif;
+
+        if !queued then
+          assert (r.seq >= last[r.src][r.line]) "per-source line order broken";
+          last[r.src][r.line] := r.seq + 1;
+          switch r.op
+          case LD:
+            assert (d = ghost[r.line]) "load returned a stale value";
+          case ST:
+            wr.valid := true;
+            wr.way := hw;
+            wr.data := r.src + 1;
+            dirty[hw] := true;
+            ghost[r.line] := r.src + 1;
+          case FL:
+            if dirty[hw] then
+              vbv := true;
+              vbsent := false;
+              vbline := r.line;
+              vbdata := d;
+            endif;
+            valid[hw] := false;
+            dirty[hw] := false;
+            undefine tag[hw];
+            nx.valid := true;
+            nx.fill := false;
+            nx.way := hw;
+          endswitch;
+          done[r.src] := done[r.src] + 1;
+          if s2.kind = K_REPLAY then popped := true; endif;
+        endif;
+
+        if s2.kind = K_RQ & !toq then
+          rqkick := true;
+          for i: 0..RQD-2 do rq[i] := rq[i + 1]; endfor;
+          undefine rq[RQD - 1];
+          rqn := rqn - 1;
+        elsif s2.kind != K_RQ & toq then
+          assert (rqn < RQD) "replay queue overflow";
+          rq[rqn] := r;
+          rqn := rqn + 1;
+          rqkick := true;
+        endif;
+        if s2.kind = K_RQ then
+          inflight := false;
+        endif;
+      endswitch;
+    endif;
+
+    if popped then
+      rqkick := true;
+      for i: 0..QD-2 do mq[i] := mq[i + 1]; endfor;
+      undefine mq[QD - 1];
+      mqn := mqn - 1;
+      if missued > 0 then
+        missued := missued - 1;
+      endif;
+      if mqn = 0 then
+        -- released only after the last queued request has replayed
+        bound[mway] := false;
+        mv := false;
+        undefine mst;
+        undefine mline;
+        undefine mway;
+      endif;
+    endif;
+
+    -- MSHR read waits until a write-back of its line has left
+    if mv then
+      if mst = M_ISSUE & !(vbv & !vbsent & vbline = mline) & memn < MCH then
+        mem_push(false, mline, 0);
+        mst := M_WAIT;
+      endif;
+    endif;
+    if vbv & !vbsent & memn < MCH then
+      mem_push(true, vbline, vbdata);
+      vbsent := true;
+    endif;
+
+    -- bank, in order
+    if bankgo & memn > 0 then
+      if memq[0].wr then
+        bank[memq[0].line] := memq[0].data;
+        assert (vbv & vbsent) "write acknowledgment without a victim entry";
+        rqkick := true;
+        vbv := false;
+        vbsent := false;
+        undefine vbline;
+        undefine vbdata;
+      else
+        if !(mv & mst = M_WAIT) then error "read data that no MSHR expects"; endif;
+        fillv := true;
+        filldata := bank[memq[0].line];
+        mst := M_FILL;
+      endif;
+      for i: 0..MCH-2 do
+        memq[i] := memq[i + 1];
+      endfor;
+      undefine memq[MCH - 1];
+      memn := memn - 1;
+    endif;
+
+    -- S1 to S2
+    if s1.valid then
+      s2 := s1;
+    else
+      clear_stage(s2);
+    endif;
+
+    -- S0: internal operations first, then the request port
+    clear_stage(next1);
+    if mv & mst = M_EVICT then
+      next1.valid := true;
+      next1.kind := K_EVICT;
+      mst := M_EVICTING;
+    elsif mv & mst = M_FILL & fillv then
+      next1.valid := true;
+      next1.kind := K_FILL;
+      mst := M_FILLING;
+    elsif mv & mst = M_REPLAY & missued < mqn then
+      -- replays issue back to back
+      next1.valid := true;
+      next1.kind := K_REPLAY;
+      next1.req := mq[missued];
+      next1.gen := mgen;
+      missued := missued + 1;
+    elsif rqn > 0 & !inflight & rqkick then
+      -- the replay-queue head is retried after an event that may have freed room
+      rqkick := false;
+      next1.valid := true;
+      next1.kind := K_RQ;
+      next1.req := rq[0];
+      inflight := true;
+    elsif t < NT & rqn + pending_reqs() < RQD then
+      next1.valid := true;
+      next1.kind := K_REQ;
+      next1.req.op := o;
+      next1.req.line := l;
+      next1.req.src := t;
+      next1.req.seq := issued[t];
+      issued[t] := issued[t] + 1;
+    endif;
+    if next1.valid then
+      -- the read sees the RAM before this edge's write
+      for w: way_t do
+        if !isundefined(ram_old[w]) then
+          next1.data[w] := ram_old[w];
+        endif;
+      endfor;
+    endif;
+    s1 := next1;
+
+    if wr.valid then
+      ram[wr.way] := wr.data;
+    endif;
+    h1 := h0;
+    h0 := wr;
+    tx := nx;
+  end;
+endruleset;
+
+rule "all done"
+  forall t: thread_t do done[t] = OPS endforall & !s1.valid & !s2.valid & !mv & !vbv & memn = 0
+==>
+begin
+  init();
+end;
+
+invariant "no two ways hold one line"
+  forall w1: way_t do forall w2: way_t do
+    (w1 != w2 & valid[w1] & valid[w2]) -> tag[w1] != tag[w2]
+  endforall endforall;
+
+invariant "a line is cached or in the victim buffer, not both"
+  forall w: way_t do
+    (valid[w] & vbv) -> tag[w] != vbline
+  endforall;
+
+invariant "a valid way holds the latest value"
+  forall w: way_t do
+    valid[w] -> ram[w] = ghost[tag[w]]
+  endforall;

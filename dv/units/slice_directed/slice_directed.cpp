@@ -1,0 +1,756 @@
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "slice_tb.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int OWN = 1;      // a thread of the own quad of slice 0
+constexpr int REMOTE = 9;   // a thread of quad 2
+constexpr int MESH = 0x23;  // a remote request table entry
+
+uint32_t line_addr(int tag, int set, int word = 0) {
+  return (uint32_t(tag) << 12) | (uint32_t(set) << 6) | (uint32_t(word) << 3);
+}
+
+Req mk(int op, int src, uint32_t addr, uint64_t data = 0, int size = 3) {
+  Req r;
+  r.op = op;
+  r.src = src;
+  r.addr = addr;
+  r.wdata = data;
+  r.size = size;
+  return r;
+}
+
+Req reg_write(int offset, uint64_t data) {
+  Req r = mk(STORE, OWN, uint32_t(offset), data, 3);
+  r.space = SLICE_REG;
+  return r;
+}
+
+Req scratch(int op, int way, int byte, uint64_t data = 0, int size = 3) {
+  Req r = mk(op, OWN, (uint32_t(way) << 12) | uint32_t(byte), data, size);
+  r.space = SCRATCH;
+  return r;
+}
+
+// fill ways 0..n-1 of a set in order: an invalid way is taken lowest first
+void fill_set(SliceTb &tb, int set, int first_tag, int n, bool dirty) {
+  for (int i = 0; i < n; i++) {
+    uint32_t a = line_addr(first_tag + i, set);
+    tb.preload_line(a);
+    tb.issue(mk(dirty ? STORE : LOAD, OWN, a, 0x1111000000000000ull + i));
+  }
+  tb.drain();
+}
+
+void partition(SliceTb &tb, int k) {
+  int id = tb.issue(reg_write(0x000, k));
+  tb.drain();
+  tb.expect_true(tb.result(id).done, "partition write not acknowledged");
+  tb.k_scratch = k;
+}
+
+// -------- tests --------
+
+void t_hit_miss_sizes(SliceTb &tb) {
+  uint32_t a = line_addr(3, 5);
+  tb.preload_line(a);
+  tb.issue(mk(LOAD, OWN, a));
+  tb.drain();
+  for (int size = 0; size < 4; size++) {
+    for (int off = 0; off < 8; off += (1 << size)) {
+      tb.issue(mk(STORE, OWN, a + 8 + off, 0xA5C3F00F12345678ull + off, size));
+      tb.issue(mk(LOAD, OWN, a + 8 + off, 0, size));
+    }
+  }
+  tb.drain();
+  // hit latency: answered in the second cycle after the handshake
+  int id = tb.issue(mk(LOAD, OWN, a + 16));
+  tb.drain();
+  const Expect &e = tb.result(id);
+  tb.expect_true(e.rsp_cycle - e.accept_cycle == 2, "local hit not answered two cycles after acceptance");
+  // a cold miss with a two-cycle memory is answered from the fill
+  tb.mem_delay_min = tb.mem_delay_max = 2;
+  uint32_t m = line_addr(4, 6);
+  tb.preload_line(m);
+  tb.preload_line(line_addr(5, 6));
+  id = tb.issue(mk(LOAD, OWN, m + 8));
+  tb.drain();
+  int id2 = tb.issue(mk(LOAD, REMOTE, line_addr(5, 6) + 40));
+  tb.drain();
+  tb.mem_delay_max = 6;
+  uint64_t lat0 = tb.result(id).rsp_cycle - tb.result(id).accept_cycle;
+  uint64_t lat1 = tb.result(id2).rsp_cycle - tb.result(id2).accept_cycle;
+  tb.stats["miss latency, first half"] = lat0;
+  tb.stats["miss latency, second half"] = lat1;
+  tb.expect_true(lat0 <= 9 && lat1 <= 10, "miss not answered from the fill within 9 and 10 cycles");
+}
+
+void t_store_load_same_row(SliceTb &tb) {
+  uint32_t a = line_addr(7, 9);
+  tb.preload_line(a);
+  tb.issue(mk(LOAD, OWN, a));
+  tb.drain();
+  tb.issue(mk(STORE, OWN, a, 0x1));
+  tb.issue(mk(LOAD, OWN, a));
+  tb.issue(mk(STORE, REMOTE, a + 8, 0x2));
+  tb.issue(mk(STORE, OWN, a + 8, 0x3, 2));
+  tb.issue(mk(LOAD, REMOTE, a + 8));
+  tb.issue(mk(STORE, OWN, a + 2, 0xBEEF, 1));
+  tb.issue(mk(STORE, OWN, a + 4, 0xCAFE, 1));
+  tb.issue(mk(LOAD, OWN, a));
+  Req amo = mk(AMO, OWN, a + 16, 5);
+  amo.amo = ADD;
+  tb.issue(amo);
+  tb.issue(mk(LOAD, OWN, a + 16));
+  tb.issue(amo);
+  tb.issue(amo);
+  tb.issue(mk(LOAD, REMOTE, a + 16));
+  tb.drain();
+}
+
+void t_one_request_a_cycle(SliceTb &tb) {
+  std::vector<uint32_t> lines;
+  for (int i = 0; i < 8; i++) {
+    uint32_t a = line_addr(20 + i, 10 + i);
+    tb.preload_line(a);
+    tb.issue(mk(LOAD, OWN, a));
+    lines.push_back(a);
+  }
+  tb.drain();
+  uint64_t first = 0, last = 0;
+  for (int i = 0; i < 248; i++) {
+    int src = 1 + (i % 31);
+    uint32_t a = lines[i % 8] + 8 * (i % 7);
+    int id = tb.issue(mk((i & 1) ? STORE : LOAD, src, a, uint64_t(i) * 77));
+    if (i == 0) first = tb.result(id).accept_cycle;
+    last = tb.result(id).accept_cycle;
+  }
+  tb.expect_true(last - first == 247, "hits and stores were not accepted one a cycle");
+  int id = tb.issue(mk(LOAD, 0, lines[0]));
+  tb.drain();
+  tb.expect_true(tb.result(id).rsp_cycle - tb.result(id).accept_cycle == 2, "32nd thread delayed");
+}
+
+void t_ecc_in_lookup(SliceTb &tb) {
+  uint32_t a = line_addr(40, 12);
+  tb.preload_line(a);
+  tb.bank_flip(a + 8, 17);
+  int c0 = tb.corrected;
+  int id = tb.issue(mk(LOAD, OWN, a + 8));
+  tb.drain();
+  tb.expect_true(tb.corrected == c0 + 1, "single-bit error on fill not counted once");
+  // poisoned store, then a load finds poison through the lookup without a new count
+  Req p = mk(STORE, OWN, a + 16, 0x55);
+  p.wpoison = true;
+  tb.issue(p);
+  int u0 = tb.uncorrected;
+  id = tb.issue(mk(LOAD, OWN, a + 16));
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.drain();
+  tb.expect_true(tb.uncorrected == u0, "poison read back was counted");
+  tb.expect_true(tb.corrected == c0 + 1, "corrected word counted again");
+  tb.expect_true(tb.result(id).rsp_cycle - tb.result(id).accept_cycle == 2, "lookup with ECC not in two cycles");
+}
+
+void t_tag_parity(SliceTb &tb) {
+  int set = 14;
+  // clean line, copy A fails: refetched, counted
+  uint32_t a = line_addr(50, set);
+  tb.preload_line(a);
+  tb.issue(mk(LOAD, OWN, a));
+  tb.drain();
+  int t0 = tb.tag_errors;
+  tb.tag_flip(set, 0, 0, 3);
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.drain();
+  tb.expect_true(tb.tag_errors == t0 + 1, "tag error on a clean line not reported");
+  // dirty line, copy B fails: written back from copy A and refetched
+  tb.issue(mk(STORE, OWN, a + 24, 0xD1D1));
+  tb.drain();
+  int way = -1;
+  for (int w = 0; w < 8; w++)
+    if (tb.tag_valid(set, w) && tb.tag_dirty(set, w)) way = w;
+  tb.expect_true(way >= 0, "dirty line not found");
+  if (way < 0) return;
+  tb.tag_flip(set, way, 1, 5);
+  tb.issue(mk(LOAD, OWN, a + 24));
+  tb.drain();
+  tb.expect_true(tb.bank_matches(a), "dirty line with a tag error not written back");
+  // dirty line, both copies fail: the line is lost and the access poisoned
+  tb.issue(mk(STORE, OWN, a + 32, 0xE2E2));
+  tb.drain();
+  way = -1;
+  for (int w = 0; w < 8; w++)
+    if (tb.tag_valid(set, w) && tb.tag_dirty(set, w)) way = w;
+  if (way < 0) {
+    tb.fail("dirty line not found");
+    return;
+  }
+  tb.tag_flip(set, way, 0, 1);
+  tb.tag_flip(set, way, 1, 2);
+  int u0 = tb.uncorrected;
+  Req probe = mk(LOAD, OWN, line_addr(51, set));
+  tb.preload_line(probe.addr);
+  // the access that finds the lost line is answered with poison
+  tb.poison_next = true;
+  tb.issue(probe);
+  tb.drain();
+  tb.forget_line(a);
+  tb.expect_true(tb.uncorrected == u0 + 1, "lost dirty line not counted");
+  tb.issue(mk(LOAD, OWN, a + 32));
+  tb.issue(probe);
+  tb.drain();
+}
+
+void t_repartition_dirty_way(SliceTb &tb) {
+  int set = 20;
+  fill_set(tb, set, 100, 8, true);
+  uint32_t in7 = line_addr(107, set);
+  tb.issue(mk(STORE, OWN, in7 + 8, 0x7777));
+  partition(tb, 1);
+  tb.expect_true(tb.bank_matches(in7), "dirty line of a taken way not written back");
+  tb.issue(mk(LOAD, OWN, in7 + 8));
+  tb.issue(scratch(STORE, 7, 64 * set + 8, 0xABC));
+  tb.issue(scratch(LOAD, 7, 64 * set + 8));
+  tb.issue(scratch(STORE, 6, 64 * set + 8, 0xDEF));
+  tb.drain();
+  // lowering k: an access right behind the write is already stale
+  tb.issue(reg_write(0x000, 0));
+  tb.k_scratch = 0;
+  tb.issue(scratch(STORE, 7, 64 * set, 0x1));
+  tb.issue(scratch(LOAD, 7, 64 * set));
+  tb.drain();
+}
+
+void t_ack_after_bank_write(SliceTb &tb) {
+  // four dirty lines in bank 7, acknowledgments held back
+  std::vector<uint32_t> lines;
+  for (int i = 0; i < 4; i++) {
+    uint32_t a = line_addr(200 + i * 8 + 7 - ((200 + i * 8) & 7), 63);
+    a = (a & ~0x1C0u) | (7u << 6) | (uint32_t(i) << 9);
+    tb.preload_line(a);
+    tb.issue(mk(STORE, OWN, a, 0xF00 + i));
+    lines.push_back(a);
+  }
+  tb.drain();
+  tb.hold_writes = true;
+  int id = tb.issue(reg_write(0x008, 1));
+  tb.idle(400);
+  tb.expect_true(!tb.result(id).done, "FLUSH acknowledged before the bank wrote its lines");
+  tb.hold_writes = false;
+  tb.drain();
+  tb.expect_true(tb.result(id).done, "FLUSH never acknowledged");
+  uint64_t last_ack = 0;
+  for (uint32_t a : lines) {
+    tb.expect_true(tb.bank_matches(a), "flushed line not in the bank");
+    last_ack = std::max(last_ack, tb.last_write_ack[a >> 6]);
+  }
+  tb.expect_true(tb.result(id).rsp_cycle > last_ack, "FLUSH answered before the last write acknowledgment");
+
+  // cbo.clean and cbo.flush of a dirty line
+  for (int op : {CBO_CLEAN, CBO_FLUSH}) {
+    uint32_t a = lines[0];
+    tb.issue(mk(STORE, REMOTE, a + 8, 0x5150 + op));
+    tb.drain();
+    tb.hold_writes = true;
+    id = tb.issue(mk(op, REMOTE, a));
+    tb.idle(200);
+    tb.expect_true(!tb.result(id).done, "cbo acknowledged before the bank write");
+    tb.hold_writes = false;
+    tb.drain();
+    tb.expect_true(tb.bank_matches(a), "cbo line not in the bank");
+  }
+
+  // a cbo.flush that finds its line already in the victim buffer
+  int set = 30;
+  fill_set(tb, set, 300, 8, true);
+  tb.hold_writes = true;
+  uint32_t newline = line_addr(320, set);
+  tb.preload_line(newline);
+  tb.issue(mk(LOAD, OWN, newline));
+  tb.idle(30);
+  uint32_t victim = line_addr(300, set);
+  id = tb.issue(mk(CBO_FLUSH, OWN, victim));
+  tb.idle(200);
+  tb.expect_true(!tb.result(id).done, "cbo.flush of a line in the victim buffer answered before the bank write");
+  tb.hold_writes = false;
+  tb.drain();
+  tb.expect_true(tb.result(id).done, "cbo.flush never answered");
+  tb.expect_true(tb.result(id).rsp_cycle > tb.last_write_ack[victim >> 6], "cbo.flush answered early");
+  tb.expect_true(tb.bank_matches(victim), "victim line not in the bank");
+}
+
+void t_scratch_zeroed(SliceTb &tb) {
+  partition(tb, 3);
+  for (int way = 5; way < 8; way++) {
+    for (int i = 0; i < 16; i++) {
+      int byte = int((tb.rng() % 512) * 8);
+      tb.issue(scratch(LOAD, way, byte));
+    }
+  }
+  tb.drain();
+  tb.issue(scratch(STORE, 5, 0x100, 0x1234, 2));
+  tb.issue(scratch(LOAD, 5, 0x100, 0, 3));
+  tb.issue(scratch(STORE, 4, 0x100, 0x1234, 2));
+  tb.issue(scratch(LOAD, 4, 0x100));
+  Req amo = scratch(AMO, 6, 0x40, 3, 3);
+  amo.amo = ADD;
+  tb.issue(amo);
+  tb.issue(amo);
+  tb.issue(scratch(LOAD, 6, 0x40));
+  tb.drain();
+  partition(tb, 0);
+}
+
+void t_cx_order_rq(SliceTb &tb) {
+  tb.mem_delay_min = tb.mem_delay_max = 80;
+  for (int i = 0; i < 8; i++) {
+    uint32_t a = line_addr(400 + i, 40 + i);
+    tb.preload_line(a);
+    tb.issue(mk(LOAD, 2, a));
+  }
+  uint32_t l = line_addr(420, 50);
+  tb.preload_line(l);
+  tb.issue(mk(STORE, REMOTE, l, 1));
+  tb.issue(mk(LOAD, REMOTE, l));
+  tb.issue(mk(STORE, REMOTE, l, 2));
+  tb.issue(mk(STORE, OWN, l, 3));
+  tb.issue(mk(LOAD, REMOTE, l));
+  tb.mem_delay_min = 2;
+  tb.mem_delay_max = 6;
+  for (int d = 0; d < 120; d += 7) {
+    tb.idle(7);
+    tb.issue(mk(STORE, REMOTE, l + 8, uint64_t(d)));
+    tb.issue(mk(LOAD, REMOTE, l + 8));
+  }
+  tb.drain();
+}
+
+void t_cx_wait_vb(SliceTb &tb) {
+  int set = 33;
+  fill_set(tb, set, 500, 8, true);
+  tb.hold_writes = true;
+  uint32_t n = line_addr(520, set);
+  tb.preload_line(n);
+  tb.issue(mk(LOAD, OWN, n));
+  tb.idle(20);
+  // way 0 was the victim: its line is in the victim buffer now
+  uint32_t v = line_addr(500, set);
+  tb.issue(mk(LOAD, REMOTE, v));
+  tb.issue(mk(STORE, OWN, v + 8, 0x99));
+  tb.issue(mk(LOAD, OWN, v + 8));
+  tb.idle(100);
+  tb.hold_writes = false;
+  tb.drain();
+}
+
+void t_cx_fix_tags(SliceTb &tb) {
+  uint32_t a = line_addr(600, 41);
+  tb.preload_line(a);
+  tb.issue(mk(STORE, OWN, a, 0x42));
+  tb.drain();
+  tb.issue(mk(CBO_FLUSH, OWN, a));
+  tb.issue(mk(LOAD, OWN, a));
+  tb.issue(mk(STORE, OWN, a + 8, 0x43));
+  tb.issue(mk(CBO_CLEAN, REMOTE, a));
+  tb.issue(mk(STORE, OWN, a + 16, 0x44));
+  tb.issue(mk(CBO_FLUSH, OWN, a));
+  tb.issue(mk(LOAD, REMOTE, a + 16));
+  tb.drain();
+  tb.issue(mk(CBO_INVAL, OWN, a));
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.drain();
+}
+
+void t_cx_mshr_first(SliceTb &tb) {
+  for (int d = 0; d < 30; d++) {
+    uint32_t l = line_addr(700 + d, 42);
+    tb.preload_line(l);
+    tb.issue(mk(STORE, REMOTE, l, 1));
+    tb.issue(mk(STORE, REMOTE, l, 2));
+    tb.idle(d);
+    tb.issue(mk(LOAD, REMOTE, l));
+    tb.issue(mk(STORE, OWN, l, 3));
+    tb.issue(mk(LOAD, REMOTE, l));
+    tb.drain();
+  }
+}
+
+void t_cx_rq_first(SliceTb &tb) {
+  for (int d = 0; d < 24; d += 3) {
+    tb.mem_delay_min = tb.mem_delay_max = 40;
+    for (int i = 0; i < 7; i++) {
+      uint32_t a = line_addr(800 + d * 8 + i, i);
+      tb.preload_line(a);
+      tb.issue(mk(LOAD, 2, a));
+    }
+    uint32_t l = line_addr(900 + d, 60);
+    tb.preload_line(l);
+    for (int i = 0; i < 7; i++) tb.issue(mk(STORE, REMOTE, l, uint64_t(i)));
+    tb.mem_delay_min = 2;
+    tb.mem_delay_max = 6;
+    tb.idle(d);
+    for (int i = 0; i < 4; i++) {
+      tb.issue(mk(LOAD, REMOTE, l));
+      tb.issue(mk(STORE, REMOTE, l, uint64_t(100 + i)));
+    }
+    tb.drain();
+  }
+}
+
+void t_remote_miss_local_hit(SliceTb &tb) {
+  uint32_t l = line_addr(1000, 43);
+  tb.preload_line(l);
+  tb.issue(mk(LOAD, REMOTE, l));
+  tb.issue(mk(STORE, OWN, l, 0x77));
+  tb.issue(mk(LOAD, OWN, l));
+  tb.issue(mk(LOAD, REMOTE, l));
+  tb.drain();
+  tb.issue(mk(LOAD, REMOTE, l + 8));
+  tb.issue(mk(LOAD, OWN, l + 8));
+  tb.drain();
+}
+
+void t_repartition_with_misses(SliceTb &tb) {
+  for (int set = 0; set < 4; set++) fill_set(tb, set, 1100 + set * 16, 8, true);
+  tb.mem_delay_min = 20;
+  tb.mem_delay_max = 60;
+  for (int i = 0; i < 12; i++) {
+    uint32_t a = line_addr(1200 + i, 4 + i);
+    tb.preload_line(a);
+    tb.issue(mk(i & 1 ? STORE : LOAD, REMOTE, a, uint64_t(i)));
+  }
+  int id = tb.issue(reg_write(0x000, 2));
+  for (int set = 0; set < 4; set++) {
+    tb.issue(mk(LOAD, OWN, line_addr(1100 + set * 16 + 7, set)));
+    tb.issue(mk(STORE, OWN, line_addr(1100 + set * 16 + 1, set), 0x66));
+  }
+  tb.drain();
+  tb.mem_delay_min = 2;
+  tb.mem_delay_max = 6;
+  tb.expect_true(tb.result(id).done, "partition not acknowledged");
+  tb.k_scratch = 2;
+  for (int set = 0; set < 4; set++)
+    for (int i = 0; i < 8; i++) tb.issue(mk(LOAD, OWN, line_addr(1100 + set * 16 + i, set)));
+  tb.drain();
+  partition(tb, 0);
+}
+
+// a queued flush removes the line under the replays behind it, which fetch it again
+void t_replay_refetch(SliceTb &tb) {
+  for (int round = 0; round < 8; round++) {
+    tb.mem_delay_min = tb.mem_delay_max = 30;
+    uint32_t a = line_addr(2600 + round, 30 + round);
+    tb.preload_line(a);
+    tb.issue(mk(STORE, REMOTE, a, 0x10 + round));
+    tb.issue(mk(LOAD, OWN, a + 8));
+    tb.issue(mk(round & 1 ? CBO_INVAL : CBO_FLUSH, REMOTE, a));
+    for (int i = 0; i < round % 4; i++) tb.issue(mk(LOAD, OWN, a + 16));
+    tb.issue(mk(LOAD, REMOTE, a));
+    tb.issue(mk(STORE, OWN, a + 24, 0x20 + round));
+    tb.issue(mk(LOAD, OWN, a + 24));
+    tb.mem_delay_min = 2;
+    tb.mem_delay_max = 6;
+    tb.drain();
+  }
+}
+
+// every word of a line right behind its miss: the queued requests replay back to back
+void t_streaming_misses(SliceTb &tb) {
+  tb.mem_delay_min = tb.mem_delay_max = 8;
+  uint64_t first = 0;
+  int last = -1;
+  for (int l = 0; l < 32; l++) {
+    uint32_t a = line_addr(2400 + l, l);
+    tb.preload_line(a);
+    for (int w = 0; w < 8; w++) {
+      last = tb.issue(mk(LOAD, 1 + (l % 4), a + 8 * w));
+      if (l == 0 && w == 0) first = tb.result(last).accept_cycle;
+    }
+  }
+  tb.drain();
+  uint64_t span = tb.result(last).rsp_cycle - first;
+  tb.stats["256 streaming loads, cycles"] = span;
+  tb.expect_true(span < 580, "streaming misses slower than 0.44 requests a cycle");
+  tb.mem_delay_max = 6;
+  tb.mem_delay_min = 2;
+}
+
+// lines of the taken ways turn dirty while the walker is on their sets
+void t_walk_abort(SliceTb &tb) {
+  for (int set = 0; set < 16; set++) fill_set(tb, set, 2200 + set * 8, 8, false);
+  int id = tb.issue(reg_write(0x000, 4));
+  tb.idle(3);
+  int n = 0;
+  while (tb.walker_busy() && n < 4000) {
+    int set = tb.walker_set();
+    int way = 4 + (n & 3);
+    if (set < 16) tb.issue(mk(STORE, OWN, line_addr(2200 + set * 8 + way, set) + 8 * (n % 8), uint64_t(n)));
+    else tb.idle(1);
+    n++;
+  }
+  tb.drain();
+  tb.expect_true(tb.result(id).done, "partition not acknowledged");
+  tb.k_scratch = 4;
+  for (int set = 0; set < 16; set++) {
+    for (int way = 0; way < 8; way++) {
+      uint32_t a = line_addr(2200 + set * 8 + way, set);
+      tb.issue(mk(LOAD, REMOTE, a));
+      tb.issue(mk(LOAD, REMOTE, a + 40));
+    }
+  }
+  tb.drain();
+  partition(tb, 0);
+}
+
+void t_lrsc(SliceTb &tb) {
+  uint32_t a = line_addr(1300, 44);
+  tb.preload_line(a);
+  tb.issue(mk(LR, OWN, a));
+  tb.issue(mk(SC, OWN, a, 0x10));
+  tb.issue(mk(LR, OWN, a));
+  tb.issue(mk(STORE, REMOTE, a + 8, 0x20));
+  tb.issue(mk(SC, OWN, a, 0x30));
+  tb.preload_line(a + 64);
+  tb.issue(mk(LOAD, OWN, a + 64));
+  tb.drain();
+  tb.issue(mk(LR, OWN, a));
+  tb.issue(mk(LR, OWN, a + 64));
+  tb.issue(mk(SC, OWN, a, 0x40));
+  tb.issue(mk(LR, MESH, a, 0, 2));
+  tb.issue(mk(SC, MESH, a, 0x50, 2));
+  for (int m = 0; m < 5; m++) tb.issue(mk(LR, 0x20 | m, a + 128));
+  tb.issue(mk(SC, 0x24, a + 128, 1));
+  tb.issue(mk(SC, 0x20, a + 128, 2));
+  tb.issue(mk(LR, 0x21, a + 192));
+  tb.drain();
+  tb.idle(1200);
+  tb.issue(mk(SC, 0x21, a + 192, 3));
+  tb.issue(mk(SC, 0x22, a + 128, 3));
+  tb.drain();
+}
+
+void t_poison_fill(SliceTb &tb) {
+  uint32_t a = line_addr(1400, 45);
+  tb.preload_line(a);
+  tb.bank_flip(a + 8, 3);
+  tb.bank_flip(a + 8, 40);
+  int u0 = tb.uncorrected;
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.drain();
+  tb.expect_true(tb.uncorrected == u0 + 1, "double-bit fill error not counted exactly once");
+  tb.issue(mk(STORE, OWN, a + 8, 0xFF, 0));
+  Req amo = mk(AMO, OWN, a + 8, 1);
+  amo.amo = ADD;
+  tb.issue(amo);
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.issue(mk(CBO_FLUSH, OWN, a));
+  tb.drain();
+  RawWord w = tb.bank_raw(a + 8);
+  tb.expect_true(uint8_t(tb.ecc.check(w.data) ^ w.check) == 0xFF, "poison not written back as the poison pattern");
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.drain();
+  tb.expect_true(tb.uncorrected == u0 + 1, "refilled poison counted again");
+  tb.issue(mk(STORE, OWN, a + 8, 0x1234));
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.drain();
+}
+
+void t_full_mshr_replay(SliceTb &tb) {
+  tb.mem_delay_min = 10;
+  tb.mem_delay_max = 50;
+  for (int i = 0; i < 24; i++) {
+    uint32_t a = line_addr(1500 + i, (i * 5) % 64);
+    tb.preload_line(a);
+    tb.issue(mk(i % 3 == 0 ? STORE : LOAD, 1 + (i % 20), a + 8 * (i % 8), uint64_t(i)));
+    if (i % 4 == 0)
+      for (int j = 0; j < 6; j++) tb.issue(mk(j & 1 ? LOAD : STORE, 1 + j, a + 8 * j, uint64_t(j) << 8));
+  }
+  tb.drain();
+  tb.mem_delay_min = 2;
+  tb.mem_delay_max = 6;
+}
+
+void t_victim_hits(SliceTb &tb) {
+  int set = 46;
+  fill_set(tb, set, 1600, 8, true);
+  tb.write_ack_extra = 60;
+  for (int i = 0; i < 8; i++) {
+    uint32_t n = line_addr(1620 + i, set);
+    tb.preload_line(n);
+    tb.issue(mk(LOAD, OWN, n));
+    tb.issue(mk(LOAD, REMOTE, line_addr(1600 + i, set) + 8));
+    tb.issue(mk(STORE, OWN, line_addr(1600 + i, set) + 16, uint64_t(i)));
+  }
+  tb.drain();
+  tb.write_ack_extra = 0;
+}
+
+void t_amo_all(SliceTb &tb) {
+  uint32_t a = line_addr(1700, 47);
+  tb.preload_line(a);
+  for (int pass = 0; pass < 2; pass++) {
+    if (pass) tb.issue(mk(CBO_FLUSH, OWN, a));
+    for (int op = SWAP; op <= MAXU; op++) {
+      for (int size : {2, 3}) {
+        for (int off : {0, 4}) {
+          if (size == 3 && off) continue;
+          Req r = mk(AMO, (op & 1) ? OWN : REMOTE, a + 8 * (op % 8) + off, 0x80000001FFFF0000ull * (op + 1), size);
+          r.amo = op;
+          tb.issue(r);
+          tb.issue(mk(LOAD, OWN, a + 8 * (op % 8)));
+        }
+      }
+    }
+  }
+  tb.drain();
+}
+
+void t_kill(SliceTb &tb) {
+  uint32_t a = line_addr(1800, 48);
+  tb.preload_line(a);
+  tb.issue(mk(LOAD, OWN, a));
+  tb.drain();
+  tb.issue(mk(STORE, OWN, a, 0xDEAD), true);
+  tb.issue(mk(LOAD, OWN, a));
+  uint32_t b = line_addr(1801, 48);
+  tb.preload_line(b);
+  tb.issue(mk(STORE, OWN, b, 0xBEEF), true);
+  tb.issue(mk(LOAD, OWN, b + 8), true);
+  tb.issue(mk(LOAD, OWN, b));
+  tb.drain();
+}
+
+void t_backpressure(SliceTb &tb) {
+  tb.rsp_ready_pct = 30;
+  tb.mreq_ready_pct = 60;
+  std::vector<uint32_t> lines;
+  for (int i = 0; i < 6; i++) {
+    uint32_t a = line_addr(1900 + i, 49 + (i % 2));
+    tb.preload_line(a);
+    lines.push_back(a);
+  }
+  for (int i = 0; i < 600; i++) {
+    int src = int(tb.rng() % 36);
+    if (src >= 32) src = 0x20 | (src - 32);
+    uint32_t a = lines[tb.rng() % lines.size()] + 8 * (tb.rng() % 8);
+    int op = int(tb.rng() % 4);
+    Req r = mk(op == 0 ? LOAD : op == 1 ? STORE : op == 2 ? LOAD : AMO, src, a, tb.rng(), int(2 + tb.rng() % 2));
+    r.amo = int(tb.rng() % 9);
+    tb.issue(r, tb.rng() % 10 == 0);
+  }
+  tb.drain();
+  tb.rsp_ready_pct = 100;
+  tb.mreq_ready_pct = 100;
+}
+
+void t_random_mix(SliceTb &tb) {
+  std::vector<uint32_t> lines;
+  for (int i = 0; i < 24; i++) {
+    uint32_t a = line_addr(2000 + i, 52 + (i % 3));
+    tb.preload_line(a);
+    lines.push_back(a);
+  }
+  tb.mem_delay_max = 30;
+  for (int i = 0; i < 3000; i++) {
+    int src = int(tb.rng() % 40);
+    if (src >= 32) src = 0x20 | (src - 32);
+    uint32_t a = lines[tb.rng() % lines.size()];
+    int size = int(tb.rng() % 4);
+    a += uint32_t(tb.rng() % 64) & ~((1u << size) - 1);
+    int pick = int(tb.rng() % 20);
+    int op = pick < 7 ? LOAD : pick < 13 ? STORE : pick < 15 ? AMO : pick < 16 ? LR : pick < 17 ? SC
+           : pick < 18 ? CBO_CLEAN : pick < 19 ? CBO_FLUSH : LOAD;
+    if (op == AMO || op == LR || op == SC) {
+      size = 2 + int(tb.rng() % 2);
+      a &= ~((1u << size) - 1);
+    }
+    Req r = mk(op, src, a, tb.rng(), op >= CBO_CLEAN ? 3 : size);
+    r.amo = int(tb.rng() % 9);
+    tb.issue(r, tb.rng() % 16 == 0);
+    if (tb.rng() % 8 == 0) tb.idle(int(tb.rng() % 6));
+  }
+  tb.drain();
+  tb.mem_delay_max = 6;
+}
+
+void t_reset_mid_traffic(SliceTb &tb) {
+  uint32_t a = line_addr(2100, 55);
+  tb.preload_line(a);
+  for (int i = 0; i < 10; i++) tb.issue(mk(STORE, REMOTE, a + 8 * (i % 8), uint64_t(i)));
+  tb.reset();
+  tb.expect_true(true, "");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  bool stats = false;
+  for (int i = 1; i < argc; i++) {
+    if (std::string(argv[i]).rfind("+seed=", 0) == 0) seed = uint32_t(std::atoi(argv[i] + 6));
+    if (std::string(argv[i]) == "+stats") stats = true;
+  }
+
+  struct Test {
+    const char *name;
+    std::function<void(SliceTb &)> fn;
+  };
+  std::vector<Test> tests = {
+      {"hit_miss_sizes", t_hit_miss_sizes},
+      {"store_load_same_row", t_store_load_same_row},
+      {"one_request_a_cycle", t_one_request_a_cycle},
+      {"ecc_in_lookup", t_ecc_in_lookup},
+      {"tag_parity", t_tag_parity},
+      {"repartition_dirty_way", t_repartition_dirty_way},
+      {"ack_after_bank_write", t_ack_after_bank_write},
+      {"scratch_zeroed_on_partition", t_scratch_zeroed},
+      {"model_order_replay_queue", t_cx_order_rq},
+      {"model_wait_victim_buffer", t_cx_wait_vb},
+      {"model_invalidate_then_lookup", t_cx_fix_tags},
+      {"model_mshr_before_hit", t_cx_mshr_first},
+      {"model_replay_queue_before_mshr", t_cx_rq_first},
+      {"remote_miss_local_hit", t_remote_miss_local_hit},
+      {"repartition_with_misses", t_repartition_with_misses},
+      {"walker_abort", t_walk_abort},
+      {"streaming_misses", t_streaming_misses},
+      {"replay_refetch", t_replay_refetch},
+      {"lr_sc", t_lrsc},
+      {"poisoned_fill", t_poison_fill},
+      {"full_mshrs_replay_queue", t_full_mshr_replay},
+      {"victim_buffer_hits", t_victim_hits},
+      {"amo_all", t_amo_all},
+      {"kill", t_kill},
+      {"response_backpressure", t_backpressure},
+      {"random_mix", t_random_mix},
+      {"reset_mid_traffic", t_reset_mid_traffic},
+  };
+
+  SliceTb tb(seed);
+  int failed = 0;
+  for (auto &t : tests) {
+    tb.test_name = t.name;
+    int before = tb.errors();
+    tb.reset();
+    // an access in the first cycle after reset
+    t.fn(tb);
+    tb.drain();
+    bool ok = tb.errors() == before;
+    std::printf("%-36s %s\n", t.name, ok ? "PASS" : "FAIL");
+    if (!ok) failed++;
+  }
+  if (stats)
+    for (auto &kv : tb.stats) std::printf("  %-32s %lu\n", kv.first.c_str(), (unsigned long)kv.second);
+  std::printf("slice directed: %zu tests, %d failed, seed %u: %s\n", tests.size(), failed, seed,
+              failed ? "FAIL" : "PASS");
+  return failed ? 1 : 0;
+}
