@@ -1,0 +1,2 @@
+rtl/icache/alp_icache_miss.sv
+rtl/icache/alp_icache.sv
