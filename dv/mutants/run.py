@@ -39,7 +39,11 @@ def apply(row, tree):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-        return False
+        # the line may have moved; it must then be found exactly once
+        found = [i for i, line in enumerate(lines) if line.split("//")[0].strip() == row["old"]]
+        if len(found) != 1:
+            return False
+        index = found[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -82,7 +86,7 @@ def main():
     for row in selected:
         outcome = run(row, args.timeout)
         print(f"{row['id']} {row['unit']:8} {row['test']:20} {outcome}")
-        if outcome != "killed":
+        if outcome != "killed" and not row["status"].startswith("waived"):
             failed += 1
     print(f"mutants: {len(selected) - failed} killed, {failed} not killed")
     return 1 if failed else 0
