@@ -1,0 +1,400 @@
+Top-level verification
+======================
+
+The cluster is verified at its ports by a C++ testbench under Verilator. The
+testbench drives the AXI4-Lite slave as the chip fabric would, answers the AXI4
+master with a memory model, holds the mesh links and barrier tree wires as
+neighbors, and reads every thread's retire trace. Test programs are written in
+C and assembly, built with the RISC-V GCC at test time, loaded into local memory
+through the memory window and started through the control registers. Expected
+values come from Python scripts that recompute each program's results, or from
+QEMU running the same program. The transaction-level reference model and the
+unit testbenches are described in their own chapters.
+
+Testbench
+---------
+
+The testbench is built once per configuration (full and reduced) from the
+file list of that build and the macro models, with assertions on. Flops and
+RAMs start from random values: the model is built with ``--x-assign unique``
+and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
+
+.. list-table:: Testbench components
+   :header-rows: 1
+
+   * - component
+     - function
+   * - AXI4-Lite driver
+     - Register and window accesses with random VALID delays and random
+       BREADY and RREADY. A direction (reads or writes) drains before the
+       other starts, because AXI4-Lite orders neither against the other. Up
+       to four transfers are outstanding. Checks that BVALID and RVALID come
+       only for accepted transfers and stay stable until taken.
+   * - AXI4 memory
+     - Byte-addressed memory behind the master port with random READY and
+       random response delays. Checks INCR bursts, beat size, 4 KB
+       boundaries, WLAST on the last beat, and stable requests while READY
+       is low.
+   * - mesh and barrier neighbors
+     - Every link down and no credits unless a run raises a link, barrier
+       tree inputs and link-up low. A flit sent on a down link is an error.
+   * - port rules in reset
+     - From the second cycle of a cluster reset: no flit, mesh link-up low,
+       no credit, no interrupt, AXI4-Lite READY low. From the second cycle of
+       a fabric reset: every VALID that the cluster drives on either AXI port
+       low, AXI4-Lite READY low and barrier link-up low. The barrier tree runs
+       on the fabric reset, so its link-up may stay high through a cluster
+       reset. AXI asks only VALID to be low in reset, so the master port's
+       BREADY and RREADY are not checked. Outside reset, ``o_irq`` stays low,
+       since no test enables an interrupt.
+   * - retire monitor
+     - Finds every thread through its public trace signals, whatever the
+       hierarchy, names each one by the hart id its first ``csrr mhartid``
+       returns, and writes per-hart commit logs on request.
+   * - watchdog
+     - Every run has a cycle budget. Running out of it is a failure.
+
+The harness never reads the RTL's internal state apart from the retire trace.
+
+Program flow
+------------
+
+Programs link at the local memory base with placement tag 0. The entry code
+reads ``mhartid``, takes the thread number from its low five bits, sets the
+trap vector, points ``tp`` at a 64-byte control block at the top of the
+thread's 1 KB stack slot and ``sp`` below it, enables the FPU and calls the
+runtime, which calls the test's ``alp_main(tid)``. A nonzero return or any trap
+is reported as a failure. Stacks are private (tag 0) and sized for 32 threads
+in the full build and 8 in the reduced one. The runtime does not clear BSS,
+because the power-up sweep leaves every bank row holding zero.
+
+The first 256 bytes of memory hold the entry code and the next 256 hold 32
+measurement words (``alp_result``), which the harness reads after the run.
+
+Data that more than one quad reads must be reached through a non-private tag
+(``alp_tag(p, tag)``), because private copies are not coherent. Each array of a
+program is reached through exactly one tag. Everything the harness reads back
+is flushed first with ``cbo.flush`` per line (``alp_flush_range``) or with the
+slice FLUSH register (``alp_slice_flush``), because the window bypasses the
+slices.
+
+The barrier helper keeps, per thread and barrier, the thread's own mbar value
+and phase in its control block. An arrival writes mbar with the current-phase
+bit cleared and the next-phase bit set in one CSR write, then reads mbar until
+the current-phase bit reads 0. The harness loads BAR_PRESET with 0x55 (every
+current-phase bit set) before it starts the threads, so that all participants
+begin in phase 0.
+
+A run proceeds as follows:
+
+#. both resets for 8 cycles, the fabric's released one cycle before the
+   cluster's,
+#. ID and CONFIG are read and checked, and MEM_STATUS[0] is polled,
+#. BANK_DEFECT and QUAD_DEFECT are written if the test asks for it, and
+   MEM_SIZE and SLICE_SUBST are checked against values computed in the
+   testbench,
+#. the image is written 32 bits at a time through the window and both ends
+   are read back,
+#. BOOT_PC, BAR_PRESET and RUN_START are written for every enabled thread,
+#. every started thread's MAILBOX is polled until it holds 0x600D, or a
+   failure code ends the run,
+#. RUN_STOP is written and STOPPED polled, the retire monitor checks that no
+   result is still owed, and final memory is compared through the window.
+
+Tests
+-----
+
+``make test-top`` runs the tests below and then prints the target figures.
+``make test-isa-qemu`` runs the instruction-set comparison.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - test
+     - build
+     - checks
+   * - ``top-e2e``
+     - full
+     - 32 threads store results with private, named-slice, pair or four and
+       hashed placements and probe words across the whole of MEM_SIZE. They
+       meet at a barrier, thread 0 checks every other thread's results,
+       the others combine a neighbor's, and they meet again. Every thread
+       flushes its lines, and one thread also writes FLUSH of every enabled
+       slice. Final memory (about 6,600 words) is compared with the
+       expected-value script.
+   * - ``top-e2e-reduced``
+     - reduced
+     - The same program on two quads, two slices and 32 KB of memory.
+   * - ``top-e2e-defect``
+     - full
+     - The same with bank 4 and quad 3 removed before boot. MEM_SIZE must
+       read 1.75 MB, SLICE_SUBST must send slice 3 to slice 4, the barrier
+       must ignore the four missing threads, and the probes cover the whole
+       remaining range.
+   * - ``top-stream``
+     - full
+     - Copy, scale, add and triad on private data, each kernel separated by
+       a barrier. Every element is checked.
+   * - ``top-atomics``
+     - full
+     - Every AMO kind in 32 and 64 bits and LR/SC increment loops from all
+       threads on shared hashed lines. Swapped values are checked by sum and
+       XOR, the rest against the script.
+   * - ``top-latency``, ``top-fairness``, ``top-barrier``, ``top-triad``
+     - full
+     - Target measurements (below). The programs also check their data.
+   * - ``top-reset_cluster``, ``top-reset_cluster-s2``
+     - full
+     - Three rounds of register and window traffic, each interrupted by 16
+       cycles of ``i_rst_n`` low while transfers are outstanding, on two
+       seeds.
+   * - ``top-reset_fabric``, ``top-reset_fabric-s2``
+     - full
+     - The same with ``i_axi_rst_n`` low alone.
+
+The reset tests follow the architecture's Reset section. In a cluster reset,
+every transfer accepted before the reset whose response was not yet shown must
+be answered with SLVERR, nothing may be accepted during the reset, the
+transfer presented in the first cycle after it must complete normally,
+MAILBOX, BOOT_PC and STOPPED must hold their reset values, and memory must
+become usable again. In a fabric reset the testbench, being the fabric, drops
+its own outstanding transfers; a read presented in the first cycle after the
+reset must return the MAILBOX value written before it, and BOOT_PC must keep
+its value.
+
+Invariants
+----------
+
+The retire monitor checks these on every cycle of every run:
+
+* A trapped instruction writes no register.
+* Port 0 writes only the destination of the instruction retiring in the same
+  cycle. An instruction whose destination is not written at retirement owes
+  exactly one late write on port 1, and a port 1 write with nothing owed is an
+  error. After RUN_STOP nothing may be owed. This is how "every request gets
+  exactly one response" is seen from the trace, for loads, AMOs, LR, SC, FPU
+  operations and divides.
+* No thread passes a barrier phase before every participant has arrived. The
+  monitor tracks each thread's mbar value from its CSR writes (using a shadow
+  register file built from the trace), counts arrivals per barrier, and when a
+  thread's mbar read shows its phase released, requires that every started
+  thread has made the same number of arrivals.
+* Same-address order per thread. The monitor keeps, per thread, the bytes of
+  the thread's own stores (address from the shadow register file, full
+  address including the tag) and checks every load that reads them, whether
+  its data comes at retirement or late. Bytes touched by an AMO, LR, SC or
+  ``cbo.inval``, bytes stored from a register whose value the trace has not
+  shown yet (register files start random), and everything after the thread
+  has seen a barrier release are unknown and not checked. The run prints how
+  many loads were checked. Every program also reads back what it wrote, and
+  the instruction-set comparison checks every load value of the random
+  streams.
+
+Cover points
+------------
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - cover point
+     - where it is seen
+   * - every thread of every enabled quad retires and reports
+     - mailbox polling, all tests
+   * - loads completing after retirement (port 1 writes)
+     - retire monitor, all program tests
+   * - barrier episodes with all participants, barriers 0 and 2
+     - ``top-barrier`` (12 rounds), ``top-e2e`` (2)
+   * - every placement tag class (private, all, four, pair, slice)
+     - ``top-e2e``, random streams
+   * - every AMO operation at both widths, LR/SC retried under contention
+     - ``top-atomics``
+   * - cbo.flush from every thread, slice FLUSH register of every enabled
+       slice
+     - every program, ``top-e2e`` (FLUSH)
+   * - defect map with a middle bank and a quad removed
+     - ``top-e2e-defect``
+   * - AXI4-Lite transfers answered SLVERR by a cluster reset, dropped by a
+       fabric reset, accepted in the first cycle after each
+     - ``top-reset_cluster``, ``top-reset_fabric``
+
+The AXI4 master and the mesh links carry no traffic yet, because the block
+engine and the router are not built, and the barrier tree neighbors are held
+with their links down. Their models check only the reset rules and that no
+flit is sent on a down link.
+
+Instruction-set comparison
+--------------------------
+
+Spike is not packaged for this machine, so QEMU's virt machine
+(``qemu-system-riscv64``) is the instruction-set reference. Its RAM starts at
+the local memory base, so the same ELF runs on both. QEMU runs with 32 harts,
+single-threaded TCG, one instruction per translation block and the ``exec``,
+``cpu`` and ``fpu`` logs, filtered to the compared range, so the log holds the
+full register state before every compared instruction.
+
+The compared programs are random streams from ``alp_gen_random.py`` on fixed
+seeds. Each of 8 streams is straight-line code of about 120 random
+instructions (integer, M, A with LR/SC, FP through the FPU and in the thread,
+loads and stores of every size, short forward branches and jumps). Hart *h*
+runs stream *h* mod 8 from its own seed, on a 1 KB region that it alone
+touches, reached through placement tag *h* mod 16, and at the end stores all
+its registers into the region.
+
+For each hart the comparison requires:
+
+* the same sequence of PCs in the compared range,
+* for every integer and FP register, the same sequence of written values, in
+  the program order of the instructions that wrote them (late writes are
+  matched to their instruction through the commit log), with repeats of an
+  unchanged value ignored because QEMU's log only shows changes,
+* the same final contents of every region, compared by local-memory offset.
+
+QEMU sometimes logs a block that it leaves before executing it, and logs it
+again when it runs. A state identical to the one before it is therefore
+dropped, which is safe because the streams never branch backward.
+
+What the cluster has and QEMU lacks is kept out of the compared range:
+
+* The runtime tells the two apart by ``misa``: QEMU reports supervisor mode,
+  which the cluster lacks. On QEMU the barrier helper uses an AMO
+  sense-reversing barrier in memory instead of mbar, cache flushes and slice
+  registers are skipped, and hart 0 prints the result regions on the UART and
+  ends the run through the test finisher instead of writing MAILBOX.
+* The runtime lives in its own section between ``__rt_start`` and
+  ``__rt_end``, and the compared range (``alp_stream_begin`` to
+  ``alp_stream_end``) holds only the streams, so no mbar access, barrier spin
+  loop, control-block or slice register access, cycle counter read or QEMU
+  path is compared.
+* Atomics in the streams act only on the hart's own region, so their return
+  values are deterministic, and an LR is followed directly by its SC, so the
+  SC succeeds on both. Contended atomics (``top-atomics``) are not compared
+  with QEMU. Their expected values come from the script, and
+  ``isa-ref-atomics`` and ``isa-ref-stream`` run those programs on QEMU
+  alone to check the script's values.
+* In QEMU each placement tag is a separate range of RAM, while on the
+  cluster all tags reach the same offset. Each region is reached through one
+  tag only, and memory is compared by offset.
+
+Targets
+-------
+
+Every figure is printed by ``make test-top`` beside its target. A missed
+target is printed as MISSED and is a known issue; it does not fail the test.
+
+.. list-table:: Target measurements
+   :header-rows: 1
+
+   * - target
+     - program
+     - measurement
+   * - local hit load-to-use, at most 4 cycles
+     - ``latency``
+     - Thread 0 alone chases a chain of 64 dependent ``ld`` through lines
+       already in its own slice, followed by one instruction that uses the
+       last value, between two ``rdcycle``. The count holds 64 load-to-use
+       gaps plus one cycle at each end, so the figure is the count less twice
+       the cost of a back-to-back ``rdcycle`` pair, over 64.
+   * - remote-slice hit, at most 12
+     - ``latency``
+     - The same chain placed in slice 1 (tag 01001).
+   * - miss to own bank, at most 24
+     - ``latency``
+     - The same chain over 64 lines that were written and then flushed, so
+       every load misses.
+   * - barrier release, 32 threads, at most 6
+     - ``barrier``
+     - From the retire trace, for each of 12 barrier episodes. The start is
+       the retirement of the last participant's arrival write. For each
+       participant the release lies after its last read that still showed
+       the phase held and no later than its first read that shows it
+       released. The figure is printed for the worst episode as the range
+       from the latest lower to the latest upper bound over all
+       participants. The program spins in a 13-read loop aligned to stay in the
+       prefetch buffer, but a CSR read retires only every second cycle and
+       the taken branch at the end of the loop costs about ten cycles, so
+       the upper bound can exceed the hardware's release time. The target is
+       met when the upper bound is within it.
+   * - fairness, at most 64
+     - ``fairness``
+     - Threads 0 to 30 issue back-to-back loads and stores to their own
+       lines in slice 0. Thread 31 (quad 7) times 64 loads to slice 0 with
+       ``rdcycle`` around each load and its first use, less the cost of a
+       back-to-back ``rdcycle`` pair. The worst load is printed. The figure
+       includes the cycle of the use, so it is an upper bound by about one
+       cycle.
+   * - triad bandwidth, at least 32 bytes a cycle
+     - ``triad``
+     - 32 threads run triad on private vectors of 1,344 doubles each (three
+       vectors, 1 MB in all, four times the 256 KB of the slices), four
+       elements per loop turn so that four loads are in flight. Thread 0
+       counts cycles from one barrier release to the next, and the figure is
+       24 bytes per element times the elements of all threads over that count.
+
+Running
+-------
+
+.. list-table:: Make targets
+   :header-rows: 1
+
+   * - target
+     - runs
+   * - ``test-top``
+     - all top-level tests and the target figures
+   * - ``top-<test>``
+     - one test; its log is in ``build/verif/run/<test>/sim.log``
+   * - ``test-isa-qemu``
+     - reference checks of the kernel and atomics expected values, and the
+       comparison on the seeds in ``TOP_ISA_SEEDS``
+   * - ``top-model``
+     - both testbench builds
+
+A run takes ``+image``, ``+checks`` (offset and value pairs), ``+dump`` and
+``+dump_out`` (regions to write out), ``+results``, ``+threads`` (mask),
+``+bank_defect``, ``+quad_defect``, ``+max_cycles``, ``+order_check=0`` (turns
+the same-address order check off), ``+commitlog`` (folder for
+``hartNN.log``), ``+mesh_up`` (mask of directions whose neighbor shows its link
+up but returns no credit) and ``+scenario`` (``run``, ``reset_cluster`` or
+``reset_fabric``). Commit log lines are ``cycle R|T pc insn`` for a retired or
+trapped instruction, ``cycle L reg`` for a result that will come late, and
+``cycle W0|W1 reg value [P]`` for a register write on port 0 or 1, with P when
+the value is poisoned.
+
+Results
+-------
+
+The results below were taken with the RTL of the first complete cluster.
+Every top-level test and both instruction-set comparisons pass. The ISA
+comparison covered 9,147 and 9,172 reference instructions on 32 harts and 8,192
+memory words for each of the two seeds.
+
+.. list-table:: Measured targets
+   :header-rows: 1
+
+   * - target
+     - figure
+     - status
+   * - local hit load-to-use, at most 4 cycles
+     - 4.0
+     - met
+   * - remote-slice hit, at most 12 cycles
+     - 8.0
+     - met
+   * - miss to own bank, at most 24 cycles
+     - 14.0
+     - met
+   * - fairness, at most 64 cycles
+     - 42
+     - met
+   * - barrier release, at most 6 cycles
+     - 3 to 15
+     - not resolved: 3 is the latest lower bound, 15 the latest upper bound,
+       and most threads bracket the release at 3 or 4 cycles
+   * - triad, at least 32 bytes a cycle
+     - 38.1
+     - met
+
+Not yet covered: traffic on the AXI4 master, the mesh links and the barrier
+tree (their units are not built), ECC error injection and poison at the top
+level, PMP and interrupts at the top level, repartition and scratchpad
+accesses, and runs on a second seed of the random initial state.
+

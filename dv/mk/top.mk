@@ -1,0 +1,138 @@
+TOP_DIR := $(BUILD)/verif
+TOP_PROG := $(TOP_DIR)/prog
+TOP_RUN := $(TOP_DIR)/run
+TOP_ISA := $(TOP_DIR)/isa
+TOP_SCRIPTS := dv/scripts
+TOP_SEED ?= 7
+TOP_ISA_SEEDS ?= 1 2
+
+TOP_TB_SRCS := $(wildcard dv/tb/*.cpp)
+TOP_TB_HDRS := $(wildcard dv/tb/*.h)
+TOP_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
+TOP_SW_DEPS := $(wildcard dv/sw/*) $(TOP_SCRIPTS)/alp_build_prog.sh
+
+# Random flop and RAM contents on a fixed seed. C++ at -O1 keeps the build of
+# the full cluster near ten minutes on two jobs.
+TOP_VERILATOR_FLAGS := --cc --exe --build --top-module $(TOP) --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/tb"
+TOP_SIM_FLAGS := +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +seed=$(TOP_SEED)
+
+TOP_MODEL_full := $(TOP_DIR)/model_full/V$(TOP)
+TOP_MODEL_reduced := $(TOP_DIR)/model_reduced/V$(TOP)
+
+$(TOP_DIR)/model_%/V$(TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -Mdir $(@D) \
+	  -f $(if $(filter reduced,$*),$(RTL_REDUCED_F),$(RTL_F)) -f $(MACROS_F) \
+	  $(abspath $(TOP_TB_SRCS)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+.PRECIOUS: $(TOP_DIR)/model_%/V$(TOP) $(TOP_PROG)/full/%.elf $(TOP_PROG)/reduced/%.elf
+
+# programs, with 32 thread stacks for the full build and 8 for the reduced one
+$(TOP_PROG)/full/%.elf: dv/tests/cases/%.c $(TOP_SW_DEPS)
+	$(TOP_SCRIPTS)/alp_build_prog.sh $(basename $@) 32 $<
+
+$(TOP_PROG)/reduced/%.elf: dv/tests/cases/%.c $(TOP_SW_DEPS)
+	$(TOP_SCRIPTS)/alp_build_prog.sh $(basename $@) 8 $<
+
+# one program run: $(1) name, $(2) build, $(3) program, $(4) harness options, $(5) expected-value options
+define top_run
+.PHONY: top-$(1)
+top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
+	@mkdir -p $$(TOP_RUN)/$(1)
+	@python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
+	  --out $$(TOP_RUN)/$(1)/checks.txt
+	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) +config=$(2) \
+	  +image=$$(TOP_PROG)/$(2)/$(3).bin +checks=$$(TOP_RUN)/$(1)/checks.txt $(4) \
+	  >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
+endef
+
+# reset scenario: $(1) name, $(2) scenario, $(3) seed
+define top_reset
+.PHONY: top-$(1)
+top-$(1): $$(TOP_MODEL_full)
+	@mkdir -p $$(TOP_RUN)/$(1)
+	@$$(TOP_MODEL_full) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) +config=full \
+	  +scenario=$(2) +max_cycles=600000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  grep -E '^(ERROR|cluster|fabric)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
+endef
+
+TOP_DEFECT := +bank_defect=0x10 +quad_defect=0x08
+
+$(eval $(call top_run,e2e,full,e2e,+max_cycles=400000,))
+$(eval $(call top_run,e2e-reduced,reduced,e2e,+max_cycles=300000,))
+$(eval $(call top_run,e2e-defect,full,e2e,+max_cycles=400000 $(TOP_DEFECT),$(TOP_DEFECT)))
+$(eval $(call top_run,stream,full,stream,+max_cycles=400000,))
+$(eval $(call top_run,atomics,full,atomics,+max_cycles=400000,))
+$(eval $(call top_run,latency,full,latency,+max_cycles=200000 +threads=0x1 +results=6,))
+$(eval $(call top_run,fairness,full,fairness,+max_cycles=300000 +results=4,))
+$(eval $(call top_run,barrier,full,barrier,+max_cycles=300000,))
+$(eval $(call top_run,triad,full,triad,+max_cycles=1500000 +results=3,))
+$(eval $(call top_reset,reset_cluster,reset_cluster,$(TOP_SEED)))
+$(eval $(call top_reset,reset_fabric,reset_fabric,$(TOP_SEED)))
+$(eval $(call top_reset,reset_cluster-s2,reset_cluster,23))
+$(eval $(call top_reset,reset_fabric-s2,reset_fabric,23))
+
+TOP_TESTS := top-e2e top-e2e-reduced top-e2e-defect top-stream top-atomics top-latency \
+  top-fairness top-barrier top-triad top-reset_cluster top-reset_fabric top-reset_cluster-s2 \
+  top-reset_fabric-s2
+
+.PHONY: test-top top-model
+top-model: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
+
+# the models are prerequisites here so that one make builds each of them once
+test-top: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
+	@mkdir -p $(TOP_DIR)
+	@{ $(MAKE) --no-print-directory -k $(TOP_TESTS) 2>&1 || true; } | tee $(TOP_DIR)/test-top.log; \
+	  python3 $(TOP_SCRIPTS)/alp_targets.py $(TOP_RUN) | tee -a $(TOP_DIR)/test-top.log; \
+	  python3 $(TOP_SCRIPTS)/alp_summary.py $(TOP_DIR)/test-top.log $(TOP_TESTS)
+
+# instruction-set comparison against QEMU on random data-race-free streams
+define top_isa
+.PHONY: isa-qemu-$(1)
+isa-qemu-$(1): $$(TOP_MODEL_full)
+	@mkdir -p $$(TOP_ISA)/$(1)/logs
+	@python3 $$(TOP_SCRIPTS)/alp_gen_random.py --seed $(1) --out $$(TOP_ISA)/$(1)/random.S
+	@$$(TOP_SCRIPTS)/alp_build_prog.sh $$(TOP_ISA)/$(1)/random 32 $$(TOP_ISA)/$(1)/random.S
+	@python3 $$(TOP_SCRIPTS)/alp_qemu_compare.py --elf $$(TOP_ISA)/$(1)/random.elf \
+	  --sym $$(TOP_ISA)/$(1)/random.sym --work $$(TOP_ISA)/$(1) --regions-out $$(TOP_ISA)/$(1)/regions.txt
+	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=isa-cluster-$(1) +config=full +max_cycles=400000 \
+	  +image=$$(TOP_ISA)/$(1)/random.bin +commitlog=$$(TOP_ISA)/$(1)/logs \
+	  +dump=$$(TOP_ISA)/$(1)/regions.txt +dump_out=$$(TOP_ISA)/$(1)/memory.txt \
+	  >$$(TOP_ISA)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  grep -E '^ERROR' $$(TOP_ISA)/$(1)/sim.log | head -8 || true; tail -1 $$(TOP_ISA)/$(1)/sim.log; \
+	  python3 $$(TOP_SCRIPTS)/alp_qemu_compare.py --elf $$(TOP_ISA)/$(1)/random.elf \
+	    --sym $$(TOP_ISA)/$(1)/random.sym --work $$(TOP_ISA)/$(1) --rtl-logs $$(TOP_ISA)/$(1)/logs \
+	    --rtl-dump $$(TOP_ISA)/$(1)/memory.txt && exit $$$$rc
+endef
+
+# the expected values of the kernels and atomics, held against the reference alone
+define top_refcheck
+.PHONY: isa-ref-$(1)
+isa-ref-$(1): dv/tests/cases/$(1).c $$(TOP_SW_DEPS)
+	@mkdir -p $$(TOP_ISA)/ref-$(1)
+	@$$(TOP_SCRIPTS)/alp_build_prog.sh $$(TOP_ISA)/ref-$(1)/$(1) 32 $$<
+	@python3 $$(TOP_SCRIPTS)/alp_expect.py $(1) --sym $$(TOP_ISA)/ref-$(1)/$(1).sym --out $$(TOP_ISA)/ref-$(1)/checks.txt
+	@python3 $$(TOP_SCRIPTS)/alp_qemu_compare.py --elf $$(TOP_ISA)/ref-$(1)/$(1).elf --sym $$(TOP_ISA)/ref-$(1)/$(1).sym \
+	  --work $$(TOP_ISA)/ref-$(1) --checks $$(TOP_ISA)/ref-$(1)/checks.txt
+endef
+
+$(foreach s,$(TOP_ISA_SEEDS),$(eval $(call top_isa,$(s))))
+$(foreach p,stream atomics,$(eval $(call top_refcheck,$(p))))
+
+TOP_ISA_TESTS := $(addprefix isa-ref-,stream atomics) $(addprefix isa-qemu-,$(TOP_ISA_SEEDS))
+
+.PHONY: test-isa-qemu
+test-isa-qemu: $(TOP_MODEL_full)
+	@mkdir -p $(TOP_ISA)
+	@{ $(MAKE) --no-print-directory -k $(TOP_ISA_TESTS) 2>&1 || true; } | tee $(TOP_ISA)/test-isa-qemu.log; \
+	  passed=$$(grep -cE '^PASS (isa-qemu|reference)' $(TOP_ISA)/test-isa-qemu.log || true); \
+	  total=$(words $(TOP_ISA_TESTS)); \
+	  echo "test-isa-qemu: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
+
+TEST_TARGETS += test-top test-isa-qemu

@@ -1,0 +1,216 @@
+#include "alp_rt.h"
+
+struct alp_tcb {
+  uint64_t mbar;
+  uint64_t phase[4];
+  uint64_t spare[3];
+};
+
+extern char __image_end[];
+extern const struct alp_region __alp_regions_start[];
+extern const struct alp_region __alp_regions_end[];
+
+// QEMU barrier and completion state, one line each, reached through the hashed tag
+static volatile uint64_t qemu_bar_count[4][8] __attribute__((aligned(64)));
+static volatile uint64_t qemu_bar_sense[4][8] __attribute__((aligned(64)));
+static volatile uint64_t qemu_done[8] __attribute__((aligned(64)));
+static volatile uint64_t qemu_failed[8] __attribute__((aligned(64)));
+
+static inline struct alp_tcb *tcb(void) {
+  struct alp_tcb *t;
+  __asm__ volatile("mv %0, tp" : "=r"(t));
+  return t;
+}
+
+// the cluster has no supervisor mode, while the reference's misa shows S
+ALP_RT int alp_on_qemu(void) {
+  uint64_t misa;
+  __asm__ volatile("csrr %0, misa" : "=r"(misa));
+  return (misa >> ('S' - 'A')) & 1;
+}
+
+ALP_RT uint32_t alp_ctrl_read(unsigned offset) {
+  return *(volatile uint32_t *)(ALP_CTRL_BASE + offset);
+}
+
+ALP_RT void alp_ctrl_write(unsigned offset, uint32_t value) {
+  *(volatile uint32_t *)(ALP_CTRL_BASE + offset) = value;
+}
+
+ALP_RT uint32_t alp_thread_mask(void) {
+  if (alp_on_qemu()) return 0xffffffffu;
+  uint32_t quads = alp_ctrl_read(ALP_REG_CONFIG) & 0xf;
+  uint32_t defect = alp_ctrl_read(ALP_REG_QUAD_DEFECT);
+  uint32_t mask = 0;
+  for (unsigned q = 0; q < quads; q++)
+    if (!((defect >> q) & 1)) mask |= 0xfu << (4 * q);
+  return mask;
+}
+
+ALP_RT unsigned alp_num_threads(void) { return (unsigned)__builtin_popcount(alp_thread_mask()); }
+
+// position of a thread among the participants
+ALP_RT unsigned alp_rank(unsigned tid) {
+  uint32_t below = alp_thread_mask() & ((1u << tid) - 1u);
+  return (unsigned)__builtin_popcount(below);
+}
+
+ALP_RT unsigned alp_num_slices(void) {
+  if (alp_on_qemu()) return 8;
+  return (alp_ctrl_read(ALP_REG_CONFIG) >> 4) & 0xf;
+}
+
+ALP_RT int alp_slice_enabled(unsigned slice) {
+  if (alp_on_qemu()) return 1;
+  uint32_t subst = alp_ctrl_read(ALP_REG_SLICE_SUBST);
+  return slice < alp_num_slices() && ((subst >> (3 * slice)) & 7) == slice;
+}
+
+ALP_RT uint64_t alp_mem_size(void) {
+  if (alp_on_qemu()) return 0x200000;
+  return alp_ctrl_read(ALP_REG_MEM_SIZE);
+}
+
+ALP_RT uint64_t alp_image_end(void) { return alp_offset(__image_end); }
+
+ALP_RT static void qemu_barrier(unsigned k) {
+  volatile uint64_t *count = alp_tag(&qemu_bar_count[k][0], ALP_TAG_ALL);
+  volatile uint64_t *sense = alp_tag(&qemu_bar_sense[k][0], ALP_TAG_ALL);
+  uint64_t my_sense = tcb()->phase[k] ^ 1;
+  tcb()->phase[k] = my_sense;
+  uint64_t n = alp_num_threads();
+  uint64_t arrived = __atomic_fetch_add(count, 1, __ATOMIC_ACQ_REL) + 1;
+  if (arrived == n) {
+    *count = 0;
+    __atomic_store_n(sense, my_sense, __ATOMIC_RELEASE);
+  } else {
+    while (__atomic_load_n(sense, __ATOMIC_ACQUIRE) != my_sense) {
+    }
+  }
+}
+
+// arrive by clearing the current-phase bit and setting the next one in the same
+// write, then read the held view until the current bit drops. The dense form
+// reads the view 13 times per turn of a loop aligned to stay in the prefetch
+// buffer, so that the retire trace sees the release within a few cycles.
+ALP_RT static void barrier_arrive(unsigned k, int dense) {
+  struct alp_tcb *t = tcb();
+  uint64_t current = 1ull << (2 * k + t->phase[k]);
+  uint64_t next = 1ull << (2 * k + (t->phase[k] ^ 1));
+  uint64_t value = (t->mbar & ~current) | next;
+  t->mbar = value;
+  alp_fence();
+  __asm__ volatile("csrw 0x7c0, %0" ::"r"(value) : "memory");
+  if (dense) {
+    __asm__ volatile(
+        "j 2f\n"
+        ".balign 64\n"
+        "2:\n"
+        ".rept 13\n"
+        "csrr t0, 0x7c0\n"
+        ".endr\n"
+        "and t0, t0, %0\n"
+        "bnez t0, 2b\n"
+        :
+        : "r"(current)
+        : "t0", "memory");
+  } else {
+    __asm__ volatile(
+        "1:\n"
+        "csrr t0, 0x7c0\n"
+        "csrr t1, 0x7c0\n"
+        "csrr t2, 0x7c0\n"
+        "csrr t3, 0x7c0\n"
+        "and t3, t3, %0\n"
+        "bnez t3, 1b\n"
+        :
+        : "r"(current)
+        : "t0", "t1", "t2", "t3", "memory");
+  }
+  t->phase[k] ^= 1;
+  alp_fence();
+}
+
+ALP_RT void alp_barrier(unsigned k) {
+  if (alp_on_qemu())
+    qemu_barrier(k);
+  else
+    barrier_arrive(k, 0);
+}
+
+ALP_RT void alp_barrier_dense(unsigned k) {
+  if (alp_on_qemu())
+    qemu_barrier(k);
+  else
+    barrier_arrive(k, 1);
+}
+
+ALP_RT void alp_flush_range(const volatile void *p, size_t bytes) {
+  if (alp_on_qemu()) return;
+  uint64_t a = (uint64_t)(uintptr_t)p & ~(uint64_t)(ALP_LINE - 1);
+  uint64_t end = (uint64_t)(uintptr_t)p + bytes;
+  for (; a < end; a += ALP_LINE) __asm__ volatile("cbo.flush (%0)" ::"r"(a) : "memory");
+  alp_fence();
+}
+
+ALP_RT void alp_slice_flush(unsigned slice) {
+  if (alp_on_qemu()) return;
+  *(volatile uint64_t *)(ALP_SLICE_REG_BASE + ((uint64_t)slice << 12) + ALP_SLICE_FLUSH) = 1;
+  alp_fence();
+}
+
+ALP_RT void alp_result(unsigned index, uint64_t value) {
+  volatile uint64_t *r = alp_tag((volatile void *)ALP_RESULTS_ADDR, ALP_TAG_ALL);
+  r[index] = value;
+  alp_flush_range(&r[index], 8);
+}
+
+ALP_RT static void uart_putc(char c) { *(volatile uint8_t *)ALP_QEMU_UART = (uint8_t)c; }
+
+ALP_RT static void uart_hex(uint64_t v, int digits) {
+  for (int i = digits - 1; i >= 0; i--) uart_putc("0123456789abcdef"[(v >> (4 * i)) & 0xf]);
+}
+
+// hart 0 prints every result region and ends the run once all harts have reported
+ALP_RT static void qemu_finish(unsigned tid, uint32_t value) {
+  volatile uint64_t *done = alp_tag(&qemu_done[0], ALP_TAG_ALL);
+  volatile uint64_t *failed = alp_tag(&qemu_failed[0], ALP_TAG_ALL);
+  if (value != ALP_PASS) __atomic_fetch_or(failed, 1, __ATOMIC_ACQ_REL);
+  __atomic_fetch_add(done, 1, __ATOMIC_ACQ_REL);
+  if (tid != 0)
+    for (;;) __asm__ volatile("wfi");
+  while (__atomic_load_n(done, __ATOMIC_ACQUIRE) != alp_num_threads()) {
+  }
+  for (const struct alp_region *r = __alp_regions_start; r < __alp_regions_end; r++) {
+    for (uint64_t b = 0; b < r->bytes; b += 4) {
+      uart_hex(r->addr + b, 8);
+      uart_putc(' ');
+      uart_hex(*(volatile uint32_t *)(uintptr_t)(r->addr + b), 8);
+      uart_putc('\n');
+    }
+  }
+  uint32_t code = *failed ? 0x13333 : 0x5555;
+  *(volatile uint32_t *)ALP_QEMU_FINISHER = code;
+  for (;;) __asm__ volatile("wfi");
+}
+
+ALP_RT void alp_report(uint32_t value) {
+  unsigned tid = alp_thread_id();
+  if (alp_on_qemu()) qemu_finish(tid, value);
+  alp_fence();
+  alp_ctrl_write(ALP_REG_MAILBOX + 4 * tid, value);
+}
+
+ALP_RT void alp_trap_report(uint64_t cause, uint64_t epc, uint64_t tval) {
+  (void)epc;
+  (void)tval;
+  alp_report((uint32_t)(ALP_FAIL | ALP_FAIL_TRAP | (cause & 0xff)));
+}
+
+ALP_RT void alp_start(unsigned tid) {
+  struct alp_tcb *t = tcb();
+  t->mbar = 0x55;
+  for (unsigned k = 0; k < 4; k++) t->phase[k] = 0;
+  int code = alp_main(tid);
+  alp_report(code == 0 ? ALP_PASS : (uint32_t)(ALP_FAIL | (code & 0xffff)));
+}

@@ -1,0 +1,76 @@
+#ifndef ALP_RT_H
+#define ALP_RT_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "alp_rt_defs.h"
+
+// placement tags
+#define ALP_TAG_PRIVATE 0u
+#define ALP_TAG_ALL 1u
+#define ALP_TAG_FOUR(f) (2u | ((f) & 1u))
+#define ALP_TAG_PAIR(p) (4u | ((p) & 3u))
+#define ALP_TAG_SLICE(s) (8u | ((s) & 7u))
+
+#define ALP_LINE 64u
+
+struct alp_region {
+  uint64_t addr;
+  uint64_t bytes;
+};
+
+// a result area that the final memory comparison reads, at the given tag
+#define ALP_REGION(name, tag)                                            \
+  static const struct alp_region alp_region_##name                       \
+      __attribute__((section(".alp_regions"), used)) = {                 \
+          (uint64_t)(uintptr_t) & name + ((uint64_t)(tag) << ALP_TAG_SHIFT), \
+          sizeof(name)}
+
+#define ALP_RT __attribute__((section(".text.alp_rt"), noinline))
+
+static inline void *alp_tag(const volatile void *p, unsigned tag) {
+  uint64_t a = (uint64_t)(uintptr_t)p;
+  a = (a & ~ALP_TAG_MASK) | ((uint64_t)tag << ALP_TAG_SHIFT);
+  return (void *)(uintptr_t)a;
+}
+
+static inline uint64_t alp_offset(const volatile void *p) {
+  return (uint64_t)(uintptr_t)p & ALP_OFFSET_MASK;
+}
+
+static inline unsigned alp_thread_id(void) {
+  uint64_t h;
+  __asm__ volatile("csrr %0, mhartid" : "=r"(h));
+  return (unsigned)(h & ALP_THREAD_MASK);
+}
+
+static inline uint64_t alp_rdcycle(void) {
+  uint64_t c;
+  __asm__ volatile("rdcycle %0" : "=r"(c));
+  return c;
+}
+
+static inline void alp_fence(void) { __asm__ volatile("fence rw, rw" ::: "memory"); }
+
+// provided by every test program; returns 0 for a pass, else a failure code
+int alp_main(unsigned tid);
+
+int alp_on_qemu(void);
+uint32_t alp_ctrl_read(unsigned offset);
+void alp_ctrl_write(unsigned offset, uint32_t value);
+uint32_t alp_thread_mask(void);
+unsigned alp_num_threads(void);
+unsigned alp_rank(unsigned tid);
+unsigned alp_num_slices(void);
+int alp_slice_enabled(unsigned slice);
+uint64_t alp_mem_size(void);
+uint64_t alp_image_end(void);
+void alp_barrier(unsigned k);
+void alp_barrier_dense(unsigned k);
+void alp_flush_range(const volatile void *p, size_t bytes);
+void alp_slice_flush(unsigned slice);
+void alp_result(unsigned index, uint64_t value);
+void alp_report(uint32_t value);
+
+#endif

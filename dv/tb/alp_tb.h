@@ -1,0 +1,265 @@
+#ifndef ALP_TB_H
+#define ALP_TB_H
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Valp_cluster.h"
+#include "verilated.h"
+
+namespace alp {
+
+constexpr uint32_t kClusterMagic = 0x414C5031;
+constexpr uint32_t kWindowBit = 1u << 21;
+constexpr uint32_t kRespOkay = 0;
+constexpr uint32_t kRespSlverr = 2;
+constexpr uint64_t kLocalBase = 0x80000000ull;
+
+enum Reg : uint32_t {
+  REG_ID = 0x000,
+  REG_CONFIG = 0x004,
+  REG_BOOT_PC = 0x008,
+  REG_MEM_STATUS = 0x00C,
+  REG_RUN_START = 0x010,
+  REG_RUN_STOP = 0x014,
+  REG_RUNNING = 0x018,
+  REG_STOPPED = 0x01C,
+  REG_MSIP_SET = 0x020,
+  REG_MSIP_CLEAR = 0x024,
+  REG_MSIP = 0x028,
+  REG_BANK_DEFECT = 0x030,
+  REG_QUAD_DEFECT = 0x034,
+  REG_MEM_SIZE = 0x038,
+  REG_SLICE_SUBST = 0x03C,
+  REG_BAR_SCOPE = 0x040,
+  REG_BAR_PRESET = 0x044,
+  REG_TICK_PERIOD = 0x048,
+  REG_IRQ_ENABLE = 0x050,
+  REG_IRQ_STATUS = 0x054,
+  REG_MAILBOX = 0x100,
+};
+
+constexpr uint32_t kMailboxPass = 0x600D;
+constexpr uint32_t kMailboxFailMask = 0xFFFF0000;
+constexpr uint32_t kMailboxFail = 0xBAD00000;
+
+// sizes of one build, as the specification gives them
+struct Config {
+  std::string name;
+  unsigned quads;
+  unsigned slices;
+  unsigned banks;
+  uint32_t bank_bytes;
+  unsigned threads() const { return quads * 4; }
+};
+
+class Tb;
+
+// AXI4-Lite master on the control port
+struct LiteOp {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  uint8_t strb = 0xF;
+  bool aw_done = false;
+  bool w_done = false;
+  bool accepted = false;
+  bool done = false;
+  bool dropped = false;
+  uint32_t rdata = 0;
+  uint32_t resp = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t shown_cycle = 0;
+  uint64_t done_cycle = 0;
+};
+using LiteOpP = std::shared_ptr<LiteOp>;
+
+class LiteDriver {
+ public:
+  explicit LiteDriver(Tb &tb) : tb_(tb) {}
+  LiteOpP write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
+  LiteOpP read(uint32_t addr);
+  void drive();
+  void sample();
+  void commit();
+  void fabric_reset();
+  bool idle() const;
+  unsigned outstanding() const;
+  unsigned max_outstanding = 4;
+  unsigned ready_percent = 80;
+  unsigned valid_delay_max = 2;
+  uint64_t accepted_total = 0;
+  uint64_t answered_total = 0;
+
+ private:
+  void start_next();
+  Tb &tb_;
+  std::deque<LiteOpP> pending_;
+  LiteOpP aw_, w_, ar_;
+  unsigned aw_delay_ = 0, w_delay_ = 0, ar_delay_ = 0;
+  std::deque<LiteOpP> wait_b_, wait_r_;
+  bool bready_ = false, rready_ = false;
+  bool fire_aw_ = false, fire_w_ = false, fire_ar_ = false, fire_b_ = false, fire_r_ = false;
+  bool prev_bvalid_stall_ = false, prev_rvalid_stall_ = false;
+  uint32_t prev_bresp_ = 0, prev_rresp_ = 0, prev_rdata_ = 0;
+  uint32_t cur_bresp_ = 0, cur_rresp_ = 0, cur_rdata_ = 0;
+};
+
+// AXI4 slave memory on the master port: random delays and protocol checks
+class AxiMemory {
+ public:
+  explicit AxiMemory(Tb &tb) : tb_(tb) {}
+  void drive();
+  void sample();
+  void commit();
+  void fabric_reset();
+  uint64_t bursts_written = 0;
+  uint64_t bursts_read = 0;
+
+ private:
+  struct Burst {
+    uint32_t id;
+    uint64_t addr;
+    unsigned len;
+    unsigned size;
+    unsigned beats_done = 0;
+    uint64_t ready_cycle = 0;
+  };
+  Tb &tb_;
+  std::map<uint64_t, uint8_t> mem_;
+  std::deque<Burst> aw_q_, b_q_, ar_q_;
+  std::deque<std::vector<uint32_t>> w_early_;
+  bool awready_ = false, wready_ = false, arready_ = false;
+  bool fire_aw_ = false, fire_w_ = false, fire_ar_ = false, fire_b_ = false, fire_r_ = false;
+  bool b_valid_ = false, r_valid_ = false;
+  struct Held {
+    bool valid = false;
+    std::vector<uint32_t> payload;
+  } hold_aw_, hold_w_, hold_ar_;
+};
+
+// mesh and barrier tree neighbors, and the port rules during reset
+class Neighbors {
+ public:
+  enum class Mode { kDown, kUpNoCredit };
+  explicit Neighbors(Tb &tb) : tb_(tb) {}
+  void configure(uint32_t up_mask);
+  void drive();
+  void check();
+  Mode mode[4] = {Mode::kDown, Mode::kDown, Mode::kDown, Mode::kDown};
+  uint64_t flits_seen = 0;
+
+ private:
+  Tb &tb_;
+};
+
+// per-thread retire trace: commit logs and the invariants seen there
+class RetireMonitor {
+ public:
+  explicit RetireMonitor(Tb &tb) : tb_(tb) {}
+  bool attach();
+  void sample();
+  void set_participants(uint32_t mask, uint8_t preset);
+  void finish();
+  void write_logs(const std::string &dir);
+  unsigned threads_found() const { return (unsigned)harts_.size(); }
+  uint64_t retired_total() const;
+  int worst_barrier_release = -1;
+  int worst_barrier_release_low = -1;
+  unsigned barrier_episodes = 0;
+  std::string worst_barrier_detail;
+  bool keep_logs = false;
+  bool order_check = true;
+  uint64_t loads_checked = 0;
+
+ private:
+  struct Signal {
+    void *data = nullptr;
+    int vltype = 0;
+    uint64_t bits(unsigned lsb, unsigned width) const;
+  };
+  // what a load must return, as far as the thread's own earlier stores tell
+  struct Expect {
+    bool check = false;
+    uint64_t value = 0;
+    uint64_t mask = 0;
+    uint64_t pc = 0;
+    uint64_t addr = 0;
+  };
+  struct Hart {
+    std::string scope;
+    int hart_id = -1;
+    Signal retire_valid, retire_pc, retire_insn, retire_trap;
+    Signal wb_valid, wb_rd, wb_fp, wb_data, wb_poison;
+    uint64_t x[32] = {}, f[32] = {};
+    bool x_poison[32] = {}, f_poison[32] = {};
+    bool x_known[32] = {true}, f_known[32] = {};
+    std::map<unsigned, std::deque<Expect>> pending;
+    std::map<uint64_t, uint8_t> memory;
+    uint64_t retired = 0, traps = 0;
+    uint64_t mbar = 0;
+    unsigned arrivals[4] = {};
+    bool waiting[4] = {};
+    uint64_t last_unreleased_read[4] = {};
+    std::string log;
+  };
+  struct Episode {
+    uint64_t last_arrival = 0;
+    unsigned arrived = 0;
+    std::map<int, std::pair<uint64_t, uint64_t>> seen;
+  };
+  Expect memory_access(Hart &h, uint32_t insn, uint64_t pc);
+  void check_load(Hart &h, const Expect &e, uint64_t value, bool poison);
+  void barrier_write(Hart &h, uint64_t value);
+  void barrier_read(Hart &h, uint64_t value);
+  Hart *by_id(int id);
+  Tb &tb_;
+  std::vector<Hart> harts_;
+  uint32_t participants_ = 0;
+  std::map<std::pair<unsigned, unsigned>, Episode> episodes_;
+};
+
+class Tb {
+ public:
+  Tb(VerilatedContext *ctx, const Config &cfg, uint64_t seed);
+  ~Tb();
+  void step();
+  bool run_until(const std::function<bool()> &cond, uint64_t limit, const char *what);
+  void error(const char *fmt, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char *fmt, ...) __attribute__((format(printf, 2, 3)));
+  uint32_t reg_read(uint32_t offset, uint32_t *resp = nullptr);
+  uint32_t reg_write(uint32_t offset, uint32_t value);
+  uint32_t window_read(uint32_t offset, uint32_t *resp = nullptr);
+  uint32_t window_write(uint32_t offset, uint32_t value);
+  unsigned rnd(unsigned n) { return n ? (unsigned)(rng() % n) : 0; }
+
+  VerilatedContext *ctx;
+  Valp_cluster *dut;
+  Config cfg;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  uint64_t budget = 0;
+  bool watchdog_fired = false;
+  int errors = 0;
+  bool rst_n = false;
+  bool axi_rst_n = false;
+  unsigned rst_cycles = 0;
+  unsigned axi_rst_cycles = 0;
+  LiteDriver lite;
+  AxiMemory axi;
+  Neighbors neighbors;
+  RetireMonitor retire;
+};
+
+uint64_t plusarg_u64(const char *name, uint64_t dflt);
+std::string plusarg_str(const char *name, const std::string &dflt);
+
+}  // namespace alp
+
+#endif
