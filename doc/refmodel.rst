@@ -1,0 +1,232 @@
+Reference model
+===============
+
+The reference model is a transaction-level C++ model of the cluster's memory system and
+barrier. It was written from the architecture, the interface specification, the slice chapter
+and the shared package, without reference to the RTL, and it is the source of expected values for the random
+slice testbench and for random top-level tests. It lives in ``dv/model`` and has no
+dependency outside the C++20 standard library.
+
+======================== ==================================================================
+File                     Contents
+======================== ==================================================================
+``alp_model_types.h``    Request and response records (``creq_t``, ``crsp_t``), encodings, expectations
+``alp_model_ecc.h``      The (72,64) SECDED code
+``alp_model_place.h``    Configuration, address map, placement, slice substitution, bank remap
+``alp_model_mem.h``      Slices, banks, atomics, reservations, scratchpad and slice registers
+``alp_model_barrier.h``  ``mbar`` registers, the cluster OR and the held view
+``alp_refmodel.h``       Includes all of the above
+======================== ==================================================================
+
+A testbench compiles the ``alp_model_*.cpp`` files with its own sources and includes
+``alp_refmodel.h``. Everything is in namespace ``alp``.
+
+Memory system
+-------------
+
+The model is applied in the order in which a slice accepts requests. A testbench calls
+``MemModel::apply(slice, request)`` for every request that a slice accepted and that was not
+killed in the following cycle, in acceptance order, and gets back an ``Expect``: whether the
+answer is an acknowledgment, and the set of answers that the specification allows. When the
+response arrives, ``Expect::matches`` checks it, including the routing fields copied from the
+request. The acceptance order is the execution order for requests to one line, because a
+slice serializes every line in arrival order. Requests to different lines may complete in
+any order without changing any value.
+
+Caches are invisible to data values as long as one slice holds a line. Each 8-byte word keeps
+two sets of values: the values that an access through a slice may return now, and the values
+that the bank may hold. A set has one member in ordinary operation. It grows only where the
+specification leaves the outcome to timing:
+
+- A line that a second slice touches while another slice may still hold it (private copies,
+  or the same offset under tags with different home slices). Any copy or bank value may then
+  be returned, until the other slices have flushed or invalidated the line.
+- ``cbo.inval`` of a dirty line, whose data an eviction may or may not have written back
+  before it was discarded.
+- An uncorrectable error or poison injected into a bank word, which is seen only if the line
+  is refetched before a write-back overwrites it.
+- An SC from a mesh requester whose reservation may have expired.
+
+A full 8-byte store makes a word exact again. A flush or clean of a line that only one slice
+holds makes the bank value equal to the slice value. Sets are limited to 64 members, past
+which the word is unchecked until the next full store.
+
+======================================== ===============================================================
+Call                                     Use
+======================================== ===============================================================
+``MemModel(Config, MemOptions)``         ``Config::full()`` or ``Config::reduced()``, with defect maps and cluster id
+``apply(slice, request)``                One accepted, not killed request; returns the allowed answers
+``walker_done(slice, partition)``        The acknowledgment of a ``PARTITION`` or ``FLUSH`` write arrived
+``answered(slice, request)``             The answer to an applied request arrived
+``window_write(offset, data, mask)``     A write through the memory window (boot load), straight to the bank
+``window_read(offset)``                  Values a memory-window read may return
+``inject_bank_poison(offset)``           A double-bit error or poison was written into a bank word
+``word(offset)``, ``bank_word(offset)``  Values a slice may return, and values the bank may hold
+``thread_access(thread, addr, request)`` Placement decode of a thread access, then ``apply`` at its home slice
+======================================== ===============================================================
+
+``MemOptions::mesh_resv_lifetime`` is the lifetime of a mesh reservation in cycles. With the
+default of 0 every mesh SC that finds a reservation of its line may succeed or fail, and a
+testbench must fill ``Request::cycle`` for a known lifetime to be used.
+
+Rules
+~~~~~
+
+Loads return the addressed bytes right-aligned and zero-extended, and so do LR and the old
+value of an AMO. SC answers 0 on success and 1 on failure. AMOs cover every RV64A operation in
+32 and 64 bits, with signed compares for ``min`` and ``max``. LR reserves the line for its
+source in the slice that executes it, in the entry of the cluster thread or in one of four
+mesh entries. A store, AMO or successful SC from any source to the line clears every
+reservation of that line. An SC ends its own source's reservation whether it succeeds or not.
+A mesh LR gets an entry when one is certainly free. Otherwise its outcome is open, because a
+request to another line accepted after it may clear an entry before it executes. For the same
+reason an LR that is still open loses its certain entry when a later LR could have taken the
+last one first. The specification does not say whether an entry whose
+reservation was cleared or ended is free before it expires, so the model counts it both ways,
+and an LR that depends on it leaves the outcome of its SC open.
+
+A word holds a value or poison. A full 8-byte store overwrites poison, and writes poison when
+``wpoison`` is set. A partial store or SC into a poisoned word leaves it poisoned. An AMO on a
+poisoned word answers with poison and writes nothing, and because the specification does not
+say whether it still clears the reservations of its line, their SCs may then succeed or fail.
+A poisoned answer is checked for the poison bit only.
+
+A scratchpad access is valid when its way is set aside (way at least ``8 - k``). A valid
+load, store or AMO reads and writes the scratchpad word with the same poison rules, and a cbo
+is acknowledged and does nothing. A stale load or AMO answers with poison and a stale store
+with an error acknowledgment. A ``PARTITION`` write sets k at once in the model, zeroes every
+way that it newly takes, and keeps the ways that stay set aside. The walk of a ``FLUSH``
+write overlaps the requests accepted after it, so its acknowledgment, not its acceptance,
+makes the bank equal to the slice, and only for the lines that had no open request when the
+write was accepted and that no request has touched since. A testbench that never reports
+answers gets no such lines, which is the safe side. Reads of ``PARTITION`` and ``STATUS``
+accept the k of the last acknowledged ``PARTITION`` write and of every open one, and either
+busy value while a walker operation is open. Slice register accesses other than ``lw``, ``ld``, ``sw``
+and ``sd`` of a listed offset, reads of ``FLUSH`` and writes of ``STATUS`` expect an error
+answer and change nothing.
+
+Requests whose outcome the specification leaves open are returned unchecked: misaligned
+accesses, LR and SC on a valid scratchpad word, scratchpad accesses while a ``PARTITION``
+write is open, and control block and remote accesses. The error answer of a stale scratchpad
+cbo is not checked either.
+
+ECC
+~~~
+
+``secded_encode`` builds the code word ``{check, data}``. Data bit i has the i-th weight-3
+byte in ascending order as its column, followed by the first eight weight-5 bytes, and check
+bit j has column ``1 << j``. Poison is the check byte XOR ``0xFF``. ``secded_decode`` reports
+a clean word, a corrected single error (data or check bit), poison (syndrome ``0xFF``) or an
+uncorrectable word. Note that a double error in the data bits of two complementary columns
+(a weight-5 column and its weight-3 complement) also gives syndrome ``0xFF`` and reads as
+poison, so it is not counted. There are eight such pairs.
+
+Placement and banks
+~~~~~~~~~~~~~~~~~~~
+
+``place(config, thread, addr, size)`` decodes a data access as the placement decoder does. It
+returns the space, the target (a slice, the control block or the mesh), the home slice after
+substitution, the offset within the space, and whether the access faults or is misaligned.
+Every rule of the address map faults: bits 63:32 set, reserved tags, an offset at or above
+``MEM_SIZE``, the private tag in a remote address of another cluster, scratchpad and register
+windows of a disabled or absent slice, and every unmapped address. A remote address with the
+own cluster id is decoded as local memory. ``fetch_allowed`` applies the fetch rule.
+
+``Config::subst`` maps a slice of a disabled or absent quad to the next enabled slice above
+it, wrapping. ``Config::mem_size`` is the good banks' total. ``bank_remap(config, offset)``
+gives the bank and the 32-byte bank row of a local-memory offset: the ranges follow the binary
+digits of the good-bank count, largest first, over the good banks in ascending order, and
+each range interleaves lines over its banks.
+
+Barrier
+-------
+
+``BarrierModel`` holds ``mbar`` of the 32 threads. A testbench calls ``write`` for a CSR
+write, ``read`` for the held view returned in the current cycle, and ``step`` once per clock
+cycle. A write takes part in the OR three cycles later. A bit that the thread holds at 1 reads
+the visible OR. A bit that falls from 1 to 0 reads 1 until the visible OR of that bit has been
+0 in a cycle at least three cycles after the write, and 0 from then on, including that cycle.
+``set_enabled`` masks disabled threads, ``stop`` clears a thread's ``mbar``, and ``preset``
+loads ``mbar`` of stopped, enabled threads.
+
+Self-test
+---------
+
+``make test-refmodel`` builds and runs ``alp_refmodel_selftest``, whose expected values are
+written by hand from the specification, and then checks the shared SECDED encoder and decoder
+cells against the model's code: the encoder for 3,000 words (64 of them one-hot, every fifth
+random one poisoned), and the decoder for every single error and eight random double errors
+of each word.
+
+============== ===================================================================================
+Group          Checks
+============== ===================================================================================
+ECC            Column order and weights, every single error of 200 random words corrected, every double error of 8 words detected, poison
+Placement      Hash values and balance, every tag class, every fault of the address map, substitution with defects, one home slice for all 32 threads
+Bank remap     Interleave with all banks, ranges of 4, 2 and 1 banks, the remap is one to one over the good banks for random defect maps
+Memory         Sub-word stores and loads, tag bits ignored by the slice, clean, flush and inval
+AMO            Every operation in 32 and 64 bits, with signed and unsigned boundaries
+LR/SC          Success, failure, breaking by store and AMO, races, per-slice reservations, mesh entries and expiry
+Poison         Injected bank errors, full and partial stores, AMO on poison, ``wpoison``
+Scratchpad     Stale accesses, k raised and lowered, zeroed ways, kept ways, ``STATUS``
+Private copies Copies of two quads, exact values again after flushes
+Barrier        OR delay, held view, re-arm after release, stop and preset
+============== ===================================================================================
+
+Random slice testbench
+----------------------
+
+``make test-slice`` runs the random testbench of ``alp_slice`` in ``dv/units/slice`` under the
+simulator, with assertions on and flops and RAMs starting from random values. A thin wrapper
+flattens the packed structures of the ports. Every seed picks its own slice id, request rate,
+kill rate, response and memory backpressure and bank delay, so the sixteen seeds of the
+suite cover different corners. Each seed runs 40,000 cycles of traffic, then drains.
+``+seed=N`` (repeatable) and ``+cycles=N`` choose the runs, and ``+trace_line=L`` and
+``+trace_regs`` print every request, answer, bank access and injected error of one line or of
+the slice registers.
+
+Twelve sources send requests: the four threads of the own quad, three threads of other
+quads and five mesh entries, one more than the mesh reservations. They send loads and stores
+of every size, AMOs of every kind, LR/SC pairs, ``cbo.clean``, ``cbo.flush`` and
+``cbo.inval``, scratchpad loads, stores, AMOs and cbos (valid and stale, through both
+windows), ``PARTITION`` and ``FLUSH`` writes, ``PARTITION`` and ``STATUS`` reads, and register
+accesses that the slice must refuse. Memory addresses come from 62 lines, 42 of which crowd
+three sets, so that evictions, victim-buffer hits and MSHR sharing are frequent. Right behind
+a ``cbo.clean`` or ``cbo.flush``, another source often sends a ``cbo.inval``, a store or a
+load to the same line. Each source
+keeps at most four requests with data and 16 acknowledgments open, sends an SC only to the
+address of its last LR after the LR has answered without poison, and keeps one LR or SC open
+at a time. Some mesh sources wait 1,400 to 1,800 cycles before their SC, so that the
+reservation has expired. The model takes the mesh reservation lifetime of 1,024 cycles with a
+slack of 300 cycles for the time between acceptance and execution. No scratchpad access is
+sent while a ``PARTITION`` write is open, and no ``PARTITION`` write while a scratchpad access
+is open. A request that was accepted is killed in the next cycle at random.
+
+The bank model behind the memory port holds 2 MB of code words, starts from random contents
+and is then swept to zero code words. It queues requests per bank (``line[2:0]``), answers
+each after a random delay in order per bank with at most one response a cycle, and
+acknowledges a write after it has been performed. At random times it writes a single-bit
+error, a double-bit error or poison into a clean word of a working-set line that has no open
+request, so that the model sees the error before every request that can read it. Half-way
+through every seed the slice is reset under traffic, with a request held on the port during
+reset, and traffic resumes in the first cycle after reset.
+
+======================================== ===================================================
+Check                                    Failure when
+======================================== ===================================================
+Value                                    A response is not among the model's answers
+One response per request                 A request stays open past 6,000 cycles (60,000 for the walker), or a response matches no open request
+None for killed requests                 A response carries the tag of a killed request or of one open at reset
+Order                                    Two responses to one source and line leave in a different order than accepted (acknowledgments of cbo operations excepted)
+Own quad                                 An own-quad response is not taken at once (assertion)
+Held outputs                             A held-off response or memory request changes
+Reset                                    A request is accepted while reset is asserted, or a response or memory request is valid after the first reset edge
+Memory traffic                           The slice reads or writes a line that no request named, or has more than 16 memory requests open
+Final memory                             After a final ``FLUSH``, a bank word holds a value that the model does not allow
+Error outputs                            A counter pulses without an injected error, or a tag error is reported
+Coverage                                 A seed never sees a successful and a failed SC, a stale scratchpad access, a poisoned answer, an error answer, a kill, a write-back, a scratchpad AMO, a register write or a ``cbo.inval``
+======================================== ===================================================
+
+Code words are placed in a 288-bit row with the word of bytes 0 to 7 in bits 71:0. The
+testbench holds tag parity errors out of scope because they cannot be injected from the
+ports, and it does not measure latency or fairness.
