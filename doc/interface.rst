@@ -88,16 +88,20 @@ Port                  Dir   Description
 ``i_bar_link_up[d]``  in    Neighbor ``d`` holds live values
 ===================== ===== =====================================================
 
-The mesh tree is not part of this release. The outputs are held at zero with
-``o_bar_link_up`` low, and a barrier whose scope bit is set uses the cluster OR.
+The tree carries only the bits of barriers whose ``BAR_SCOPE`` bit is set. Its registers run
+on the fabric reset (``i_axi_rst_n``), so a cluster in reset keeps forwarding its neighbors'
+values, and an input whose link is down holds the last value received on it. A node raises
+``o_bar_link_up`` 16 cycles after the fabric reset. After a cluster reset, the cluster's own
+contribution holds its value from before the reset until software writes ``BAR_PRESET``.
+The tree is described in the barrier chapter.
 
 Reset
 -----
 
 ``i_rst_n`` resets the whole cluster except the two AXI isolation stages. While it is low,
 every input port refuses transfers and every output is idle. After it is released, the banks
-write zero code words to every row (``MEM_STATUS[0]`` reads 0 until then) and every thread is
-stopped.
+write zero code words to every row (``MEM_STATUS[0]`` reads 0 until then), so a cluster reset
+clears local memory, every thread is stopped, and every ``mbar`` view bit reads 0.
 
 ``i_axi_rst_n`` resets only the isolation stages. When the cluster resets under them, the
 slave stage answers every AXI4-Lite transfer accepted before the reset with ``SLVERR`` and
@@ -213,8 +217,10 @@ Offset     Name              Access     Description
 Error counters saturate at ``0xFFFF_FFFF``. A write of any value clears a counter.
 ``BANK_DEFECT`` and ``QUAD_DEFECT`` writes take effect only while every thread is stopped and
 the block engine is idle. Otherwise they are refused with an error response (``SLVERR``, or
-an error acknowledgment to a thread) and change nothing. Other reads and writes of unlisted
-offsets return an error.
+an error acknowledgment to a thread) and change nothing. Reads of unlisted offsets return 0,
+and writes to them or to read-only registers are ignored, with an OKAY response. A
+``BAR_PRESET`` write after a cluster reset also lets the cluster's contribution rejoin the mesh
+barrier tree.
 
 Slice registers and scratchpad
 ------------------------------

@@ -369,8 +369,8 @@ module alp_axi_iso_master
   logic [ENTRY_W-1:0] b_entry;
   logic [ENTRY_W-1:0] r_entry;
 
-  assign o_axi_bready = !normal || i_be_bready;
-  assign o_axi_rready = !normal || i_be_rready;
+  assign o_axi_bready = i_axi_rst_n && (!normal || i_be_bready);
+  assign o_axi_rready = i_axi_rst_n && (!normal || i_be_rready);
 
   always_comb begin
     if (error_mode_r) begin

@@ -166,7 +166,15 @@ module alp_mem_switch
 
     assign issue = gnt_valid;
     assign bank_gnt[b] = gnt;
-    assign chosen = in_head[gnt_idx];
+    // one-hot select, so no index can pass the last requester
+    always_comb begin
+      chosen = '0;
+      for (int r = 0; r < REQS; r++) begin
+        if (gnt[r]) begin
+          chosen = chosen | in_head[r];
+        end
+      end
+    end
 
     assign o_bank_valid[b] = issue;
     assign o_bank_we[b] = chosen.we;
