@@ -102,10 +102,12 @@ Fairness
 ~~~~~~~~
 
 A round robin grants every requester that waits before it grants any other twice. A thread
-waits behind at most the three other threads of its quad at its concentrator, and each of
-their turns waits behind at most the nine ports of the target, so a request reaches a
-saturated target after at most 4 x 9 grants. With 31 threads loading one slice, the 32nd
-is answered within about 40 cycles of presenting its request.
+waits behind the request already held in its concentrator register and the three other
+threads of its quad, and each of those turns waits behind at most the nine ports of the
+target, so a request reaches a saturated target after at most 5 x 9 grants. The formal
+proof of the switch holds this bound (5 x PORTS) and fails with 4 x PORTS. With 31 threads
+loading one slice, the 32nd is answered within about 40 cycles of presenting its request
+(``make test-switch``).
 
 Reset
 ~~~~~

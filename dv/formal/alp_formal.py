@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+FORMAL = ROOT / "dv" / "formal"
+PROPERTY_RE = re.compile(r"(\b\w+\s*:\s*)?\b(assert|assume|cover)\s+property\s*\(")
+
+
+def strip_properties(text):
+    # the proof front end takes no implications or sequences, so the
+    # designers' concurrent assertions are dropped from the proof copy
+    out = []
+    pos = 0
+    for match in PROPERTY_RE.finditer(text):
+        if match.start() < pos:
+            continue
+        depth = 0
+        end = match.end() - 1
+        while True:
+            if text[end] == "(":
+                depth += 1
+            elif text[end] == ")":
+                depth -= 1
+                if depth == 0:
+                    break
+            end += 1
+        end = text.index(";", end) + 1
+        out.append(text[pos:match.start()])
+        out.append("\n" * text.count("\n", match.start(), end))
+        pos = end
+    out.append(text[pos:])
+    return "".join(out)
+
+
+def prepare_rtl(build):
+    rtl = build / "rtl"
+    if rtl.exists():
+        shutil.rmtree(rtl)
+    for source in (ROOT / "rtl").rglob("*.sv"):
+        target = rtl / source.relative_to(ROOT / "rtl")
+        target.parent.mkdir(parents=True, exist_ok=True)
+        target.write_text(strip_properties(source.read_text()))
+    return rtl
+
+
+def read_faults():
+    faults = []
+    lines = [line for line in (FORMAL / "faults.txt").read_text().splitlines()
+             if line.strip() and not line.startswith("#")]
+    for index in range(0, len(lines), 3):
+        head, old, new = lines[index:index + 3]
+        if not (old.startswith("- ") and new.startswith("+ ")) or len(head.split()) != 3:
+            sys.exit(f"bad fault entry: {head}")
+        proof, path, name = head.split()
+        faults.append(dict(proof=proof, file=path, property=name, old=old[2:], new=new[2:]))
+    return faults
+
+
+def run_sby(sby, workdir, rtl, task=None):
+    # abc can hang when TMPDIR is long, so it gets a short one
+    env = dict(os.environ, ALP_FORMAL_RTL=str(rtl), TMPDIR="/tmp")
+    command = ["sby", "-f", str(sby), "-d", str(workdir)]
+    if task:
+        command.append(task)
+    result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
+    (workdir.parent / (workdir.name + ".log")).write_text(result.stdout + result.stderr)
+    status = "ERROR"
+    for line in result.stdout.splitlines():
+        found = re.search(r"DONE \((\w+)", line)
+        if found:
+            status = found.group(1)
+    return status, result.stdout
+
+
+def proofs(selected):
+    found = []
+    for sby in sorted(FORMAL.glob("*/*.sby")):
+        tasks = []
+        in_tasks = False
+        for line in sby.read_text().splitlines():
+            if line.startswith("["):
+                in_tasks = line.strip() == "[tasks]"
+                continue
+            if in_tasks and line.strip():
+                tasks.append(line.split()[0])
+        name = sby.parent.name
+        for task in tasks or [None]:
+            label = f"{name}_{task}" if task else name
+            if not selected or name in selected or label in selected:
+                found.append((label, sby, task))
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/formal")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--faults", action="store_true")
+    parser.add_argument("only", nargs="*")
+    args = parser.parse_args()
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    rtl = prepare_rtl(build)
+
+    jobs = []
+    if args.faults:
+        proof_list = {label: (sby, task) for label, sby, task in proofs([])}
+        for index, fault in enumerate(read_faults()):
+            if args.only and fault["proof"] not in args.only:
+                continue
+            copy = build / "faults" / f"f{index:02d}" / "rtl"
+            if copy.exists():
+                shutil.rmtree(copy)
+            shutil.copytree(rtl, copy)
+            target = copy / fault["file"]
+            text = target.read_text()
+            if text.count(fault["old"]) != 1:
+                sys.exit(f"fault {index}: '{fault['old']}' is not found exactly once")
+            target.write_text(text.replace(fault["old"], fault["new"]))
+            sby, task = proof_list[fault["proof"]]
+            # keep only the property under test, so that an earlier failure
+            # of another one cannot stand in for it
+            name = fault["property"]
+            keep = f"chformal -assert -remove c:* c:{name} c:*.{name} %u %d"
+            text = re.sub(r"^((\w+: )?)(prep .*)$",
+                          lambda line: f"{line.group(0)}\n{line.group(1)}{keep}",
+                          sby.read_text(), flags=re.M)
+            sby = copy.parent / sby.name
+            sby.write_text(text)
+            jobs.append((f"fault {index:02d} {fault['proof']}", sby, task,
+                         copy.parent / "run", copy, fault))
+    else:
+        for label, sby, task in proofs(args.only):
+            jobs.append((label, sby, task, build / label, rtl, None))
+    if not jobs:
+        sys.exit("no proof selected")
+
+    def work(job):
+        label, sby, task, workdir, tree, fault = job
+        status, log = run_sby(sby, workdir, tree, task)
+        if fault is None:
+            return label, status == "PASS", status
+        named = any(fault["property"] in line for line in log.splitlines()
+                    if "ssert" in line and "fail" in line)
+        caught = status == "FAIL" and named
+        return label, caught, f"{status}, {fault['property']} " + ("failed" if named else "held")
+
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for label, good, note in pool.map(work, jobs):
+            print(f"{'ok  ' if good else 'BAD '} {label}: {note}", flush=True)
+            failures += not good
+    if args.faults:
+        print("a fault passes when its proof fails on the named property")
+    print(f"formal: {len(jobs) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

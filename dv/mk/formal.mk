@@ -1,0 +1,13 @@
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_JOBS ?= 2
+FORMAL_RUN := python3 dv/formal/alp_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS)
+
+.PHONY: formal formal-faults
+
+# every proof must pass; a failed, undecided or broken one fails the target
+formal:
+	$(FORMAL_RUN) $(PROOFS)
+
+# every planted fault must make its proof fail on the named property
+formal-faults:
+	$(FORMAL_RUN) --faults $(PROOFS)
