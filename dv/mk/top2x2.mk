@@ -1,0 +1,57 @@
+# four reduced clusters in a 2 x 2 mesh, wired by their barrier tree ports
+MESH_BUILD := $(BUILD)/top2x2
+MESH_SRC := dv/top2x2
+MESH_SEED ?= 11
+MESH_MODEL_DIR := $(MESH_BUILD)/model
+MESH_MODEL := $(MESH_MODEL_DIR)/Valp_top2x2__ALL.a
+MESH_TB := $(MESH_BUILD)/alp_top2x2_tb
+MESH_TB_SRCS := $(wildcard $(MESH_SRC)/*.cpp)
+MESH_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
+MESH_SW_DEPS := $(wildcard dv/sw/*) $(MESH_SRC)/alp_mesh.h dv/scripts/alp_build_prog.sh
+MESH_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+
+# scenario and the program it runs
+MESH_SCENARIOS := global local reset_waiting reset_arrived reset_forwarder
+mesh_prog_global := alp_mesh_global
+mesh_prog_local := alp_mesh_local
+mesh_prog_reset_waiting := alp_mesh_reset
+mesh_prog_reset_arrived := alp_mesh_reset
+mesh_prog_reset_forwarder := alp_mesh_reset
+
+# the model is built as a library, so that a change of the harness recompiles
+# only the harness
+$(MESH_MODEL): $(MESH_RTL_DEPS) $(MESH_SRC)/alp_top2x2.sv
+	@mkdir -p $(MESH_MODEL_DIR)
+	$(VERILATOR) --cc --build --top-module alp_top2x2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --Mdir $(MESH_MODEL_DIR) \
+	  -f $(RTL_REDUCED_F) -f $(MACROS_F) $(MESH_SRC)/alp_top2x2.sv \
+	  >$(MESH_MODEL_DIR)/build.log 2>&1 || { tail -40 $(MESH_MODEL_DIR)/build.log; exit 1; }
+
+$(MESH_TB): $(MESH_MODEL) $(MESH_TB_SRCS) $(MESH_SRC)/alp_top2x2_tb.h
+	$(CXX) -std=c++17 -O1 -I$(MESH_MODEL_DIR) -I$(MESH_VROOT)/include -I$(MESH_VROOT)/include/vltstd \
+	  $(MESH_TB_SRCS) $(MESH_MODEL) $(MESH_MODEL_DIR)/libverilated.a -pthread -latomic -o $@
+
+$(MESH_BUILD)/prog/%.elf: $(MESH_SRC)/%.c $(MESH_SW_DEPS)
+	dv/scripts/alp_build_prog.sh $(basename $@) 8 $< -I$(MESH_SRC)
+
+.PRECIOUS: $(MESH_BUILD)/prog/%.elf
+
+.PHONY: test-top2x2 $(addprefix top2x2-,$(MESH_SCENARIOS))
+
+$(addprefix top2x2-,$(MESH_SCENARIOS)): top2x2-%: $(MESH_TB) \
+  $(addprefix $(MESH_BUILD)/prog/,$(addsuffix .elf,alp_mesh_global alp_mesh_local alp_mesh_reset))
+	@mkdir -p $(MESH_BUILD)/run
+	@rc=0; $(MESH_TB) +scenario=$* +image=$(MESH_BUILD)/prog/$(mesh_prog_$*).bin +seed=$(MESH_SEED) \
+	  +verilator+seed+$(MESH_SEED) +verilator+rand+reset+2 +max_cycles=600000 \
+	  >$(MESH_BUILD)/run/$*.log 2>&1 || rc=$$?; \
+	  grep -E '^(ERROR|release|\[)' $(MESH_BUILD)/run/$*.log | head -40 || true; \
+	  tail -1 $(MESH_BUILD)/run/$*.log; exit $$rc
+
+test-top2x2: $(MESH_TB)
+	@$(MAKE) --no-print-directory -k $(addprefix top2x2-,$(MESH_SCENARIOS)) 2>&1 | tee $(MESH_BUILD)/test.log; \
+	  passed=$$(grep -cE '^PASS top2x2-' $(MESH_BUILD)/test.log); \
+	  echo "test-top2x2: $$passed of $(words $(MESH_SCENARIOS)) scenarios passed"; \
+	  test $$passed -eq $(words $(MESH_SCENARIOS))
+
+TEST_TARGETS += test-top2x2

@@ -1,0 +1,208 @@
+#ifndef ALP_TOP2X2_TB_H
+#define ALP_TOP2X2_TB_H
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Valp_top2x2.h"
+#include "verilated.h"
+
+namespace mesh {
+
+constexpr unsigned kMeshW = 2;
+constexpr unsigned kMeshH = 2;
+constexpr unsigned kClusters = kMeshW * kMeshH;
+constexpr unsigned kDirs = 4;
+constexpr unsigned kThreads = 8;
+constexpr unsigned kBarriers = 4;
+
+constexpr uint32_t kWindowBit = 1u << 21;
+constexpr uint32_t kRespOkay = 0;
+
+enum Reg : uint32_t {
+  REG_ID = 0x000,
+  REG_CONFIG = 0x004,
+  REG_MEM_STATUS = 0x00C,
+  REG_RUN_START = 0x010,
+  REG_RUN_STOP = 0x014,
+  REG_STOPPED = 0x01C,
+  REG_BAR_SCOPE = 0x040,
+  REG_BAR_PRESET = 0x044,
+  REG_MAILBOX = 0x100,
+};
+
+// bit fields of the wrapper's packed per-cluster ports
+template <typename T>
+uint64_t get_bits(const T &v, unsigned lsb, unsigned width) {
+  uint64_t word = (uint64_t)v >> lsb;
+  return width >= 64 ? word : word & ((1ull << width) - 1);
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N> &v, unsigned lsb, unsigned width) {
+  uint64_t out = 0;
+  for (unsigned b = 0; b < width; b++) out |= (uint64_t)((v[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1) << b;
+  return out;
+}
+
+template <typename T>
+void set_bits(T &v, unsigned lsb, unsigned width, uint64_t value) {
+  uint64_t mask = (width >= 64 ? ~0ull : (1ull << width) - 1) << lsb;
+  v = (T)(((uint64_t)v & ~mask) | ((value << lsb) & mask));
+}
+
+template <std::size_t N>
+void set_bits(VlWide<N> &v, unsigned lsb, unsigned width, uint64_t value) {
+  for (unsigned b = 0; b < width; b++) {
+    unsigned bit = lsb + b;
+    uint32_t m = 1u << (bit % 32);
+    if ((value >> b) & 1)
+      v[bit / 32] |= m;
+    else
+      v[bit / 32] &= ~m;
+  }
+}
+
+class Tb;
+
+struct LiteOp {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  bool aw_done = false;
+  bool w_done = false;
+  bool accepted = false;
+  bool done = false;
+  uint32_t rdata = 0;
+  uint32_t resp = 0;
+};
+using LiteOpP = std::shared_ptr<LiteOp>;
+
+// AXI4-Lite master of one cluster, with random VALID delays and READY
+class Lite {
+ public:
+  Lite(Tb &tb, unsigned cluster) : tb_(tb), c_(cluster) {}
+  LiteOpP write(uint32_t addr, uint32_t data);
+  LiteOpP read(uint32_t addr);
+  void drive();
+  void sample();
+  void commit();
+  bool idle() const;
+
+ private:
+  void start_next();
+  Tb &tb_;
+  unsigned c_;
+  std::deque<LiteOpP> pending_, wait_b_, wait_r_;
+  LiteOpP wr_, rd_;
+  unsigned wr_delay_ = 0, rd_delay_ = 0;
+  bool bready_ = false, rready_ = false;
+  bool fire_aw_ = false, fire_w_ = false, fire_ar_ = false, fire_b_ = false, fire_r_ = false;
+  bool hold_b_ = false, hold_r_ = false;
+  uint32_t last_bresp_ = 0, last_rresp_ = 0, last_rdata_ = 0;
+};
+
+// retire trace of every thread of the four clusters, with the barrier invariant
+class Monitor {
+ public:
+  explicit Monitor(Tb &tb) : tb_(tb) {}
+  bool attach();
+  void sample();
+  void participate(unsigned barrier, unsigned cluster, uint32_t threads, bool global);
+  void restart(unsigned cluster, uint8_t preset);
+  unsigned arrived(unsigned barrier, unsigned cluster, unsigned phase) const;
+  unsigned released_reads(unsigned barrier) const;
+  void finish();
+  unsigned harts_in(unsigned cluster) const;
+
+  struct Figure {
+    int high = -1;
+    int low = -1;
+    unsigned episodes = 0;
+    std::string worst;
+  };
+  Figure global_release, local_release;
+  std::map<unsigned, Figure> global_by_last_cluster;
+
+ private:
+  struct Signal {
+    void *data = nullptr;
+    int vltype = 0;
+    uint64_t bits(unsigned lsb, unsigned width) const;
+  };
+  struct Hart {
+    std::string scope;
+    unsigned cluster = 0;
+    int thread = -1;
+    Signal retire_valid, retire_insn, retire_trap;
+    Signal wb_valid, wb_rd, wb_fp, wb_data;
+    uint64_t x[32] = {};
+    uint64_t mbar = 0;
+    unsigned arrivals[kBarriers] = {};
+    bool waiting[kBarriers] = {};
+    uint64_t last_unreleased_read[kBarriers] = {};
+  };
+  struct Episode {
+    uint64_t last_arrival = 0;
+    unsigned last_cluster = 0;
+    unsigned arrived = 0;
+    std::map<unsigned, std::pair<uint64_t, uint64_t>> seen;
+  };
+  bool member(unsigned barrier, const Hart &h) const;
+  int group(unsigned barrier, const Hart &h) const;
+  unsigned members(unsigned barrier, int group) const;
+  void barrier_write(Hart &h, uint64_t value);
+  void barrier_read(Hart &h, uint64_t value);
+  static unsigned key(const Hart &h) { return h.cluster * 32 + (unsigned)h.thread; }
+  Tb &tb_;
+  std::vector<Hart> harts_;
+  uint32_t participants_[kBarriers][kClusters] = {};
+  bool global_[kBarriers] = {};
+  std::map<std::tuple<unsigned, int, unsigned>, Episode> episodes_;
+  unsigned released_[kBarriers] = {};
+};
+
+class Tb {
+ public:
+  Tb(VerilatedContext *ctx, uint64_t seed);
+  ~Tb();
+  void step();
+  void steps(unsigned n);
+  bool run_until(const std::function<bool()> &cond, uint64_t limit, const char *what);
+  bool wait_ops(const std::vector<LiteOpP> &ops, const char *what);
+  void error(const char *fmt, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char *fmt, ...) __attribute__((format(printf, 2, 3)));
+  uint32_t reg_read(unsigned c, uint32_t offset, uint32_t *resp = nullptr);
+  uint32_t reg_write(unsigned c, uint32_t offset, uint32_t value);
+  unsigned rnd(unsigned n) { return n ? (unsigned)(rng() % n) : 0; }
+  bool checking = false;
+  bool links_checked = false;
+
+  VerilatedContext *ctx;
+  Valp_top2x2 *dut;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  uint64_t budget = 0;
+  bool watchdog_fired = false;
+  int errors = 0;
+  bool axi_rst_n = false;
+  bool rst_n[kClusters] = {};
+  unsigned rst_cycles[kClusters] = {};
+  uint64_t fabric_release_cycle = 0;
+  uint32_t bar_link_seen = 0;
+  std::vector<std::unique_ptr<Lite>> lite;
+  Monitor monitor;
+};
+
+uint64_t plusarg_u64(const char *name, uint64_t dflt);
+std::string plusarg_str(const char *name, const std::string &dflt);
+
+}  // namespace mesh
+
+#endif
