@@ -14,7 +14,7 @@ TOP := alp_cluster
 # unit and top-level test fragments append their targets here
 TEST_TARGETS :=
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model clean print-test-targets mutants-ci
 
 all: lint test elab
 
@@ -40,3 +40,10 @@ test: $(TEST_TARGETS)
 
 clean:
 	rm -rf $(BUILD)
+
+print-test-targets:
+	@echo $(TEST_TARGETS)
+
+# mutants: each row of dv/mutants/mutants.csv on a copy of the tree, against its test
+mutants-ci:
+	python3 dv/mutants/run.py --jobs 2

@@ -5,6 +5,7 @@ A mutant is killed when its test fails, including by the testbench's cycle watch
 build error or a wall-clock time-out is not a kill and is reported as such.
 """
 import argparse
+import concurrent.futures
 import csv
 import pathlib
 import shutil
@@ -19,6 +20,15 @@ BUILD_ERROR_MARKS = ("%Error:", "error: ", "make: *** No rule", "Cannot find fil
 def load():
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     return list(csv.DictReader(lines))
+
+
+def save(rows):
+    note = TABLE.read_text().splitlines()[0]
+    with TABLE.open("w", newline="") as handle:
+        handle.write(note + "\n")
+        writer = csv.DictWriter(handle, fieldnames=list(rows[0].keys()))
+        writer.writeheader()
+        writer.writerows(rows)
 
 
 def copy_tree(destination):
@@ -74,6 +84,8 @@ def main():
     parser.add_argument("--units", nargs="*", help="only the mutants of these units")
     parser.add_argument("--ids", nargs="*")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
     args = parser.parse_args()
 
     rows = load()
@@ -83,11 +95,16 @@ def main():
         print("mutants: no mutant selected")
         return 1
     failed = 0
-    for row in selected:
-        outcome = run(row, args.timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run(row, args.timeout), selected))
+    for row, outcome in zip(selected, outcomes):
         print(f"{row['id']} {row['unit']:8} {row['test']:20} {outcome}")
         if outcome != "killed" and not row["status"].startswith("waived"):
             failed += 1
+        if args.record and not row["status"].startswith("waived"):
+            row["status"] = outcome
+    if args.record:
+        save(rows)
     print(f"mutants: {len(selected) - failed} killed, {failed} not killed")
     return 1 if failed else 0
 
