@@ -182,7 +182,7 @@ module alp_thread
   logic mem_is_csr;
   logic mem_csr_wait;
   logic mem_load_type;
-  logic mem_waited_r;
+  logic fpu_offered_r;
 
   // WB
   logic wb_valid_r;
@@ -731,15 +731,16 @@ module alp_thread
   assign mem_is_fpu = (mem_dec_r.unit == UNIT_FPU);
   assign mem_is_csr = (mem_dec_r.unit == UNIT_CSR);
 
-  // interrupts are taken on the instruction in MEM; WFI itself completes first, and an
-  // instruction that already waits with a request is not taken back
-  assign mem_irq = mem_live && irq_take && (mem_dec_r.unit != UNIT_WFI) && !mem_waited_r;
+  // Interrupts are taken on the instruction in MEM, also while it waits, because nothing
+  // leaves MEM before the instruction does. The one exception is an FPU request already
+  // offered and not yet taken, which must stay valid. WFI itself completes first.
+  assign mem_irq = mem_live && irq_take && (mem_dec_r.unit != UNIT_WFI) && !fpu_offered_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mem_waited_r <= 1'b0;
+      fpu_offered_r <= 1'b0;
     end else begin
-      mem_waited_r <= mem_hold;
+      fpu_offered_r <= o_fpu_req_valid && !i_fpu_req_ready;
     end
   end
 
@@ -1106,5 +1107,69 @@ module alp_thread
                    wb_flush |-> !o_fpu_req_valid && !mem_go && !csr_commit);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_stopped |-> !o_fetch_valid && !ex_valid_r && !mem_valid_r);
+
+  // an interrupt never takes back what MEM has started
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   mem_irq |-> !mem_go && !o_fpu_req_valid && !csr_commit);
+
+  // decode: an illegal encoding does nothing but trap, a legal one names a unit
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   id_valid_r && id_dec_raw.illegal |-> (id_dec_raw.unit == UNIT_ALU)
+                   && !id_dec_raw.rd_wr && !id_dec_raw.fp && !id_dec_raw.csr_write
+                   && ({id_dec_raw.rs3_used, id_dec_raw.rs2_used, id_dec_raw.rs1_used} == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   id_valid_r && !id_dec_raw.illegal |-> (id_dec_raw.unit <= UNIT_WFI));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   id_valid_r && !id_dec_raw.illegal
+                   && (id_dec_raw.rd_fp || id_dec_raw.rs1_fp || id_dec_raw.rs2_fp
+                       || id_dec_raw.rs3_used || id_dec_raw.has_rm) |-> id_dec_raw.fp);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   id_valid_r && id_dec_raw.rs3_used |-> (id_dec_raw.unit == UNIT_FPU));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   id_valid_r && (id_dec_raw.aq || id_dec_raw.rl)
+                   |-> (id_dec_raw.unit == UNIT_MEM) && ((id_dec_raw.mop == MOP_LR)
+                   || (id_dec_raw.mop == MOP_SC) || (id_dec_raw.mop == MOP_AMO)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   id_valid_r && id_dec_raw.csr_write |-> (id_dec_raw.unit == UNIT_CSR));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   id_valid_r && id_dec_raw.rd_wr && !id_dec_raw.rd_fp |-> (id_rd != 5'd0));
+
+  // execute: control flow and addresses against their definitions
+  logic check_equal;
+  logic check_less;
+  logic check_less_unsigned;
+  logic check_cond;
+
+  assign check_equal = (ex_opnd[0] == ex_opnd[1]);
+  assign check_less = ($signed(ex_opnd[0]) < $signed(ex_opnd[1]));
+  assign check_less_unsigned = (ex_opnd[0] < ex_opnd[1]);
+
+  always_comb begin
+    unique case (ex_dec_r.funct3)
+      3'd0: check_cond = check_equal;
+      3'd1: check_cond = !check_equal;
+      3'd4: check_cond = check_less;
+      3'd5: check_cond = !check_less;
+      3'd6: check_cond = check_less_unsigned;
+      default: check_cond = !check_less_unsigned;
+    endcase
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ex_valid_r && (ex_dec_r.unit == UNIT_JAL) |-> ex_taken
+                   && (ex_target == ex_pc_r + ex_dec_r.imm) && (ex_result == ex_pc_r + 64'd4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ex_valid_r && (ex_dec_r.unit == UNIT_JALR) |-> ex_taken
+                   && (ex_target == ((ex_opnd[0] + ex_dec_r.imm) & ~64'd1))
+                   && (ex_result == ex_pc_r + 64'd4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ex_valid_r && (ex_dec_r.unit == UNIT_BRANCH)
+                   |-> (ex_target == ex_pc_r + ex_dec_r.imm) && (ex_taken == check_cond));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ex_valid_r && !((ex_dec_r.unit == UNIT_BRANCH) || (ex_dec_r.unit == UNIT_JAL)
+                   || (ex_dec_r.unit == UNIT_JALR)) |-> !ex_taken);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ex_valid_r && (ex_dec_r.unit == UNIT_MEM)
+                   |-> (ex_addr == ex_opnd[0] + ex_dec_r.imm));
 
 endmodule

@@ -1,69 +1,69 @@
 module alp_thread_csr
   import alp_pkg::*;
 (
-  input  logic i_clk,
-  input  logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic [XLEN-1:0] i_hartid,
+    input logic [XLEN-1:0] i_hartid,
 
-  // start: reset every CSR but mbar; stop: clear mbar
-  input  logic i_start,
-  input  logic i_stop_clear,
-  input  logic i_mbar_preset_valid,
-  input  logic [MBAR_W-1:0] i_mbar_preset,
+    // start: reset every CSR but mbar; stop: clear mbar
+    input logic i_start,
+    input logic i_stop_clear,
+    input logic i_mbar_preset_valid,
+    input logic [MBAR_W-1:0] i_mbar_preset,
 
-  // CSR instruction in MEM; the write takes effect when i_csr_commit is set
-  input  logic            i_csr_valid,
-  input  logic [1:0]      i_csr_op,
-  input  logic [11:0]     i_csr_addr,
-  input  logic [XLEN-1:0] i_csr_wdata,
-  input  logic            i_csr_wpoison,
-  input  logic            i_csr_write,
-  input  logic            i_csr_commit,
-  output logic [XLEN-1:0] o_csr_rdata,
-  output logic            o_csr_rpoison,
-  output logic            o_csr_illegal,
+    // CSR instruction in MEM; the write takes effect when i_csr_commit is set
+    input  logic            i_csr_valid,
+    input  logic [     1:0] i_csr_op,
+    input  logic [    11:0] i_csr_addr,
+    input  logic [XLEN-1:0] i_csr_wdata,
+    input  logic            i_csr_wpoison,
+    input  logic            i_csr_write,
+    input  logic            i_csr_commit,
+    output logic [XLEN-1:0] o_csr_rdata,
+    output logic            o_csr_rpoison,
+    output logic            o_csr_illegal,
 
-  // traps and returns, taken as the instruction reaches WB
-  input  logic            i_trap,
-  input  logic [XLEN-1:0] i_trap_cause,
-  // instructions are 4-byte aligned
-  // verilator lint_off UNUSEDSIGNAL
-  input  logic [XLEN-1:0] i_trap_epc,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic [XLEN-1:0] i_trap_tval,
-  input  logic            i_mret,
-  output logic [XLEN-1:0] o_trap_pc,
-  output logic [XLEN-1:0] o_mepc,
+    // traps and returns, taken as the instruction reaches WB
+    input  logic            i_trap,
+    input  logic [XLEN-1:0] i_trap_cause,
+    // instructions are 4-byte aligned
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [XLEN-1:0] i_trap_epc,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [XLEN-1:0] i_trap_tval,
+    input  logic            i_mret,
+    output logic [XLEN-1:0] o_trap_pc,
+    output logic [XLEN-1:0] o_mepc,
 
-  // interrupts
-  input  logic            i_msip,
-  output logic            o_irq_take,
-  output logic [XLEN-1:0] o_irq_cause,
-  output logic            o_wfi_wake,
+    // interrupts
+    input  logic            i_msip,
+    output logic            o_irq_take,
+    output logic [XLEN-1:0] o_irq_cause,
+    output logic            o_wfi_wake,
 
-  // state used by the pipeline
-  output logic       o_priv_m,
-  output logic       o_ld_priv_m,
-  output logic       o_tw,
-  output logic [1:0] o_fs,
-  output logic [2:0] o_frm,
-  output logic [2:0] o_mcounteren,
-  output logic [1:0] o_cbie,
-  output logic       o_cbcfe,
-  output logic [7:0][7:0]  o_pmp_cfg,
-  output logic [7:0][29:0] o_pmp_addr,
+    // state used by the pipeline
+    output logic             o_priv_m,
+    output logic             o_ld_priv_m,
+    output logic             o_tw,
+    output logic [1:0]       o_fs,
+    output logic [2:0]       o_frm,
+    output logic [2:0]       o_mcounteren,
+    output logic [1:0]       o_cbie,
+    output logic             o_cbcfe,
+    output logic [7:0][ 7:0] o_pmp_cfg,
+    output logic [7:0][29:0] o_pmp_addr,
 
-  // events
-  input  logic [1:0] i_retire,
-  input  logic       i_fflags_valid,
-  input  logic [4:0] i_fflags,
-  input  logic       i_fs_dirty,
-  input  logic       i_store_err,
+    // events
+    input logic [1:0] i_retire,
+    input logic       i_fflags_valid,
+    input logic [4:0] i_fflags,
+    input logic       i_fs_dirty,
+    input logic       i_store_err,
 
-  // barrier CSR
-  output logic [MBAR_W-1:0] o_mbar,
-  input  logic [MBAR_W-1:0] i_mbar_view
+    // barrier CSR
+    output logic [MBAR_W-1:0] o_mbar,
+    input  logic [MBAR_W-1:0] i_mbar_view
 );
 
   // addresses
@@ -138,6 +138,9 @@ module alp_thread_csr
   localparam logic [7:0] CFG_MASK = 8'h9F;
 
   localparam int unsigned MCOUNTEREN_W = 3;
+  localparam int unsigned COUNTEREN_CY = 0;
+  localparam int unsigned COUNTEREN_TM = 1;
+  localparam int unsigned COUNTEREN_IR = 2;
 
   // state
   logic priv_m_r;
@@ -229,9 +232,9 @@ module alp_thread_csr
   logic [XLEN-1:0] minstret_view;
   logic [4:0] fflags_view;
 
-  assign retire_count = i_retire - 2'((i_retire != '0) && minstret_written_r);
+  assign retire_count  = i_retire - 2'((i_retire != '0) && minstret_written_r);
   assign minstret_view = minstret_r + XLEN'(retire_count);
-  assign fflags_view = fflags_r | (i_fflags_valid ? i_fflags : '0);
+  assign fflags_view   = fflags_r | (i_fflags_valid ? i_fflags : '0);
 
   logic [1:0] fs_view;
 
@@ -275,13 +278,17 @@ module alp_thread_csr
         read_value[7:0] = {frm_r, fflags_view};
         fp_csr = 1'b1;
       end
-      CSR_CYCLE, CSR_TIME: begin
+      CSR_CYCLE: begin
         read_value = mcycle_r;
-        counter_denied = !priv_m_r && !mcounteren_r[i_csr_addr[1:0]];
+        counter_denied = !priv_m_r && !mcounteren_r[COUNTEREN_CY];
+      end
+      CSR_TIME: begin
+        read_value = mcycle_r;
+        counter_denied = !priv_m_r && !mcounteren_r[COUNTEREN_TM];
       end
       CSR_INSTRET: begin
         read_value = minstret_view;
-        counter_denied = !priv_m_r && !mcounteren_r[i_csr_addr[1:0]];
+        counter_denied = !priv_m_r && !mcounteren_r[COUNTEREN_IR];
       end
       CSR_MSTATUS: read_value = mstatus_value;
       CSR_MISA: read_value = MISA_VALUE;
@@ -330,15 +337,15 @@ module alp_thread_csr
   logic [XLEN-1:0] old_value;
   logic [XLEN-1:0] write_value;
 
-  assign do_write = i_csr_commit && i_csr_write && !illegal;
+  assign do_write  = i_csr_commit && i_csr_write && !illegal;
 
   // set and clear act on the written mbar, never on the view of the OR
   assign old_value = (i_csr_addr == CSR_MBAR) ? XLEN'(mbar_r) : read_value;
 
   always_comb begin
     unique case (i_csr_op)
-      OP_RS: write_value = old_value | i_csr_wdata;
-      OP_RC: write_value = old_value & ~i_csr_wdata;
+      OP_RS:   write_value = old_value | i_csr_wdata;
+      OP_RC:   write_value = old_value & ~i_csr_wdata;
       default: write_value = i_csr_wdata;
     endcase
   end
@@ -399,14 +406,14 @@ module alp_thread_csr
         end
         CSR_FRM: begin
           frm_nxt = write_value[2:0];
-          fs_nxt = FS_DIRTY;
+          fs_nxt  = FS_DIRTY;
         end
         CSR_FCSR: begin
           {frm_nxt, fflags_nxt} = write_value[7:0];
           fs_nxt = FS_DIRTY;
         end
         CSR_MSTATUS: begin
-          mie_nxt = write_value[MS_MIE];
+          mie_nxt  = write_value[MS_MIE];
           mpie_nxt = write_value[MS_MPIE];
           // MPP keeps its value when written with an unsupported mode
           if (write_value[MS_MPP_LSB+:2] == PRIV_M) begin
@@ -414,9 +421,9 @@ module alp_thread_csr
           end else if (write_value[MS_MPP_LSB+:2] == PRIV_U) begin
             mpp_m_nxt = 1'b0;
           end
-          fs_nxt = write_value[MS_FS_LSB+:2];
+          fs_nxt   = write_value[MS_FS_LSB+:2];
           mprv_nxt = write_value[MS_MPRV];
-          tw_nxt = write_value[MS_TW];
+          tw_nxt   = write_value[MS_TW];
         end
         CSR_MIE: msie_nxt = write_value[MSI];
         CSR_MTVEC: begin
@@ -444,7 +451,7 @@ module alp_thread_csr
         end
         CSR_MEPC: mepc_nxt = write_value[XLEN-1:2];
         CSR_MCAUSE: begin
-          mcause_irq_nxt = write_value[XLEN-1];
+          mcause_irq_nxt  = write_value[XLEN-1];
           mcause_code_nxt = write_value[CAUSE_W-1:0];
         end
         CSR_MTVAL: mtval_nxt = write_value;
@@ -598,8 +605,10 @@ module alp_thread_csr
   assign o_pmp_addr = pmp_addr_view;
   assign o_mbar = mbar_r;
 
-  a_one_update:
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_trap, i_mret, i_csr_commit && i_csr_write}));
+  a_one_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_trap, i_mret, i_csr_commit && i_csr_write}
+  ));
   a_commit_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_csr_commit |-> i_csr_valid);
   a_retire_range :

@@ -408,6 +408,9 @@ module alp_thread_decode
       o_dec.rs2_used = 1'b0;
       o_dec.rs3_used = 1'b0;
       o_dec.fp = 1'b0;
+      o_dec.csr_write = 1'b0;
+      o_dec.aq = 1'b0;
+      o_dec.rl = 1'b0;
     end
 
     // x0 is never a destination of the integer file

@@ -157,6 +157,9 @@ module alp_thread_fetch
     end
   end
 
+  // The fetch port carries a fresh request every cycle. The I-cache takes a request only in
+  // a cycle in which it returns ready, and a request not taken may be withdrawn or replaced
+  // by one for another block, so a redirect never waits for a stale block.
   assign o_fetch_valid = request;
   assign o_fetch_addr = want_row;
   assign handshake = request && i_fetch_ready;
@@ -243,5 +246,16 @@ module alp_thread_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    handshake && i_fetch_rsp_valid |-> (queue_count_r == 2'd1));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) handshake |-> !pending_r[free_entry]);
+  // only a handshake leaves state behind, so a withdrawn request costs nothing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      pending_r[0]
+  ) |-> $past(
+      handshake && (free_entry == 1'b0)
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      pending_r[1]
+  ) |-> $past(
+      handshake && (free_entry == 1'b1)
+  ));
 
 endmodule

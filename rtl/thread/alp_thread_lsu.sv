@@ -397,5 +397,8 @@ module alp_thread_lsu
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (acks != '0) |-> ({1'b0, count_r} >= (COUNT_W + 1)'(acks)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go |-> !o_stall && !o_fault);
+  // nothing new carries the old epoch once the count is cleared
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_expire_r |-> !send);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_expire_r |=> (count_r == '0));
 
 endmodule

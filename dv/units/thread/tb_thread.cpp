@@ -46,6 +46,14 @@ constexpr unsigned kClusterId = 2;
 constexpr unsigned kThreadId = 5;
 constexpr unsigned kRemoteServed = 5;  // remote cluster that answers
 constexpr unsigned kRemoteSilent = 6;  // remote cluster that never answers
+// remote cluster that answers after about 100 cycles, long enough to fill the store counter
+constexpr unsigned kRemoteSlow = 4;
+constexpr unsigned kSlowLatency = 100;
+// remote cluster that answers stores after the store timeout, and loads close to the
+// tick that times their slot out
+constexpr unsigned kRemoteLate = 7;
+constexpr unsigned kLateStoreLatency = 250;
+constexpr unsigned kStoreCountMax = 63;
 constexpr unsigned kTickPeriod = 64;
 constexpr unsigned kDisabledSlice = 7;
 constexpr uint32_t kRestartCode = 0x5707;  // mailbox value that asks for a stop and a restart
@@ -108,6 +116,10 @@ struct Request {
 
 struct Response {
   uint64_t due;
+  uint64_t sent;
+  uint64_t id;
+  bool bound;  // a FENCE must wait for it
+  bool late_load;
   bool ack;
   unsigned slot, gen, epoch;
   uint64_t data;
@@ -429,6 +441,14 @@ class Bench {
   Response lrsp_{}, rsp_{};
   bool lrsp_valid_ = false, rsp_valid_ = false;
   unsigned outstanding_ = 0;
+  // requests in flight by epoch and kind, for the FENCE check
+  std::vector<Response> in_flight_;
+  uint64_t next_id_ = 0;
+  unsigned max_stores_ = 0;
+  unsigned fences_checked_ = 0;
+  unsigned late_in_full_ = 0;
+  unsigned late_same_tick_ = 0;
+  unsigned late_in_quarantine_ = 0;
   bool aq_pending_ = false;
   unsigned aq_slot_ = 0;
 
@@ -455,6 +475,8 @@ class Bench {
  public:
   bool verbose_ = false;
   bool measure_ = false;
+  bool expect_saturation_ = false;
+  bool expect_late_ = false;
   unsigned irq_period_ = 0;
   uint64_t reset_at_ = 0;
 };
@@ -496,6 +518,7 @@ void Bench::clear_in_flight() {
   fpu_q_.clear();
   last_handshake_ = false;
   outstanding_ = 0;
+  in_flight_.clear();
   aq_pending_ = false;
   reservation_valid_ = false;
   msip_ = 0;
@@ -522,13 +545,39 @@ void Bench::respond(const Request& r, uint64_t data, bool poison, bool err, bool
   p.data = (bytes == 8) ? data : (data & ((1ull << (8 * bytes)) - 1));
   p.poison = poison;
   p.err = err;
+  p.sent = r.cycle;
+  p.id = next_id_++;
+  {
+    unsigned cluster = (r.addr >> 26) & 15;
+    bool remote = (r.space == SPACE_REMOTE);
+    // loads to the late cluster time out by design and are not waited for
+    p.late_load = remote && cluster == kRemoteLate && !ack;
+    p.bound = !p.late_load;
+  }
+  in_flight_.push_back(p);
+  if (ack) {
+    unsigned stores = 0;
+    for (const Response& q : in_flight_) stores += q.ack;
+    if (stores > max_stores_) max_stores_ = stores;
+    if (stores > kStoreCountMax) fail("more stores in flight than the store counter holds");
+  }
   bool local = (r.tgt == (kThreadId >> 2));
   if (local) {
     // the own slice answers in the second cycle after the handshake at the earliest
     p.due = r.cycle + 2 + (chance(70) ? 0 : rand_below(4));
     local_q_.push_back(p);
   } else if (r.space == SPACE_REMOTE) {
+    unsigned cluster = (r.addr >> 26) & 15;
     p.due = r.cycle + 20 + rand_below(20);
+    if (cluster == kRemoteSlow) {
+      p.due = r.cycle + kSlowLatency + rand_below(4);
+    } else if (cluster == kRemoteLate && ack) {
+      p.due = r.cycle + kLateStoreLatency;
+    } else if (cluster == kRemoteLate) {
+      // a slot times out at its third tick; answer at that tick or one or two cycles later
+      uint64_t third = (r.cycle / kTickPeriod + 2) * kTickPeriod + (kTickPeriod - 1);
+      p.due = third + rand_below(3);
+    }
     delayed_.push_back(p);
   } else {
     p.due = r.cycle + 5 + (chance(60) ? 0 : rand_below(6));
@@ -599,7 +648,7 @@ void Bench::perform(const Request& r) {
   } else if (r.space == SPACE_REMOTE) {
     unsigned cluster = (r.addr >> 26) & 15;
     if (cluster == kRemoteSilent) return;
-    if (cluster != kRemoteServed) {
+    if (cluster != kRemoteServed && cluster != kRemoteSlow && cluster != kRemoteLate) {
       respond(r, 0, !store_type, store_type, store_type);
       return;
     }
@@ -669,11 +718,16 @@ void Bench::drive() {
   // responses
   lrsp_valid_ = false;
   rsp_valid_ = false;
-  for (size_t i = 0; i < delayed_.size(); i++) {
-    if (delayed_[i].due <= cycle_) {
-      switch_q_.push_back(delayed_[i]);
-      delayed_.erase(delayed_.begin() + i);
-      break;
+  {
+    size_t best = delayed_.size();
+    for (size_t i = 0; i < delayed_.size(); i++) {
+      if (delayed_[i].due <= cycle_ && (best == delayed_.size() || delayed_[i].due < delayed_[best].due)) {
+        best = i;
+      }
+    }
+    if (best != delayed_.size()) {
+      switch_q_.push_back(delayed_[best]);
+      delayed_.erase(delayed_.begin() + best);
     }
   }
   if (!local_q_.empty() && local_q_.front().due <= cycle_) {
@@ -707,6 +761,18 @@ void Bench::drive() {
     if (!v) continue;
     if (outstanding_ == 0) fail("response without a request");
     else outstanding_--;
+    for (size_t i = 0; i < in_flight_.size(); i++) {
+      if (in_flight_[i].id == p.id) {
+        if (in_flight_[i].late_load) {
+          unsigned state = (top_->rootp->SIG(u_late__DOT__state_r) >> (2 * p.slot)) & 3;
+          if (state == 1) late_same_tick_++;
+          else if (state == 2) late_in_full_++;
+          else late_in_quarantine_++;
+        }
+        in_flight_.erase(in_flight_.begin() + i);
+        break;
+      }
+    }
     if (!p.ack) {
       if (aq_pending_ && p.slot == aq_slot_) aq_pending_ = false;
     }
@@ -834,6 +900,17 @@ void Bench::trace() {
   }
   if (!trap) retired_++;
   if (trap) traps_++;
+  // a FENCE retires only after every load and every store of the current epoch is answered
+  if (!trap && (insn & 0x707F) == 0x000F) {
+    unsigned epoch = root->SIG(u_lsu__DOT__epoch_r);
+    fences_checked_++;
+    for (const Response& q : in_flight_) {
+      if (q.bound && (!q.ack || q.epoch == epoch)) {
+        fail("FENCE retired before an earlier access was answered");
+        break;
+      }
+    }
+  }
   // load-to-use: a dependent instruction retiring right behind a load from the own slice
   unsigned opcode = insn & 0x7F;
   unsigned rs1 = (insn >> 15) & 31, rs2 = (insn >> 20) & 31, rd = (insn >> 7) & 31;
@@ -962,6 +1039,22 @@ int Bench::run() {
     printf("FAIL: the run ended before the reset\n");
     pass = false;
   }
+  if (expect_saturation_) {
+    printf("most stores in flight: %u (counter holds %u)\n", max_stores_, kStoreCountMax);
+    if (max_stores_ < kStoreCountMax) {
+      printf("FAIL: the store counter never filled\n");
+      pass = false;
+    }
+  }
+  if (expect_late_) {
+    printf("late answers: %u at the timeout tick, %u while the poisoned result waits, %u in quarantine\n",
+           late_same_tick_, late_in_full_, late_in_quarantine_);
+    if (late_in_full_ == 0 || late_in_quarantine_ == 0) {
+      printf("FAIL: no late answer met a waiting poisoned result and a quarantined slot\n");
+      pass = false;
+    }
+  }
+  printf("fences checked: %u\n", fences_checked_);
   if (irq_period_) {
     printf("traps taken: %" PRIu64 "\n", traps_);
     if (traps_ == 0) {
@@ -1004,6 +1097,8 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]) == "+trace") bench.verbose_ = true;
     if (std::string(argv[i]) == "+load_use") bench.measure_ = true;
+    if (std::string(argv[i]) == "+saturate") bench.expect_saturation_ = true;
+    if (std::string(argv[i]) == "+late") bench.expect_late_ = true;
     if (std::string(argv[i]).rfind("+irq=", 0) == 0) bench.irq_period_ = atoi(argv[i] + 5);
     if (std::string(argv[i]).rfind("+reset=", 0) == 0) bench.reset_at_ = atoi(argv[i] + 7);
   }

@@ -16,9 +16,13 @@
 #define MEM_END 0x801FF800
 
 /* the testbench answers remote cluster 5, never answers cluster 6 and answers every
-   other remote cluster with errors; a remote timeout tick comes every 64 cycles */
+   other remote cluster but 4 and 7 with errors; a remote timeout tick comes every 64 cycles */
 #define REMOTE_SERVED_CLUSTER 5
 #define REMOTE_SILENT_CLUSTER 6
+/* cluster 4 answers after about 100 cycles; cluster 7 answers stores after 250 cycles and
+   loads around the tick that times their slot out */
+#define REMOTE_SLOW_CLUSTER 4
+#define REMOTE_LATE_CLUSTER 7
 
 /* a mailbox write of this value asks the testbench for a stop and a new start */
 #define RESTART_CODE 0x5707
