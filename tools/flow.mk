@@ -1,8 +1,14 @@
 # vendor tool invocations; the Makefile includes this file
 
 GATESYN ?= gatesyn
+LAYPNR ?= $(shell command -v laypnr)
+EQCHECK ?= eqcheck
+POPPY ?= poppy
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_THREADS ?= 8
+SYNTH_THREADS ?= 4
+SDC := syn/alp_cluster.sdc
+comma := ,
+space := $(subst ,, )
 
 macro_models := $(shell cat $(MACROS_F))
 elab_ours := $(foreach f,$(macro_models),--ours $(f))
@@ -16,17 +22,122 @@ elab-%:
 	$(GATESYN) lint --top $(TOP) --rules chip --no-latches $(elab_ours) \
 	  --lists $(BUILD)/elab/$*_ -f $(lint_f_$*) 2>&1 | tee $(BUILD)/elab/$*.log
 
-# synth: the full cluster at the slow corner
-slow_libs := $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_*.lib*) \
-             $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
+# slow corner, in the order of the platform; the first library sets the time unit
+slow_libs := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 macro_libs := $(foreach m,$(notdir $(basename $(macro_models))),$(ASAP7_LIB_DIR)/$(m).lib)
+synth_script := tools/alp_synth.tcl
 
-synth-%:
-	@mkdir -p $(BUILD)/synth_$*
-	TMPDIR=/tmp $(GATESYN) --top $(TOP) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
-	  --sdc syn/alp_cluster.sdc --same-polarity --threads $(SYNTH_THREADS) \
-	  -o $(BUILD)/synth_$*/$(TOP).v -f $(lint_f_$*) 2>&1 | tee $(BUILD)/synth_$*/synth.log
+# synth-unit: one module on its own, full configuration, ports budgeted by the SDC
+UNIT ?= alp_thread
+UNITS ?= alp_thread alp_quad alp_fpu alp_icache alp_cache_switch alp_slice alp_bank \
+  alp_mem_switch alp_barrier alp_ctrl
+unit_dir = $(BUILD)/synth_unit/$(1)
+
+define run_synth
+	@mkdir -p $(2)
+	TMPDIR=/tmp ALP_KEEP='$(4)' $(GATESYN) $(synth_script) $(1) $(3) $(SDC) $(2) $(SYNTH_THREADS) \
+	  $(slow_libs) $(macro_libs) > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
+	@grep -E "FLOW-04[0-2]|ERROR" $(2)/synth.log || true
+	@sed -n '2,6p' $(2)/results.txt
+	@grep -m 10 -E "slack -" $(2)/ends.txt || true
+endef
+
+synth-unit:
+	$(call run_synth,$(UNIT),$(call unit_dir,$(UNIT)),$(RTL_F))
+
+synth-units:
+	@failed=""; \
+	for unit in $(UNITS); do \
+	  echo "== $$unit"; \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synthesis failed:$$failed"; exit 1; fi
+
+# synth: the full cluster, every large array in the macros; the eight quads and eight slices
+# are each built once, which keeps the run under 8 GB
+FULL_KEEP ?= -ports alp_quad alp_slice
 
 synth: synth-full
 
-.PHONY: elab synth
+synth-full:
+	$(call run_synth,$(TOP),$(BUILD)/synth_full,$(RTL_F),$(FULL_KEEP))
+	@awk '/design hierarchy/ {whole = 1} whole && / fake/ {print "macros:", $$1, $$3; sum += $$1} \
+	  END {print "macros: total", sum}' $(BUILD)/synth_full/cells.txt
+
+synth-reduced:
+	$(call run_synth,$(TOP),$(BUILD)/synth_reduced,$(RTL_REDUCED_F))
+
+.PHONY: elab synth synth-unit synth-units synth-full synth-reduced
+
+# pnr: the reduced build through the stock flow on the router; the netlist and SDC are
+# put in place as the flow's synthesis results, and -o keeps the flow from redoing them
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 4
+PNR_TARGET ?= finish
+pnr_work := $(abspath $(PNR_DIR))
+pnr_results := $(pnr_work)/results/asap7/alp_cluster_reduced/base
+pnr_netlist := $(abspath $(BUILD)/synth_reduced/$(TOP).v)
+
+$(pnr_netlist):
+	$(MAKE) --no-print-directory synth-reduced
+
+pnr: $(pnr_netlist)
+	@mkdir -p $(pnr_results)
+	cp $(pnr_netlist) $(pnr_results)/1_2_yosys.v
+	cp $(SDC) $(pnr_results)/1_2_yosys.sdc
+	MAKEFLAGS= make -C $(pnr_work) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(pnr_work) \
+	  SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc $(PNR_TARGET) \
+	  2>&1 | tee $(pnr_work)/pnr.log
+	@grep -h -E "worst slack|^tns|violation count|^Corner" \
+	  $(pnr_work)/reports/asap7/alp_cluster_reduced/base/6_finish.rpt || true
+
+.PHONY: pnr
+
+# equiv-unit: the netlist of synth-unit proved against its RTL; eqcheck wants its inputs one
+# folder below the real folder it runs in
+EQ_UNIT ?= alp_ctrl
+eq_dir := $(BUILD)/equiv/$(EQ_UNIT)
+
+equiv-unit:
+	$(MAKE) --no-print-directory synth-unit UNIT=$(EQ_UNIT)
+	@rm -rf $(eq_dir) && mkdir -p $(eq_dir)/in
+	cp $(call unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v $(eq_dir)/in/net.v
+	cp -r $(call unit_dir,$(EQ_UNIT))/stages $(eq_dir)/in/stages
+	$(GATESYN) ref --top $(EQ_UNIT) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
+	  --ignore-assertions -o $(eq_dir)/in/ref.v --findings $(eq_dir)/in/ref.found -f $(RTL_F) \
+	  > $(eq_dir)/ref.log 2>&1
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: $(EQ_UNIT)"; \
+	  echo "verilog_design2_top: $(EQ_UNIT)"; \
+	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(slow_libs) $(macro_libs)))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: [i_clk]"; \
+	  echo "hints: [in/stages]"; \
+	  echo "threads: 2"; \
+	  echo "budget_wall_s: 1200"; \
+	  echo "report_json: report.json"; } > $(eq_dir)/job.yaml
+	cd $(eq_dir) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	  grep -m 1 "Verdict" eqcheck.log; exit $$status
+
+# gls: the synthesized control block from unknown state through reset in the simulator,
+# with every control output known afterwards
+GLS_UNIT := alp_ctrl
+stdcell_models := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gls:
+	$(MAKE) --no-print-directory synth-unit UNIT=$(GLS_UNIT)
+	@mkdir -p $(BUILD)/gls
+	$(POPPY) sim $(stdcell_models) $(call unit_dir,$(GLS_UNIT))/$(GLS_UNIT).v \
+	  syn/gls/$(GLS_UNIT)_gls_tb.sv --top $(GLS_UNIT)_gls_tb --timescale 1ns/1ps -nospecify --seed 1 \
+	  2>&1 | tee $(BUILD)/gls/$(GLS_UNIT).log
+
+.PHONY: equiv-unit gls
