@@ -2,7 +2,14 @@
 set clock_period 2500
 set io_max [expr {$clock_period * 0.3}]
 set io_min [expr {$clock_period * 0.05}]
-set reset_ports {i_rst_n i_axi_rst_n}
+
+# a unit built on its own has only the core reset
+set reset_ports {}
+foreach name {i_rst_n i_axi_rst_n} {
+  if {[llength [get_ports -quiet $name]] > 0} {
+    lappend reset_ports $name
+  }
+}
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks core_clk]

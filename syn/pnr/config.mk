@@ -1,0 +1,30 @@
+# reduced cluster for layout: two quads, two slices and two 16 KB banks
+repo_root := $(abspath $(dir $(DESIGN_CONFIG))/../..)
+
+export DESIGN_NAME = alp_cluster
+export DESIGN_NICKNAME = alp_cluster_reduced
+export PLATFORM = asap7
+
+# the netlist comes from the synthesis step of the repository, not from the flow
+export SYNTH_NETLIST_FILES ?= $(repo_root)/build/synth_reduced/alp_cluster.v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(repo_root)/syn/alp_cluster.sdc
+
+# macros behind the RAM wrappers of the reduced build
+macros = fakeram7_256x256 fakeram7_128x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(macros),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.55
+# the register-file macros carry about 200 pins on one 34 um side, so a 2 um channel
+# between neighbours in a row cannot take their wires; 10 um keeps the pin side open
+export MACRO_PLACE_HALO = 10 2
+export TNS_END_PERCENT = 100
