@@ -19,7 +19,7 @@ TEST_TARGETS :=
 all: lint test elab
 
 include $(sort $(wildcard dv/mk/*.mk))
--include tools/flow.mk
+include $(sort $(wildcard tools/*.mk))
 
 # lint: both builds, both linters; waivers sit in the RTL beside their reasons
 LINT_BUILDS := full reduced

@@ -23,77 +23,77 @@ First review
      - A remote load, a local load and an FPU result return to one thread in one cycle, and the one late write port loses a result or leaves a scoreboard entry set.
      - high
      - Each load slot holds its data and poison, one FPU result register per thread is covered by the FPU credit, and an oldest-first arbiter feeds the late port one result a cycle.
-     - TBD
+     - ``make test-thread``: random streams with answers on both response paths and FPU results at random delays, and the testbench's one-answer-per-request check. ``make test-top``: every pending result gets exactly one late write. No directed test forces three results into one cycle.
    * - 2
      - ``sd`` then ``ld`` to one row back to back returns old data, two stores to one row lose one, and a lookup in the cycle a fill sets the tag allocates a second MSHR.
      - high
      - Younger lookups of a set or row that an older operation will write are stalled or forwarded. Fills, victim reads and walker steps run as pipeline operations. An MSHR is kept until its queued requests have replayed.
-     - TBD
+     - ``make test-slice-directed``: ``store_load_same_row``, ``one_request_a_cycle``, ``model_mshr_before_hit``, ``model_invalidate_then_lookup``. ``make test-slice`` (random traffic against the reference model).
    * - 3
      - ``sd data`` then ``amoswap.rl flag`` to another slice performs the flag first. ``amoswap.aq`` then a load performs the load first.
      - high
      - ``.rl`` waits at MEM for earlier loads and stores. ``.aq`` holds later memory operations until its response.
-     - TBD
+     - ``make test-thread``: ``amo.S`` with the testbench's checks that no request leaves while an acquire is outstanding and that a release waits for earlier accesses.
    * - 4
      - ``lr X; lr Y; sc X`` succeeds. 28 remote threads share 4 reservations and every SC fails.
      - high
      - The thread holds the reservation address and every SC clears it. Slices hold one entry per cluster thread and 4 expiring mesh entries that are never evicted early.
-     - TBD
+     - ``make test-thread``: ``amo.S`` (``lr x; lr y; sc x`` fails). ``make test-slice-directed``: ``lr_sc``. ``make test-slice``: mesh reservations with expiry.
    * - 5
      - A thread stalled during a release reads the current-phase bit already re-armed by a faster thread and waits forever.
      - high
      - ``mbar`` reads return the held view.
-     - TBD
+     - ``make test-barrier``: a thread that polls only every 37 cycles. ``make formal`` (barrier proof). ``make test-top``: no thread passes a phase early.
    * - 6
      - Repartition while a dirty line sits in a taken way returns the old bank copy, and a stale scratchpad store lands in a cache line.
      - high
      - Taken ways keep hitting until the walker reaches their set, the walker moves dirty lines to the victim buffer, and every scratchpad access is rechecked against the current k.
-     - TBD
+     - ``make test-slice-directed``: ``repartition_dirty_way``, ``repartition_with_misses``, ``scratch_zeroed_on_partition``. ``make test-slice``: stale scratchpad accesses.
    * - 7
      - A load retires, an interrupt is taken, the data returns poisoned, and the handler's ``sd`` of that register faults and loops.
      - high
      - A full 8-byte store of a poisoned register writes poison instead of faulting.
-     - TBD
+     - ``make test-thread``: ``poison.S``.
    * - 8
      - A bit error in a dirty line's tag drops the line, and a parity error in a clean way beside a dirty copy gives two copies.
      - high
      - Two tag copies with parity each. Write-back uses the good copy. A way with a tag error never hits, and an access misses only if no good way hits.
-     - TBD
+     - ``make test-slice-directed``: ``tag_parity`` (faults injected by the testbench).
    * - 9
      - A late acknowledgment of a timed-out remote store cancels a newer store's count, a wrapped generation completes a newer load, and a corrupt source field sends an error response to the wrong thread.
      - high
      - Stores and acknowledgments carry an epoch. Generations advance on every allocation and a timed-out slot is quarantined. Return fields carry their own parity.
-     - TBD
+     - ``make test-thread``: ``remote.S``, ``store_epoch.S``, ``late_answer.S``. Return-field parity belongs to the mesh interface, which is not built.
    * - 10
      - A cluster resets in mid-burst, leaving the fabric waiting on a burst or a response, and a reset barrier root broadcasts a release.
      - high
      - AXI isolation stages in the fabric's reset domain complete or absorb orphaned transfers. Barrier link-up rises only after the registers have refilled from live inputs.
-     - TBD
+     - ``make test-ctrl`` (isolation stages under each reset in mid-traffic). ``make test-top``: cluster and fabric resets. ``make test-top2x2``: cluster resets during global barriers.
    * - 11
      - With one-port data RAMs, 31 storing threads delay the 32nd by 76 cycles.
      - high
      - Data ways are 1R1W register files, so a store's write takes no lookup cycle. Misses without an MSHR wait in a replay queue.
-     - TBD
+     - ``make test-slice-directed``: ``one_request_a_cycle``. ``make test-top``: fairness, 42 cycles.
    * - 12
      - Alternating the own quad's direct path with the switch queue gives 68 cycles for a remote 32nd thread.
      - high
      - The slice entry gives each of its 9 ports one turn in turn, and each quad port rotates over its four threads.
-     - TBD
+     - ``make test-switch`` (fairness measurement), ``make formal`` (switch grant bound), ``make test-top`` (fairness).
    * - 13
      - MEM held eight PMP compares, placement, slice arbitration and macro setup, about 3.1 ns.
      - high
      - The hash is computed in EX. The request launches on placement alone, and the registered PMP fault cancels it.
-     - TBD
+     - ``make synth-unit UNIT=alp_thread``: the thread meets 2.5 ns in the synthesis estimate. ``make test-switch`` and ``make formal``: a killed request never reaches another target.
    * - 14
      - S2 held tag compare, way select, correction, alignment and return, about 3.1 ns.
      - high
      - S1 selects the word in every way and computes tag compares and syndromes. S2 selects, corrects and aligns.
-     - TBD
+     - ``make synth-unit UNIT=alp_slice``: 79 ps of slack on S2 to the response in the synthesis estimate.
    * - 15
      - A flat 33-source round robin with a cross-cluster grant took 2.3 to 2.8 ns.
      - medium
      - Per-quad concentrators, a one-entry buffer per port at each target and a 9-input round robin on local flops.
-     - TBD
+     - ``make synth-unit UNIT=alp_cache_switch``: 69 ps of slack in the synthesis estimate.
 
 Second review
 -------------
@@ -111,17 +111,17 @@ Second review
      - A flush is acknowledged while its write-backs still wait for the bank, so a FENCE and a later block move or window read see old data.
      - high
      - Banks acknowledge writes. Cleans, flushes and repartitions are acknowledged only after every write-back they cover has been acknowledged.
-     - TBD
+     - ``make test-slice-directed``: ``ack_after_bank_write``. ``make test-mem``: a write acknowledgment precedes another requester's read.
    * - R2
      - A handler's ``csrrw sp, mscratch, sp`` reads a poisoned ``sp``, faults, and loops forever.
      - high
      - ``mscratch`` has a poison bit, and ``csrrw`` on ``mscratch`` moves poison in both directions instead of faulting.
-     - TBD
+     - ``make test-thread``: ``trap_poison_sp.S``. ``make test-csr``: the ``mscratch`` poison move.
    * - R3
      - Resetting one cluster of a mesh releases a global barrier early, or a reset forwarding node makes a child miss a release.
      - high
-     - The mesh tree's forwarding registers stay in the fabric's reset domain, so a cluster reset leaves them running. A reset cluster's own contribution holds its last value until software has preset ``mbar`` and rejoined. The mesh tree is not built in this release, so the rule stands in the specification and the case in the test plan.
-     - Not built
+     - The mesh tree's forwarding registers run on the fabric reset, so a cluster reset leaves them running. A reset cluster's own contribution holds its value from before the reset until ``BAR_PRESET`` is written. This departs from the architecture, under which a cluster in reset was a down link to the tree.
+     - ``make test-top2x2``: ``reset_waiting``, ``reset_arrived``, ``reset_forwarder``. ``make test-barrier``: the tree testbench.
    * - R4
      - A reset in mid-packet leaves a VC of the next router allocated to a packet that never ends, and the restarted neighbor overflows its input buffer.
      - high
@@ -131,9 +131,9 @@ Second review
      - A PMP-denied store is launched in MEM and reaches the control block, the mesh or another slice before the fault cancels it.
      - high
      - The concentrator register drops a request whose registered fault arrives, before it moves to any target. The direct path to the own slice keeps the cancel at S1.
-     - TBD
+     - ``make test-switch`` (random kills), ``make formal`` (switch proof).
    * - R6
      - SRAM powers up with random check bits, so 32-bit boot writes by read-modify-write leave most words poisoned.
      - high
      - Each bank writes zero code words to every row after reset, before it accepts requests. Newly taken scratchpad ways are written with zero code words before the repartition is acknowledged.
-     - TBD
+     - ``make test-mem``: every row read back after the sweep. ``make test-slice-directed``: ``scratch_zeroed_on_partition``.
