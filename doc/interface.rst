@@ -74,6 +74,14 @@ The router and mesh interface are not part of this release. The cluster holds
 ``o_mesh_link_up`` low, sends no flits and returns no credits, so its neighbors see a down
 link.
 
+A router must follow two rules when a neighbor's link goes down, so that a reset in the
+middle of a packet cannot hold a virtual channel. It ends every packet that was open on
+that input with an error tail, so the packet reaches the mesh interface marked
+undeliverable, and drops the remaining flits of packets that were cut while being sent.
+It holds its own ``o_mesh_link_up`` toward that neighbor low until its input buffers for
+the link are empty, and a sender restarts from full credits only after it sees link-up
+rise again.
+
 Barrier tree
 ~~~~~~~~~~~~
 

@@ -222,6 +222,27 @@ engine and the router are not built, and the barrier tree neighbors are held
 with their links down. Their models check only the reset rules and that no
 flit is sent on a down link.
 
+Planned tests
+-------------
+
+These cases belong to units that are not built yet. They are part of the plan, and each
+will have a directed test when its unit lands.
+
+.. list-table:: Planned tests
+   :header-rows: 1
+
+   * - case
+     - expected outcome
+   * - a cluster forwarding a block line write is reset after it has sent the head and one
+       data flit to the next cluster
+     - the next router ends the packet with an error tail, the mesh interface drops and
+       counts it and answers the requester with an error, the VC is free for the next
+       packet, and the reset cluster's link-up stays low until its input buffers are empty
+   * - a request to a cluster that is in reset
+     - the packet is ejected as undeliverable and the requester gets an error response
+   * - a block move from a bank to AXI4 right after a slice FLUSH and a FENCE
+     - the block engine reads the data written back by the flush
+
 Instruction-set comparison
 --------------------------
 
