@@ -225,7 +225,8 @@ Offset     Name              Access     Description
 Error counters saturate at ``0xFFFF_FFFF``. A write of any value clears a counter.
 ``BANK_DEFECT`` and ``QUAD_DEFECT`` writes take effect only while every thread is stopped and
 the block engine is idle. Otherwise they are refused with an error response (``SLVERR``, or
-an error acknowledgment to a thread) and change nothing. Reads of unlisted offsets return 0,
+an error acknowledgment to a thread) and change nothing. A changed map moves every local
+offset, so software writes back the slices (``FLUSH``) before it changes a map after boot. Reads of unlisted offsets return 0,
 and writes to them or to read-only registers are ignored, with an OKAY response. A
 ``BAR_PRESET`` write after a cluster reset also lets the cluster's contribution rejoin the mesh
 barrier tree.
