@@ -11,10 +11,12 @@ RTL_REDUCED_F := rtl/alp_cluster_reduced.f
 MACROS_F := rtl/macros/alp_macros.f
 TOP := alp_cluster
 
-# unit and top-level test fragments append their targets here
+# unit and top-level test fragments append their targets here, and CI runs
+# every target of both lists as its own job
 TEST_TARGETS :=
+CI_TARGETS := lint elab formal coverage mutants-ci
 
-.PHONY: all lint test elab model clean print-test-targets mutants-ci
+.PHONY: all lint test elab model clean print-test-targets print-ci-targets mutants-ci
 
 all: lint test elab
 
@@ -43,6 +45,9 @@ clean:
 
 print-test-targets:
 	@echo $(TEST_TARGETS)
+
+print-ci-targets:
+	@echo $(CI_TARGETS) $(TEST_TARGETS)
 
 # mutants: each row of dv/mutants/mutants.csv on a copy of the tree, against its test
 mutants-ci:

@@ -166,7 +166,7 @@ task automatic case_run_control();
   wr(22'(REG_QUAD_DEFECT), 32'h84);
   rd(22'(REG_QUAD_DEFECT), 32'h84);
   rd(22'(REG_SLICE_SUBST), 32'(expect_subst(8'h84)));
-  check(thread_enable == ~32'h_F000_0F00, "thread enable follows quad defects");
+  check(thread_enable == ~32'hF000_0F00, "thread enable follows quad defects");
   // a disabled quad's threads never start
   for (int t = 0; t < NUM_THREADS; t++) begin
     start_pulses[t] = 0;
