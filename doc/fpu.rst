@@ -122,13 +122,15 @@ Operation                        Cycles
 Every pipe operation             8
 FP divide, binary32 / binary64   34 / 63
 Square root, binary32 / binary64 33 / 62
-Integer divide and remainder     7 plus the number of significant bits of the dividend's
-                                 magnitude, at most 39 for W forms and 71 otherwise
+Integer divide and remainder     8 plus the number of significant bits of the dividend's
+                                 magnitude, at most 40 for W forms and 72 otherwise
 ================================ ==========================================================
 
 Divides with a NaN, infinite or zero operand and square roots of such values or of negative
-numbers finish in 5 cycles, and integer divides by zero in 6. The integer divider skips the
-leading zeros of the dividend, so that small dividends finish early.
+numbers finish in 5 cycles, and integer divides by zero in 7. The integer divider skips the
+leading zeros of the dividend, so that small dividends finish early. Its sign correction takes
+two cycles, one for each 32-bit half of the negation, to keep the 64-bit carry chain out of a
+single cycle.
 
 When a pipe result and an iterative result for the same thread finish in one cycle, the
 iterative result waits in the unit's result register, and the unit starts no new operation
@@ -189,7 +191,8 @@ after rounding) gives, and with integer divide results computed in Python from t
 rules. The operands mix random values with zeros, subnormals, infinities, quiet and signaling
 NaNs, the largest and smallest normals, sparse significands that produce ties, sums and
 products aimed at the subnormal boundary, addends that cancel the product, improperly boxed
-binary32 values and integer extremes, in every rounding mode.
+binary32 values, integer extremes, and negative 64-bit quotients and remainders whose low word
+is zero (so that the divider's negation carries into the high word), in every rounding mode.
 
 All four threads issue at once with random request and drain rates, and the testbench checks
 every result, the pipe order per thread, that every accepted operation returns exactly once,

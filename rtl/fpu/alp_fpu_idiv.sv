@@ -24,8 +24,9 @@ module alp_fpu_idiv
     PREP  = 3'd1,
     ALIGN = 3'd2,
     ITER  = 3'd3,
-    FIX   = 3'd4,
-    DONE  = 3'd5
+    PICK  = 3'd4,
+    FIX   = 3'd5,
+    DONE  = 3'd6
   } state_e;
 
   state_e state_r;
@@ -43,6 +44,7 @@ module alp_fpu_idiv
   logic [64:0] part_r;
   logic [63:0] divisor_r;
   logic [63:0] result_r;
+  logic carry_r;
   ftag_t tag_r;
 
   logic [63:0] dividend_ext;
@@ -51,8 +53,12 @@ module alp_fpu_idiv
   logic [63:0] divisor_mag;
   logic [64:0] part_shift;
   logic [64:0] part_diff;
-  logic [63:0] quot_fix;
-  logic [63:0] rem_fix;
+  logic [63:0] pick_mag;
+  logic pick_negate;
+  logic [31:0] pick_low;
+  logic [31:0] pick_high;
+  logic pick_carry;
+  logic [31:0] fix_high;
   logic [63:0] result_fix;
   logic [6:0] lead;
 
@@ -92,17 +98,27 @@ module alp_fpu_idiv
   assign part_shift = {part_r[63:0], quot_r[63]};
   assign part_diff  = part_shift - {1'b0, divisor_r};
 
-  // sign fix and result select
+  // result select and low half of the negation
   always_comb begin
-    quot_fix = neg_quot_r ? -quot_r : quot_r;
-    rem_fix  = neg_rem_r ? -part_r[63:0] : part_r[63:0];
     if (div_zero_r) begin
-      quot_fix = '1;
-      rem_fix  = dividend_ext;
+      pick_mag = rem_r ? dividend_ext : '1;
+      pick_negate = 1'b0;
+    end else begin
+      pick_mag = rem_r ? part_r[63:0] : quot_r;
+      pick_negate = rem_r ? neg_rem_r : neg_quot_r;
     end
-    result_fix = rem_r ? rem_fix : quot_fix;
+    pick_low   = pick_negate ? (~pick_mag[31:0] + 32'd1) : pick_mag[31:0];
+    pick_high  = pick_negate ? ~pick_mag[63:32] : pick_mag[63:32];
+    pick_carry = pick_negate && (pick_mag[31:0] == '0);
+  end
+
+  // high half of the negation and word sign extension
+  always_comb begin
+    fix_high = result_r[63:32] + {31'd0, carry_r};
     if (word_r) begin
-      result_fix = {{32{result_fix[31]}}, result_fix[31:0]};
+      result_fix = {{32{result_r[31]}}, result_r[31:0]};
+    end else begin
+      result_fix = {fix_high, result_r[31:0]};
     end
   end
 
@@ -115,15 +131,18 @@ module alp_fpu_idiv
         end
       end
       PREP: begin
-        state_nxt = (divisor_ext == '0) ? FIX : ALIGN;
+        state_nxt = (divisor_ext == '0) ? PICK : ALIGN;
       end
       ALIGN: begin
-        state_nxt = (quot_r == '0) ? FIX : ITER;
+        state_nxt = (quot_r == '0) ? PICK : ITER;
       end
       ITER: begin
         if (count_r == 7'd1) begin
-          state_nxt = FIX;
+          state_nxt = PICK;
         end
+      end
+      PICK: begin
+        state_nxt = FIX;
       end
       FIX: begin
         state_nxt = DONE;
@@ -180,6 +199,10 @@ module alp_fpu_idiv
           part_r <= part_shift;
           quot_r <= {quot_r[62:0], 1'b0};
         end
+      end
+      PICK: begin
+        result_r <= {pick_high, pick_low};
+        carry_r  <= pick_carry;
       end
       FIX: begin
         result_r <= result_fix;

@@ -273,6 +273,20 @@ def rand_int(rng, bits):
     return rng.getrandbits(bits)
 
 
+def carry_cases(rng, count):
+    """64-bit quotients and remainders whose negation carries out of the low word."""
+    pairs = []
+    for _ in range(count):
+        high = rng.randrange(1, 1 << 31)
+        pairs.append(((-(high << 32)) & M64, rng.choice([1, M64])))
+        pairs.append(((high << 32) & M64, M64))
+        divisor = (rng.randrange(8, 1 << 20) << 33) | rng.getrandbits(33)
+        low = rng.randrange(1, divisor >> 32) << 32
+        dividend = rng.randrange(0, 1 << 10) * divisor + low
+        pairs.append(((-dividend) & M64, rng.choice([divisor, (-divisor) & M64])))
+    return pairs
+
+
 def rand_f2i_src(fmt, rng):
     """Values around the integer ranges: small, halves, and near 2**31, 2**32, 2**63, 2**64."""
     roll = rng.random()
@@ -306,6 +320,8 @@ def gen(rng, count, ops):
                         a |= rng.getrandbits(32) << 32
                         b |= rng.getrandbits(32) << 32
                     rows.append((op, 0, 0, ifmt, a, b, 0, idiv_ref(op, ifmt, a, b), 0))
+            for a, b in carry_cases(rng, 8):
+                rows.append((op, 0, 0, IFMT_L, a, b, 0, idiv_ref(op, IFMT_L, a, b), 0))
             continue
         for dbl in (0, 1):
             fmt = D if dbl else S
