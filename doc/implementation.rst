@@ -180,7 +180,10 @@ had no time to spare when built for speed.
      - 256 ``fakeram7_2048x39`` (banks), 160 ``fakeram7_128x64`` (instruction caches),
        320 ``fakeregfile_128x64`` (slice data ways), 736 in all
    * - Worst slack
-     - -108 ps, integer divider of the FPU (``u_idiv.part_r`` to ``u_idiv.result_r``)
+     - -108 ps, the sign correction of the FPU's integer divider (``u_idiv.part_r`` to
+       ``u_idiv.result_r``). The correction has since been split over two cycles, which
+       gives that path about +415 ps at unit level (``make synth-unit UNIT=alp_fpu``). The
+       full cluster has not been synthesized again since.
 
 .. list-table:: Reduced cluster synthesis (``make synth-reduced``)
    :header-rows: 1
@@ -211,8 +214,8 @@ unit run shows them whole.
      - Slack (ps)
    * - ``u_fpu.u_idiv.part_r``
      - ``u_fpu.u_idiv.result_r``
-     - Integer divide step of the quad FPU
-     - -108 (``make synth``)
+     - Sign correction of the quad FPU's integer divider, since split over two cycles
+     - -108 (``make synth``, before the split)
    * - ``u_slice.s2_op_r``
      - ``u_thread.ex_value_r``
      - Slice S2 select and correction, switch response return, thread result bypass,
