@@ -114,9 +114,13 @@ Victim buffer
 
 An entry is reserved when an eviction is queued, holds the line from the first capture, and is
 sent as two row writes with ids ``8 + entry``. It is free again when the bank has acknowledged
-both writes. A request that misses on a line that the victim buffer holds allocates an MSHR
-whose read waits until both rows of that entry have left. The memory switch keeps the order of
-one requester's requests to a bank, so the read returns the written data.
+both writes. Entries are sent in the order their second row was captured, and an entry sends
+both rows before the next one starts. One line can be held by two entries, for example when a
+``cbo.clean`` captured it and a store made it dirty again before it left, and the memory
+switch keeps the order of one requester's writes to a bank, so the newer copy reaches the bank
+last. A request that misses on a line that the victim buffer holds allocates an MSHR whose
+read waits until both rows of every entry holding the line have left. The same order of one
+requester's requests to a bank makes the read return the written data.
 
 Ordering rules
 --------------
@@ -124,19 +128,27 @@ Ordering rules
 - Requests to one line are performed in the order the slice accepted them, whatever their
   source. This includes the order among hits, misses queued in an MSHR and requests waiting in
   the replay queue.
-- Requests to different lines may be performed in any order.
+- Requests to different lines may be performed in another order than they were accepted. A
+  miss is performed after its fill, so hits and misses to other lines accepted after it can be
+  performed before it.
 - A response leaves S2 directly when the response queue is empty. Otherwise, or when
   ``i_rsp_ready`` is low, it joins the queue, and the queue head is offered until it is taken,
   unchanged. The queue is shared by all destinations, so responses keep their S2 order, and a
   response to the own quad can wait behind a remote response that the switch holds off.
-- Reservations are taken and checked when an LR or SC is performed, which for a miss is after
-  the fill. Requests to different lines can be performed in another order than they were
-  accepted. Whether a mesh LR finds a free entry when the table is nearly full, and which of two
-  LRs of one thread to different lines holds that thread's entry, therefore depend on timing.
-  Threads keep their own reservation address and fail a mismatching SC locally.
+- Reservations are taken, checked and cleared when an LR, SC, store or AMO is performed, never
+  when it is accepted, so every reservation outcome follows performance order. Whether a mesh LR
+  finds a free entry when the table is nearly full, and which of two LRs of one thread to
+  different lines holds that thread's entry, therefore depend on timing. Threads keep their own
+  reservation address and fail a mismatching SC locally.
 - ``cbo.clean``, ``cbo.flush``, ``PARTITION`` and ``FLUSH`` are acknowledged only after the bank
   has acknowledged every write-back they cover. For a cbo these are its own write-back, every
   victim-buffer entry holding the line, and every entry reserved for an eviction in progress.
+- A ``FLUSH`` covers every store performed before the walker reaches the store's set, which
+  includes every store answered before the ``FLUSH`` write was accepted. A store that was
+  accepted but not yet answered when the ``FLUSH`` arrives (a miss waiting for its fill, or a
+  request in the replay queue) may be performed after the walker has passed its set and then
+  stays dirty in the cache after the acknowledgment. Software that needs its stores in the banks
+  must wait for their acknowledgments (FENCE) before it writes ``FLUSH``.
 
 Requests
 --------
@@ -160,9 +172,13 @@ AMO           Answers the old value (32-bit results zero-extended). A poisoned w
               yet been taken into the victim buffer.
 ============= =================================================================================
 
-A store, AMO or successful SC clears every reservation of its line. A mesh LR takes the entry
-its source already holds, or a free one, or none, in which case it only returns data. Mesh
-entries expire 1024 cycles after their LR and are never taken away early.
+A store, AMO or successful SC clears every reservation of its line. An AMO that finds a poisoned
+word writes nothing and leaves the reservations of its line in place, and so does a store or SC
+that is not performed. A mesh LR takes the entry its source already holds, or a free one, or
+none, in which case it only returns data. Mesh entries expire 1024 cycles after their LR and are
+never taken away by another LR. An entry whose reservation was cleared by a store, AMO or SC to
+its line, or ended by an SC of its source, is free from the next cycle, without waiting for its
+expiry.
 
 Scratchpad and walker
 ---------------------
@@ -187,8 +203,12 @@ replay queue.
 
 A scratchpad access uses way ``addr[14:12]``, set ``addr[11:6]``, half ``addr[5]`` and word
 ``addr[4:3]``. A valid access behaves like a hit on that way, with the same ECC rules and AMO
-support. A stale access writes nothing and is answered with poison if it is a load, LR, SC or
-AMO, and with an error acknowledgment otherwise. Cbo operations on the scratchpad are
+support. An LR to a valid scratchpad word reserves its 64-byte scratchpad line (way and set),
+under a key that no local-memory line shares, and an SC succeeds only with that reservation.
+Stores, AMOs and successful SCs to the scratchpad line clear it like a cached line. A
+repartition leaves reservations alone. A stale access writes nothing, changes no reservation
+and is answered with poison if it is a load, LR, SC or AMO, and with an error acknowledgment
+otherwise, which includes a stale cbo. Cbo operations on a valid scratchpad address are
 acknowledged and do nothing.
 
 Registers
@@ -211,8 +231,12 @@ Errors
 The addressed word of a lookup is checked with the syndrome from S1 and corrected in S2. Fills
 check all four words of a beat. A corrected word found by a load is written back corrected, and a
 newly found uncorrectable word is written back as poison, so neither is counted twice.
-``o_err_corrected`` and ``o_err_uncorrected`` pulse once per operation that found such a word
-(a fill beat with two bad words gives one pulse). Poison read back is reported and not counted.
+``o_err_corrected`` and ``o_err_uncorrected`` pulse once for every such word. A lookup finds at
+most one, and a fill beat up to four, so the words beyond the first are kept in a count that
+pulses one a cycle in the following cycles. The count saturates at 15, which only a long run of
+fill beats with several bad words each can reach, and words beyond it are not counted. A dirty
+way whose tag copies both fail counts as one uncorrectable word. Poison read back is reported
+and not counted.
 
 A way is valid with a tag error when a copy fails parity or both copies pass and differ. Such
 a way never hits. In the set that a lookup reads:

@@ -28,6 +28,7 @@ module alp_slice
 );
 
   localparam int unsigned CNT_W = 4;
+  localparam int unsigned ERR_PEND_W = 4;
 
   // reset and pipeline state
   logic running_r;
@@ -85,6 +86,10 @@ module alp_slice
   logic err_corrected_r;
   logic err_uncorrected_r;
   logic err_tag_r;
+  logic [ERR_PEND_W-1:0] err_corrected_pend_r;
+  logic [ERR_PEND_W-1:0] err_uncorrected_pend_r;
+  logic [ERR_PEND_W:0] err_corrected_sum;
+  logic [ERR_PEND_W:0] err_uncorrected_sum;
 
   // submodule connections
   beat_t [SLICE_WAYS-1:0] ram_row;
@@ -892,6 +897,8 @@ module alp_slice
       err_corrected_r <= 1'b0;
       err_uncorrected_r <= 1'b0;
       err_tag_r <= 1'b0;
+      err_corrected_pend_r <= '0;
+      err_uncorrected_pend_r <= '0;
     end else begin
       running_r  <= 1'b1;
 
@@ -956,11 +963,39 @@ module alp_slice
         victim_rr_r <= victim_rr_r + 1'b1;
       end
 
-      err_corrected_r <= s2_valid_r && act.corrected;
-      err_uncorrected_r <= s2_valid_r && act.uncorrected;
+      err_corrected_r <= (err_corrected_pend_r != '0) || (s2_valid_r && act.corrected);
+      err_uncorrected_r <= (err_uncorrected_pend_r != '0) || (s2_valid_r && act.uncorrected);
+      err_corrected_pend_r <= err_pend_next(err_corrected_sum);
+      err_uncorrected_pend_r <= err_pend_next(err_uncorrected_sum);
       err_tag_r <= s2_valid_r && act.tag_err;
     end
   end
+
+  // error words, one pulse a cycle
+  // A fill beat can find up to four bad words, so the words beyond the first wait in a
+  // saturating count and pulse in the following cycles.
+  always_comb begin
+    err_corrected_sum   = {1'b0, err_corrected_pend_r};
+    err_uncorrected_sum = {1'b0, err_uncorrected_pend_r};
+    if (s2_valid_r && (s2_op_r.kind == OP_FILL)) begin
+      err_corrected_sum = err_corrected_sum + (ERR_PEND_W + 1)'($countones(fill_corrected));
+      err_uncorrected_sum = err_uncorrected_sum +
+          (ERR_PEND_W + 1)'($countones(fill_unc & ~fill_poison));
+    end else begin
+      err_corrected_sum   = err_corrected_sum + (ERR_PEND_W + 1)'(s2_valid_r && act.corrected);
+      err_uncorrected_sum = err_uncorrected_sum + (ERR_PEND_W + 1)'(s2_valid_r && act.uncorrected);
+    end
+  end
+
+  function automatic logic [ERR_PEND_W-1:0] err_pend_next(logic [ERR_PEND_W:0] sum);
+    if (sum == '0) begin
+      return '0;
+    end
+    if (sum > (ERR_PEND_W + 1)'({ERR_PEND_W{1'b1}})) begin
+      return '1;
+    end
+    return ERR_PEND_W'(sum - 1'b1);
+  endfunction
 
   // data-path registers without reset
   always_ff @(posedge i_clk) begin

@@ -60,14 +60,16 @@ module alp_slice_victim
   logic [VB_ENTRIES-1:0] want_wr;
   logic wr_valid;
   logic [VB_W-1:0] wr_idx;
+  logic wr_last;
+  logic order_push;
+  logic order_ready;
+  logic [$clog2(VB_ENTRIES + 1)-1:0] order_count;
   logic ack_valid;
   logic [VB_W-1:0] ack_idx;
 
   always_comb begin
     o_free_valid = 1'b0;
-    o_free_idx = '0;
-    wr_valid = 1'b0;
-    wr_idx = '0;
+    o_free_idx   = '0;
     for (int v = VB_ENTRIES - 1; v >= 0; v--) begin
       o_busy[v]   = (state_r[v] != VB_FREE);
       o_held[v]   = (state_r[v] == VB_HALF) || (state_r[v] == VB_FULL);
@@ -77,12 +79,27 @@ module alp_slice_victim
         o_free_valid = 1'b1;
         o_free_idx   = VB_W'(v);
       end
-      if (want_wr[v]) begin
-        wr_valid = 1'b1;
-        wr_idx   = VB_W'(v);
-      end
     end
   end
+
+  // entries leave in capture order, so two write-backs of one line reach the bank oldest first
+  assign order_push = i_cap && i_cap_half && !i_cap_abort;
+  assign wr_last = load && wr_valid && sent_r[wr_idx][0];
+
+  alp_fifo #(
+    .WIDTH(VB_W),
+    .DEPTH(VB_ENTRIES)
+  ) u_order (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(order_push),
+    .o_ready(order_ready),
+    .i_data (i_cap_idx),
+    .o_valid(wr_valid),
+    .i_ready(wr_last),
+    .o_data (wr_idx),
+    .o_count(order_count)
+  );
 
   assign o_line = line_r;
 
@@ -169,6 +186,14 @@ module alp_slice_victim
   a_cap_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cap && i_cap_half |-> state_r[i_cap_idx] == VB_HALF);
+  a_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_push |-> order_ready);
+  a_order_head_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid |-> want_wr[wr_idx]);
+  a_order_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(order_count) == 32'($countones(
+      want_wr
+  )));
   a_mreq_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mreq_valid && !i_mreq_ready |=> o_mreq_valid && $stable(

@@ -112,6 +112,7 @@ void t_store_load_same_row(SliceTb &tb) {
   tb.issue(amo);
   tb.issue(amo);
   tb.issue(mk(LOAD, REMOTE, a + 16));
+  tb.issue(mk(LOAD, REMOTE, a + 40));
   tb.drain();
 }
 
@@ -285,6 +286,53 @@ void t_ack_after_bank_write(SliceTb &tb) {
   tb.expect_true(tb.result(id).done, "cbo.flush never answered");
   tb.expect_true(tb.result(id).rsp_cycle > tb.last_write_ack[victim >> 6], "cbo.flush answered early");
   tb.expect_true(tb.bank_matches(victim), "victim line not in the bank");
+}
+
+void t_write_back_order(SliceTb &tb) {
+  // two write-backs of one line in the victim buffer, the newer in a lower entry
+  uint32_t other = line_addr(40, 12);
+  uint32_t a = line_addr(41, 13);
+  tb.preload_line(other);
+  tb.preload_line(a);
+  tb.issue(mk(STORE, OWN, other, 0x0123));
+  tb.issue(mk(STORE, OWN, a + 16, 0x24));
+  tb.issue(mk(STORE, OWN, a + 40, 0x12));
+  tb.drain();
+
+  // entry 0 stays busy while its acknowledgments are held
+  tb.hold_writes = true;
+  int keep = tb.issue(mk(CBO_CLEAN, OWN, other));
+  tb.idle(20);
+
+  // stall the port: entry 1 takes the old data of the line
+  tb.mreq_ready_pct = 0;
+  int first = tb.issue(mk(CBO_CLEAN, REMOTE, a));
+  tb.idle(10);
+  tb.issue(mk(STORE, OWN, a + 16, 0xD5D6ACFE, 2));
+  tb.issue(mk(STORE, OWN, a + 40, 0xBA34BE6E));
+  tb.idle(10);
+
+  // entry 0 is freed and takes the new data
+  tb.hold_writes = false;
+  tb.idle(20);
+  tb.expect_true(tb.result(keep).done, "cbo.clean of the other line not answered");
+  int second = tb.issue(mk(CBO_CLEAN, MESH, a));
+  tb.idle(10);
+  tb.expect_true(tb.top->rootp->alp_slice__DOT__vb_held == 0x3, "line not held twice in the victim buffer");
+  tb.mreq_ready_pct = 100;
+  tb.drain();
+  tb.expect_true(tb.result(first).done && tb.result(second).done, "cbo.clean not answered");
+  tb.expect_true(tb.bank_matches(a), "older write-back overwrote the newer one in the bank");
+
+  // a refetch must return the stored word
+  tb.issue(mk(CBO_FLUSH, OWN, a));
+  tb.drain();
+  Req amo = mk(AMO, MESH, a + 16, 0x2C);
+  amo.amo = OR;
+  tb.issue(amo);
+  tb.issue(mk(LOAD, REMOTE, a + 16));
+  tb.issue(mk(LOAD, REMOTE, a + 40));
+  tb.drain();
 }
 
 void t_scratch_zeroed(SliceTb &tb) {
@@ -564,6 +612,39 @@ void t_poison_fill(SliceTb &tb) {
   tb.drain();
 }
 
+void t_error_words_counted(SliceTb &tb) {
+  // one fill beat with two corrected words, the other with two uncorrectable words
+  uint32_t a = line_addr(1410, 44);
+  tb.preload_line(a);
+  tb.bank_flip(a + 0, 5);
+  tb.bank_flip(a + 24, 60);
+  tb.bank_flip(a + 32, 3);
+  tb.bank_flip(a + 32, 40);
+  tb.bank_flip(a + 48, 9);
+  tb.bank_flip(a + 48, 22);
+  int c0 = tb.corrected;
+  int u0 = tb.uncorrected;
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.drain();
+  tb.expect_true(tb.corrected == c0 + 2, "corrected words of one fill beat not counted one by one");
+  tb.expect_true(tb.uncorrected == u0 + 2, "uncorrectable words of one fill beat not counted one by one");
+
+  // back-to-back beats of two lines, eight bad words in four cycles
+  uint32_t b = line_addr(1411, 45);
+  uint32_t c = line_addr(1412, 46);
+  tb.preload_line(b);
+  tb.preload_line(c);
+  for (int w = 0; w < 8; w++) {
+    tb.bank_flip(b + 8 * w, 11);
+    tb.bank_flip(c + 8 * w, 30 + w);
+  }
+  c0 = tb.corrected;
+  tb.issue(mk(LOAD, OWN, b));
+  tb.issue(mk(LOAD, REMOTE, c));
+  tb.drain();
+  tb.expect_true(tb.corrected == c0 + 16, "corrected words of back-to-back fills not all counted");
+}
+
 void t_full_mshr_replay(SliceTb &tb) {
   tb.mem_delay_min = 10;
   tb.mem_delay_max = 50;
@@ -713,6 +794,7 @@ int main(int argc, char **argv) {
       {"tag_parity", t_tag_parity},
       {"repartition_dirty_way", t_repartition_dirty_way},
       {"ack_after_bank_write", t_ack_after_bank_write},
+      {"write_back_order", t_write_back_order},
       {"scratch_zeroed_on_partition", t_scratch_zeroed},
       {"model_order_replay_queue", t_cx_order_rq},
       {"model_wait_victim_buffer", t_cx_wait_vb},
@@ -726,6 +808,7 @@ int main(int argc, char **argv) {
       {"replay_refetch", t_replay_refetch},
       {"lr_sc", t_lrsc},
       {"poisoned_fill", t_poison_fill},
+      {"error_words_counted", t_error_words_counted},
       {"full_mshrs_replay_queue", t_full_mshr_replay},
       {"victim_buffer_hits", t_victim_hits},
       {"amo_all", t_amo_all},
