@@ -243,7 +243,9 @@ Offset     Name          Access Description
 ========== ============= ====== ====================================================================
 
 A ``PARTITION`` or ``FLUSH`` write is acknowledged after the walker has finished and the bank
-has acknowledged every write-back that it caused. Newly taken ways read as zero. A scratchpad
+has acknowledged every write-back that it caused. A flush covers every store that was
+acknowledged before the ``FLUSH`` write was accepted, so software executes FENCE before it
+writes ``FLUSH``. Newly taken ways read as zero. A scratchpad
 access to a way that is not currently set aside writes nothing and is answered with an error
 (poison for a load, an error acknowledgment for a store).
 
