@@ -55,18 +55,11 @@ freezes nothing.
 Held view
 ---------
 
-For each thread and bit:
-
-* while the thread holds the bit at 1, the view is the OR,
-* when the thread's bit falls to 0, the view reads 1 until the OR of that bit is 0 in some
-  cycle, and from then on 0 until the thread sets the bit again.
-
-The OR is only looked at from the cycle after the fall. In that cycle the OR still contains the
-thread's own 1 from two cycles earlier, so the view cannot clear on a value that predates the
-write. For a global barrier the own 1 is in the global OR as well, because the thread set it in
-the same write as an earlier arrival whose release it has already seen. After reset every bit reads 0, as if it had been written 0 with the OR at 0. Writing 0 to
-a bit that is already 0 changes nothing. Stopping a thread clears its ``mbar`` and BAR_PRESET
-loads it, and both count as writes for these rules.
+The rule for a read of ``mbar`` is given in the interface chapter, section Custom CSRs. The OR
+is only looked at from the cycle after the fall of the thread's bit. In that cycle the OR still
+contains the thread's own 1 from two cycles earlier, so the view cannot clear on a value that
+predates the write. For a global barrier the own 1 is in the global OR as well, because the
+thread set it in the same write as an earlier arrival whose release it has already seen.
 
 The view lets a thread that is stalled or in a trap during the few cycles of a release still see
 it, although faster threads may already have set the bit again for their next arrival.

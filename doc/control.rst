@@ -4,7 +4,7 @@ Control block and AXI isolation
 ``alp_ctrl`` holds the cluster's control and status registers and the memory window. It is
 reached from the AXI4-Lite slave through ``alp_axi_iso_lite`` and from the threads through the
 cache switch (target ``TGT_CTRL``). The register map and its fields are given in the interface
-chapter and in ``sw/alp_regs.h``. This chapter describes how the block works.
+chapter (section Control registers) and in the register header.
 
 Access paths
 ------------
@@ -26,18 +26,11 @@ ports are performed in grant order. A port takes a new request only after its pr
 has been handed over, so each AXI4-Lite channel and the thread port have at most one request in
 the block.
 
-The following requests are answered with an error (SLVERR on AXI4-Lite, ``err`` on the thread
-port, with ``poison`` for a thread load) without touching any register, and are counted in
-ERR_ACCESS:
-
-* an address with bits 1:0 not zero,
-* an AXI4-Lite register write whose WSTRB is not 0xF,
-* a window access at or above MEM_SIZE,
-* a thread request that is not a 32-bit load or store to ``SPACE_CTRL``.
-
-A write of BANK_DEFECT or QUAD_DEFECT while a thread is not stopped or the block engine is busy
-is refused the same way and has no effect. Writes to read-only registers are ignored, and
-offsets without a register read as 0, both with an OKAY response.
+Requests that break the access rules of the interface chapter (section Access rules) are
+answered with an error without touching any register and are counted in ERR_ACCESS. A window
+access at or above MEM_SIZE is refused and counted the same way. A refused defect-map write is
+decided in the cycle of its grant from the stopped state of every thread and the idle state of
+the block engine.
 
 Run control
 -----------
@@ -62,17 +55,14 @@ them.
 Defect maps
 -----------
 
-BANK_DEFECT and QUAD_DEFECT reset to 0 for present units and always read 1 for absent ones. From
-them the block registers MEM_SIZE (good banks x bank size) and the slice substitution table, in
-which slice ``s`` maps to itself when its quad is enabled and otherwise to the next enabled slice
-above it, wrapping. Both are valid one cycle after the write. With every quad disabled each
-slice maps to itself.
+The absent units' bits are forced to 1 on reset and on every write. MEM_SIZE and the slice
+substitution table are registered from the two maps, so they follow a map write by one cycle.
 
 Errors and interrupts
 ---------------------
 
-The error counters saturate at 0xFFFF_FFFF and clear on any write. Each cycle they add the number
-of pulses on their inputs, so simultaneous events from several slices are all counted.
+Each cycle the error counters add the number of pulses on their inputs, so simultaneous events
+from several slices are all counted.
 
 ================  ===========================================================================
 Counter           Sources
@@ -85,8 +75,7 @@ ERR_AXI           AXI error responses (block engine, not yet built)
 ERR_ACCESS        Error responses of the control block itself
 ================  ===========================================================================
 
-IRQ_STATUS bits are set by their events and cleared by writing 1. ``o_irq`` is the registered OR
-of IRQ_STATUS and IRQ_ENABLE, so it follows a status change by one cycle.
+``o_irq`` is a register that holds the OR of IRQ_STATUS and IRQ_ENABLE.
 
 Memory window
 -------------

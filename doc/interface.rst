@@ -12,14 +12,14 @@ Ports
 Clock and reset
 ~~~~~~~~~~~~~~~
 
-============== ===== ==========================================================
-Port           Dir   Description
-============== ===== ==========================================================
-``i_clk``      in    Clock of the cluster, the mesh links and both AXI ports (400 MHz)
-``i_rst_n``    in    Cluster reset, synchronous, active low
-``i_axi_rst_n`` in   Reset of the two AXI isolation stages (fabric domain)
-``o_irq``      out   Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
-============== ===== ==========================================================
+=============== ===== =================================================================
+Port            Dir   Description
+=============== ===== =================================================================
+``i_clk``       in    Clock of the cluster, the mesh links and both AXI ports (400 MHz)
+``i_rst_n``     in    Cluster reset, synchronous, active low
+``i_axi_rst_n`` in    Fabric reset of the AXI isolation stages and the barrier tree
+``o_irq``       out   Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
+=============== ===== =================================================================
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -99,19 +99,22 @@ Port                  Dir   Description
 The tree carries only the bits of barriers whose ``BAR_SCOPE`` bit is set. Its registers run
 on the fabric reset (``i_axi_rst_n``), so a cluster in reset keeps forwarding its neighbors'
 values, and an input whose link is down holds the last value received on it. A node raises
-``o_bar_link_up`` 16 cycles after the fabric reset. After a cluster reset, the cluster's own
-contribution holds its value from before the reset until software writes ``BAR_PRESET``.
+``o_bar_link_up`` 16 cycles after the fabric reset. After a cluster reset that follows a run, the
+cluster's own contribution holds its value from before the reset until four cycles after the next
+``BAR_PRESET`` write. The reset at power-up freezes nothing.
 The tree is described in the barrier chapter.
 
 Reset
 -----
 
-``i_rst_n`` resets the whole cluster except the two AXI isolation stages. While it is low,
+``i_rst_n`` resets the whole cluster except the two AXI isolation stages and the barrier tree
+registers. While it is low,
 every input port refuses transfers and every output is idle. After it is released, the banks
 write zero code words to every row (``MEM_STATUS[0]`` reads 0 until then), so a cluster reset
 clears local memory, every thread is stopped, and every ``mbar`` view bit reads 0.
 
-``i_axi_rst_n`` resets only the isolation stages. When the cluster resets under them, the
+``i_axi_rst_n`` resets only the isolation stages and the barrier tree registers (section Barrier
+tree). When the cluster resets under the isolation stages, the
 slave stage answers every AXI4-Lite transfer accepted before the reset with ``SLVERR`` and
 holds its ready outputs low until the cluster is out of reset, and the master stage completes
 open write bursts with ``WSTRB`` zero and absorbs the responses of old IDs. When the fabric
@@ -124,16 +127,16 @@ Address map
 Threads use 64-bit physical addresses. Bits 63:32 must be zero. Every access is checked by
 PMP and by the placement decoder, and every violation below raises a precise access fault.
 
-================================================== =====================================
-Range                                              Contents
-================================================== =====================================
-``0x8000_0000 + tag << 21 + offset``               Local memory, ``offset < MEM_SIZE``
+==================================================== ===========================================
+Range                                                Contents
+==================================================== ===========================================
+``0x8000_0000 + tag << 21 + offset``                 Local memory, ``offset < MEM_SIZE``
 ``0xC000_0000 + cluster << 26 + tag << 21 + offset`` Memory of another cluster, uncached
-``0x4000_0000 + slice << 15 + way << 12 + byte``   Scratchpad window of a slice
-``0x4004_0000 + way << 12 + byte``                 Scratchpad window of the own quad's slice
-``0x4008_0000 + slice << 12``                      Slice control registers
-``0x4010_0000``                                    Cluster control registers (32-bit accesses)
-================================================== =====================================
+``0x4000_0000 + slice << 15 + way << 12 + byte``     Scratchpad window of a slice
+``0x4004_0000 + way << 12 + byte``                   Scratchpad window of the own quad's slice
+``0x4008_0000 + slice << 12``                        Slice control registers
+``0x4010_0000``                                      Cluster control registers (32-bit accesses)
+==================================================== ===========================================
 
 Any other address raises an access fault. A remote address whose cluster field is the own
 cluster id is served exactly like local memory, and the private tag is a fault in a remote
@@ -163,108 +166,164 @@ that quad.
 
 Local memory is the good banks' total (``MEM_SIZE``), contiguous from offset 0. A line (64
 bytes) lives in one bank. With all banks good, the bank is ``line[2:0]``. With defective
-banks, memory is split into at most four ranges whose bank counts are the binary digits of
+banks, memory is split into at most three ranges whose bank counts are the binary digits of
 the good-bank count, largest first, and each range interleaves lines over its own banks in
 ascending bank order.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+A load, LR, SC or AMO that is answered with poison writes its destination register marked as
+poisoned. The first instruction that reads that register raises a precise load access fault
+with ``mtval`` 0, and an instruction that only overwrites it clears the mark. Two reads do not
+fault and move the mark instead: the data of an ``sd``, which writes the word as poison, and a
+``csrrw`` that swaps the register with ``mscratch``. A store that is answered with an
+error acknowledgment sets ``msterr`` bit 0 and does not trap.
 
 Custom CSRs
 -----------
 
-========== ========= ======================================================================
-Address    Name      Description
-========== ========= ======================================================================
-``0x7C0``  ``mbar``  Four barriers, bits ``2k`` (current phase) and ``2k+1`` (next phase) of barrier ``k``
+========== ========== ==========================================================================================================
+Address    Name       Description
+========== ========== ==========================================================================================================
+``0x7C0``  ``mbar``   Four barriers, barrier ``k`` in bits ``2k`` and ``2k+1``, which take turns as current and next phase
 ``0x7C1``  ``msterr`` Bit 0, sticky store error, set by an error acknowledgment or a remote store timeout, cleared by writing 0
-========== ========= ======================================================================
+========== ========== ==========================================================================================================
 
-A write to ``mbar`` takes part in the OR of every enabled thread's ``mbar``, three cycles
-later. A read returns a held view: a bit that the thread holds at 1 reads the OR of that bit,
-and a bit that the thread has written 0 reads 1 until the OR of that bit has been 0 in some
-cycle since the write reached the OR, then 0 until the thread writes it 1 again. Stopping a
-thread clears its ``mbar``. ``BAR_PRESET`` loads ``mbar`` of every stopped, enabled thread.
+A write to ``mbar`` joins the OR of every enabled thread's ``mbar``, and a release that it
+completes can be read by every thread three cycles after the cycle of the write. A read returns
+a held view. A bit that the thread holds at 1 reads the OR of that bit. A bit that the thread
+has written 0 reads 1 until the OR of that bit has been 0 in some cycle since the write reached
+the OR, and then 0 until the thread writes it 1 again. Writing 0 to a bit that is already 0
+changes nothing. Stopping a thread clears its ``mbar`` and a ``BAR_PRESET`` write loads it, and
+both count as writes for these rules.
 
 Control registers
 -----------------
 
-Threads reach the control registers at ``0x4010_0000`` with ``lw`` and ``sw``, the host at
-AXI4-Lite addresses with bit 21 clear. Every register is 32 bits. After reset every thread is
-stopped.
+Threads reach the control registers at ``0x4010_0000``, the host at AXI4-Lite addresses with
+bit 21 clear. Every register is 32 bits. The reset values below are those of the full build,
+with cluster id 0 in ``CONFIG``. The reduced build reads ``0x0000_0222`` in ``CONFIG``,
+``0x0000_00FC`` in both defect maps, ``0x0000_8000`` in ``MEM_SIZE`` and ``0x0000_0008`` in ``SLICE_SUBST``.
 
-========== ================= ========== =================================================
-Offset     Name              Access     Description
-========== ================= ========== =================================================
-``0x000``  ``ID``            RO         ``0x414C_5031``
-``0x004``  ``CONFIG``        RO         [3:0] quads, [7:4] slices, [11:8] banks, [15:12] cluster id
-``0x008``  ``BOOT_PC``       RW         Start PC of every thread, reset ``0x8000_0000``
-``0x00C``  ``MEM_STATUS``    RO         [0] banks initialized after reset
-``0x010``  ``RUN_START``     WO         A 1 in bit t starts thread t if it is stopped and its quad enabled
-``0x014``  ``RUN_STOP``      WO         A 1 in bit t requests a stop of thread t
-``0x018``  ``RUNNING``       RO         Bit t, thread t runs
-``0x01C``  ``STOPPED``       RO         Bit t, thread t is stopped and drained
-``0x020``  ``MSIP_SET``      WO         Sets bits of ``MSIP``
-``0x024``  ``MSIP_CLEAR``    WO         Clears bits of ``MSIP``
-``0x028``  ``MSIP``          RO         Software interrupt pending, thread t (``mip.MSIP``)
-``0x030``  ``BANK_DEFECT``   RW         Bit b, bank b defective. Absent banks read 1
-``0x034``  ``QUAD_DEFECT``   RW         Bit q, quad q and its slice disabled. Absent quads read 1
-``0x038``  ``MEM_SIZE``      RO         Bytes of local memory
-``0x03C``  ``SLICE_SUBST``   RO         Bits [3s+2:3s], the slice that serves slice s
-``0x040``  ``BAR_SCOPE``     RW         Bit k, barrier k uses the global OR
-``0x044``  ``BAR_PRESET``    WO         [7:0] loaded into ``mbar`` of stopped, enabled threads
-``0x048``  ``TICK_PERIOD``   RW         Cycles between remote timeout ticks, reset 4096, 0 stops the tick
-``0x050``  ``IRQ_ENABLE``    RW         Enables of the ``IRQ_STATUS`` bits into ``o_irq``
-``0x054``  ``IRQ_STATUS``    RW1C       [0] uncorrectable error, [1] mesh drop, [2] block done, [3] block error
-``0x080``  ``ERR_CORRECTED`` RO, W clr  Corrected single-bit errors
-``0x084``  ``ERR_UNCORRECTED`` RO, W clr Uncorrectable words found (poison read back is not counted)
-``0x088``  ``ERR_TAG``       RO, W clr  Slice tag and I-cache parity errors
-``0x08C``  ``ERR_MESH``      RO, W clr  Mesh packets dropped
-``0x090``  ``ERR_AXI``       RO, W clr  AXI error responses
-``0x094``  ``ERR_ACCESS``    RO, W clr  Requests answered with an access error
-``0x100``  ``MAILBOX[t]``    RW         32 registers at ``0x100 + 4t``, reset 0
-========== ================= ========== =================================================
+========= =================== ========= =============== =======================================================================
+Offset    Name                Access    Reset           Description
+========= =================== ========= =============== =======================================================================
+``0x000`` ``ID``              RO        ``0x414C_5031``
+``0x004`` ``CONFIG``          RO        ``0x0000_0888`` [3:0] quads, [7:4] slices, [11:8] banks, [15:12] cluster id
+``0x008`` ``BOOT_PC``         RW        ``0x8000_0000`` Start PC of every thread
+``0x00C`` ``MEM_STATUS``      RO        0               [0] every bank has finished its power-up sweep
+``0x010`` ``RUN_START``       WO        0               A 1 in bit t starts thread t if it is stopped and its quad enabled
+``0x014`` ``RUN_STOP``        WO        0               A 1 in bit t requests a stop of thread t
+``0x018`` ``RUNNING``         RO        0               Bit t, thread t runs
+``0x01C`` ``STOPPED``         RO        ``0xFFFF_FFFF`` Bit t, thread t is stopped and drained
+``0x020`` ``MSIP_SET``        WO        0               Sets bits of ``MSIP``
+``0x024`` ``MSIP_CLEAR``      WO        0               Clears bits of ``MSIP``
+``0x028`` ``MSIP``            RO        0               Bit t, software interrupt pending for thread t (``mip.MSIP``)
+``0x030`` ``BANK_DEFECT``     RW        0               Bit b, bank b defective. Absent banks read 1
+``0x034`` ``QUAD_DEFECT``     RW        0               Bit q, quad q and its slice disabled. Absent quads read 1
+``0x038`` ``MEM_SIZE``        RO        ``0x0020_0000`` Bytes of local memory, good banks times bank size
+``0x03C`` ``SLICE_SUBST``     RO        ``0x00FA_C688`` Bits [3s+2:3s], the slice that serves slice s
+``0x040`` ``BAR_SCOPE``       RW        0               Bit k, barrier k uses the global OR
+``0x044`` ``BAR_PRESET``      WO        0               [7:0] loaded into ``mbar`` of stopped, enabled threads
+``0x048`` ``TICK_PERIOD``     RW        ``0x0000_1000`` Cycles between remote timeout ticks, 0 stops the tick
+``0x050`` ``IRQ_ENABLE``      RW        0               [3:0] enables of the ``IRQ_STATUS`` bits into ``o_irq``
+``0x054`` ``IRQ_STATUS``      RW1C      0               [0] uncorrectable error, [1] mesh drop, [2] block done, [3] block error
+``0x080`` ``ERR_CORRECTED``   RO, W clr 0               Corrected single-bit errors
+``0x084`` ``ERR_UNCORRECTED`` RO, W clr 0               Uncorrectable words found (poison read back is not counted)
+``0x088`` ``ERR_TAG``         RO, W clr 0               Slice tag and I-cache parity errors
+``0x08C`` ``ERR_MESH``        RO, W clr 0               Mesh packets dropped
+``0x090`` ``ERR_AXI``         RO, W clr 0               AXI error responses
+``0x094`` ``ERR_ACCESS``      RO, W clr 0               Error responses of the control block
+``0x100`` ``MAILBOX[t]``      RW        0               32 registers at ``0x100 + 4t``
+========= =================== ========= =============== =======================================================================
 
-Error counters saturate at ``0xFFFF_FFFF``. A write of any value clears a counter.
+Bits that a field does not cover read 0 and are ignored on a write. Bits of threads that
+the build does not have read 0 in ``RUNNING`` and ``MSIP`` and 1 in ``STOPPED``. Write-only
+registers and offsets without a register read 0. Writes to read-only registers and to offsets
+without a register are ignored. Both get an OKAY response. ``MEM_SIZE`` and ``SLICE_SUBST`` read
+0 in the first cycle after reset and follow a defect-map write one cycle after it.
+
+In slice s of ``SLICE_SUBST``, a slice whose quad is enabled serves itself and a disabled slice
+is served by the next enabled slice above it, wrapping. With every quad disabled each slice
+serves itself. The mesh interface and the block engine are not part of this release, so
+``ERR_MESH``, ``ERR_AXI`` and ``IRQ_STATUS`` bits 1 to 3 stay 0.
+
+Access rules
+~~~~~~~~~~~~
+
+A thread reaches the control block with ``lw`` and ``sw`` only. Any other load, store, AMO,
+LR or SC to ``0x4010_0000`` to ``0x4010_0FFF`` raises a precise access fault in the thread (a
+load access fault for a load or LR, a store/AMO access fault otherwise) and never reaches the
+block. A cbo to that range is acknowledged and does nothing. An AXI4-Lite register write with a
+``WSTRB`` other than ``0xF`` and an unaligned AXI4-Lite address are answered with ``SLVERR`` and
+change no register. Every such ``SLVERR``, every window access at or above ``MEM_SIZE`` and
+every refused defect-map write adds one to ``ERR_ACCESS``.
+
+``RUN_START`` starts a thread only if the thread is stopped and its quad is enabled at the time
+of the write. Bits of other threads, including those of disabled quads, are ignored without an
+error. ``RUN_STOP`` may name any thread.
+
 ``BANK_DEFECT`` and ``QUAD_DEFECT`` writes take effect only while every thread is stopped and
-the block engine is idle. Otherwise they are refused with an error response (``SLVERR``, or
-an error acknowledgment to a thread) and change nothing. A changed map moves every local
-offset, so software writes back the slices (``FLUSH``) before it changes a map after boot. Reads of unlisted offsets return 0,
-and writes to them or to read-only registers are ignored, with an OKAY response. A
-``BAR_PRESET`` write after a cluster reset also lets the cluster's contribution rejoin the mesh
-barrier tree.
+the block engine is idle. Otherwise they are refused with an error response (``SLVERR``, or an
+error acknowledgment to a thread) and change nothing. A write from a thread is always refused,
+because the writer is running, so only the host changes the maps. The bits of absent banks and
+quads stay 1 whatever is written. A changed map moves every local offset, so software writes
+back the slices (``FLUSH``) before it changes a map after boot.
+
+Error counters saturate at ``0xFFFF_FFFF``, and a write of any value clears a counter.
+``o_irq`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE`` one cycle later.
 
 Slice registers and scratchpad
 ------------------------------
 
-========== ============= ====== ====================================================================
-Offset     Name          Access Description
-========== ============= ====== ====================================================================
-``0x000``  ``PARTITION`` RW     [2:0] k, the top k ways (7 down to 8-k) are scratchpad
-``0x008``  ``FLUSH``     WO     Any write writes back and invalidates every cache way
-``0x010``  ``STATUS``    RO     [0] walker busy, [6:4] current k
-========== ============= ====== ====================================================================
+Each slice has a 4 KB register block at ``0x4008_0000 + slice << 12``.
 
-A ``PARTITION`` or ``FLUSH`` write is acknowledged after the walker has finished and the bank
-has acknowledged every write-back that it caused. A flush covers every store that was
-acknowledged before the ``FLUSH`` write was accepted, so software executes FENCE before it
-writes ``FLUSH``. Newly taken ways read as zero. A scratchpad
-access to a way that is not currently set aside writes nothing and is answered with an error
-(poison for a load, an error acknowledgment for a store).
+========== ============= ====== ===== ==================================================================
+Offset     Name          Access Reset Description
+========== ============= ====== ===== ==================================================================
+``0x000``  ``PARTITION`` RW     0     [2:0] k, the top k ways (7 down to 8-k) are scratchpad. Reads return the k of the last write
+``0x008``  ``FLUSH``     WO     none  Any write writes back and invalidates every cache way
+``0x010``  ``STATUS``    RO     0     [0] walker busy, [6:4] k of the last completed partition
+========== ============= ====== ===== ==================================================================
+
+Only ``lw``, ``ld``, ``sw`` and ``sd`` are accepted. An AMO, LR or SC raises a precise access
+fault in the thread, and a cbo is acknowledged and does nothing. Other sizes, other offsets,
+reads of ``FLUSH`` and writes of ``STATUS`` are answered with an error (poison for a load, an
+error acknowledgment for a store). A ``PARTITION`` write that raises
+k and every ``FLUSH`` write are acknowledged after the walker has finished and the bank has
+acknowledged every write-back that it caused. A write that lowers k is acknowledged at once. A flush covers every store that was acknowledged before the ``FLUSH`` write was accepted,
+so software executes FENCE before it writes ``FLUSH``.
+
+Newly taken ways read as zero. An access to a way that is currently set aside behaves like a
+cache hit, with the same ECC, AMO and LR/SC rules, and a cbo on it is acknowledged and does
+nothing. An access to a way that is not set aside writes nothing and changes no reservation. It
+is answered with poison if it is a load, LR, SC or AMO, and with an error acknowledgment
+otherwise (a store or a cbo).
 
 Conflicts and ordering
 ----------------------
 
-=============================================== =====================================================================
-Case                                            Outcome
-=============================================== =====================================================================
-One thread, two accesses to one address         Performed in program order
-Two threads, one address with a shared tag      Performed in the order the home slice accepts them, which is free
-Two threads, private tag                        Each quad's slice holds its own copy, values are not kept coherent
-Store and a later load of another thread        The load sees the store only after the store is acknowledged and a FENCE or release orders them
-AMO, LR or SC from two threads on one line      Serialized at the home slice in acceptance order
-Store, AMO or successful SC on a reserved line  Clears every reservation of that line
-Remote store and FENCE                          FENCE waits for every acknowledgment or timeout
-Thread access and memory window, one line       Order free. The window bypasses the slices
-Thread and AXI4-Lite write, one register        Order free, the control block serves one access at a time
-``RUN_START`` and ``RUN_STOP`` for one thread   A start of a running thread and a stop of a stopped thread are ignored
-``mbar`` writes of several threads              Combined by the OR, order free
-``cbo.clean``/``cbo.flush`` and FENCE           The acknowledgment follows the bank's acknowledgment of the write-back
-=============================================== =====================================================================
+============================================================== =============================================================================================================
+Case                                                           Outcome
+============================================================== =============================================================================================================
+One thread, two accesses to one address                        Performed in program order
+Two threads, one address with a shared tag                     Performed in the order the home slice accepts them, which is free
+Two threads, private tag                                       Each quad's slice holds its own copy, and the copies are not kept coherent
+Store and a later load of another thread                       The load sees the store only after the store is acknowledged and a FENCE or release orders them
+AMO, LR or SC from two threads on one line                     Serialized at the home slice in acceptance order
+Store, AMO or successful SC on a reserved line                 Clears every reservation of that line
+Remote store and FENCE                                         FENCE waits for every acknowledgment or timeout
+``cbo.clean`` or ``cbo.flush`` and FENCE                       The acknowledgment follows the bank's acknowledgment of the write-back
+Store and ``FLUSH`` of its slice                               Covered if the store was acknowledged before the ``FLUSH`` write was accepted, order free otherwise
+Thread access and memory window, one line                      Order free. The window bypasses the slices
+Two window accesses, one word                                  Performed one at a time in the order the window takes them, alternating between read and write when both wait
+Thread, AXI4-Lite write and read, one register                 One access a cycle in round-robin order, which is free. A read sees every write granted before it
+Defect-map write and a read of ``MEM_SIZE`` or ``SLICE_SUBST`` A read granted in the cycle after the write may return the old value
+``RUN_START`` and ``RUN_STOP`` for one thread                  Performed in grant order. A start of a thread that is not stopped and a stop of a stopped thread are ignored
+``BAR_PRESET`` and ``RUN_START`` for one thread                Performed in grant order. The preset reaches only threads that are stopped when it is granted
+``MSIP_SET`` and ``MSIP_CLEAR``, one bit                       Performed in grant order, the later one wins
+Counter event and a write to that counter                      The event is counted after the clear
+``IRQ_STATUS`` event and a write of 1 to that bit              The bit stays set
+``mbar`` writes of several threads                             Combined by the OR, order free
+============================================================== =============================================================================================================

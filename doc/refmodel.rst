@@ -55,7 +55,7 @@ which the word is unchecked until the next full store.
 Call                                     Use
 ======================================== ===============================================================
 ``MemModel(Config, MemOptions)``         ``Config::full()`` or ``Config::reduced()``, with defect maps and cluster id
-``apply(slice, request)``                One accepted, not killed request; returns the allowed answers
+``apply(slice, request)``                One accepted, not killed request, returning the allowed answers
 ``walker_done(slice, partition)``        The acknowledgment of a ``PARTITION`` or ``FLUSH`` write arrived
 ``answered(slice, request)``             The answer to an applied request arrived
 ``window_write(offset, data, mask)``     A write through the memory window (boot load), straight to the bank

@@ -198,8 +198,7 @@ the scratchpad k and acknowledges the write. Lowering k takes effect at once, be
 returned ways hold no valid lines, and is acknowledged immediately.
 
 A ``FLUSH`` write runs the same walk over the cache ways. Bound ways are included, and an MSHR
-that loses its line fetches it again. A register write that finds the walker busy waits in the
-replay queue.
+that loses its line fetches it again.
 
 A scratchpad access uses way ``addr[14:12]``, set ``addr[11:6]``, half ``addr[5]`` and word
 ``addr[4:3]``. A valid access behaves like a hit on that way, with the same ECC rules and AMO
@@ -214,16 +213,9 @@ acknowledged and do nothing.
 Registers
 ~~~~~~~~~
 
-========== ============= ====== ==================================================================
-Offset     Name          Access Meaning
-========== ============= ====== ==================================================================
-``0x000``  ``PARTITION`` RW     [2:0] k. Reads return the k of the last write
-``0x008``  ``FLUSH``     WO     Any write starts a flush of the cache ways
-``0x010``  ``STATUS``    RO     [0] walker busy, [6:4] k of the last completed partition
-========== ============= ====== ==================================================================
-
-Only ``sw``, ``sd``, ``lw`` and ``ld`` are accepted. Other sizes, other offsets, reads of
-``FLUSH`` and writes of ``STATUS`` are answered with an error.
+The three slice registers (``PARTITION``, ``FLUSH`` and ``STATUS``) and their access rules are
+given in the interface chapter, section Slice registers and scratchpad. A register write that
+finds the walker busy waits in the replay queue.
 
 Errors
 ------

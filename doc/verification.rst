@@ -158,7 +158,7 @@ be answered with SLVERR, nothing may be accepted during the reset, the
 transfer presented in the first cycle after it must complete normally,
 MAILBOX, BOOT_PC and STOPPED must hold their reset values, and memory must
 become usable again. In a fabric reset the testbench, being the fabric, drops
-its own outstanding transfers; a read presented in the first cycle after the
+its own outstanding transfers. A read presented in the first cycle after the
 reset must return the MAILBOX value written before it, and BOOT_PC must keep
 its value.
 
@@ -300,7 +300,7 @@ Targets
 -------
 
 Every figure is printed by ``make test-top`` beside its target. A missed
-target is printed as MISSED and is a known issue; it does not fail the test.
+target is printed as MISSED and is a known issue, but it does not fail the test.
 
 .. list-table:: Target measurements
    :header-rows: 1
@@ -362,7 +362,7 @@ Running
    * - ``test-top``
      - all top-level tests and the target figures
    * - ``top-<test>``
-     - one test; its log is in ``build/verif/run/<test>/sim.log``
+     - one test, with its log in ``build/verif/run/<test>/sim.log``
    * - ``test-isa-qemu``
      - reference checks of the kernel and atomics expected values, and the
        comparison on the seeds in ``TOP_ISA_SEEDS``
@@ -383,8 +383,9 @@ the value is poisoned.
 Results
 -------
 
-The results below were taken with the RTL of the first complete cluster.
-Every top-level test and both instruction-set comparisons pass. The ISA
+The figures below were printed by ``make test-top``, in a run in which every
+top-level test passed. Both instruction-set comparisons passed under
+``make test-isa-qemu``. The ISA
 comparison covered 9,147 and 9,172 reference instructions on 32 harts and 8,192
 memory words for each of the two seeds.
 
@@ -409,7 +410,9 @@ memory words for each of the two seeds.
    * - barrier release, at most 6 cycles
      - 3 to 15
      - not resolved: 3 is the latest lower bound, 15 the latest upper bound,
-       and most threads bracket the release at 3 or 4 cycles
+       and most threads bracket the release at 3 or 4 cycles.
+       ``make test-barrier`` checks at the unit that the release is
+       readable three cycles after the last arrival write.
    * - triad, at least 32 bytes a cycle
      - 38.1
      - met
