@@ -75,7 +75,7 @@ test-thread: $(THREAD_TB) $(THREAD_QUAD_TB) $(THREAD_PROGS)
 	  n=$$(basename $$p .bin); \
 	  for s in $(THREAD_SEEDS); do \
 	    runs=$$((runs + 1)); \
-	    m=; case $$n in load_use) m=+load_use;; reset) m=+reset=$$((300 + 37 * s));; \
+	    m=; case $$n in load_use) m=+load_use;; spin_loop) m=+spin;; reset) m=+reset=$$((300 + 37 * s));; \
       store_saturate) m=+saturate;; late_answer) m=+late;; \
 	      random_*) [ $$s = 2 ] && m=+irq=40;; esac; \
 	    if $(THREAD_TB) +image=$$p +seed=$$s $$m > $(THREAD_BUILD)/$$n.$$s.log 2>&1; then \
@@ -84,7 +84,7 @@ test-thread: $(THREAD_TB) $(THREAD_QUAD_TB) $(THREAD_PROGS)
 	      fails=$$((fails + 1)); \
 	      echo "FAIL $$n seed $$s:"; tail -5 $(THREAD_BUILD)/$$n.$$s.log | sed 's/^/  /'; \
 	    fi; \
-	    grep -h "load-to-use" $(THREAD_BUILD)/$$n.$$s.log | sed 's/^/  /' || true; \
+	    grep -h "load-to-use\|spin loop" $(THREAD_BUILD)/$$n.$$s.log | sed 's/^/  /' || true; \
 	  done; \
 	done; \
 	echo "test-thread: $$((runs - fails)) of $$runs runs passed"; \

@@ -91,6 +91,7 @@ module alp_thread
   logic fetch_flush;
   logic fetch_redirect;
   logic fetch_backward;
+  logic fetch_transfer;
   logic [XLEN-1:0] fetch_redirect_pc;
   logic [XLEN-1:0] wb_redirect_pc;
 
@@ -115,10 +116,16 @@ module alp_thread
   opnd_e [OPNDS-1:0] id_sel;
   logic [OPNDS-1:0][LATE_W-1:0] id_late_src;
   logic [4:0] id_rd;
+  logic [XLEN-1:0] id_target;
+  logic id_predict;
+  logic id_redirect;
+  logic id_redirected_r;
 
   // EX
   logic ex_valid_r;
   logic [XLEN-1:0] ex_pc_r;
+  logic [XLEN-1:0] ex_pc_target_r;
+  logic ex_predict_r;
   logic [31:0] ex_insn_r;
   dec_t ex_dec_r;
   logic [OPNDS-1:0][XLEN-1:0] ex_value_r;
@@ -137,6 +144,9 @@ module alp_thread
   logic [SLICE_W-1:0] ex_hash;
   logic ex_taken;
   logic [XLEN-1:0] ex_target;
+  logic ex_jalr;
+  logic jalr_redirect_r;
+  logic [XLEN-1:0] jalr_target_r;
   logic ex_poison_fault;
   logic ex_exc;
   logic [5:0] ex_cause;
@@ -353,17 +363,26 @@ module alp_thread
       fetch_redirect_pc = {32'd0, i_boot_pc};
     end else if (wb_flush) begin
       fetch_redirect_pc = wb_redirect_pc;
+    end else if (jalr_redirect_r) begin
+      fetch_redirect_pc = jalr_target_r;
     end else if (ex_redirect) begin
-      fetch_redirect_pc = ex_target;
+      fetch_redirect_pc = ex_predict_r ? ex_pc_r + 64'd4 : ex_target;
+    end else if (id_redirect) begin
+      fetch_redirect_pc = id_target;
     end else begin
       fetch_redirect = 1'b0;
     end
   end
 
   assign fetch_flush = start || (wb_valid_r && !wb_trap && wb_buffer_flush_r);
-  assign fetch_backward = !start && !wb_flush && ex_redirect && ex_dec_r.imm[XLEN-1]
-                       && ((ex_dec_r.unit == UNIT_BRANCH) || (ex_dec_r.unit == UNIT_JAL));
+  assign fetch_backward = !start && !wb_flush && !ex_redirect && id_redirect && id_dec.imm[XLEN-1];
   assign fetch_take = !id_valid_r || id_issue;
+  assign fetch_transfer = (id_valid_r && ((id_dec.unit == UNIT_BRANCH) || (id_dec.unit == UNIT_JAL)
+                                          || (id_dec.unit == UNIT_JALR)))
+                       || (ex_valid_r && ((ex_dec_r.unit == UNIT_BRANCH)
+                                          || (ex_dec_r.unit == UNIT_JAL)
+                                          || (ex_dec_r.unit == UNIT_JALR)))
+                       || jalr_redirect_r;
 
   alp_thread_fetch u_fetch (
       .i_clk            (i_clk),
@@ -373,6 +392,7 @@ module alp_thread
       .i_backward       (fetch_backward),
       .i_redirect_pc    (fetch_redirect_pc),
       .i_flush          (fetch_flush),
+      .i_transfer       (fetch_transfer),
       .i_take           (fetch_take),
       .i_mem_size       (mem_size_r),
       .i_priv_m         (priv_m),
@@ -409,6 +429,24 @@ module alp_thread
   end
 
   // ID
+
+  // JAL and backward branches are predicted taken. The redirect comes from ID once for
+  // each instruction, whether or not it issues, so it depends on no hazard. A target that
+  // is not word aligned is left to EX, which raises the fault.
+  assign id_target = id_pc_r + id_dec.imm;
+  assign id_predict = !id_dec.imm[1] && ((id_dec.unit == UNIT_JAL)
+                                         || ((id_dec.unit == UNIT_BRANCH) && id_dec.imm[XLEN-1]));
+  assign id_redirect = id_valid_r && id_predict && !id_redirected_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_redirected_r <= 1'b0;
+    end else if (start || wb_flush || ex_redirect || fetch_take) begin
+      id_redirected_r <= 1'b0;
+    end else if (id_redirect) begin
+      id_redirected_r <= 1'b1;
+    end
+  end
 
   alp_thread_decode u_decode (
       .i_insn(id_insn_r),
@@ -499,6 +537,8 @@ module alp_thread
   always_comb begin
     logic ex_long;
     logic mem_long;
+    logic ex_late_write;
+    logic mem_late_write;
     logic wb_long;
     logic in_ex;
     logic in_mem;
@@ -509,6 +549,8 @@ module alp_thread
            || (ex_dec_r.unit == UNIT_MUL) || (ex_dec_r.unit == UNIT_CSR);
     mem_long = (mem_dec_r.unit == UNIT_MEM) || (mem_dec_r.unit == UNIT_FPU)
             || (mem_dec_r.unit == UNIT_MUL);
+    ex_late_write = (ex_dec_r.unit == UNIT_MEM) || (ex_dec_r.unit == UNIT_FPU);
+    mem_late_write = (mem_dec_r.unit == UNIT_MEM) || (mem_dec_r.unit == UNIT_FPU);
     wb_long = wb_late_r;
     id_hazard = 1'b0;
 
@@ -543,13 +585,15 @@ module alp_thread
       end
     end
 
-    // a later writer waits for every earlier late result to the same register
+    // A later writer waits for every earlier late result to the same register. CSR reads
+    // and multiplies write in order at WB, so a run of them to one register issues back
+    // to back.
     if (id_dec.rd_wr) begin
-      if (ex_valid_r && ex_dec_r.rd_wr && ex_long && (ex_insn_r[11:7] == id_rd)
+      if (ex_valid_r && ex_dec_r.rd_wr && ex_late_write && (ex_insn_r[11:7] == id_rd)
           && (ex_dec_r.rd_fp == id_dec.rd_fp)) begin
         id_hazard = 1'b1;
       end
-      if (mem_valid_r && mem_dec_r.rd_wr && mem_long && (mem_insn_r[11:7] == id_rd)
+      if (mem_valid_r && mem_dec_r.rd_wr && mem_late_write && (mem_insn_r[11:7] == id_rd)
           && (mem_dec_r.rd_fp == id_dec.rd_fp)) begin
         id_hazard = 1'b1;
       end
@@ -578,7 +622,7 @@ module alp_thread
 
   // forwarding assumes that the whole back end advances with the issue
   assign id_issue = id_valid_r && (run_r == RUN_ACTIVE) && !id_hazard && !mem_hold && !wb_flush
-                 && !ex_redirect;
+                 && !ex_redirect && !(ex_valid_r && ex_jalr);
 
   // EX
 
@@ -600,6 +644,8 @@ module alp_thread
       ex_source_r <= '{default: SOURCES'(1)};
     end else if (id_issue) begin
       ex_pc_r <= id_pc_r;
+      ex_pc_target_r <= id_target;
+      ex_predict_r <= id_predict;
       ex_insn_r <= id_insn_r;
       ex_dec_r <= id_dec;
       ex_value_r <= id_value;
@@ -644,15 +690,16 @@ module alp_thread
   end
 
   alp_thread_exec u_exec (
-      .i_dec   (ex_dec_r),
-      .i_pc    (ex_pc_r),
-      .i_rs1   (ex_opnd[0]),
-      .i_rs2   (ex_opnd[1]),
-      .o_result(ex_result),
-      .o_addr  (ex_addr),
-      .o_hash  (ex_hash),
-      .o_taken (ex_taken),
-      .o_target(ex_target)
+      .i_dec      (ex_dec_r),
+      .i_pc       (ex_pc_r),
+      .i_pc_target(ex_pc_target_r),
+      .i_rs1      (ex_opnd[0]),
+      .i_rs2      (ex_opnd[1]),
+      .o_result   (ex_result),
+      .o_addr     (ex_addr),
+      .o_hash     (ex_hash),
+      .o_taken    (ex_taken),
+      .o_target   (ex_target)
   );
 
   alp_thread_mul u_mul (
@@ -693,7 +740,26 @@ module alp_thread
     end
   end
 
-  assign ex_redirect = ex_valid_r && !mem_hold && !wb_flush && ex_taken && !ex_exc;
+  // A JALR redirects one cycle after EX from a register, which keeps the address add on
+  // forwarded operands off the fetch pc. Branch and JAL targets are added in ID.
+  assign ex_jalr = (ex_dec_r.unit == UNIT_JALR);
+  assign ex_redirect = jalr_redirect_r
+                    || (ex_valid_r && !mem_hold && !wb_flush && (ex_taken != ex_predict_r) && !ex_exc
+                        && !ex_jalr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jalr_redirect_r <= 1'b0;
+    end else begin
+      jalr_redirect_r <= ex_valid_r && ex_jalr && !mem_hold && !wb_flush && !ex_exc && !start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ex_valid_r && ex_jalr) begin
+      jalr_target_r <= ex_target;
+    end
+  end
 
   // MEM
 
@@ -1107,6 +1173,16 @@ module alp_thread
                    wb_flush |-> !o_fpu_req_valid && !mem_go && !csr_commit);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_stopped |-> !o_fetch_valid && !ex_valid_r && !mem_valid_r);
+
+  // only JAL and branches are predicted, and a predicted JAL never redirects from EX
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ex_valid_r && ex_predict_r |-> (ex_dec_r.unit == UNIT_BRANCH)
+                   || (ex_dec_r.unit == UNIT_JAL));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ex_valid_r && ex_predict_r && (ex_dec_r.unit == UNIT_JAL) |-> !ex_redirect);
+
+  // the registered JALR redirect finds EX empty
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jalr_redirect_r |-> !ex_valid_r);
 
   // an interrupt never takes back what MEM has started
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

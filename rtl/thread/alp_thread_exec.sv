@@ -7,6 +7,7 @@ module alp_thread_exec
     input dec_t            i_dec,
     // verilator lint_on UNUSEDSIGNAL
     input logic [XLEN-1:0] i_pc,
+    input logic [XLEN-1:0] i_pc_target,
     input logic [XLEN-1:0] i_rs1,
     input logic [XLEN-1:0] i_rs2,
 
@@ -79,7 +80,7 @@ module alp_thread_exec
     endcase
   end
 
-  assign pc_target = i_pc + i_dec.imm;
+  assign pc_target = i_pc_target;
   assign o_addr = i_rs1 + i_dec.imm;
   assign link = i_pc + 64'd4;
   assign o_hash = line_hash(o_addr[OFFSET_W-1:6]);

@@ -9,6 +9,7 @@ module alp_thread_fetch
     input logic                 i_backward,
     input logic      [XLEN-1:0] i_redirect_pc,
     input logic                 i_flush,
+    input logic                 i_transfer,
     input logic                 i_take,
     input mem_size_t            i_mem_size,
 
@@ -59,6 +60,9 @@ module alp_thread_fetch
   logic next_pmp_fault;
   logic want_fetchable;
   logic [ENTRIES-1:0] free;
+  logic [ENTRIES-1:0] loop_block;
+  logic [ENTRIES-1:0] loop_end_r;
+  logic fill_loop_end;
   logic free_entry;
   logic loop_valid_r;
   row_t loop_row_r;
@@ -118,9 +122,32 @@ module alp_thread_fetch
   assign want_fetchable = cur_present ? (next_local && !next_pmp_fault)
                                       : (cur_local && !cur_pmp_fault);
 
-  // a backward branch marks its target block as the head of a loop, and sequential
+  // A block that ends a short loop, with a branch or JAL back to no more than 64 bytes
+  // before it and out of the block, keeps the block before it against sequential
+  // prefetch. This spares the first turn of a loop the refetch of its first block.
+  function automatic logic leaves_backward(input logic [31:0] insn, input int unsigned slot);
+    logic branch;
+    logic jump;
+    logic [5:0] low;
+    branch = (insn[6:0] == 7'b1100011) && insn[31] && insn[7] && (insn[30:26] == '1);
+    jump = (insn[6:0] == 7'b1101111) && insn[31] && (insn[19:12] == '1) && insn[20]
+        && (insn[30:26] == '1);
+    low = branch ? {insn[25], insn[11:8], 1'b0} : {insn[25:21], 1'b0};
+    return (branch || jump) && ({1'b0, low} < 7'(64 - 4 * slot));
+  endfunction
+
+  always_comb begin
+    fill_loop_end = 1'b0;
+    for (int i = 0; i < FETCH_W / 32; i++) begin
+      fill_loop_end = fill_loop_end || leaves_backward(i_fetch_rsp_data[i*32+:32], i);
+    end
+  end
+
+  // A backward branch marks its target block as the head of a loop, and sequential
   // prefetch does not evict it until the pc leaves the two blocks from there. Without this
-  // a loop across a block boundary refetches both blocks on every iteration.
+  // a loop across a block boundary refetches both blocks on every iteration. The pc runs
+  // past the end of the loop while the closing branch is in ID or EX, so a miss there keeps
+  // both blocks of the loop until the transfer has resolved.
   always_comb begin
     logic [ENTRIES-1:0] wanted;
     logic [ENTRIES-1:0] allowed;
@@ -128,8 +155,13 @@ module alp_thread_fetch
     for (int e = 0; e < ENTRIES; e++) begin
       wanted[e] = (valid_r[e] || pending_r[e]) && (row_r[e] == want_row);
       free[e] = !pending_r[e] && !hit[e];
+      loop_block[e] = loop_valid_r && valid_r[e]
+                   && ((row_r[e] == loop_row_r) || (row_r[e] == row_t'(loop_row_r + 1'b1)));
       allowed[e] = free[e]
-                && !(cur_present && loop_valid_r && valid_r[e] && (row_r[e] == loop_row_r));
+                && !(cur_present && loop_valid_r && valid_r[e] && (row_r[e] == loop_row_r))
+                && !(!cur_present && i_transfer && loop_block[e])
+                && !(hit_any && loop_end_r[hit_entry] && valid_r[e]
+                     && (row_r[e] == row_t'(cur_row - 1'b1)));
       previous[e] = valid_r[e] && (row_r[e] == last_row_r);
     end
     free_entry = allowed[1] && (!allowed[0] || (previous[0] && !previous[1]));
@@ -190,6 +222,7 @@ module alp_thread_fetch
       pending_r <= '0;
       drop_r <= '0;
       err_r <= '0;
+      loop_end_r <= '0;
       row_r <= '0;
       queue_count_r <= '0;
       queue_r <= '0;
@@ -199,7 +232,8 @@ module alp_thread_fetch
         drop_r[response_entry] <= 1'b0;
         if (!drop_r[response_entry] && !i_flush) begin
           valid_r[response_entry] <= 1'b1;
-          err_r[response_entry]   <= i_fetch_rsp_err;
+          err_r[response_entry] <= i_fetch_rsp_err;
+          loop_end_r[response_entry] <= fill_loop_end;
         end
       end
 
@@ -238,6 +272,14 @@ module alp_thread_fetch
       data_r[response_entry] <= i_fetch_rsp_data;
     end
   end
+
+  // a miss on the path past a loop leaves the loop alone
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   handshake && !cur_present && i_transfer |-> !loop_block[free_entry]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   handshake && hit_any && loop_end_r[hit_entry] |-> !(valid_r[free_entry]
+                   && (row_r[free_entry] == row_t'(cur_row - 1'b1))));
 
   // a response always finds its request
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

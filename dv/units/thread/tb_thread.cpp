@@ -475,6 +475,7 @@ class Bench {
  public:
   bool verbose_ = false;
   bool measure_ = false;
+  bool spin_report_ = false;
   bool expect_saturation_ = false;
   bool expect_late_ = false;
   unsigned irq_period_ = 0;
@@ -1035,6 +1036,12 @@ int Bench::run() {
     printf("load-to-use local hit, load after load: %" PRIu64 " cycles (target <= 4)%s\n",
            best_chase_, best_chase_ <= 4 ? "" : " MISSED");
   }
+  if (spin_report_) {
+    // the program leaves cycles and turns of its three loops in mailbox words 8 to 13
+    printf("spin loop: dense %u cycles for %u turns, csr spin %u cycles for %u turns, "
+           "forward branch %u cycles for %u turns\n",
+           mailbox_[8], mailbox_[9], mailbox_[10], mailbox_[11], mailbox_[12], mailbox_[13]);
+  }
   if (reset_at_ && resets_ == 0) {
     printf("FAIL: the run ended before the reset\n");
     pass = false;
@@ -1097,6 +1104,7 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) {
     if (std::string(argv[i]) == "+trace") bench.verbose_ = true;
     if (std::string(argv[i]) == "+load_use") bench.measure_ = true;
+    if (std::string(argv[i]) == "+spin") bench.spin_report_ = true;
     if (std::string(argv[i]) == "+saturate") bench.expect_saturation_ = true;
     if (std::string(argv[i]) == "+late") bench.expect_late_ = true;
     if (std::string(argv[i]).rfind("+irq=", 0) == 0) bench.irq_period_ = atoi(argv[i] + 5);
