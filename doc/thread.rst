@@ -1,0 +1,454 @@
+Thread and quad
+===============
+
+A thread (``alp_thread``) is an in-order RV64IMAFD hart with Zicsr, Zifencei, Zicbom and
+Zicntr, machine and user modes, and no compressed instructions. It has five stages and issues
+at most one instruction a cycle. Loads, AMOs and FPU operations leave the pipeline at MEM and
+retire at WB while their result is still pending, so a thread keeps several memory accesses in
+flight and stalls only when an instruction needs a result that has not come back. Four
+threads and one FPU form a quad (``alp_quad``).
+
+The address map, the custom CSRs ``mbar`` and ``msterr``, placement and the error responses
+are specified in Interface. This chapter refers to them and does not repeat them.
+
+Pipeline
+--------
+
+===== ======================================================================================
+Stage Work
+===== ======================================================================================
+IF    Prefetch buffer lookup, next-block request to the I-cache, fetch PMP check
+ID    Decode, register read, scoreboard and hazard check, issue, prediction of JAL and
+      backward branches
+EX    Operand select, ALU, branch resolution, address add and placement hash, multiplier
+      first stage, poison check
+MEM   Placement decode and launch, PMP check beside the launch, FPU request, CSR access,
+      interrupts, FENCE and WFI waits, multiplier reduction
+WB    In-order retire, trap and return, first register file write port
+===== ======================================================================================
+
+Issue requires that the whole back end advances, because forwarding assumes it. An
+instruction that must wait in MEM (a memory operation without a free slot, an FPU request that
+is not accepted, a FENCE) holds EX and ID behind it. EX keeps the forwarded operands of a held
+instruction in its own registers, so its sources may move on.
+
+Prefetch buffer
+~~~~~~~~~~~~~~~
+
+The buffer has two entries of one 32-byte block each, 16 instructions in all. IF offers the
+instruction at the fetch pc whenever its block is valid in the buffer. When the current block is
+present or requested, the next sequential block is requested if it can be fetched, and otherwise
+the current block is requested. The request port carries a fresh request every cycle. A request that the I-cache
+does not take may be withdrawn or replaced, so a redirect never waits for a stale block. At most
+two requests are in flight, and a response fills the entry of its request in request order. A
+response for an entry dropped by a flush is discarded.
+
+Two rules keep short loops in the buffer:
+
+* A redirect from a backward branch or JAL marks its target block as a loop head. Sequential
+  prefetch does not evict the head or the block after it while the pc stays in these two blocks,
+  and a miss while a transfer is still in ID or EX does not evict either of them.
+* A block whose response contains a backward branch or JAL reaching no more than 64 bytes back
+  and out of the block keeps the block before it against prefetch.
+
+Instructions are fetched only from the own cluster's local memory below ``MEM_SIZE``. A block
+outside it, or denied by PMP for execution, is never requested, and its instructions raise an
+instruction access fault. A block returned with an error (I-cache parity or a poisoned word)
+raises the same fault for each instruction read from it. The buffer is emptied when the thread
+starts and when an MRET, a FENCE.I or a write to a ``pmpcfg`` or ``pmpaddr`` CSR retires.
+
+Redirects
+~~~~~~~~~
+
+JAL and conditional branches with a negative offset are predicted taken in ID, whether or not
+they issue in that cycle. A target that is not word aligned is not predicted and is left to EX.
+Other branches are predicted not taken. EX resolves every branch and redirects on a
+misprediction. JALR redirects from a register one cycle after EX, which keeps the address add
+on forwarded operands off the fetch pc. While a JALR is in EX, nothing issues. WB redirects on a
+trap, an MRET and on the serializing instructions (FENCE.I and PMP CSR writes), and refetches
+from the next pc for the last two.
+
+This departs from the architecture's Thread unit section, which resolves every branch in EX
+and predicts none. The redirect and prefetch behaviour given here is that of the RTL at the time
+of writing, and each figure in Latencies says whether it was read from the RTL or measured.
+
+Issue and the scoreboard
+------------------------
+
+ID reads two integer and three FP sources and compares them against EX, MEM and WB. A result
+in MEM or WB is forwarded. A source that is written by a load, an FPU operation, a multiply or a
+CSR read still in EX, or by a load, FPU operation or multiply in MEM, stalls issue. An ALU result
+is forwarded from MEM to the next instruction, so dependent ALU instructions issue back to back.
+The register files forward their own writes of the same cycle to the reads.
+
+The scoreboard holds one entry per register (integer and FP apart) that waits for a late
+result, with the source of that result (one of four load slots, or the FPU result register). An
+entry is set as a load, AMO, LR, SC or FPU operation retires at WB, and cleared when the second
+write port writes the register. A reader of a pending register issues as soon as its slot or
+the FPU result register holds the value, and takes the value from there in EX. A later writer of
+a register waits until every earlier late result to that register has been written, unless it
+is written in the same cycle. Multiplies and CSR reads write in order at WB and are not
+scoreboarded.
+
+Load slots and late results
+---------------------------
+
+Each thread has four load slots. A load, LR, SC or AMO allocates the lowest free slot at launch,
+and a memory instruction waits in MEM while no slot is free. The slot records the destination,
+size, sign, FP flag and whether the target is the mesh, and its 2-bit generation counts up on
+every allocation. A request carries the slot number and generation, and a response fills the
+slot only if both match and the slot is waiting. The slot sign- or zero-extends the data and
+NaN-boxes an ``flw`` result. Stores and cbo operations take no slot.
+
+A slot passes through these states:
+
+============== ================================================================================
+State          Meaning
+============== ================================================================================
+Free           Can be allocated
+Busy           Request launched, answer outstanding
+Full           Data and poison held, waiting for the write port
+Quarantine     Timed out and written with poison, the late answer still expected
+============== ================================================================================
+
+A slot is released without a write when its instruction traps at WB, for example on a PMP
+fault. A slot becomes eligible for the write port only after its instruction has retired.
+
+The second write port of each register file takes one late result a cycle. An oldest-first
+arbiter picks among the full slots and the FPU result register by the order in which they
+became full. Sources that fill in the same cycle are ordered by index, the FPU register last.
+When nothing is waiting, an answer goes to the register file in the cycle it arrives and the
+slot becomes free at once. The FPU result register is accepted into only while it is empty, so
+every FPU result finds room.
+
+Remote timeouts
+~~~~~~~~~~~~~~~
+
+A load slot that waits for the mesh counts ticks of the control block (``i_tick``, one every
+``TICK_PERIOD`` cycles). At its third tick without an answer, between two and three tick periods
+after launch, the slot completes with data zero and poison set and is written like any
+other result. If the answer has not arrived by the time the slot is written, the slot is
+quarantined until the answer arrives or seven ticks have passed since the timeout. An answer
+that arrives while the slot is full or quarantined is discarded. A quarantined slot is not
+allocated, and after it is freed the next allocation uses a new generation. Answers to the own
+slice and other slices of the cluster are never timed out.
+
+Stores are counted rather than tracked. The thread counts unacknowledged stores and cbo
+operations in a 6-bit counter and holds a further store in MEM at 63. Every request carries the
+thread's store epoch, and only acknowledgments of the current epoch are counted. Once a store to
+the mesh is outstanding, three ticks without any acknowledgment expire the count: the counter is
+cleared, the epoch advances and ``msterr`` is set. An acknowledgment with the error flag also
+sets ``msterr``. Stores are held in MEM in the cycle of the expiry, so no new store carries the
+old epoch. The expiry also forgets stores to the cluster's own slices that are still
+unacknowledged, so a FENCE after a timeout does not wait for them.
+
+Register poison
+---------------
+
+Every integer and FP register has a poison bit, written by a load from the response (an
+uncorrectable word, a failed remote request or a timeout). The fault on a poisoned source and
+its two exempt reads are given in Interface, Error responses. The thread checks sources in EX
+and raises the fault with cause 5.
+
+``mscratch`` has its own poison bit. ``csrrw`` to ``mscratch`` replaces the bit with the poison
+of its source, while ``csrrs`` and ``csrrc`` OR it in. A read of ``mscratch`` writes the bit into
+its destination with the value, so ``csrrw sp, mscratch, sp`` swaps a poisoned ``sp`` out and
+later back without a fault. The architecture's Thread unit section exempts only the full
+store. The swap was added because a handler that begins with it would otherwise fault on its own
+first instruction forever. Every other register write clears the bit, and a multiply result is
+never poisoned.
+
+Multiplier
+----------
+
+The multiplier is pipelined over EX, MEM and WB. EX forms the sixteen 16 x 16 digit products
+and the sign corrections. MEM packs them into nine rows, reduces them with a carry-save tree in
+four levels and adds. WB holds the result, which is written in order through the first port.
+All MUL forms of RV64M are supported. Integer divide and remainder go to the quad FPU.
+
+FPU interface
+-------------
+
+FP arithmetic, compares, conversions and integer divides are sent to the quad FPU from MEM. The
+thread resolves the dynamic rounding mode before sending, and a reserved mode, or any FP
+instruction while ``mstatus.FS`` is Off, raises an illegal instruction exception. FP moves, sign
+injection and ``fclass`` execute in the thread. FP instructions raise no traps.
+
+A request that is offered stays unchanged in MEM until it is taken. The thread counts its
+requests in flight, from acceptance until the result enters its result register, and sends no
+request at 15. The FPU itself refuses a thread with nine results in flight (Quad FPU, Ports).
+The flags of every result are ORed into ``fflags`` as it enters the result register. A read of
+``fflags`` or ``fcsr`` waits in MEM until no FPU result is in flight. ``FS`` becomes Dirty when
+an FP register write leaves MEM or when flags arrive, unless it is Off.
+
+Latencies
+---------
+
+Cycles are counted as bubbles seen by a dependent or following instruction in EX, with every
+block in the prefetch buffer and nothing else waiting.
+
+======================================== ======== =================================================
+Case                                     Bubbles  Source
+======================================== ======== =================================================
+ALU result to a dependent instruction    0        RTL
+Load from the own slice to a use         3        ``make test-thread`` prints 4 cycles from the
+                                                  load's retirement to the use's, with the
+                                                  testbench's slice answering 2 cycles after
+                                                  launch. ``make test-top`` measures it on the
+                                                  cluster
+Multiply to a dependent instruction      2        RTL
+FPU pipe operation to its use            10       RTL with the FPU's 8 cycles: the dependent
+                                                  issues one cycle after the result enters the
+                                                  result register
+JAL or backward branch, predicted taken  1        RTL, and ``make test-thread`` (``spin_loop``:
+                                                  a 15-instruction loop, 528 cycles for 32 turns)
+Branch mispredicted, redirect from EX    2        RTL, and ``make test-thread`` (``spin_loop``:
+                                                  206 cycles for 32 turns of a loop with a forward
+                                                  taken branch)
+JALR                                     3        RTL
+Trap, MRET or serializing instruction    4        RTL, plus the refill of the buffer after MRET,
+                                                  FENCE.I and PMP writes
+======================================== ======== =================================================
+
+Load/store unit
+---------------
+
+The address is added in EX together with the placement hash of the line. In MEM the thread
+decodes the space and the home slice (Interface, Placement) and picks the target: a slice
+through the substitution table, the mesh, or the control block. Scratchpad and slice-register
+windows address their slice directly and fault if that slice is substituted away.
+
+The thread raises a precise fault in MEM, with ``mtval`` set to the address, for:
+
+* an address at or above 4 GB or in no space of the map,
+* a reserved tag, a local offset at or above ``MEM_SIZE``, or a private tag in a remote address,
+* an atomic to the slice registers or control block, or a control-block access that is not a
+  word (Interface, Access rules),
+* a misaligned access (cause 4 for loads and LR, 6 otherwise). cbo operations are never
+  misaligned.
+
+Access faults are cause 5 for loads and LR and cause 7 otherwise. A cbo to the remote,
+scratchpad, slice-register or control space retires at once without a request and is not
+counted. For the scratchpad, slice registers and control block this matches the
+acknowledgment without effect given in Interface. For a remote address it means that a cbo
+never writes back or invalidates a line in another cluster's slices.
+
+Launch and kill
+~~~~~~~~~~~~~~~
+
+A request is offered directly from MEM. If the switch does not take it, it moves into a
+one-entry launch register and the instruction leaves MEM, and the next memory instruction waits
+until the register has emptied. PMP is checked beside the launch and its result is registered.
+If the request was taken directly, ``o_req_kill`` is raised in the following cycle. If it waits
+in the launch register, it is dropped and never offered. In both cases the instruction traps at
+WB, a store is uncounted and a slot is released. What the targets do with a killed request is
+described in their own chapters.
+
+Ordering
+~~~~~~~~
+
+============================ ===================================================================
+Instruction                  Rule
+============================ ===================================================================
+FENCE                        Waits in MEM until the launch register is empty, no slot is busy
+                             and the store count is zero. Every FENCE encoding is a full fence
+FENCE.I                      Waits as FENCE does, then empties the prefetch buffer and
+                             invalidates the pair's I-cache (``o_icache_inval``) as it retires
+AMO, LR or SC with ``.rl``   Waits in MEM until no slot is busy and the store count is zero
+AMO, LR or SC with ``.aq``   Every later memory instruction waits in MEM until its answer is in
+============================ ===================================================================
+
+Non-memory instructions continue behind an ``.aq`` access. FENCE does not wait for FPU results.
+
+LR reservation
+~~~~~~~~~~~~~~
+
+The thread keeps the address of the last LR and a valid bit. An LR that launches sets them, and
+every SC clears the bit. An SC whose address differs from the reservation or finds it invalid
+fails in the thread, writes 1 to ``rd`` and sends nothing. A matching SC is sent and its result
+comes from the slice. A thread start clears the reservation. Traps do not.
+
+Cache block operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cbo.clean``, ``cbo.flush`` and ``cbo.inval`` are sent like stores and counted until
+acknowledged. In machine mode they are always allowed. In user mode ``menvcfg.CBCFE`` enables
+clean and flush, and ``menvcfg.CBIE`` selects for ``cbo.inval``: 00 is illegal, 01 performs a
+flush, 11 performs an invalidate. A disallowed cbo raises an illegal instruction exception.
+
+PMP
+---
+
+There are 8 entries with a grain of 32 bytes, so a 32-byte fetch block is always wholly inside
+or outside a region. The lowest matching entry decides. In machine mode only locked entries
+apply. In user mode an access that matches no entry fails.
+
+============================ ================================================================
+Access                       Checked as
+============================ ================================================================
+Instruction fetch            Execute, once per 32-byte block, with the current privilege
+Load, LR                     Read
+Store, SC                    Write
+AMO                          Read and write
+``cbo.clean``, ``cbo.flush`` Read
+``cbo.inval``                Write (a user-mode inval performed as a flush is checked as a read)
+============================ ================================================================
+
+Loads, stores and cbo operations use the effective privilege, which is ``mstatus.MPP`` while
+``mstatus.MPRV`` is set. A denied load or LR raises cause 5, any other denied access cause 7,
+with ``mtval`` set to the address.
+
+CSRs
+----
+
+An access is illegal when the CSR is not listed here, when the privilege encoded in address bits
+9:8 is above the current one, on a write to a read-only address (bits 11:10 = 3), on an FP CSR
+while ``FS`` is Off, and on a user-mode counter read whose ``mcounteren`` bit is clear.
+``csrrs`` and ``csrrc`` with ``rs1`` = ``x0`` do not write. Writes to listed read-only fields are
+ignored. Every CSR except ``mbar`` returns to its reset value when the thread starts.
+
+=============== ======= ================ ====================================================
+CSR             Address Reset            Implementation
+=============== ======= ================ ====================================================
+``fflags``      0x001   0                Read includes flags arriving in the same cycle
+``frm``         0x002   0                Values 5 to 7 can be written and fault on use
+``fcsr``        0x003   0
+``cycle``       0xC00   0                Reads ``mcycle``
+``time``        0xC01   0                Reads ``mcycle``. There is no ``mtime``
+``instret``     0xC02   0                Reads ``minstret``
+``mstatus``     0x300   0, UXL = 2       MIE, MPIE, MPP, FS, MPRV, TW, SD. FS resets to Off.
+                                         MPP keeps its value when written with 1 or 2
+``misa``        0x301   RV64 ADFIMU      Read only in effect (writes ignored)
+``mie``         0x304   0                MSIE only
+``mtvec``       0x305   0                Direct and vectored. A write with mode 2 or 3 is
+                                         ignored entirely
+``mcounteren``  0x306   0                CY, TM, IR
+``menvcfg``     0x30A   0                CBIE and CBCFE. A write of CBIE = 10 keeps the old
+                                         CBIE
+``mscratch``    0x340   0, not poisoned  Carries a poison bit
+``mepc``        0x341   0                Bits 1:0 read zero
+``mcause``      0x342   0                Interrupt bit and a 6-bit code
+``mtval``       0x343   0
+``mip``         0x344   MSIP input       MSIP only, read only in effect
+``pmpcfg0``     0x3A0   0                Fields L, A, X, W, R. NA4 is stored as NAPOT. A byte
+                                         with W set and R clear is dropped. Locked bytes
+                                         ignore writes
+``pmpcfg2``     0x3A2   0                Reads zero, writes ignored (entries 8 to 15).
+                                         ``pmpcfg1`` and ``pmpcfg3`` are illegal, as in RV64
+``pmpaddr0-7``  0x3B0   0                Bits 29:2 are stored (address bits 31:4). Bits 1:0
+                                         read as ones for NAPOT, bits 2:0 as zeros for OFF
+                                         and TOR. Locked by its own L and by a locked TOR
+                                         entry above
+``pmpaddr8-15`` 0x3B8   0                Read zero, writes ignored
+``mcycle``      0xB00   0                Counts every cycle
+``minstret``    0xB02   0                A write is not followed by a count of the writing
+                                         instruction
+``mvendorid``   0xF11   0
+``marchid``     0xF12   0
+``mimpid``      0xF13   0
+``mhartid``     0xF14   cluster, thread  Cluster id above the 5-bit thread id
+``mbar``        0x7C0   0                Interface, Custom CSRs
+``msterr``      0x7C1   0                Interface, Custom CSRs. A store error sets it even
+                                         in the cycle of a write
+=============== ======= ================ ====================================================
+
+A CSR read sees the retirement count, flags and ``FS`` state of the instruction in WB in the same
+cycle, and a read of ``instret`` or ``minstret`` waits while WB is occupied. A CSR write and an
+event update of the same CSR in one cycle leave the written value, except for ``msterr``.
+
+Traps and interrupts
+--------------------
+
+Exceptions are found in EX and MEM and taken as the instruction reaches WB. Nothing younger
+changes architectural state. The trap writes ``mepc``, ``mcause`` and ``mtval``, saves MIE into
+MPIE and the privilege into MPP, clears MIE and enters machine mode. MRET restores them, sets
+MPIE, sets MPP to user and clears MPRV when it returns to user mode.
+
+========================== ===== ========================== ==================================
+Exception                  Cause ``mtval``                  Found in
+========================== ===== ========================== ==================================
+Instruction misaligned     0     Target                     EX (taken branch or jump)
+Instruction access fault   1     pc                         IF, reported at EX
+Illegal instruction        2     Instruction bits           ID, or MEM for CSR, FS and
+                                                            privilege checks
+Breakpoint                 3     pc                         MEM
+Load misaligned            4     Address                    MEM
+Load access fault          5     Address, 0 for poison      MEM or the registered PMP check,
+                                                            EX for poison
+Store/AMO misaligned       6     Address                    MEM
+Store/AMO access fault     7     Address                    MEM or the registered PMP check
+Environment call, U / M    8, 11 0                          MEM
+Machine software interrupt 3     0                          MEM, with bit 63 of ``mcause``
+                                                            set
+========================== ===== ========================== ==================================
+
+Within one instruction the order is: fetch fault or illegal encoding, poisoned source, misaligned
+target, MEM illegal checks, ECALL, EBREAK, address faults, PMP. An interrupt taken on an
+instruction in MEM takes precedence over all of its exceptions.
+
+The only interrupt is the machine software interrupt, ``mip.MSIP``, driven by the thread's bit of
+the control block's software interrupt register. It is taken when MSIP and MSIE are set and
+either ``mstatus.MIE`` is set or the thread is in user mode. The interrupt is taken on the
+instruction in MEM, including one that waits there (a FENCE, a memory instruction without a slot
+or an FPU request the FPU has not yet seen), and that instruction becomes ``mepc``. An FPU
+request already offered and not taken is not interrupted, and the interrupt is taken on a later
+instruction. With MEM empty, the interrupt waits for the next instruction to get there.
+In vectored mode interrupts go to ``base + 4 * cause`` and exceptions to ``base``.
+
+WFI waits in MEM until MSIP and MSIE are both set, whatever ``mstatus.MIE``, and then retires.
+In user mode it is illegal while ``mstatus.TW`` is set.
+
+Start and stop
+--------------
+
+A start (``i_start``) is accepted only while the thread is stopped. It empties the pipeline and
+the prefetch buffer, resets every CSR but ``mbar``, clears the reservation, and fetches from
+``i_boot_pc`` in machine mode. Registers keep their values.
+
+A stop (``i_stop``) ends issue. Instructions already past ID complete, a waiting WFI retires,
+and the thread reports stopped once its launch register, slots and store count are empty and no
+FPU result is in flight. ``mbar`` is cleared as the stop completes. While stopped, the control
+block can preset ``mbar``. A load or store waiting for the mesh while no tick arrives (tick
+period 0) keeps the stop from completing.
+
+Verification trace
+------------------
+
+The trace signals are public for the simulator (``verilator public_flat_rd``). The cluster
+testbenches find every thread through them and read no other internal state of a thread.
+
+======================= ===== ==================================================================
+Signal                  Width Meaning
+======================= ===== ==================================================================
+``trace_retire_valid``  1     An instruction leaves WB, retired or trapped
+``trace_retire_pc``     64    Its pc
+``trace_retire_insn``   32    Its encoding
+``trace_retire_trap``   1     It trapped (exception or interrupt) and did not retire
+``trace_wb_valid``      2     Write of port 0 (in order) and port 1 (late results)
+``trace_wb_rd``         2x5   Destination of each port
+``trace_wb_fp``         2     Each port writes the FP file
+``trace_wb_data``       2x64  Written value
+``trace_wb_poison``     2     Written poison bit
+======================= ===== ==================================================================
+
+A load, AMO, LR, SC or FPU operation retires before its value is written, and its port 1 write is
+recognized by destination alone. The two ports never write one register in the same cycle.
+
+Quad
+----
+
+``alp_quad`` holds four threads and one ``alp_fpu``. Thread ``t`` of quad ``q`` has thread id
+``{q, t}``. Every thread port of the quad is a vector with one element per thread, except the
+clock, reset, cluster id, memory size, substitution table, boot pc, tick and ``mbar`` preset
+value, which all four share. The FPU arbitrates its threads' requests (Quad FPU). The quad
+checks that an FPU request and an FPU result, once offered, stay unchanged until taken.
+
+Tests
+-----
+
+``make test-thread`` runs the programs in ``dv/tests/cases/isa/``, generated ALU and multiply
+programs and six generated random streams on one thread with a testbench model of the memory
+system, two seeds each, and five of them on a quad with its own FPU. The programs cover the ISA and its traps, CSR access and counters, PMP regions, locking and
+MPRV, poison including a poisoned ``sp`` in a handler, remote timeouts and late answers, store
+epochs and counter saturation, fences and ordering, cbo, interrupts during FENCE and WFI and in
+random streams, reset and restart, and fetch faults and the fetch stream.
