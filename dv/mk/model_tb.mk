@@ -58,5 +58,6 @@ $(SLICE_TB_BIN): $(SLICE_RTL) $(SLICE_RTL_F) $(SLICE_TB_DIR)/alp_slice_tb_top.sv
 test-slice: $(SLICE_TB_BIN)
 	$(SLICE_TB_BIN) +verilator+seed+7 +verilator+rand+reset+2 +cycles=$(SLICE_TB_CYCLES) \
 	  $(addprefix +seed=,$(SLICE_TB_SEEDS))
+	$(SLICE_TB_BIN) +verilator+seed+7 +verilator+rand+reset+2 +cbo_order +seed=3
 
 TEST_TARGETS += test-refmodel test-slice

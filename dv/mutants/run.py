@@ -89,8 +89,10 @@ def main():
     args = parser.parse_args()
 
     rows = load()
+    # a waived row runs only when named
     selected = [row for row in rows
-                if (not args.units or row["unit"] in args.units) and (not args.ids or row["id"] in args.ids)]
+                if (not args.units or row["unit"] in args.units) and (not args.ids or row["id"] in args.ids)
+                and (args.ids or not row["status"].startswith("waived"))]
     if not selected:
         print("mutants: no mutant selected")
         return 1

@@ -161,7 +161,7 @@ module alp_barrier_tree_tb
 
     $display("link-up");
     check(bar_link_up[0] == '0, "link up right after reset");
-    repeat (20) @(negedge clk);
+    hold_check(20, 8'h00, "nonzero value before link-up");
     for (int i = 0; i < N; i++) begin
       check(bar_link_up[i] == '1, $sformatf("node %0d link still down", i));
     end
@@ -238,6 +238,19 @@ module alp_barrier_tree_tb
     cut[0][DIR_E] = 1'b0;
     settle(40, cycles);
     check(cycles >= 0, "release not seen after the link came back");
+
+    // a fabric reset clears the values held for down links, so no node reads a stale OR
+    // while its links refill
+    $display("fabric reset clears held values");
+    @(negedge clk);
+    cluster_or[8] = 8'h20;
+    settle(40, cycles);
+    check(cycles >= 0, "contribution before the fabric reset never seen");
+    axi_rst_n = 1'b0;
+    cluster_or = '0;
+    repeat (3) @(negedge clk);
+    axi_rst_n = 1'b1;
+    hold_check(40, 8'h00, "stale value after the fabric reset");
 
     $display("barrier tree: %0d checks, %0d errors", checks, errors);
     if (errors == 0) begin

@@ -29,6 +29,7 @@ constexpr uint64_t kRequestTimeout = 6000;
 constexpr uint64_t kWalkerTimeout = 60000;
 constexpr uint64_t kQuarantine = 400;
 constexpr size_t kMaxMemOutstanding = 16;
+constexpr uint64_t kSlowWrite = 400;
 
 struct Options {
   uint64_t seed = 1;
@@ -200,6 +201,7 @@ class SliceBench {
   }
 
   bool run();
+  bool run_cbo_order();
 
  private:
   // stimulus
@@ -241,6 +243,9 @@ class SliceBench {
   bool drain(uint64_t limit);
   void final_check();
   void check_timeouts();
+  void start();
+  uint32_t issue(Op op, uint32_t line);
+  uint64_t wait_answer(uint32_t key, uint64_t limit);
 
   Options opt_;
   std::mt19937_64 rng_;
@@ -289,6 +294,11 @@ class SliceBench {
   uint64_t err_tag_ = 0;
   uint64_t injected_single_ = 0;
   uint64_t injected_double_ = 0;
+
+  // writes to this bank take kSlowWrite cycles; 8 is none
+  unsigned slow_bank_ = 8;
+  bool directed_ = false;
+  std::map<uint32_t, uint64_t> answered_at_;
 };
 
 void SliceBench::build_sources() {
@@ -649,6 +659,9 @@ void SliceBench::check_response() {
     return;
   }
   Pending &p = it->second;
+  if (directed_) {
+    answered_at_[key] = now_;
+  }
   if (traced(p.req)) {
     std::printf("  [%llu] answer %s\n", static_cast<unsigned long long>(now_), to_string(rsp).c_str());
   }
@@ -727,6 +740,9 @@ void SliceBench::memory_port(bool mreq_fire) {
     e.wdata[w].check = static_cast<uint8_t>(get_bits(t.o_mreq_wdata, 72 * w + 64, 8));
   }
   e.ready_at = now_ + 1 + pick(opt_.max_delay);
+  if (e.we && BankModel::bank_of(e.row) == slow_bank_) {
+    e.ready_at = now_ + kSlowWrite;
+  }
   if (!line_set_.count(e.row / 2)) {
     report_.fail(now_, "memory access to a line no request named, row " + std::to_string(e.row));
   }
@@ -1044,7 +1060,7 @@ void SliceBench::final_check() {
   }
 }
 
-bool SliceBench::run() {
+void SliceBench::start() {
   auto &t = *top_;
   build_sources();
   build_working_set();
@@ -1058,6 +1074,11 @@ bool SliceBench::run() {
   preload();
   mreq_hold_until_ = now_ + 50;
   t.i_rst_n = 1;
+}
+
+bool SliceBench::run() {
+  auto &t = *top_;
+  start();
 
   uint64_t reset_at = opt_.mid_reset ? opt_.cycles / 2 + pick(200) : ~uint64_t{0};
   for (uint64_t n = 0; n < opt_.cycles; n++) {
@@ -1126,6 +1147,123 @@ bool SliceBench::run() {
   return report_.failures == 0;
 }
 
+// one request of the own quad's first thread to a whole line; returns its tag key
+uint32_t SliceBench::issue(Op op, uint32_t line) {
+  SourceState &s = sources_[0];
+  Request &r = presented_req_;
+  r = Request{};
+  r.src = s.src;
+  r.op = op;
+  r.space = Space::kMem;
+  r.size = kSizeD;
+  r.addr = kLocalBase | (line * 64);
+  r.wdata = rng_();
+  if (!alloc_tag(s, is_ack(r), &r)) {
+    report_.fail(now_, "no tag for a directed request");
+  }
+  uint32_t key = key_of(r, is_ack(r));
+  presented_ = true;
+  presented_source_ = 0;
+  for (unsigned n = 0; n < 1000 && !pending_.count(key); n++) {
+    cycle(false);
+  }
+  if (!pending_.count(key)) {
+    report_.fail(now_, "directed " + to_string(r) + " never accepted");
+  }
+  return key;
+}
+
+// cycles until the request with this key is answered, or limit
+uint64_t SliceBench::wait_answer(uint32_t key, uint64_t limit) {
+  uint64_t start = now_;
+  while (pending_.count(key) && now_ - start < limit) {
+    cycle(false);
+  }
+  return now_ - start;
+}
+
+// A cbo answer waits for the write-backs of its own line and for victim entries still
+// reserved, never for a captured write-back of another line. The writes to line A's bank are
+// slowed down, and the answers for lines C and B must not wait for them.
+bool SliceBench::run_cbo_order() {
+  directed_ = true;
+  opt_.kill_rate = 0;
+  opt_.rsp_ready = 1.0;
+  opt_.mreq_ready = 1.0;
+  opt_.max_delay = 4;
+  opt_.inject_rate = 0;
+  opt_.mid_reset = false;
+  start();
+
+  // three lines in three different banks
+  std::vector<uint32_t> picked;
+  for (uint32_t line : lines_) {
+    bool distinct = std::none_of(picked.begin(), picked.end(), [&](uint32_t other) {
+      return BankModel::bank_of(2 * other) == BankModel::bank_of(2 * line);
+    });
+    if (distinct && picked.size() < 3) {
+      picked.push_back(line);
+    }
+  }
+  uint32_t line_a = picked[0];
+  uint32_t line_c = picked[1];
+  uint32_t line_b = picked[2];
+  for (unsigned n = 0; n < 60; n++) {
+    cycle(false);
+  }
+
+  // make A and C dirty
+  for (uint32_t line : {line_a, line_c}) {
+    if (wait_answer(issue(Op::kStore, line), 2000) >= 2000) {
+      report_.fail(now_, "directed store never answered");
+    }
+  }
+  for (unsigned n = 0; n < 20; n++) {
+    cycle(false);
+  }
+
+  slow_bank_ = BankModel::bank_of(2 * line_a);
+  uint32_t flush_a = issue(Op::kCboFlush, line_a);
+  for (unsigned n = 0; n < 20; n++) {
+    cycle(false);
+  }
+  uint64_t issued = now_;
+  uint32_t flush_c = issue(Op::kCboFlush, line_c);
+  uint32_t clean_b = issue(Op::kCboClean, line_b);
+  wait_answer(flush_c, kSlowWrite);
+  wait_answer(clean_b, kSlowWrite);
+  bool a_open = pending_.count(flush_a) != 0;
+  wait_answer(flush_a, 2 * kSlowWrite);
+  slow_bank_ = 8;
+  auto waited = [&](uint32_t key) {
+    return answered_at_.count(key) ? answered_at_[key] - issued : ~uint64_t{0};
+  };
+  uint64_t wait_c = waited(flush_c);
+  uint64_t wait_b = waited(clean_b);
+  uint64_t wait_a = waited(flush_a);
+
+  std::printf("  cbo answers %llu (own write-back), %llu (no write-back) and %llu cycles (slow write-back) after the second flush\n",
+              static_cast<unsigned long long>(wait_c), static_cast<unsigned long long>(wait_b),
+              static_cast<unsigned long long>(wait_a));
+  if (!a_open) {
+    report_.fail(now_, "cbo.flush answered before its slowed write-back");
+  }
+  if (wait_c > kSlowWrite / 4) {
+    report_.fail(now_, "cbo.flush waited for the write-back of another line");
+  }
+  if (wait_b > kSlowWrite / 4) {
+    report_.fail(now_, "cbo.clean of an absent line waited for a write-back of another line");
+  }
+  if (!drain(kWalkerTimeout)) {
+    report_.fail(now_, "directed requests never answered");
+  }
+  if (Verilated::gotError()) {
+    report_.fail(now_, "an assertion of the slice or the wrapper failed");
+  }
+  top_->final();
+  return report_.failures == 0;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1134,6 +1272,7 @@ int main(int argc, char **argv) {
   Options base;
   std::vector<uint64_t> seeds;
   std::string coverage_file = "coverage.dat";
+  bool cbo_order = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) {
@@ -1150,10 +1289,20 @@ int main(int argc, char **argv) {
       base.trace_regs = true;
     } else if (arg == "+verbose") {
       base.verbose = true;
+    } else if (arg == "+cbo_order") {
+      cbo_order = true;
     }
   }
   if (seeds.empty()) {
     seeds = {1, 2, 3, 4};
+  }
+  if (cbo_order) {
+    Options opt = base;
+    opt.seed = seeds[0];
+    SliceBench bench(opt);
+    bool ok = bench.run_cbo_order();
+    std::printf("slice cbo order: %s\n", ok ? "PASS" : "FAIL");
+    return ok ? 0 : 1;
   }
   unsigned failed = 0;
   for (uint64_t seed : seeds) {

@@ -1,0 +1,9 @@
+# mutants that no test can see: proofs of equivalence at the ports of their unit
+MUTANTS_EQUIV := M19 M28
+
+.PHONY: test-mutants
+
+test-mutants:
+	python3 dv/mutants/equiv/alp_equiv.py --build $(BUILD)/mutants/equiv $(MUTANTS_EQUIV)
+
+TEST_TARGETS += test-mutants
