@@ -1,0 +1,200 @@
+Coverage
+========
+
+Line, branch and cover-point coverage is measured by Verilator on the same
+testbenches that ``make test`` runs. ``make coverage`` builds each testbench a
+second time with ``--coverage-line --coverage-user``, from the source lists and
+options of its own make fragment, runs it with the same programs, seeds and
+plusargs, and writes one data file per run. ``dv/coverage/alp_cov_report.py``
+merges the files with ``verilator_coverage``, folds every instance of a module
+onto its source file and reports the RTL under ``rtl/`` without the macro
+models. The target is not part of ``make test``.
+
+The goal is 90% of the lines and 90% of the branches, for every unit and in
+total, and every cover point hit. A figure below the goal is printed as MISSED
+with its value and the target then exits non-zero. So does a run that wrote no
+data. A run that fails its own checks is named and left out of the merge,
+because what it exercised was not shown to work.
+
+What is counted
+---------------
+
+Verilator places a line point on every block and case arm, and a branch point
+on each arm of every ``if`` and conditional operator. The line figure counts
+source lines, each covered when a point spanning it was hit. The branch figure
+counts branch points. Case arms are counted as lines, not as branches.
+
+Cover points are concurrent ``cover property`` statements in
+``dv/coverage/alp_cov_cluster.sv``, bound into the cluster top, so no RTL file
+changes for them. Each cover statement stands alone, because the simulator
+merges the points of one statement in a generate loop into a single point.
+
+Builds and runs
+---------------
+
+.. list-table:: Coverage builds
+   :header-rows: 1
+
+   * - testbench
+     - configuration
+     - runs
+   * - thread unit and quad (``test-thread``)
+     - full package
+     - every program of the thread suite on seeds 1 and 2, the quad programs
+   * - multiplier, PMP and CSR file (``test-csr``)
+     - full package
+     - one run each
+   * - quad FPU (``test-fpu``)
+     - full package
+     - the generated vectors of seed 1
+   * - data cache slice, random and directed (``test-slice``,
+       ``test-slice-directed``)
+     - full package
+     - the 17 random seeds, the directed cases
+   * - cache switch and instruction cache (``test-switch``, ``test-icache``)
+     - full and reduced switch, 8- and 4-port cache
+     - seeds 7 and 21
+   * - memory, control and barrier units (``test-mem``, ``test-ctrl``,
+       ``test-barrier``)
+     - as in their fragment
+     - one seed each
+   * - cluster with the top-level harness
+     - reduced build
+     - ``e2e`` plain and with a bank and a quad removed, ``stream``,
+       ``atomics``, ``barrier``, ``latency``, cluster and fabric reset
+   * - 2 x 2 top (``test-top2x2``)
+     - four reduced clusters
+     - the five barrier scenarios
+
+The full cluster is not built for coverage, because its build alone takes
+longer than the whole reduced run. Logic that only exists at full size (eight
+quads, eight slices, eight banks) is measured by the unit testbenches, which
+are built at full size. Data files, logs, the merged file, an annotated copy of
+every source (``annotated/``) and the list of every missed point
+(``uncovered.txt``) are written to ``build/coverage/``.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` lists code that no stimulus can reach, one rule
+a line with its reason. A rule names a file (a glob), the kind of point, and a
+regular expression searched in the point's source line and the line after it,
+or a block from one pattern to another. A rule that matches nothing is
+reported so that stale rules are removed. Excluded are the default arms of
+state machines whose cases list every state of a reset state register, and
+simulation-only checking logic between ```ifndef SYNTHESIS`` and ```endif``,
+the constant function that builds the SECDED columns at elaboration, and a
+package function that no module calls.
+Reachable code is never excluded, however hard it is to reach.
+
+Cover points
+------------
+
+.. list-table:: Cluster cover points
+   :header-rows: 1
+
+   * - cover point
+     - condition
+   * - ``every_thread``
+     - every thread of the build has had a request accepted since reset
+   * - ``kill``, ``thread_stalled``
+     - a request killed after launch by its PMP fault, a request held by
+       the switch
+   * - ``op_*``
+     - an accepted request of each memory operation (load, store, LR, SC,
+       AMO, cbo.clean, cbo.flush, cbo.inval)
+   * - ``amo_*``
+     - each of the nine AMO operations
+   * - ``space_*``
+     - each request space (memory, scratchpad, slice register, control
+       block, remote cluster)
+   * - ``load_*``, ``store_*``
+     - each access size of loads and of stores
+   * - ``place_*``
+     - each placement class of a memory request (private, all slices, one
+       of four, one of a pair, one named slice)
+   * - ``load_poison``, ``load_err``, ``ack_err``, ``late_poison``
+     - a poisoned load response, an error response to a load and to a
+       store, a poisoned late load result
+   * - ``late_load``
+     - a load result written through the late port
+   * - ``slice_backpressure``, ``mreq_backpressure``
+     - a slice or a memory requester holding a request that is not taken
+   * - ``mreq_slices``, ``mreq_icaches``, ``mreq_window``
+     - every slice, every instruction cache and the memory window have
+       reached the banks
+   * - ``bank_read``, ``bank_write_ack``, ``mem_ready``
+     - a bank read, a bank write acknowledgment, the end of the bank
+       initialization sweep
+   * - ``bar<k>_current_rise`` and ``_fall``, ``bar<k>_next_rise`` and
+       ``_fall``
+     - each phase bit of each barrier rising at a first arrival and falling
+       at release
+   * - ``err_corrected``, ``err_uncorrected``, ``err_tag``
+     - each class of error report into the counters
+   * - ``tick``
+     - a remote-timeout tick
+
+Measured figures
+----------------
+
+Measured by ``make coverage``, with every runner built from the same sources.
+Runs that failed their own checks are left out of the merge. Adding them with
+``--count-failing`` changed no figure below. The 2 x 2 top was not
+measured in this run, because its coverage build did not finish in the time
+available.
+
+.. list-table:: Line and branch coverage (``make coverage``)
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - barrier
+     - 40 of 40 (100.0%)
+     - 40 of 40 (100.0%)
+   * - common
+     - 30 of 30 (100.0%)
+     - 34 of 34 (100.0%)
+   * - ctrl
+     - 237 of 237 (100.0%)
+     - 182 of 186 (97.8%)
+   * - fpu
+     - 516 of 516 (100.0%)
+     - 190 of 190 (100.0%)
+   * - icache
+     - 81 of 81 (100.0%)
+     - 66 of 66 (100.0%)
+   * - mem
+     - 38 of 38 (100.0%)
+     - 32 of 32 (100.0%)
+   * - pkg
+     - 4 of 4 (100.0%)
+     - none
+   * - slice
+     - 504 of 507 (99.4%)
+     - 328 of 328 (100.0%)
+   * - switch
+     - 95 of 95 (100.0%)
+     - 51 of 54 (94.4%)
+   * - thread
+     - 994 of 994 (100.0%)
+     - 332 of 332 (100.0%)
+   * - total
+     - 2,539 of 2,542 (99.9%)
+     - 1,255 of 1,262 (99.4%)
+
+53 of the 71 cover points were hit. The following were MISSED, so the target
+fails: a request killed by its PMP fault, cbo.clean and cbo.inval, the
+scratchpad and remote spaces, byte and halfword loads and stores, poisoned and
+error responses, a poisoned late load, barrier 3's next-phase bit, and every
+error-counter report. None of the passing top-level programs on the reduced
+build does these things. The runs that did not pass on the reduced build are
+``e2e`` with a bank and a quad removed and ``stream`` (both end in store access
+faults), and the two reset scenarios, whose window addresses lie beyond the
+reduced build's 32 KB of memory.
+
+Note that Verilator's points are coarse. A block that was entered counts all
+its lines, continuous assignments carry no points, and expression and toggle
+coverage are not measured, so these figures are not comparable with statement
+coverage from other simulators.

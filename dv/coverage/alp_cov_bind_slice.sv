@@ -1,0 +1,1 @@
+bind alp_slice alp_cov_dump u_cov_dump ();

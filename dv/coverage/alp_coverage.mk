@@ -1,0 +1,223 @@
+# Coverage builds and runs. The Makefile reads this file after every fragment,
+# so that the other fragments' source lists and programs are known here.
+.PHONY: coverage-runs coverage-report
+
+# run binary $(2) as run $(1) with plusargs $(3); a run that writes no data fails
+define cov_run
+COV_RUNS += $(COV_DAT)/$(1).dat
+$(COV_DAT)/$(1).dat: $(2)
+	@mkdir -p $(COV_DAT) $(COV_LOG)
+	@rm -f $$@; rc=0; $(2) $(3) +verilator+coverage+file+$$@ >$(COV_LOG)/$(1).log 2>&1 || rc=$$$$?; \
+	  echo $$$$rc >$(COV_LOG)/$(1).rc; echo "coverage run $(1): exit $$$$rc"; test -f $$@
+endef
+
+# same, for a testbench that writes coverage.dat into its working directory
+define cov_run_cwd
+COV_RUNS += $(COV_DAT)/$(1).dat
+$(COV_DAT)/$(1).dat: $(2)
+	@mkdir -p $(COV_DAT) $(COV_LOG) $(COV_BUILD)/cwd/$(1)
+	@rm -f $$@ $(COV_BUILD)/cwd/$(1)/coverage.dat; rc=0; \
+	  ( cd $(COV_BUILD)/cwd/$(1) && $(abspath $(2)) $(3) ) >$(COV_LOG)/$(1).log 2>&1 || rc=$$$$?; \
+	  echo $$$$rc >$(COV_LOG)/$(1).rc; echo "coverage run $(1): exit $$$$rc"; \
+	  mv $(COV_BUILD)/cwd/$(1)/coverage.dat $$@
+endef
+
+COV_RUNS :=
+
+# thread unit and quad
+COV_THREAD_TB := $(COV_BUILD)/thread/tb
+COV_QUAD_TB := $(COV_BUILD)/quad/tb
+
+$(COV_THREAD_TB): dv/units/thread/tb_thread.cpp $(THREAD_PKG) $(THREAD_RTL)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(THREAD_VFLAGS) $(COV_FLAGS) --top-module alp_thread --Mdir $(@D)/obj -o ../tb \
+	  $(THREAD_PKG) $(THREAD_RTL) $(abspath $<) >$(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(COV_QUAD_TB): dv/units/thread/tb_thread.cpp $(THREAD_PKG) $(THREAD_QUAD_RTL)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(THREAD_VFLAGS) $(COV_FLAGS) -CFLAGS -DTB_QUAD --top-module alp_thread_tb_quad \
+	  --Mdir $(@D)/obj -o ../tb $(THREAD_PKG) $(THREAD_QUAD_RTL) $(abspath $<) \
+	  >$(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+# the plusargs that the thread fragment gives each program
+cov_thread_args = $(strip $(if $(filter load_use,$(1)),+load_use) \
+  $(if $(filter reset,$(1)),+reset=$(if $(filter 1,$(2)),337,374)) \
+  $(if $(filter store_saturate,$(1)),+saturate) $(if $(filter late_answer,$(1)),+late) \
+  $(if $(and $(filter random_%,$(1)),$(filter 2,$(2))),+irq=40))
+
+$(foreach n,$(THREAD_QUAD_PROGS),$(eval $(call cov_run,quad_$(n),$(COV_QUAD_TB),\
+  +image=$(THREAD_BUILD)/isa/$(n).bin +seed=1)))
+$(foreach p,$(THREAD_PROGS),$(foreach s,$(THREAD_SEEDS),$(eval $(call cov_run,thread_$(basename \
+  $(notdir $(p)))_$(s),$(COV_THREAD_TB),+image=$(p) +seed=$(s) \
+  $(call cov_thread_args,$(basename $(notdir $(p))),$(s))))))
+$(filter $(COV_DAT)/thread_% $(COV_DAT)/quad_%,$(COV_RUNS)): $(THREAD_PROGS)
+
+# multiplier, PMP and CSR file
+$(foreach u,$(CSR_UNITS),$(eval $(COV_BUILD)/csr_$(u)/tb: dv/units/csr/tb_$(u).cpp $(CSR_PKG) $(CSR_RTL_$(u))))
+$(addprefix $(COV_BUILD)/csr_,$(addsuffix /tb,$(CSR_UNITS))): $(COV_BUILD)/csr_%/tb:
+	@mkdir -p $(@D)
+	$(VERILATOR) $(CSR_VFLAGS) $(COV_FLAGS) --top-module $(CSR_TOP_$*) --Mdir $(@D)/obj -o ../tb \
+	  $(CSR_PKG) $(CSR_RTL_$*) $(abspath dv/units/csr/tb_$*.cpp) >$(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+$(foreach u,$(CSR_UNITS),$(eval $(call cov_run_cwd,csr_$(u),$(COV_BUILD)/csr_$(u)/tb,+verilator+seed+1)))
+
+# quad FPU
+COV_FPU_TB := $(COV_BUILD)/fpu/obj/Valp_fpu_tb
+
+$(COV_FPU_TB): $(FPU_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(COV_FLAGS) \
+	  --x-assign unique --x-initial unique --build-jobs 2 \
+	  --Mdir $(@D) --top-module alp_fpu_tb $(FPU_SRCS) >$(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(COV_BUILD)/fpu/vectors.txt: dv/units/fpu/gen_vectors.py
+	@mkdir -p $(@D)
+	python3 $< --seed $(FPU_SEED) --scale $(FPU_SCALE) --out $@
+
+$(eval $(call cov_run,fpu,$(COV_FPU_TB),+vectors=$(COV_BUILD)/fpu/vectors.txt +seed=$(FPU_SEED) \
+  +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)))
+$(COV_DAT)/fpu.dat: $(COV_BUILD)/fpu/vectors.txt
+
+# data cache slice: random testbench against the reference model, and the directed cases
+COV_SLICE_TB := $(COV_BUILD)/slice/alp_slice_tb
+COV_SLICE_DIR_TB := $(COV_BUILD)/slice_directed/Valp_slice
+
+$(COV_SLICE_TB): $(SLICE_RTL) $(SLICE_RTL_F) $(SLICE_TB_DIR)/alp_slice_tb_top.sv \
+    $(SLICE_TB_DIR)/alp_slice_tb.cpp $(MODEL_LIB_SRCS) $(MODEL_HDRS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build --build-jobs 2 -j 2 --assert $(COV_FLAGS) \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module alp_slice_tb_top -Mdir $(@D) -o alp_slice_tb \
+	  -CFLAGS "-std=c++20 -O1 -I$(CURDIR)/$(MODEL_DIR)" \
+	  rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv $(addprefix -f ,$(SLICE_RTL_F)) \
+	  $(SLICE_TB_DIR)/alp_slice_tb_top.sv \
+	  $(abspath $(SLICE_TB_DIR)/alp_slice_tb.cpp $(MODEL_LIB_SRCS)) >$(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+
+$(COV_SLICE_DIR_TB): $(SLICE_DIR_RTL) $(SLICE_DIR_CPP) $(SLICE_DIR_SRC)/slice_tb.h \
+    $(COV_DUMP_SV) $(COV_DIR)/alp_cov_bind_slice.sv $(COV_DUMP_CPP)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build --build-jobs 2 -j 2 --assert --public-flat-rw $(COV_FLAGS) \
+	  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+	  --top-module alp_slice -Mdir $(@D) -o Valp_slice \
+	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/$(SLICE_DIR_SRC)" \
+	  $(SLICE_DIR_RTL) $(COV_DUMP_SV) $(COV_DIR)/alp_cov_bind_slice.sv \
+	  $(abspath $(SLICE_DIR_CPP)) $(COV_DUMP_CPP) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+# the random testbench names its own data file
+COV_RUNS += $(COV_DAT)/slice.dat
+$(COV_DAT)/slice.dat: $(COV_SLICE_TB)
+	@mkdir -p $(COV_DAT) $(COV_LOG)
+	@rm -f $@; rc=0; $< +verilator+seed+7 +verilator+rand+reset+2 +cycles=$(SLICE_TB_CYCLES) \
+	  $(addprefix +seed=,$(SLICE_TB_SEEDS)) +coverage_file=$@ >$(COV_LOG)/slice.log 2>&1 || rc=$$?; \
+	  echo $$rc >$(COV_LOG)/slice.rc; echo "coverage run slice: exit $$rc"; test -f $@
+
+$(eval $(call cov_run,slice_directed,$(COV_SLICE_DIR_TB),+seed=$(SLICE_DIR_SEED) \
+  +verilator+seed+$(SLICE_DIR_SEED) +verilator+rand+reset+2))
+
+# cache switch and instruction cache
+$(COV_BUILD)/switch_%/Valp_switch_tb: dv/units/switch/alp_switch_tb.sv $(SWITCH_RTL) rtl/pkg/alp_pkg.sv \
+    rtl/pkg/alp_cfg_%_pkg.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SWITCH_VFLAGS) $(COV_FLAGS) --top-module alp_switch_tb --Mdir $(@D) \
+	  rtl/pkg/alp_cfg_$*_pkg.sv rtl/pkg/alp_pkg.sv $(SWITCH_RTL) $< >$(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+$(COV_BUILD)/icache_%/Valp_icache_tb: dv/units/icache/alp_icache_tb.sv $(ICACHE_RTL) rtl/pkg/alp_pkg.sv \
+    rtl/pkg/alp_cfg_full_pkg.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SWITCH_VFLAGS) $(COV_FLAGS) --top-module alp_icache_tb -GPORTS=$* --Mdir $(@D) \
+	  rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv $(ICACHE_RTL) $< >$(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+$(foreach c,$(SWITCH_CONFIGS),$(foreach s,$(SWITCH_SEEDS),$(eval $(call cov_run,switch_$(c)_$(s),\
+  $(COV_BUILD)/switch_$(c)/Valp_switch_tb,+verilator+seed+$(s)))))
+$(foreach p,$(ICACHE_PORTS),$(foreach s,$(SWITCH_SEEDS),$(eval $(call cov_run,icache_$(p)_$(s),\
+  $(COV_BUILD)/icache_$(p)/Valp_icache_tb,+verilator+seed+$(s)))))
+
+# memory, control and barrier units: name, configuration, top, sources, included files, seed
+define cov_top_unit
+$(COV_BUILD)/$(1)_$(2)/V$(3): $(4) $(5) rtl/pkg/alp_pkg.sv rtl/pkg/alp_cfg_$(2)_pkg.sv
+	@mkdir -p $$(@D)
+	$$(VERILATOR) $$(TOP_UNITS_VFLAGS) $$(COV_FLAGS) --top-module $(3) --Mdir $$(@D) \
+	  $(addprefix -I,$(sort $(dir $(5)))) rtl/pkg/alp_cfg_$(2)_pkg.sv rtl/pkg/alp_pkg.sv $(4) \
+	  >$$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; exit 1; }
+
+$$(eval $$(call cov_run,$(1)_$(2),$(COV_BUILD)/$(1)_$(2)/V$(3),+verilator+seed+$(6)))
+endef
+
+$(eval $(call cov_top_unit,mem,full,alp_mem_tb,$(TOP_UNITS_MEM) dv/units/mem/alp_mem_tb.sv,,3))
+$(eval $(call cov_top_unit,mem,reduced,alp_mem_tb,$(TOP_UNITS_MEM) dv/units/mem/alp_mem_tb.sv,,5))
+$(eval $(call cov_top_unit,ctrl,full,alp_ctrl_tb,$(TOP_UNITS_CTRL) dv/units/ctrl/alp_ctrl_tb.sv,\
+  dv/units/ctrl/alp_ctrl_tb_cases.svh,7))
+$(eval $(call cov_top_unit,axi_iso,full,alp_axi_iso_tb,$(TOP_UNITS_CTRL) dv/units/ctrl/alp_axi_iso_tb.sv,,13))
+$(eval $(call cov_top_unit,barrier,full,alp_barrier_tb,$(TOP_UNITS_BARRIER) dv/units/barrier/alp_barrier_tb.sv,,9))
+$(eval $(call cov_top_unit,barrier_tree,full,alp_barrier_tree_tb,$(TOP_UNITS_BARRIER) \
+  dv/units/barrier/alp_barrier_tree_tb.sv,,17))
+
+# reduced cluster with the top-level harness and the cluster cover points
+COV_TOP := $(COV_BUILD)/cluster_reduced/V$(TOP)
+COV_TOP_PROG := $(TOP_PROG)/reduced
+COV_TOP_DEFECT := +bank_defect=0x2 +quad_defect=0x2
+
+$(COV_TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(COV_CLUSTER_SV) $(COV_DUMP_CPP)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(COV_FLAGS) -Mdir $(@D) -f $(RTL_REDUCED_F) -f $(MACROS_F) \
+	  $(COV_CLUSTER_SV) $(abspath $(TOP_TB_SRCS)) $(COV_DUMP_CPP) >$(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+
+# program run on the reduced cluster: name, program, harness options, expected-value options
+define cov_top_prog
+$(COV_BUILD)/checks/$(1).txt: $(COV_TOP_PROG)/$(2).elf dv/scripts/alp_expect.py
+	@mkdir -p $$(@D)
+	python3 dv/scripts/alp_expect.py $(2) --sym $(COV_TOP_PROG)/$(2).sym --config reduced $(4) --out $$@
+
+$$(eval $$(call cov_run,top_$(1),$(COV_TOP),$(TOP_SIM_FLAGS) +name=cov-$(1) +config=reduced \
+  +image=$(COV_TOP_PROG)/$(2).bin +checks=$(COV_BUILD)/checks/$(1).txt $(3)))
+$(COV_DAT)/top_$(1).dat: $(COV_BUILD)/checks/$(1).txt
+endef
+
+$(eval $(call cov_top_prog,e2e,e2e,+max_cycles=300000,))
+$(eval $(call cov_top_prog,e2e_defect,e2e,+max_cycles=300000 $(COV_TOP_DEFECT),$(COV_TOP_DEFECT)))
+$(eval $(call cov_top_prog,stream,stream,+max_cycles=400000,))
+$(eval $(call cov_top_prog,atomics,atomics,+max_cycles=400000,))
+$(eval $(call cov_top_prog,barrier,barrier,+max_cycles=300000,))
+$(eval $(call cov_top_prog,latency,latency,+max_cycles=200000 +threads=0x1 +results=6,))
+
+$(eval $(call cov_run,top_reset_cluster,$(COV_TOP),+verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
+  +seed=$(TOP_SEED) +name=cov-reset_cluster +config=reduced +scenario=reset_cluster +max_cycles=600000))
+$(eval $(call cov_run,top_reset_fabric,$(COV_TOP),+verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
+  +seed=$(TOP_SEED) +name=cov-reset_fabric +config=reduced +scenario=reset_fabric +max_cycles=600000))
+
+# four reduced clusters wired by their barrier trees
+COV_MESH_DIR := $(COV_BUILD)/top2x2
+COV_MESH_MODEL := $(COV_MESH_DIR)/model/Valp_top2x2__ALL.a
+COV_MESH_TB := $(COV_MESH_DIR)/alp_top2x2_tb
+
+$(COV_MESH_MODEL): $(MESH_RTL_DEPS) $(MESH_SRC)/alp_top2x2.sv $(COV_DUMP_SV) $(COV_DIR)/alp_cov_bind_top2x2.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --build --top-module alp_top2x2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 $(COV_FLAGS) \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --Mdir $(@D) \
+	  -f $(RTL_REDUCED_F) -f $(MACROS_F) $(MESH_SRC)/alp_top2x2.sv $(COV_DUMP_SV) \
+	  $(COV_DIR)/alp_cov_bind_top2x2.sv >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+$(COV_MESH_TB): $(COV_MESH_MODEL) $(MESH_TB_SRCS) $(MESH_SRC)/alp_top2x2_tb.h $(COV_DUMP_CPP)
+	$(CXX) -std=c++17 -O1 -I$(COV_MESH_DIR)/model -I$(MESH_VROOT)/include \
+	  -I$(MESH_VROOT)/include/vltstd $(MESH_TB_SRCS) $(COV_DUMP_CPP) $(COV_MESH_MODEL) \
+	  $(COV_MESH_DIR)/model/libverilated.a -pthread -latomic -o $@
+
+$(foreach s,$(MESH_SCENARIOS),$(eval $(call cov_run,top2x2_$(s),$(COV_MESH_TB),+scenario=$(s) \
+  +image=$(MESH_BUILD)/prog/$(mesh_prog_$(s)).bin +seed=$(MESH_SEED) +verilator+seed+$(MESH_SEED) \
+  +verilator+rand+reset+2 +max_cycles=600000)))
+$(filter $(COV_DAT)/top2x2_%,$(COV_RUNS)): \
+  $(addprefix $(MESH_BUILD)/prog/,$(addsuffix .elf,alp_mesh_global alp_mesh_local alp_mesh_reset))
+
+# every run, then the merged report; failing figures, missing data or unhit
+# cover points fail the target
+coverage-runs: $(COV_RUNS)
+
+coverage-report:
+	@python3 $(COV_DIR)/alp_cov_report.py --min $(COV_MIN) --exclusions $(COV_DIR)/exclusions.txt \
+	  --out $(COV_BUILD) --logs $(COV_LOG) $(COV_RUNS)
