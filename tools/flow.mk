@@ -56,7 +56,7 @@ synth-units:
 	if [ -n "$$failed" ]; then echo "synthesis failed:$$failed"; exit 1; fi
 
 # synth: the full cluster, every large array in the macros; the eight quads and eight slices
-# are each built once, which keeps the run under 8 GB
+# are each built once, which keeps the run under 9 GB
 FULL_KEEP ?= -ports alp_quad alp_slice
 
 synth: synth-full
