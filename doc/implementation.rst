@@ -67,7 +67,7 @@ library cell with its own timing.
 
 The full cluster has eight identical quads and eight identical slices. Synthesis keeps
 ``alp_quad`` and ``alp_slice`` as modules and builds each of them once, for the tightest
-of its eight places, which bounds the run at about 7.6 GB. The reduced cluster is
+of its eight places, which bounds the memory of the run. The reduced cluster is
 synthesized flat, as layout wants it.
 
 Slack is taken from the synthesis estimate of the layout, which buffers wide nets and
@@ -100,9 +100,18 @@ Macros without GDS                   ``fake.*``
 Results
 -------
 
-The figures below were measured on the RTL of this release.
+The synthesis figures below were taken on the current RTL and replace those of the first
+landing. Among the changes since then, the sign correction of the FPU's integer divider is
+split over two cycles, the slice's victim buffer sends its write-backs in capture order
+and every bad word is counted, and the thread's fetch keeps the blocks of a short loop
+against sequential prefetch. The thread RTL was still changing while the runs were made.
+All three targets read it after the fetch began to mark blocks that end a short loop, and
+one earlier ``make synth`` run, from before that change, is named where it differs. The
+equivalence results, the gate-level run and the layout attempts further below were taken
+on earlier RTL and were not repeated.
 
-.. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``)
+.. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
+   current RTL)
    :header-rows: 1
 
    * - Module
@@ -111,20 +120,20 @@ The figures below were measured on the RTL of this release.
      - Area (um2)
      - Slack (ps)
    * - ``alp_thread``
-     - 50,560
-     - 8,378
-     - 7,278
-     - 66
+     - 55,442
+     - 8,574
+     - 7,765
+     - 47
    * - ``alp_quad``
-     - 244,823
-     - 40,689
-     - 34,959
-     - 19
+     - 252,215
+     - 41,293
+     - 35,609
+     - 63
    * - ``alp_fpu``
      - 37,873
-     - 7,341
-     - 5,462
-     - 36
+     - 7,342
+     - 5,458
+     - 22
    * - ``alp_icache``
      - 33,425
      - 7,012
@@ -136,20 +145,20 @@ The figures below were measured on the RTL of this release.
      - 18,226
      - 27
    * - ``alp_slice``
-     - 82,246
-     - 19,583
-     - 23,037
-     - 70
+     - 98,306
+     - 23,235
+     - 25,291
+     - 85
    * - ``alp_bank``
      - 1,951
      - 335
      - 107,580
      - 662
    * - ``alp_mem_switch``
-     - 119,419
+     - 110,494
      - 22,657
-     - 16,492
-     - 7
+     - 16,026
+     - 10
    * - ``alp_barrier``
      - 2,047
      - 584
@@ -162,74 +171,103 @@ The figures below were measured on the RTL of this release.
      - 5
 
 Area includes the macros. Synthesis trades any spare time for area, so a small positive
-slack alone does not mark a deep path. Only ``alp_thread``, ``alp_quad`` and ``alp_slice``
-had no time to spare when built for speed.
+slack alone does not mark a deep path. Against the figures of the first landing the thread
+has grown by about 4,900 cells and the slice by about 16,000 cells and 3,650 registers,
+and the memory switch has shrunk by about 8,900 cells.
 
-.. list-table:: Full cluster (``make synth``)
+.. list-table:: Full cluster (``make synth``, current RTL)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 2,994,167
+     - 3,289,073
    * - Registers
-     - 554,791
+     - 590,035
    * - Area
-     - 1,430,114 um2, of which 1,001,685 um2 are macros
+     - 1,466,006 um2, of which 1,001,685 um2 are macros
    * - Macros
      - 256 ``fakeram7_2048x39`` (banks), 160 ``fakeram7_128x64`` (instruction caches),
        320 ``fakeregfile_128x64`` (slice data ways), 736 in all
+   * - Run
+     - 4 to 9 minutes with 4 threads, as the load of the machine allows, 8.6 GB peak
    * - Worst slack
-     - -108 ps, the sign correction of the FPU's integer divider (``u_idiv.part_r`` to
-       ``u_idiv.result_r``). The correction has since been split over two cycles, which
-       gives that path about +415 ps at unit level (``make synth-unit UNIT=alp_fpu``). The
-       full cluster has not been synthesized again since.
+     - -231 ps, a load result from slice S2 across the borders of the slice and the quad
+       into the thread's execute operand register (``s2_op_r`` to ``ex_value_r``)
 
-.. list-table:: Reduced cluster synthesis (``make synth-reduced``)
+With the split, the integer divider no longer appears among the 200 latest endpoints of
+the full cluster. The quad and the slice are each built once for their eight places and
+get an estimated share of the period at their ports, so a path that crosses their borders
+can be shorter when built flat. The worst path above is such a path, and the reduced
+build, which is flat, times the same logic at +28 ps. The shares change from run to run.
+The earlier run, before the loop-end marking, gave 3,269,429 cells and -137 ps on a
+different border path (the first row of the table of latest paths), and listed the
+software interrupt lines into the quad at -42 ps, a path of two cells.
+
+.. list-table:: Reduced cluster synthesis (``make synth-reduced``, current RTL)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 775,811
+     - 772,561
    * - Registers
-     - 144,510
+     - 145,680
    * - Area
-     - 168,166 um2
+     - 168,086 um2
    * - Macros
      - 8 ``fakeram7_256x256``, 40 ``fakeram7_128x64``, 80 ``fakeregfile_128x64``
+   * - Run
+     - About 4 minutes with 4 threads, 3.2 GB peak
    * - Worst slack
-     - -39 ps, a load result from slice S2 through the response path of the cache
-       switch into the thread's execute operand register (``s2_op_r`` to ``ex_value_r``)
+     - -104 ps, the trap target of a thread (``wb_cause_r`` to ``u_fetch.pc_r``)
 
-The paths below are the longest of the cluster builds. They cross unit borders, so no
-unit run shows them whole.
+The worst slack of each build is the estimate for the design as a whole. The path list of
+the same estimate gives each path its own slack, and it puts the reduced build's trap
+target path at +29 ps. The whole-design figure also counts three nets with many register
+loads (64 on the slice substitution map of the threads), whose buffers are left to
+layout, and no report splits the difference of 133 ps between the two.
 
-.. list-table:: Longest cluster paths at 2.5 ns
+The paths below are the latest of the cluster builds on the current RTL. Most cross unit
+borders, so no unit run shows them whole. Slacks are from the path list, except where the
+whole-design figure is named.
+
+.. list-table:: Latest cluster paths at 2.5 ns (current RTL)
    :header-rows: 1
 
    * - From
      - To
      - Logic
      - Slack (ps)
-   * - ``u_fpu.u_idiv.part_r``
-     - ``u_fpu.u_idiv.result_r``
-     - Sign correction of the quad FPU's integer divider, since split over two cycles
-     - -108 (``make synth``, before the split)
+   * - ``u_thread.u_csr.pmp_addr_r``
+     - ``u_icache.g_way[7].u_tag`` read register
+     - PMP match of the block to fetch, the fetch request on ``o_fetch_valid``, the quad
+       border, the I-cache port request, the round-robin grant over eight ports, the
+       address select and the read of the 64-entry tag array
+     - -137 whole design (``make synth``, before the loop-end marking)
+   * - ``u_thread.wb_cause_r``
+     - ``u_thread.u_fetch.pc_r``
+     - Vector offset from the cause, the 62-bit add to the ``mtvec`` base as a carry
+       chain, and the redirect select into the pc, 47 cells
+     - -104 whole design, +29 path list (``make synth-reduced``)
    * - ``u_slice.s2_op_r``
      - ``u_thread.ex_value_r``
      - Slice S2 select and correction, switch response return, thread result bypass,
-       48 cells
-     - -39 (``make synth-reduced``)
+       36 cells
+     - +28 (``make synth-reduced``), -231 whole design (``make synth``)
+   * - ``u_fpu.u_divsqrt.sqrt_r``
+     - ``u_fpu.u_divsqrt.rem_r``
+     - One remainder step of the floating-point divide and square root, 46 cells
+     - +31 (``make synth-reduced``), +22 (``make synth-unit UNIT=alp_fpu``)
    * - ``u_thread.ex_source_r``
      - ``u_thread.u_mul.part_r``
-     - Operand bypass select and the first 16 by 16 partial products, 44 cells
-     - 19 (``make synth-unit UNIT=alp_quad``)
-   * - ``u_thread.mem_addr_r``
-     - ``u_slice.s1_op_r``
-     - Placement and launch on the local path, then an entry select with 44 and
-       220 loads; the request reaches the slice port 2,342 ps after the clock
-     - 11 (``make synth``)
+     - Operand bypass select and the first 16 by 16 partial products, 43 cells
+     - +34 (``make synth-reduced``)
+   * - ``u_thread.mem_addr_r``, ``u_thread.mem_insn_r``
+     - ``u_slice.s1_op_r``, read address of the slice data ways
+     - Placement and launch on the local path, then the entry select of the slice;
+       the request valid reaches the slice port 1,762 ps after the clock
+     - +14 (``make synth``)
 
 Equivalence and gate-level simulation
 -------------------------------------
