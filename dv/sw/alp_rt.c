@@ -92,7 +92,8 @@ ALP_RT static void qemu_barrier(unsigned k) {
 // arrive by clearing the current-phase bit and setting the next one in the same
 // write, then read the held view until the current bit drops. The dense form
 // reads the view 13 times per turn of a loop aligned to stay in the prefetch
-// buffer, so that the retire trace sees the release within a few cycles.
+// buffer, so that the retire trace sees the release within a few cycles. The
+// last read goes to another register, so the test of the bit does not wait on it.
 ALP_RT static void barrier_arrive(unsigned k, int dense) {
   struct alp_tcb *t = tcb();
   uint64_t current = 1ull << (2 * k + t->phase[k]);
@@ -106,14 +107,15 @@ ALP_RT static void barrier_arrive(unsigned k, int dense) {
         "j 2f\n"
         ".balign 64\n"
         "2:\n"
-        ".rept 13\n"
+        ".rept 12\n"
         "csrr t0, 0x7c0\n"
         ".endr\n"
+        "csrr t1, 0x7c0\n"
         "and t0, t0, %0\n"
         "bnez t0, 2b\n"
         :
         : "r"(current)
-        : "t0", "memory");
+        : "t0", "t1", "memory");
   } else {
     __asm__ volatile(
         "1:\n"
