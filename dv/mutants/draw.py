@@ -147,7 +147,7 @@ def main():
     fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
     with TABLE.open("w", newline="") as handle:
         handle.write(NOTE + "\n")
-        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"{len(rows) - len(existing)} rows drawn, {len(rows)} in the table")

@@ -26,7 +26,7 @@ def save(rows):
     note = TABLE.read_text().splitlines()[0]
     with TABLE.open("w", newline="") as handle:
         handle.write(note + "\n")
-        writer = csv.DictWriter(handle, fieldnames=list(rows[0].keys()))
+        writer = csv.DictWriter(handle, fieldnames=list(rows[0].keys()), lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 

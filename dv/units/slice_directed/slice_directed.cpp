@@ -357,6 +357,32 @@ void t_scratch_zeroed(SliceTb &tb) {
   partition(tb, 0);
 }
 
+void t_scratch_scrub(SliceTb &tb) {
+  // a single-bit error in a scratchpad word is corrected, written back and counted once
+  partition(tb, 2);
+  int way = 7, byte = 0x148;
+  int row = ((byte >> 6) << 1) | ((byte >> 5) & 1);
+  int word = (byte >> 3) & 3;
+  tb.issue(scratch(STORE, way, byte, 0x0123456789ABCDEFull));
+  tb.drain();
+  uint64_t clean[5];
+  for (int c = 0; c < 5; c++) clean[c] = tb.ram_read(way, row, c);
+  tb.ram_flip(way, row, word * 72 + 13);
+  int c0 = tb.corrected;
+  int u0 = tb.uncorrected;
+  tb.issue(scratch(LOAD, way, byte));
+  tb.drain();
+  tb.expect_true(tb.corrected == c0 + 1, "single-bit scratchpad error not counted");
+  bool scrubbed = true;
+  for (int c = 0; c < 5; c++) scrubbed = scrubbed && tb.ram_read(way, row, c) == clean[c];
+  tb.expect_true(scrubbed, "corrected scratchpad word not written back");
+  tb.issue(scratch(LOAD, way, byte));
+  tb.drain();
+  tb.expect_true(tb.corrected == c0 + 1, "scrubbed scratchpad word counted again");
+  tb.expect_true(tb.uncorrected == u0, "single-bit scratchpad error counted as uncorrectable");
+  partition(tb, 0);
+}
+
 void t_cx_order_rq(SliceTb &tb) {
   tb.mem_delay_min = tb.mem_delay_max = 80;
   for (int i = 0; i < 8; i++) {
@@ -796,6 +822,7 @@ int main(int argc, char **argv) {
       {"ack_after_bank_write", t_ack_after_bank_write},
       {"write_back_order", t_write_back_order},
       {"scratch_zeroed_on_partition", t_scratch_zeroed},
+      {"scratch_scrub", t_scratch_scrub},
       {"model_order_replay_queue", t_cx_order_rq},
       {"model_wait_victim_buffer", t_cx_wait_vb},
       {"model_invalidate_then_lookup", t_cx_fix_tags},

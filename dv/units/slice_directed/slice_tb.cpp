@@ -150,6 +150,33 @@ void SliceTb::tag_flip(int set, int way, int copy, int bit) {
   arr[b >> 5] ^= 1u << (b & 31);
 }
 
+#define RAM_PFX alp_slice__DOT__u_data__DOT__g_way__BRA__
+#define RAM_MID __KET____DOT__u_ram__DOT__g_macro__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__
+#define RAM_SFX __KET____DOT__g_128x64__DOT__u_macro__DOT__mem
+#define RAM_CAT(a, b, c, d, e) a##b##c##d##e
+#define RAM_NAME(a, b, c, d, e) RAM_CAT(a, b, c, d, e)
+#define RAM_COL(w, c) &rp->RAM_NAME(RAM_PFX, w, RAM_MID, c, RAM_SFX)
+#define RAM_WAY(w) {RAM_COL(w, 0), RAM_COL(w, 1), RAM_COL(w, 2), RAM_COL(w, 3), RAM_COL(w, 4)}
+
+VlUnpacked<QData, 128> &SliceTb::ram_col(int way, int col) {
+  auto *rp = top->rootp;
+  VlUnpacked<QData, 128> *cols[8][5] = {RAM_WAY(0), RAM_WAY(1), RAM_WAY(2), RAM_WAY(3),
+                                        RAM_WAY(4), RAM_WAY(5), RAM_WAY(6), RAM_WAY(7)};
+  return *cols[way][col];
+}
+
+#undef RAM_WAY
+#undef RAM_COL
+#undef RAM_NAME
+#undef RAM_CAT
+#undef RAM_SFX
+#undef RAM_MID
+#undef RAM_PFX
+
+uint64_t SliceTb::ram_read(int way, int row, int col) { return ram_col(way, col)[row]; }
+
+void SliceTb::ram_flip(int way, int row, int bit) { ram_col(way, bit >> 6)[row] ^= uint64_t(1) << (bit & 63); }
+
 bool SliceTb::tag_valid(int set, int way) {
   int b = set * 8 + way;
   return (top->rootp->alp_slice__DOT__u_tags__DOT__valid_r[b >> 5] >> (b & 31)) & 1;

@@ -135,6 +135,9 @@ class SliceTb {
   void tag_flip(int set, int way, int copy, int bit);
   bool tag_valid(int set, int way);
   bool tag_dirty(int set, int way);
+  // data-way ram injection through the public macro storage, bit of the 288-bit row
+  void ram_flip(int way, int row, int bit);
+  uint64_t ram_read(int way, int row, int col);
   int walker_set() { return int(top->rootp->alp_slice__DOT__walk_set); }
   bool walker_busy() { return top->rootp->alp_slice__DOT__walk_busy; }
 
@@ -145,6 +148,7 @@ class SliceTb {
 
  private:
   void apply(Expect &e);
+  VlUnpacked<QData, 128> &ram_col(int way, int col);
   void on_response(const Rsp &r);
   void mem_cycle();
   RawWord &raw_ref(uint32_t widx);
