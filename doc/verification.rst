@@ -408,11 +408,9 @@ memory words for each of the two seeds.
      - 42
      - met
    * - barrier release, at most 6 cycles
-     - 3 to 15
-     - not resolved: 3 is the latest lower bound, 15 the latest upper bound,
-       and most threads bracket the release at 3 or 4 cycles.
-       ``make test-barrier`` checks at the unit that the release is
-       readable three cycles after the last arrival write.
+     - 7
+     - missed by one cycle: most threads see the release 3 cycles after the last write,
+       and the slowest polling loop adds the rest
    * - triad, at least 32 bytes a cycle
      - 38.1
      - met
