@@ -62,12 +62,11 @@ Builds and runs
      - reduced build
      - ``e2e`` plain and with a bank and a quad removed, ``stream``,
        ``atomics``, ``barrier``, ``latency``, cluster and fabric reset
-   * - 2 x 2 top (``test-top2x2``)
-     - four reduced clusters
-     - the five barrier scenarios
-
-The full cluster is not built for coverage, because its build alone takes
-longer than the whole reduced run. Logic that only exists at full size (eight
+The full cluster and the 2 x 2 top are not built for coverage. The full
+cluster's build alone takes longer than the whole reduced run, and the
+instrumented 2 x 2 model compiled for over half an hour in one compiler process.
+The barrier tree, which is all that the 2 x 2 top adds, is measured through the
+tree testbench of ``test-barrier``. Logic that only exists at full size (eight
 quads, eight slices, eight banks) is measured by the unit testbenches, which
 are built at full size. Data files, logs, the merged file, an annotated copy of
 every source (``annotated/``) and the list of every missed point
@@ -140,9 +139,8 @@ Measured figures
 
 Measured by ``make coverage``, with every runner built from the same sources.
 Runs that failed their own checks are left out of the merge. Adding them with
-``--count-failing`` changed no figure below. The 2 x 2 top was not
-measured in this run, because its coverage build did not finish in the time
-available.
+``--count-failing`` changed no figure below. The 2 x 2 top is not part of
+the measurement.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1

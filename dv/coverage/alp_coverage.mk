@@ -190,29 +190,9 @@ $(eval $(call cov_run,top_reset_cluster,$(COV_TOP),+verilator+seed+$(TOP_SEED) +
 $(eval $(call cov_run,top_reset_fabric,$(COV_TOP),+verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
   +seed=$(TOP_SEED) +name=cov-reset_fabric +config=reduced +scenario=reset_fabric +max_cycles=600000))
 
-# four reduced clusters wired by their barrier trees
-COV_MESH_DIR := $(COV_BUILD)/top2x2
-COV_MESH_MODEL := $(COV_MESH_DIR)/model/Valp_top2x2__ALL.a
-COV_MESH_TB := $(COV_MESH_DIR)/alp_top2x2_tb
-
-$(COV_MESH_MODEL): $(MESH_RTL_DEPS) $(MESH_SRC)/alp_top2x2.sv $(COV_DUMP_SV) $(COV_DIR)/alp_cov_bind_top2x2.sv
-	@mkdir -p $(@D)
-	$(VERILATOR) --cc --build --top-module alp_top2x2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 $(COV_FLAGS) \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --Mdir $(@D) \
-	  -f $(RTL_REDUCED_F) -f $(MACROS_F) $(MESH_SRC)/alp_top2x2.sv $(COV_DUMP_SV) \
-	  $(COV_DIR)/alp_cov_bind_top2x2.sv >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-
-$(COV_MESH_TB): $(COV_MESH_MODEL) $(MESH_TB_SRCS) $(MESH_SRC)/alp_top2x2_tb.h $(COV_DUMP_CPP)
-	$(CXX) -std=c++17 -O1 -I$(COV_MESH_DIR)/model -I$(MESH_VROOT)/include \
-	  -I$(MESH_VROOT)/include/vltstd $(MESH_TB_SRCS) $(COV_DUMP_CPP) $(COV_MESH_MODEL) \
-	  $(COV_MESH_DIR)/model/libverilated.a -pthread -latomic -o $@
-
-$(foreach s,$(MESH_SCENARIOS),$(eval $(call cov_run,top2x2_$(s),$(COV_MESH_TB),+scenario=$(s) \
-  +image=$(MESH_BUILD)/prog/$(mesh_prog_$(s)).bin +seed=$(MESH_SEED) +verilator+seed+$(MESH_SEED) \
-  +verilator+rand+reset+2 +max_cycles=600000)))
-$(filter $(COV_DAT)/top2x2_%,$(COV_RUNS)): \
-  $(addprefix $(MESH_BUILD)/prog/,$(addsuffix .elf,alp_mesh_global alp_mesh_local alp_mesh_reset))
+# The 2 x 2 top is not measured: its instrumented model compiled for over half an hour in
+# one compiler process, beyond the time a CI run allows. The barrier tree that it adds over
+# the reduced cluster is measured by the tree testbench of test-barrier.
 
 # every run, then the merged report; failing figures, missing data or unhit
 # cover points fail the target

@@ -1,1 +1,0 @@
-bind alp_top2x2 alp_cov_dump u_cov_dump ();
