@@ -1,13 +1,20 @@
+# Models live under TOP_MODEL_BUILD, runs under BUILD. CI builds every model once in one
+# folder and then gives each parallel job its own BUILD, so that no two jobs write one folder.
+TOP_MODEL_BUILD ?= $(BUILD)
+MODEL_JOBS ?= 4
 TOP_DIR := $(BUILD)/verif
+TOP_MODEL_DIR := $(TOP_MODEL_BUILD)/verif
 TOP_PROG := $(TOP_DIR)/prog
 TOP_RUN := $(TOP_DIR)/run
 TOP_ISA := $(TOP_DIR)/isa
 TOP_SCRIPTS := dv/scripts
 TOP_SEED ?= 7
+TOP_JOBS ?= 4
 TOP_ISA_SEEDS ?= 1 2
 
 TOP_TB_SRCS := $(wildcard dv/tb/*.cpp)
 TOP_TB_HDRS := $(wildcard dv/tb/*.h)
+TOP_TB_SV := $(wildcard dv/tb/*.sv)
 TOP_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 TOP_SW_DEPS := $(wildcard dv/sw/*) $(TOP_SCRIPTS)/alp_build_prog.sh
 
@@ -15,20 +22,20 @@ TOP_SW_DEPS := $(wildcard dv/sw/*) $(TOP_SCRIPTS)/alp_build_prog.sh
 # the full cluster near ten minutes on two jobs.
 TOP_VERILATOR_FLAGS := --cc --exe --build --top-module $(TOP) --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  --build-jobs $(MODEL_JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
   -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/tb"
 TOP_SIM_FLAGS := +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +seed=$(TOP_SEED)
 
-TOP_MODEL_full := $(TOP_DIR)/model_full/V$(TOP)
-TOP_MODEL_reduced := $(TOP_DIR)/model_reduced/V$(TOP)
+TOP_MODEL_full := $(TOP_MODEL_DIR)/model_full/V$(TOP)
+TOP_MODEL_reduced := $(TOP_MODEL_DIR)/model_reduced/V$(TOP)
 
-$(TOP_DIR)/model_%/V$(TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS)
+$(TOP_MODEL_DIR)/model_%/V$(TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_SV)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -Mdir $(@D) \
-	  -f $(if $(filter reduced,$*),$(RTL_REDUCED_F),$(RTL_F)) -f $(MACROS_F) \
+	  -f $(if $(filter reduced,$*),$(RTL_REDUCED_F),$(RTL_F)) -f $(MACROS_F) $(TOP_TB_SV) \
 	  $(abspath $(TOP_TB_SRCS)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-.PRECIOUS: $(TOP_DIR)/model_%/V$(TOP) $(TOP_PROG)/full/%.elf $(TOP_PROG)/reduced/%.elf
+.PRECIOUS: $(TOP_MODEL_DIR)/model_%/V$(TOP) $(TOP_PROG)/full/%.elf $(TOP_PROG)/reduced/%.elf
 
 # programs, with 32 thread stacks for the full build and 8 for the reduced one
 $(TOP_PROG)/full/%.elf: dv/tests/cases/%.c $(TOP_SW_DEPS)
@@ -88,7 +95,8 @@ top-model: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
 # the models are prerequisites here so that one make builds each of them once
 test-top: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
 	@mkdir -p $(TOP_DIR)
-	@{ $(MAKE) --no-print-directory -k $(TOP_TESTS) 2>&1 || true; } | tee $(TOP_DIR)/test-top.log; \
+	@{ $(MAKE) --no-print-directory -k -j$(TOP_JOBS) --output-sync=target $(TOP_TESTS) 2>&1 || true; } \
+	  | tee $(TOP_DIR)/test-top.log; \
 	  python3 $(TOP_SCRIPTS)/alp_targets.py $(TOP_RUN) | tee -a $(TOP_DIR)/test-top.log; \
 	  python3 $(TOP_SCRIPTS)/alp_summary.py $(TOP_DIR)/test-top.log $(TOP_TESTS)
 
@@ -130,7 +138,8 @@ TOP_ISA_TESTS := $(addprefix isa-ref-,stream atomics) $(addprefix isa-qemu-,$(TO
 .PHONY: test-isa-qemu
 test-isa-qemu: $(TOP_MODEL_full)
 	@mkdir -p $(TOP_ISA)
-	@{ $(MAKE) --no-print-directory -k $(TOP_ISA_TESTS) 2>&1 || true; } | tee $(TOP_ISA)/test-isa-qemu.log; \
+	@{ $(MAKE) --no-print-directory -k -j$(TOP_JOBS) --output-sync=target $(TOP_ISA_TESTS) 2>&1 || true; } \
+	  | tee $(TOP_ISA)/test-isa-qemu.log; \
 	  passed=$$(grep -cE '^PASS (isa-qemu|reference)' $(TOP_ISA)/test-isa-qemu.log || true); \
 	  total=$(words $(TOP_ISA_TESTS)); \
 	  echo "test-isa-qemu: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total

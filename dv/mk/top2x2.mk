@@ -2,13 +2,17 @@
 MESH_BUILD := $(BUILD)/top2x2
 MESH_SRC := dv/top2x2
 MESH_SEED ?= 11
-MESH_MODEL_DIR := $(MESH_BUILD)/model
+MESH_MODEL_DIR := $(TOP_MODEL_BUILD)/top2x2/model
 MESH_MODEL := $(MESH_MODEL_DIR)/Valp_top2x2__ALL.a
-MESH_TB := $(MESH_BUILD)/alp_top2x2_tb
+MESH_TB := $(TOP_MODEL_BUILD)/top2x2/alp_top2x2_tb
 MESH_TB_SRCS := $(wildcard $(MESH_SRC)/*.cpp)
 MESH_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 MESH_SW_DEPS := $(wildcard dv/sw/*) $(MESH_SRC)/alp_mesh.h dv/scripts/alp_build_prog.sh
 MESH_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+
+# the models that CI builds once before its parallel jobs
+.PHONY: models
+models: $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(MESH_TB)
 
 # scenario and the program it runs
 MESH_SCENARIOS := global local reset_waiting reset_arrived reset_forwarder
@@ -23,12 +27,13 @@ mesh_prog_reset_forwarder := alp_mesh_reset
 $(MESH_MODEL): $(MESH_RTL_DEPS) $(MESH_SRC)/alp_top2x2.sv
 	@mkdir -p $(MESH_MODEL_DIR)
 	$(VERILATOR) --cc --build --top-module alp_top2x2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
+	  -Wno-fatal -Wno-lint -Wno-style --build-jobs $(MODEL_JOBS) \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --Mdir $(MESH_MODEL_DIR) \
 	  -f $(RTL_REDUCED_F) -f $(MACROS_F) $(MESH_SRC)/alp_top2x2.sv \
 	  >$(MESH_MODEL_DIR)/build.log 2>&1 || { tail -40 $(MESH_MODEL_DIR)/build.log; exit 1; }
 
 $(MESH_TB): $(MESH_MODEL) $(MESH_TB_SRCS) $(MESH_SRC)/alp_top2x2_tb.h
+	@mkdir -p $(@D)
 	$(CXX) -std=c++17 -O1 -I$(MESH_MODEL_DIR) -I$(MESH_VROOT)/include -I$(MESH_VROOT)/include/vltstd \
 	  $(MESH_TB_SRCS) $(MESH_MODEL) $(MESH_MODEL_DIR)/libverilated.a -pthread -latomic -o $@
 
@@ -49,6 +54,7 @@ $(addprefix top2x2-,$(MESH_SCENARIOS)): top2x2-%: $(MESH_TB) \
 	  tail -1 $(MESH_BUILD)/run/$*.log; exit $$rc
 
 test-top2x2: $(MESH_TB)
+	@mkdir -p $(MESH_BUILD)
 	@$(MAKE) --no-print-directory -k $(addprefix top2x2-,$(MESH_SCENARIOS)) 2>&1 | tee $(MESH_BUILD)/test.log; \
 	  passed=$$(grep -cE '^PASS top2x2-' $(MESH_BUILD)/test.log); \
 	  echo "test-top2x2: $$passed of $(words $(MESH_SCENARIOS)) scenarios passed"; \
