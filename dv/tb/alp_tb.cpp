@@ -75,6 +75,7 @@ void Tb::step() {
   lite.drive();
   axi.drive();
   neighbors.drive();
+  for (auto &fn : drivers) fn();
   dut->i_clk = 0;
   dut->eval();
 
@@ -82,12 +83,14 @@ void Tb::step() {
   axi.sample();
   neighbors.check();
   if (rst_n) retire.sample();
+  for (auto &fn : samplers) fn();
 
   dut->i_clk = 1;
   dut->eval();
   ctx->timeInc(1);
   lite.commit();
   axi.commit();
+  for (auto &fn : committers) fn();
   if (!axi_rst_n) lite.fabric_reset();
 
   cycle++;
@@ -129,7 +132,11 @@ uint32_t Tb::window_read(uint32_t offset, uint32_t *resp) { return reg_read(kWin
 
 uint32_t Tb::window_write(uint32_t offset, uint32_t value) { return reg_write(kWindowBit | offset, value); }
 
-namespace {
+std::map<std::string, ScenarioFn> &scenario_table() {
+  static std::map<std::string, ScenarioFn> table;
+  return table;
+}
+
 
 Config config_by_name(const std::string &name) {
   if (name == "reduced") return {"reduced", 2, 2, 2, 16384};
@@ -505,7 +512,6 @@ int scenario_reset(Tb &tb, bool cluster) {
   return tb.errors ? 1 : 0;
 }
 
-}  // namespace
 
 }  // namespace alp
 
@@ -537,6 +543,8 @@ int main(int argc, char **argv) {
     rc = scenario_reset(tb, true);
   else if (scenario == "reset_fabric")
     rc = scenario_reset(tb, false);
+  else if (scenario_table().count(scenario))
+    rc = scenario_table()[scenario](tb);
   else
     tb.error("unknown scenario %s", scenario.c_str());
   if (tb.errors) rc = 1;

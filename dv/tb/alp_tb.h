@@ -255,7 +255,25 @@ class Tb {
   AxiMemory axi;
   Neighbors neighbors;
   RetireMonitor retire;
+  // extra drivers and monitors of a scenario: drive before the falling edge,
+  // sample after it, commit after the rising edge
+  std::vector<std::function<void()>> drivers, samplers, committers;
 };
+
+// scenarios beyond the built-in ones register themselves by name from their own file
+using ScenarioFn = std::function<int(Tb &)>;
+std::map<std::string, ScenarioFn> &scenario_table();
+struct ScenarioRegistration {
+  ScenarioRegistration(const std::string &name, ScenarioFn fn) { scenario_table()[name] = std::move(fn); }
+};
+
+// shared helpers of the program flow, for scenarios in other files
+Config config_by_name(const std::string &name);
+void reset_all(Tb &tb);
+bool wait_memory(Tb &tb);
+std::vector<uint32_t> read_words(const std::string &path);
+bool load_image(Tb &tb, const std::vector<uint32_t> &words);
+int check_memory(Tb &tb, const std::string &path);
 
 uint64_t plusarg_u64(const char *name, uint64_t dflt);
 std::string plusarg_str(const char *name, const std::string &dflt);
