@@ -2,6 +2,7 @@
 MODEL_OUT := $(BUILD)/model
 MODEL_MSG := dv/murphi/alp_slice_msg.m
 MODEL_PIPE := dv/murphi/alp_slice_pipe.m
+MODEL_LINK := dv/murphi/alp_mesh_link.m
 
 .PHONY: model
 
@@ -16,3 +17,9 @@ model:
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) FIX_TAGS
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) MSHR_FIRST
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) DROP_STALE QD=3
+	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT)
+	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) ERR_TAIL
+	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) HOLD_EMPTY
+	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) RESTART_FULL
+	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) SEND_WAIT
+	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) RECV_WAIT
