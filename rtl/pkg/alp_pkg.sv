@@ -122,9 +122,11 @@ package alp_pkg;
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned LOAD_SLOTS = 4;
 
-  // requester: a thread of this cluster, or an entry of the remote request table
+  // requester: a thread of this cluster, or a thread of another cluster that reached this one
+  // through the mesh; cluster is zero for local requesters
   typedef struct packed {
     logic mesh;
+    logic [CLUSTER_W-1:0] cluster;
     logic [TID_W-1:0] id;
   } src_t;
 
@@ -276,13 +278,106 @@ package alp_pkg;
   localparam int unsigned FLIT_W = 128;
   localparam int unsigned NUM_VCS = 4;
 
+  localparam int unsigned VC_W = 2;
+  localparam int unsigned NUM_PORTS_ROUTER = 5;
+  localparam int unsigned PORT_LOCAL = 4;
+
+  // flit buffer entries per VC at every router input and at the local ports; a sender
+  // starts from this many credits per VC
+  localparam int unsigned MESH_VC_DEPTH = 4;
+
+  // VCs 0 and 1 carry requests, 2 and 3 responses
+  localparam logic [VC_W-1:0] VC_REQ0 = 2'd0;
+  localparam logic [VC_W-1:0] VC_RSP0 = 2'd2;
+
   typedef struct packed {
     logic head;
     logic tail;
-    logic [1:0] vc;
+    logic [VC_W-1:0] vc;
     logic [1:0] poison;
     logic [FLIT_W-1:0] data;
   } flit_t;
+
+  // packet kinds, in the head flit
+  typedef enum logic [2:0] {
+    PKT_REQ = 3'd0,
+    PKT_RSP = 3'd1,
+    PKT_LINE = 3'd2,
+    PKT_LINE_ACK = 3'd3
+  } pkt_e;
+
+  // tag and offset of an address in another cluster's local memory
+  localparam int unsigned REMOTE_ADDR_W = PTAG_W + OFFSET_W;
+
+  // fields that every head flit starts with; parity bits are even parity,
+  // ret_par over the return fields and hdr_par over every head bit below undeliv
+  // except the parities and the return fields
+  typedef struct packed {
+    logic undeliv;
+    logic hdr_par;
+    logic ret_par;
+    pkt_e kind;
+    logic [CLUSTER_W-1:0] dst;
+    logic [CLUSTER_W-1:0] src;
+    logic [TID_W-1:0] id;
+    logic [SLOT_W-1:0] slot;
+    logic [GEN_W-1:0] gen;
+    logic [EPOCH_W-1:0] epoch;
+  } pkt_head_t;
+
+  localparam int unsigned PKT_HEAD_W = $bits(pkt_head_t);
+  localparam int unsigned PKT_RET_W = CLUSTER_W + TID_W + SLOT_W + GEN_W + EPOCH_W;
+
+  // a thread's remote load, store, AMO, LR or SC
+  typedef struct packed {
+    pkt_head_t head;
+    mop_e op;
+    amo_e amo;
+    size_e size;
+    logic [REMOTE_ADDR_W-1:0] addr;
+    logic wpoison;
+    logic [XLEN-1:0] wdata;
+    logic [FLIT_W-PKT_HEAD_W-$bits(mop_e)-$bits(amo_e)-$bits(size_e)-REMOTE_ADDR_W-1-XLEN-1:0] pad;
+  } pkt_req_t;
+
+  // the answer to a request or a line write; id, slot, gen and epoch come back unchanged
+  typedef struct packed {
+    pkt_head_t head;
+    logic ack;
+    logic poison;
+    logic err;
+    logic [XLEN-1:0] data;
+    logic [FLIT_W-PKT_HEAD_W-3-XLEN-1:0] pad;
+  } pkt_rsp_t;
+
+  // head of a block line write; four data flits follow, each two 64-bit words
+  // with their poison bits in the flit's poison field (bit 0 the lower word)
+  typedef struct packed {
+    pkt_head_t head;
+    line_t line;
+    logic [FLIT_W-PKT_HEAD_W-LINE_W-1:0] pad;
+  } pkt_line_t;
+
+  localparam int unsigned LINE_DATA_FLITS = 4;
+
+  // A router ends a packet cut by a link going down with this tail flit. A poisoned word
+  // travels with zero data, so no data flit of a line write has this pattern.
+  localparam logic [1:0] ERR_TAIL_POISON = 2'b11;
+  localparam logic [FLIT_W-1:0] ERR_TAIL_DATA = '1;
+
+  // both parities read only the fields they cover
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic pkt_ret_parity(pkt_head_t h);
+    return ^{h.src, h.id, h.slot, h.gen, h.epoch};
+  endfunction
+
+  // parity over kind, dst and the body of the head flit
+  function automatic logic pkt_hdr_parity(logic [FLIT_W-1:0] data);
+    pkt_head_t h;
+    h = data[FLIT_W-1-:PKT_HEAD_W];
+    return ^{h.kind, h.dst, data[FLIT_W-PKT_HEAD_W-1:0]};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // home slice by placement tag, before substitution
   function automatic logic [SLICE_W-1:0] line_hash(line_t line);
@@ -340,6 +435,41 @@ package alp_pkg;
   localparam logic [11:0] REG_ERR_MESH = 12'h08C;
   localparam logic [11:0] REG_ERR_AXI = 12'h090;
   localparam logic [11:0] REG_ERR_ACCESS = 12'h094;
+
+  // block engine registers and commands
+  localparam logic [11:0] REG_BLK_CMD_LO = 12'h0A0;
+  localparam logic [11:0] REG_BLK_CMD_HI = 12'h0A4;
+  localparam logic [11:0] REG_BLK_STATUS = 12'h0A8;
+  localparam logic [11:0] REG_BLK_DONE = 12'h0AC;
+  localparam logic [11:0] REG_BLK_ERROR = 12'h0B0;
+
+  localparam int unsigned BLK_BYTES_LOG2 = 10;
+  localparam int unsigned BLK_LOCAL_W = OFFSET_W - BLK_BYTES_LOG2;
+  localparam int unsigned BLK_FAR_W = 48;
+  localparam int unsigned BLK_QUEUE_DEPTH = 4;
+  localparam int unsigned BLK_TAG_W = 4;
+  localparam int unsigned BLK_TIMEOUT_TICKS = 3;
+  localparam int unsigned BLK_QUARANTINE_TICKS = 7;
+
+  typedef enum logic [1:0] {
+    BLK_BANK_TO_AXI = 2'd0,
+    BLK_AXI_TO_BANK = 2'd1,
+    BLK_BANK_TO_REMOTE = 2'd2,
+    BLK_KIND_RESERVED = 2'd3
+  } blk_kind_e;
+
+  // far_addr is the AXI4 byte address, or for a remote move the destination in the form of a
+  // remote address (cluster at CLUSTER_LSB, local offset below OFFSET_W); bits 9:0 are ignored
+  typedef struct packed {
+    blk_kind_e kind;
+    logic [64-2-BLK_LOCAL_W-BLK_FAR_W-1:0] zero;
+    logic [BLK_LOCAL_W-1:0] local_block;
+    logic [BLK_FAR_W-1:0] far_addr;
+  } blk_cmd_t;
+
+  // mesh drops counted in ERR_MESH: a stale response at a thread, a packet dropped by the
+  // mesh interface, a failed line write of the block engine
+  localparam int unsigned MESH_ERR_SOURCES = 3;
 
   // AXI4-Lite slave: bit 21 selects the memory window
   localparam int unsigned LITE_ADDR_W = 22;

@@ -22,7 +22,8 @@ module alp_slice_resv
   logic [MAX_THREADS-1:0] thread_valid_r;
   logic [MAX_THREADS-1:0][KEY_W-1:0] thread_key_r;
   logic [MESH_ENTRIES-1:0] mesh_valid_r;
-  logic [MESH_ENTRIES-1:0][TID_W-1:0] mesh_id_r;
+  // a mesh requester is known by its cluster and thread
+  logic [MESH_ENTRIES-1:0][CLUSTER_W+TID_W-1:0] mesh_id_r;
   logic [MESH_ENTRIES-1:0][KEY_W-1:0] mesh_key_r;
   logic [MESH_ENTRIES-1:0][LIFE_W-1:0] mesh_life_r;
   logic [MESH_ENTRIES-1:0] mesh_own;
@@ -33,7 +34,7 @@ module alp_slice_resv
 
   always_comb begin
     for (int e = 0; e < MESH_ENTRIES; e++) begin
-      mesh_own[e]  = mesh_valid_r[e] && (mesh_id_r[e] == i_src.id);
+      mesh_own[e]  = mesh_valid_r[e] && (mesh_id_r[e] == {i_src.cluster, i_src.id});
       mesh_free[e] = !mesh_valid_r[e];
     end
     mesh_pick = '0;
@@ -117,7 +118,7 @@ module alp_slice_resv
           for (int e = 0; e < MESH_ENTRIES; e++) begin
             if (mesh_pick[e]) begin
               mesh_valid_r[e] <= 1'b1;
-              mesh_id_r[e] <= i_src.id;
+              mesh_id_r[e] <= {i_src.cluster, i_src.id};
               mesh_key_r[e] <= i_key;
               mesh_life_r[e] <= LIFE_W'(LIFE);
             end
