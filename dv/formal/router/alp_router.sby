@@ -1,0 +1,26 @@
+[tasks]
+credits
+order
+
+[options]
+mode bmc
+depth 13
+
+[engines]
+abc bmc3
+
+[script]
+credits: read_slang -G DEPTH=1 -G LINK_DOWN=1 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+order: read_slang -G DEPTH=1 -G LINK_DOWN=0 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+prep -top alp_router_formal
+
+[files]
+alp_cfg_pkg.sv ${ALP_FORMAL_RTL}/pkg/alp_cfg_full_pkg.sv
+alp_pkg.sv ${ALP_FORMAL_RTL}/pkg/alp_pkg.sv
+alp_fifo.sv ${ALP_FORMAL_RTL}/common/alp_fifo.sv
+alp_rr_arb.sv ${ALP_FORMAL_RTL}/common/alp_rr_arb.sv
+alp_router_input.sv ${ALP_FORMAL_RTL}/mesh/alp_router_input.sv
+alp_router_output.sv ${ALP_FORMAL_RTL}/mesh/alp_router_output.sv
+alp_router_alloc.sv ${ALP_FORMAL_RTL}/mesh/alp_router_alloc.sv
+alp_router.sv ${ALP_FORMAL_RTL}/mesh/alp_router.sv
+dv/formal/router/alp_router_formal.sv

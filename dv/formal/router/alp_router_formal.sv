@@ -1,0 +1,327 @@
+module alp_router_formal
+  import alp_pkg::*;
+#(
+  parameter int unsigned DEPTH = 2,
+  parameter bit LINK_DOWN = 1'b1,
+  parameter int unsigned VCS = 2,
+  localparam int unsigned PORTS = NUM_PORTS_ROUTER,
+  localparam int unsigned PORT_W = $clog2(NUM_PORTS_ROUTER),
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  input logic  [NUM_DIRS-1:0]           i_link_up,
+  input logic  [PORTS-1:0]              i_valid,
+  input flit_t [PORTS-1:0]              i_flit,
+  input logic  [PORTS-1:0][NUM_VCS-1:0] i_pop,
+
+  input logic [PORT_W-1:0] i_watch_in,
+  input logic [PORT_W-1:0] i_watch_out,
+  input logic [VC_W-1:0]   i_watch_vc
+);
+
+  localparam int unsigned HERE_X = 1;
+  localparam int unsigned HERE_Y = 1;
+  localparam int unsigned SEQ_W = 3;
+  localparam int unsigned DST_LSB = FLIT_W - PKT_HEAD_W + PKT_RET_W;
+
+  // payload fields that the router carries without looking at them
+  localparam int unsigned SEQ_LSB = 0;
+  localparam int unsigned SRC_LSB = SEQ_LSB + SEQ_W;
+  localparam int unsigned FLAG_LSB = SRC_LSB + PORT_W;
+
+  logic  [PORTS-1:0]              out_valid;
+  flit_t [PORTS-1:0]              out_flit;
+  logic  [PORTS-1:0][NUM_VCS-1:0] out_credit;
+  logic  [PORTS-1:0][NUM_VCS-1:0] in_credit;
+  logic  [NUM_DIRS-1:0]           dut_up;
+
+  alp_router #(
+    .MESH_X(HERE_X),
+    .MESH_Y(HERE_Y),
+    .DEPTH(DEPTH),
+    .WAKE_CYCLES(1)
+  ) u_dut (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .o_link_valid(out_valid[NUM_DIRS-1:0]),
+    .o_link_flit(out_flit[NUM_DIRS-1:0]),
+    .i_link_credit(in_credit[NUM_DIRS-1:0]),
+    .i_link_up(i_link_up),
+    .i_link_valid(i_valid[NUM_DIRS-1:0]),
+    .i_link_flit(i_flit[NUM_DIRS-1:0]),
+    .o_link_credit(out_credit[NUM_DIRS-1:0]),
+    .o_link_up(dut_up),
+    .i_inj_valid(i_valid[PORT_LOCAL]),
+    .i_inj_flit(i_flit[PORT_LOCAL]),
+    .o_inj_credit(out_credit[PORT_LOCAL]),
+    .o_ej_valid(out_valid[PORT_LOCAL]),
+    .o_ej_flit(out_flit[PORT_LOCAL]),
+    .i_ej_credit(in_credit[PORT_LOCAL])
+  );
+
+  // start in reset
+  logic reset_seen_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    reset_seen_r <= reset_seen_r || !i_rst_n;
+  end
+
+  // neighbor liveness, the local port counting as always alive
+  logic [PORTS-1:0] alive;
+  logic [PORTS-1:0] alive_r;
+  logic [PORTS-1:0] alive_rr;
+  logic [PORTS-1:0] peer_up;
+  logic [PORTS-1:0] seen_up_r;
+
+  assign alive = {1'b1, i_link_up};
+  assign peer_up = {1'b1, dut_up};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alive_r <= '0;
+      alive_rr <= '0;
+    end else begin
+      alive_r <= alive;
+      alive_rr <= alive_r;
+    end
+  end
+
+  logic [PORTS-1:0][NUM_VCS-1:0][CNT_W:0] rx_count_r;
+  logic [PORTS-1:0][NUM_VCS-1:0] rx_open_r;
+
+  // senders: credits, packet framing and payload tags
+  logic [PORTS-1:0][NUM_VCS-1:0][CNT_W-1:0] send_credit_r;
+  logic [PORTS-1:0][NUM_VCS-1:0] send_open_r;
+  logic [SEQ_W-1:0] in_seq_r;
+  logic watched_in;
+
+  assign watched_in = i_valid[i_watch_in] && (i_flit[i_watch_in].vc == i_watch_vc);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_open_r <= '0;
+      seen_up_r <= '0;
+      in_seq_r <= '0;
+      for (int p = 0; p < PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          send_credit_r[p][v] <= (p == PORT_LOCAL) ? CNT_W'(DEPTH) : '0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        seen_up_r[p] <= alive[p] && peer_up[p];
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (!alive[p] || !peer_up[p]) begin
+            send_credit_r[p][v] <= '0;
+            send_open_r[p][v] <= 1'b0;
+          end else if (!seen_up_r[p]) begin
+            send_credit_r[p][v] <= CNT_W'(DEPTH);
+          end else begin
+            send_credit_r[p][v] <= send_credit_r[p][v] + CNT_W'(out_credit[p][v])
+              - CNT_W'(i_valid[p] && (i_flit[p].vc == VC_W'(v)));
+          end
+          if (alive[p] && i_valid[p] && (i_flit[p].vc == VC_W'(v))) begin
+            send_open_r[p][v] <= !i_flit[p].tail;
+          end
+        end
+      end
+      if (watched_in) begin
+        in_seq_r <= in_seq_r + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [PORT_W-1:0] xy_out(logic [CLUSTER_W-1:0] dst);
+    if (int'(dst[1:0]) > HERE_X) return PORT_W'(DIR_E);
+    if (int'(dst[1:0]) < HERE_X) return PORT_W'(DIR_W);
+    if (int'(dst[3:2]) > HERE_Y) return PORT_W'(DIR_S);
+    if (int'(dst[3:2]) < HERE_Y) return PORT_W'(DIR_N);
+    return PORT_W'(PORT_LOCAL);
+  endfunction
+
+  // the outputs toward which XY routing can bring a packet in through port p
+  function automatic logic legal(int p, logic [PORT_W-1:0] out);
+    if (p == PORT_LOCAL || out == PORT_W'(PORT_LOCAL)) return 1'b1;
+    if (p == DIR_W || p == DIR_E) return int'(out) != p;
+    return int'(out) == (p + 2) % NUM_DIRS;
+  endfunction
+
+  // watch choice held from reset
+  logic [PORT_W-1:0] watch_in_r;
+  logic [PORT_W-1:0] watch_out_r;
+  logic [VC_W-1:0] watch_vc_r;
+
+  always_ff @(posedge i_clk) begin
+    watch_in_r <= i_watch_in;
+    watch_out_r <= i_watch_out;
+    watch_vc_r <= i_watch_vc;
+  end
+
+  // input rules; the ones that read harness state are sampled at the clock edge, so
+  // that the simulation driver can change the inputs away from it
+  logic inputs_ok;
+
+  always_comb begin
+    if (!reset_seen_r) begin
+      assume (!i_rst_n);
+    end
+    inputs_ok = (int'(i_watch_in) < PORTS) && (int'(i_watch_out) < PORTS) && (int'(i_watch_vc) < VCS);
+    if (reset_seen_r) begin
+      inputs_ok = inputs_ok && (i_watch_in == watch_in_r) && (i_watch_out == watch_out_r)
+        && (i_watch_vc == watch_vc_r);
+    end
+    if (!LINK_DOWN) begin
+      inputs_ok = inputs_ok && (i_link_up == '1);
+    end
+    for (int d = 0; d < NUM_DIRS; d++) begin
+      // a neighbor's reset keeps its link-up low for two cycles at least
+      inputs_ok = inputs_ok && !(reset_seen_r && alive_rr[d] && !alive_r[d] && i_link_up[d]);
+    end
+    for (int p = 0; p < PORTS && reset_seen_r; p++) begin
+      if (i_valid[p]) begin
+        inputs_ok = inputs_ok && alive[p] && peer_up[p] && seen_up_r[p] && (int'(i_flit[p].vc) < VCS)
+          && (send_credit_r[p][i_flit[p].vc] != '0)
+          && (i_flit[p].head == !send_open_r[p][i_flit[p].vc])
+          && (i_flit[p].data[SRC_LSB+:PORT_W] == PORT_W'(p))
+          && (i_flit[p].data[FLAG_LSB+:2] == {i_flit[p].head, i_flit[p].tail})
+          && (i_flit[p].poison == 2'b00);
+        if (i_flit[p].head) begin
+          inputs_ok = inputs_ok && !i_flit[p].data[FLIT_W-1]
+            && legal(p, xy_out(i_flit[p].data[DST_LSB+:CLUSTER_W]));
+        end
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        inputs_ok = inputs_ok && (!i_pop[p][v] || (rx_count_r[p][v] != '0));
+      end
+    end
+    if (reset_seen_r && watched_in) begin
+      inputs_ok = inputs_ok && (i_flit[i_watch_in].data[SEQ_LSB+:SEQ_W] == in_seq_r);
+      if (i_flit[i_watch_in].head) begin
+        inputs_ok = inputs_ok && (xy_out(i_flit[i_watch_in].data[DST_LSB+:CLUSTER_W]) == i_watch_out);
+      end
+    end
+  end
+
+  m_inputs: assume property (@(posedge i_clk) inputs_ok);
+
+  // receivers: a buffer count per VC, credits returned on pops
+  assign in_credit = i_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rx_count_r <= '0;
+      rx_open_r <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (!alive[p]) begin
+            rx_count_r[p][v] <= '0;
+            rx_open_r[p][v] <= 1'b0;
+          end else begin
+            rx_count_r[p][v] <= rx_count_r[p][v] - (CNT_W + 1)'(i_pop[p][v])
+              + (CNT_W + 1)'(out_valid[p] && (out_flit[p].vc == VC_W'(v)));
+            if (out_valid[p] && (out_flit[p].vc == VC_W'(v))) begin
+              rx_open_r[p][v] <= !out_flit[p].tail;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // flits of each source inside the router, links always up
+  logic [PORTS-1:0][NUM_VCS-1:0][CNT_W:0] inside_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inside_r <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          logic [CNT_W:0] count;
+          count = inside_r[p][v] + (CNT_W + 1)'(i_valid[p] && (i_flit[p].vc == VC_W'(v)));
+          for (int o = 0; o < PORTS; o++) begin
+            if (out_valid[o] && (out_flit[o].vc == VC_W'(v))
+                && (out_flit[o].data[SRC_LSB+:PORT_W] == PORT_W'(p))) begin
+              count = count - 1'b1;
+            end
+          end
+          inside_r[p][v] <= count;
+        end
+      end
+    end
+  end
+
+  // the watched stream at the output
+  logic [SEQ_W-1:0] out_seq_r;
+  logic [PORTS-1:0] watched_out;
+
+  always_comb begin
+    for (int o = 0; o < PORTS; o++) begin
+      watched_out[o] = out_valid[o] && (out_flit[o].vc == watch_vc_r)
+        && (out_flit[o].data[SRC_LSB+:PORT_W] == watch_in_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_seq_r <= '0;
+    end else if (watched_out != '0) begin
+      out_seq_r <= out_seq_r + 1'b1;
+    end
+  end
+
+  logic checking;
+  logic [PORTS-1:0][NUM_VCS-1:0] rx_room;
+  logic [PORTS-1:0][NUM_VCS-1:0] send_credit_ok;
+  logic [PORTS-1:0][NUM_VCS-1:0] conserved;
+  logic [PORTS-1:0][NUM_VCS-1:0] framed;
+  logic [PORTS-1:0] flags_ok;
+  logic watched_ok;
+  logic watched_sent;
+  logic watched_place;
+
+  assign checking = reset_seen_r && i_rst_n;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      flags_ok[p] = !out_valid[p] || (out_flit[p].data[FLAG_LSB+:2] == {out_flit[p].head, out_flit[p].tail});
+      for (int v = 0; v < NUM_VCS; v++) begin
+        rx_room[p][v] = !(out_valid[p] && alive[p] && (out_flit[p].vc == VC_W'(v)))
+          || (rx_count_r[p][v] < (CNT_W + 1)'(DEPTH));
+        send_credit_ok[p][v] = (send_credit_r[p][v] <= CNT_W'(DEPTH))
+          && !(out_credit[p][v] && seen_up_r[p] && (send_credit_r[p][v] == CNT_W'(DEPTH)));
+        conserved[p][v] = !seen_up_r[p] || LINK_DOWN
+          || ((CNT_W + 1)'(send_credit_r[p][v]) + inside_r[p][v] == (CNT_W + 1)'(DEPTH));
+        framed[p][v] = !(out_valid[p] && alive[p] && (out_flit[p].vc == VC_W'(v)))
+          || (out_flit[p].head == !rx_open_r[p][v]);
+      end
+    end
+    watched_ok = 1'b1;
+    watched_place = 1'b1;
+    for (int o = 0; o < PORTS; o++) begin
+      if (watched_out[o]) begin
+        watched_ok = watched_ok && (out_flit[o].data[SEQ_LSB+:SEQ_W] == out_seq_r);
+        watched_place = watched_place && (PORT_W'(o) == watch_out_r);
+      end
+    end
+    watched_sent = (watched_out == '0) || (in_seq_r != out_seq_r);
+  end
+
+  // credits: a receiver never overflows, a sender never gets back more than its depth,
+  // and with the links up every credit is either at the sender or held by a flit inside
+  a_rx_room: assert property (@(posedge i_clk) !checking || (rx_room == '1));
+  a_send_credit: assert property (@(posedge i_clk) !checking || (send_credit_ok == '1));
+  a_conserve: assert property (@(posedge i_clk) !checking || (conserved == '1));
+
+  // no loss, duplication or reordering of the watched stream, which keeps its flags
+  a_order: assert property (@(posedge i_clk) !checking || LINK_DOWN || watched_ok);
+  a_no_phantom: assert property (@(posedge i_clk) !checking || LINK_DOWN || watched_sent);
+  a_route: assert property (@(posedge i_clk) !checking || LINK_DOWN || watched_place);
+  a_one_output: assert property (@(posedge i_clk) !checking || ((watched_out & (watched_out - 1'b1)) == '0));
+  a_framing: assert property (@(posedge i_clk) !checking || (framed == '1));
+  a_flags: assert property (@(posedge i_clk) !checking || LINK_DOWN || (flags_ok == '1));
+
+endmodule

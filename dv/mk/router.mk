@@ -1,0 +1,27 @@
+ROUTER_BUILD := $(BUILD)/router
+ROUTER_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "-O0" --x-assign unique --x-initial unique
+ROUTER_SEEDS := 3 11 29
+ROUTER_RTL := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv \
+  $(filter rtl/mesh/alp_router%,$(shell cat rtl/mesh/alp_mesh.f))
+ROUTER_BENCHES := alp_router_tb alp_router_mesh_tb
+
+.PHONY: test-router
+
+define router_bench
+$(ROUTER_BUILD)/$(1)/V$(1): dv/units/router/$(1).sv $(ROUTER_RTL)
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(ROUTER_VFLAGS) --top-module $(1) --Mdir $$(@D) $(ROUTER_RTL) $$< > $$(@D)/build.log 2>&1 \
+	  || { tail -30 $$(@D)/build.log; exit 1; }
+endef
+
+$(foreach b,$(ROUTER_BENCHES),$(eval $(call router_bench,$(b))))
+
+test-router: $(foreach b,$(ROUTER_BENCHES),$(ROUTER_BUILD)/$(b)/V$(b))
+	@for b in $(ROUTER_BENCHES); do for s in $(ROUTER_SEEDS); do \
+	  echo "$$b, seed $$s:"; \
+	  $(ROUTER_BUILD)/$$b/V$$b +verilator+seed+$$s | tee $(ROUTER_BUILD)/$$b/run_$$s.log || true; \
+	  grep -q "router: PASS" $(ROUTER_BUILD)/$$b/run_$$s.log || { echo "FAIL $$b, seed $$s"; exit 1; }; \
+	done; done
+
+TEST_TARGETS += test-router
