@@ -1,0 +1,300 @@
+Mesh interface
+==============
+
+``alp_mesh_if`` sits between the router's local port, the two mesh ports of the cache switch
+and the block engine. It turns the threads' requests to other clusters and the block engine's
+line writes into packets, injects them into the router, and checks every packet that the
+router ejects to it. At the target cluster it passes good requests to their home slice and
+sends each slice answer back as a response packet. Packet formats, VC assignment and the
+outcome of each faulty packet are given in the interface specification (section Mesh links).
+
+=========================== ======================================================================
+Module                      Contents
+=========================== ======================================================================
+``alp_mesh_if``             Ejection buffers and credit return, egress request queue, slice
+                            response queue, drop pulse
+``alp_mesh_if_inject``      Injection credits, round robin over the packet sources, output register
+``alp_mesh_if_rx_req``      Checks of the request network, remote request table, ingress queue,
+                            answers given without an access
+``alp_mesh_if_line``        Buffer of an incoming line write, handover to the block engine, line
+                            write acknowledgments
+``alp_mesh_if_rx_rsp``      Checks of the response network, delivery to the threads and the block
+                            engine
+=========================== ======================================================================
+
+Ports
+-----
+
+========================== ===== ==================================================================
+Port                       Dir   Description
+========================== ===== ==================================================================
+``i_mem_size``             in    ``MEM_SIZE`` of the control block, bound of a remote offset
+``i_slice_subst``          in    ``SLICE_SUBST`` of the control block
+``o_inj_*``, ``i_inj_*``   both  Router local port, injection (``flit_t`` and credit returns)
+``i_ej_*``, ``o_ej_*``     both  Router local port, ejection
+``*_meg_req*``             both  Requests of this cluster's threads to other clusters (``creq_t``)
+``*_meg_rsp*``             both  Responses to this cluster's threads (``crsp_t``)
+``*_min_req*``             both  Requests of other clusters to a home slice of this one
+``*_min_rsp*``             both  The slices' answers to those requests
+``*_be_tx_*``              both  Line writes of the block engine to other clusters
+``o_be_ack_*``             out   Acknowledgments of those line writes (always accepted)
+``*_be_rx_*``              both  Line writes of other clusters, and one done per handed head
+``o_err_drop``             out   One pulse per dropped packet, counted in ``ERR_MESH``
+========================== ===== ==================================================================
+
+Sending
+-------
+
+A request from the egress port of the cache switch becomes one request flit. It enters a
+two-entry queue, and ``o_meg_req_ready`` is high while the queue has room. The space field of
+the request is always ``SPACE_REMOTE`` and is not sent.
+
+============================= =====================================================================
+Packet field                  Source
+============================= =====================================================================
+``dst``                       Address bits 29:26, the cluster field
+``src``                       Own cluster id, ``MESH_Y * 4 + MESH_X``
+``id``, ``slot``, ``gen``,    ``src.id``, ``slot``, ``gen`` and ``epoch`` of the request
+``epoch``
+``op``, ``amo``, ``size``,    Copied, with address bits 25:0 (tag and offset)
+``wpoison``, ``wdata``
+``hdr_par``, ``ret_par``      Computed, even parity
+VC                            ``id[0]``
+============================= =====================================================================
+
+The block engine builds its line write head with ``dst``, ``id`` (its line slot) and the line
+number. The interface fills ``src`` and both parities, clears ``undeliv`` and sets VC 0 on
+every flit of the packet. ``o_be_tx_ready`` is the injection grant and is raised in the same
+cycle as ``i_be_tx_valid``. While a line write is open on VC 0, no request from the egress
+queue is injected on VC 0, so the flits of two packets never interleave on one VC.
+
+Five sources share the injection port:
+
+===================== ===================================================
+Source                VC
+===================== ===================================================
+Egress requests       ``id[0]``
+Line writes           0
+Slice responses       ``2 + id[0]``
+Answers               ``2 + id[0]``, or 2 for a line write acknowledgment
+Line acknowledgments  2
+===================== ===================================================
+
+A source may send when the interface holds a credit for its VC. A round robin over those
+sources grants one flit a cycle, which leaves on ``o_inj_flit`` one cycle later. The interface
+starts from ``MESH_VC_DEPTH`` credits per VC after reset, spends one per flit and regains one
+per ``i_inj_credit`` pulse. Note that a request that waits for a VC 0 credit holds the egress
+queue, so a later request for VC 1 waits behind it.
+
+Receiving
+---------
+
+Each VC has an ejection buffer of ``MESH_VC_DEPTH`` flits. One cycle after a flit leaves buffer
+``v``, ``o_ej_credit[v]`` returns its credit. The network of a packet is the one of its VC. Each
+network has its own checker, which takes one flit a cycle from its two VCs in turn. A packet is
+judged at its tail, and a head is good when both parities hold, ``dst`` is the own id,
+``undeliv`` is clear and the kind belongs to the network.
+
+Request network (VCs 0 and 1):
+
+================================================================ =====================================================
+Packet                                                           Outcome
+================================================================ =====================================================
+Request with a good head, one flit                               Enters the remote request table and goes to its
+                                                                 home slice
+Good request with the private or a reserved tag, an offset at    Answered with an error response, not counted
+or above ``i_mem_size``, or an operation other than load, store,
+LR, SC or AMO (a cbo, an undefined code, an AMO code above
+``AMO_MAXU``)
+Line write on VC 0 with a good head and four data flits          Buffered whole, handed to the block engine,
+                                                                 acknowledged after its done
+Bad ``hdr_par``, wrong ``dst``, ``undeliv`` set, another kind,   Dropped and counted, answered with an error response
+a line write on VC 1, a wrong length, or an error tail           when ``ret_par`` is good
+Bad ``ret_par``                                                  Dropped and counted, not answered
+Flits without a head outside a packet                            Dropped up to their tail and counted once
+================================================================ =====================================================
+
+Response network (VCs 2 and 3):
+
+================================================================ =====================================================
+Packet                                                           Outcome
+================================================================ =====================================================
+Response with a good head, one flit                              Delivered on ``o_meg_rsp``
+Line write acknowledgment with a good head, one flit             Delivered on ``o_be_ack_*``
+Bad parity, wrong ``dst``, ``undeliv`` set, another kind, or     Dropped and counted
+more than one flit
+================================================================ =====================================================
+
+A request with bad return parity is dropped, because an answer could reach the wrong thread.
+Its requester's timeout covers it.
+
+An error answer is a single flit built from the head of the packet it answers:
+
+===================================== =========================================================
+Field                                 Value
+===================================== =========================================================
+``kind``                              ``PKT_LINE_ACK`` for a line write, ``PKT_RSP`` otherwise
+``dst``, ``src``                      ``src`` of the packet
+``id``, ``slot``, ``gen``, ``epoch``  Copied
+``ack``                               1 for a store, a cbo and a line write
+``poison``                            1 when ``ack`` is 0
+``err``                               1
+``data``                              0
+===================================== =========================================================
+
+A packet of an unknown kind is answered like a request that is not a store.
+
+A cbo to a remote address is completed by the thread itself as a no-op, so no cbo reaches
+the mesh. A request packet that carries one is answered with an error acknowledgment, like
+any operation that a remote address does not allow.
+
+Remote request table
+--------------------
+
+A good request takes one of eight table entries when it leaves its ejection buffer, and then
+waits in a two-entry ingress queue for the cache switch. The entry is freed when the slice's
+answer is injected. The slice's answer carries every return field, so the table is kept as a
+count of entries in use. When the table is full, the request stays at the head of its
+ejection buffer and its credit is not returned, so it waits in the router. The other request
+VC keeps moving. The ingress request is formed as follows:
+
+========================== ====================================================================
+Field                      Value
+========================== ====================================================================
+``op``, ``amo``, ``size``,  Copied from the packet
+``wdata``, ``wpoison``
+``space``                  ``SPACE_MEM``
+``addr``                   ``0x8000_0000`` plus tag and offset, the local form
+``src``                    ``mesh`` 1, ``cluster`` the requester's cluster, ``id`` its thread
+``slot``, ``gen``,         Copied
+``epoch``
+``o_min_req_tgt``          ``i_slice_subst`` of ``home_slice()``
+========================== ====================================================================
+
+An SC from the mesh therefore uses the slice's mesh reservation entries, keyed on the
+requester's cluster and thread. Slice answers enter an eight-entry queue, which the table
+bounds, so ``o_min_rsp_ready`` is high whenever the cluster is out of reset. The response packet
+takes ``dst``, ``src`` and ``id`` from the answer's ``dst``, copies ``slot``, ``gen``, ``epoch``,
+``ack``, ``poison``, ``err`` and ``data``, and leaves on VC ``2 + id[0]``.
+
+Line writes
+-----------
+
+An incoming line write is held in a five-flit buffer until its tail has been checked, so the
+block engine never sees a packet that ends in an error tail. The buffer then hands the head
+and the four data flits over in order. With the head, the return fields enter a four-entry
+queue, and the head is held back while that queue is full. Each ``i_be_rx_done_valid`` pairs
+with the oldest entry and sends one ``PKT_LINE_ACK`` whose ``err`` is ``i_be_rx_done_err``. The
+buffer accepts the next line write only after the last flit has been handed over.
+
+Responses at the requester
+--------------------------
+
+A good ``PKT_RSP`` becomes a ``crsp_t`` on ``o_meg_rsp`` with ``dst`` set to ``mesh`` 0, ``cluster``
+0 and the packet's ``id``, and ``ack``, ``slot``, ``gen``, ``epoch``, ``data``, ``poison`` and ``err``
+copied. The thread drops a response whose slot, generation or epoch no longer matches and
+counts it. A good ``PKT_LINE_ACK`` raises ``o_be_ack_valid`` for one cycle with its ``id`` and
+``err``. The response checker waits only for ``i_meg_rsp_ready``, never for the request network.
+
+Drop pulse
+----------
+
+``o_err_drop`` is high for one cycle for each dropped packet, one cycle after the drop. When
+both checkers drop in the same cycle, one pulse is held for the next cycle, and the request
+checker drops nothing while a pulse is held. Requests answered with an error response without
+a fault in the packet are not counted.
+
+Reset
+-----
+
+While ``i_rst_n`` is low, the ready outputs are low. From the second cycle of reset every valid
+output, ``o_ej_credit`` and ``o_err_drop`` are low and every buffer is empty. After
+reset the interface holds ``MESH_VC_DEPTH`` injection credits per VC. Packets that were inside
+the interface are lost, and their requesters' timeouts cover them.
+
+Latency
+-------
+
+Measured by ``make test-meshif`` with idle, always-ready ports, from the cycle in which the
+input is taken to the cycle in which the output is valid:
+
+============================================= ======
+Path                                          Cycles
+============================================= ======
+``i_meg_req`` to ``o_inj_flit``               2
+``i_ej_flit`` (request) to ``o_min_req``      2
+``i_ej_flit`` (response) to ``o_meg_rsp``     2
+``i_min_rsp`` to ``o_inj_flit``               2
+============================================= ======
+
+Synthesis
+---------
+
+``make synth-unit UNIT=alp_mesh_if`` synthesizes the interface on its own with the full
+configuration and meets the 2.5 ns clock:
+
+==================================== ==========
+Result                               Value
+==================================== ==========
+Cells                                17,258
+Registers                            4,412
+Area                                 2,504.6 um²
+Worst slack, unbuffered wide nets    139 ps
+Spare time by the layout estimate    15 ps
+==================================== ==========
+
+The copy of ``i_mem_size`` is registered inside the interface to keep the offset check off the
+port's input budget. It follows a change one cycle late, which is harmless because
+``MEM_SIZE`` changes only with a defect map, and a new map moves every offset anyway.
+
+Assertions
+----------
+
+Concurrent assertions check that the router never overruns an ejection buffer, that no flit
+is injected without a credit and no credit exceeds ``MESH_VC_DEPTH``, that only the line write
+source sends on VC 0 while its packet is open, that the table never exceeds eight entries nor
+frees an entry it does not hold, that every slice answer finds room, that held outputs stay
+stable, and that the block engine never reports more dones than heads it was given. Each
+checker has a cover point for every drop reason, for refused requests and for a full table.
+
+Verification
+------------
+
+``make test-meshif`` runs ``dv/units/mesh_if/alp_mesh_if_tb.sv`` on the full and the reduced
+build with seeds 3 and 11. The testbench models the router's local port (its injection
+buffers drain at random and return a credit per flit, and it ejects only on credits), the
+cache switch ports with random ready, a home slice that answers in random order after 1 to
+30 cycles, and the block engine with random ready and done delays. Expected packets are built
+from the bit positions of the packet format, not from the RTL's structs, and the expected home
+slice from the placement table. Drops are compared with the count of ``o_err_drop`` pulses at
+the end of every phase.
+
+=================== =========================================================================
+Phase               Checks
+=================== =========================================================================
+Latency             One item at a time on each path
+Full credits        With no credit returned, exactly ``MESH_VC_DEPTH`` flits leave on VC 0
+                    and on VC 1
+Random              600 mixed packets in both directions, every case of the tables above
+Each fault          Every fault on both networks, flits without a head, wrong lengths and
+                    every refused request
+Full table          Slices hold their answers: exactly eight requests reach them, and
+                    responses and acknowledgments are still delivered
+Backpressure        Slow ready on every port and slow credit return
+Reset in traffic    Three resets in the middle of random traffic, the reset outputs, then
+                    full credits again
+=================== =========================================================================
+
+The testbench counts every case itself and fails unless each one was reached. Its four runs
+are also part of ``make coverage``. Built that way and reported on their own, they reach every
+line and branch of the five files and all 16 cover points. The whole ``make coverage`` target
+has not been run with them. No formal proof of the interface has been run.
+
+Known limitations
+-----------------
+
+- A request that waits for a VC 0 credit blocks a later request for VC 1 in the egress queue.
+- A request at the head of the ingress queue whose slice is busy holds back requests to other
+  slices.
+- One line write buffer serves the interface, so back-to-back incoming line writes arrive at
+  about half the link rate.

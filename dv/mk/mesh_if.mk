@@ -1,0 +1,28 @@
+MESH_IF_BUILD := $(BUILD)/mesh_if
+MESH_IF_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "-O0" --x-assign unique --x-initial unique
+MESH_IF_CONFIGS := full reduced
+MESH_IF_SEEDS := 3 11
+
+MESH_IF_RTL := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv \
+  $(filter rtl/mesh/alp_mesh_if%,$(shell cat rtl/mesh/alp_mesh.f))
+MESH_IF_TB := dv/units/mesh_if/alp_mesh_if_tb.sv
+
+.PHONY: test-meshif
+
+$(MESH_IF_BUILD)/%/Valp_mesh_if_tb: $(MESH_IF_TB) $(MESH_IF_RTL) rtl/pkg/alp_pkg.sv rtl/pkg/alp_cfg_%_pkg.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(MESH_IF_VFLAGS) --top-module alp_mesh_if_tb --Mdir $(@D) \
+	  rtl/pkg/alp_cfg_$*_pkg.sv rtl/pkg/alp_pkg.sv $(MESH_IF_RTL) $< > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+test-meshif: $(foreach c,$(MESH_IF_CONFIGS),$(MESH_IF_BUILD)/$(c)/Valp_mesh_if_tb)
+	@for c in $(MESH_IF_CONFIGS); do for s in $(MESH_IF_SEEDS); do \
+	  echo "mesh_if, $$c build, seed $$s:"; \
+	  $(MESH_IF_BUILD)/$$c/Valp_mesh_if_tb +verilator+seed+$$s > $(MESH_IF_BUILD)/$$c/run_$$s.log 2>&1 || true; \
+	  grep -E "ERROR|PASS|FAIL|Assertion|failed" $(MESH_IF_BUILD)/$$c/run_$$s.log | head -20; \
+	  grep -q "^mesh_if: PASS" $(MESH_IF_BUILD)/$$c/run_$$s.log || exit 1; \
+	  ! grep -q "Assertion failed" $(MESH_IF_BUILD)/$$c/run_$$s.log || exit 1; \
+	done; done
+
+TEST_TARGETS += test-meshif

@@ -1,0 +1,352 @@
+module alp_mesh_if
+  import alp_pkg::*, alp_cfg_pkg::*;
+#(
+  parameter int unsigned MESH_X = 0,
+  parameter int unsigned MESH_Y = 0
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  input mem_size_t i_mem_size,
+  input subst_t    i_slice_subst,
+
+  // router local port
+  output logic               o_inj_valid,
+  output flit_t              o_inj_flit,
+  input  logic [NUM_VCS-1:0] i_inj_credit,
+  input  logic               i_ej_valid,
+  input  flit_t              i_ej_flit,
+  output logic [NUM_VCS-1:0] o_ej_credit,
+
+  // cache switch mesh egress: this cluster's requests to other clusters
+  input  logic  i_meg_req_valid,
+  input  creq_t i_meg_req,
+  output logic  o_meg_req_ready,
+  output logic  o_meg_rsp_valid,
+  output crsp_t o_meg_rsp,
+  input  logic  i_meg_rsp_ready,
+
+  // cache switch mesh ingress: other clusters' requests to this one
+  output logic  o_min_req_valid,
+  output creq_t o_min_req,
+  output tgt_t  o_min_req_tgt,
+  input  logic  i_min_req_ready,
+  input  logic  i_min_rsp_valid,
+  input  crsp_t i_min_rsp,
+  output logic  o_min_rsp_ready,
+
+  // block engine: outgoing line writes and their acknowledgments
+  input  logic              i_be_tx_valid,
+  input  flit_t             i_be_tx_flit,
+  output logic              o_be_tx_ready,
+  output logic              o_be_ack_valid,
+  output logic [TID_W-1:0]  o_be_ack_id,
+  output logic              o_be_ack_err,
+
+  // block engine: incoming line writes, and one done per accepted head in order
+  output logic  o_be_rx_valid,
+  output flit_t o_be_rx_flit,
+  input  logic  i_be_rx_ready,
+  input  logic  i_be_rx_done_valid,
+  input  logic  i_be_rx_done_err,
+
+  // one packet dropped in this cycle
+  output logic o_err_drop
+);
+
+  localparam logic [CLUSTER_W-1:0] CLUSTER_ID = CLUSTER_W'(MESH_Y * 4 + MESH_X);
+  localparam int unsigned TABLE_ENTRIES = 8;
+  localparam int unsigned EGRESS_DEPTH = 2;
+  localparam int unsigned LINE_ACKS = 4;
+
+  // injection sources, in arbitration order
+  localparam int unsigned SRC_REQ = 0;
+  localparam int unsigned SRC_LINE = 1;
+  localparam int unsigned SRC_RSP = 2;
+  localparam int unsigned SRC_ANS = 3;
+  localparam int unsigned SRC_ACK = 4;
+  localparam int unsigned SOURCES = 5;
+
+  logic [NUM_VCS-1:0] ej_valid;
+  flit_t [NUM_VCS-1:0] ej_flit;
+  logic [NUM_VCS-1:0] ej_pop;
+  logic [NUM_VCS-1:0] ej_room;
+  logic [NUM_VCS-1:0] ej_credit_r;
+
+  logic [SOURCES-1:0] src_valid;
+  flit_t [SOURCES-1:0] src_flit;
+  logic [SOURCES-1:0] src_take;
+
+  logic egress_room;
+  logic rsp_room;
+  crsp_t rsp_head;
+
+  logic line_store;
+  logic line_commit;
+  logic line_abort;
+  flit_t line_flit;
+  logic line_free;
+
+  logic req_drop;
+  logic rsp_drop;
+  logic drop_held_r;
+  logic err_drop_r;
+
+  // the space field is always SPACE_REMOTE here
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic flit_t request_flit(creq_t r);
+    pkt_req_t p;
+    p = '0;
+    p.head.kind = PKT_REQ;
+    p.head.dst = r.addr[CLUSTER_LSB+:CLUSTER_W];
+    p.head.src = CLUSTER_ID;
+    p.head.id = r.src.id;
+    p.head.slot = r.slot;
+    p.head.gen = r.gen;
+    p.head.epoch = r.epoch;
+    p.op = r.op;
+    p.amo = r.amo;
+    p.size = r.size;
+    p.addr = r.addr[REMOTE_ADDR_W-1:0];
+    p.wpoison = r.wpoison;
+    p.wdata = r.wdata;
+    p.head.ret_par = pkt_ret_parity(p.head);
+    p.head.hdr_par = pkt_hdr_parity(p);
+    return '{
+        head: 1'b1,
+        tail: 1'b1,
+        vc: VC_REQ0 | VC_W'(r.src.id[0]),
+        poison: '0,
+        data: p
+    };
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic flit_t response_flit(crsp_t r);
+    pkt_rsp_t p;
+    p = '0;
+    p.head.kind = PKT_RSP;
+    p.head.dst = r.dst.cluster;
+    p.head.src = r.dst.cluster;
+    p.head.id = r.dst.id;
+    p.head.slot = r.slot;
+    p.head.gen = r.gen;
+    p.head.epoch = r.epoch;
+    p.ack = r.ack;
+    p.poison = r.poison;
+    p.err = r.err;
+    p.data = r.data;
+    p.head.ret_par = pkt_ret_parity(p.head);
+    p.head.hdr_par = pkt_hdr_parity(p);
+    return '{
+        head: 1'b1,
+        tail: 1'b1,
+        vc: VC_RSP0 | VC_W'(r.dst.id[0]),
+        poison: '0,
+        data: p
+    };
+  endfunction
+
+  // the engine leaves src and both parities of its line head to the interface
+  function automatic flit_t line_flit_out(flit_t f);
+    flit_t o;
+    pkt_line_t p;
+    o = f;
+    o.vc = VC_REQ0;
+    if (f.head) begin
+      p = f.data;
+      p.head.undeliv = 1'b0;
+      p.head.src = CLUSTER_ID;
+      p.head.ret_par = pkt_ret_parity(p.head);
+      p.head.hdr_par = pkt_hdr_parity(p);
+      o.data = p;
+    end
+    return o;
+  endfunction
+
+  // ejection buffers, one credit back per flit that leaves
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_eject
+    // verilator lint_off PINCONNECTEMPTY
+    alp_fifo #(
+      .WIDTH($bits(flit_t)),
+      .DEPTH(MESH_VC_DEPTH)
+    ) u_buffer (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_ej_valid && (i_ej_flit.vc == VC_W'(v))),
+      .o_ready(ej_room[v]),
+      .i_data(i_ej_flit),
+      .o_valid(ej_valid[v]),
+      .i_ready(ej_pop[v]),
+      .o_data(ej_flit[v]),
+      .o_count()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ej_credit_r <= '0;
+    end else begin
+      ej_credit_r <= ej_pop;
+    end
+  end
+
+  assign o_ej_credit = ej_credit_r;
+
+  // request network: requests to this cluster and incoming line writes
+  alp_mesh_if_rx_req #(
+    .CLUSTER_ID(CLUSTER_ID),
+    .TABLE_ENTRIES(TABLE_ENTRIES)
+  ) u_rx_req (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_mem_size(i_mem_size),
+    .i_slice_subst(i_slice_subst),
+    .i_valid(ej_valid[1:0]),
+    .i_flit(ej_flit[1:0]),
+    .o_pop(ej_pop[1:0]),
+    .o_min_req_valid(o_min_req_valid),
+    .o_min_req(o_min_req),
+    .o_min_req_tgt(o_min_req_tgt),
+    .i_min_req_ready(i_min_req_ready),
+    .i_table_free(src_take[SRC_RSP]),
+    .o_ans_valid(src_valid[SRC_ANS]),
+    .o_ans_flit(src_flit[SRC_ANS]),
+    .i_ans_take(src_take[SRC_ANS]),
+    .o_line_store(line_store),
+    .o_line_commit(line_commit),
+    .o_line_abort(line_abort),
+    .o_line_flit(line_flit),
+    .i_line_free(line_free),
+    .i_drop_ok(!drop_held_r),
+    .o_drop(req_drop)
+  );
+
+  alp_mesh_if_line #(
+    .ACK_DEPTH(LINE_ACKS)
+  ) u_line (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_store(line_store),
+    .i_flit(line_flit),
+    .i_commit(line_commit),
+    .i_abort(line_abort),
+    .o_free(line_free),
+    .o_be_rx_valid(o_be_rx_valid),
+    .o_be_rx_flit(o_be_rx_flit),
+    .i_be_rx_ready(i_be_rx_ready),
+    .i_be_rx_done_valid(i_be_rx_done_valid),
+    .i_be_rx_done_err(i_be_rx_done_err),
+    .o_ack_valid(src_valid[SRC_ACK]),
+    .o_ack_flit(src_flit[SRC_ACK]),
+    .i_ack_take(src_take[SRC_ACK])
+  );
+
+  // response network: answers to this cluster's threads and block engine
+  alp_mesh_if_rx_rsp #(
+    .CLUSTER_ID(CLUSTER_ID)
+  ) u_rx_rsp (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(ej_valid[3:2]),
+    .i_flit(ej_flit[3:2]),
+    .o_pop(ej_pop[3:2]),
+    .o_meg_rsp_valid(o_meg_rsp_valid),
+    .o_meg_rsp(o_meg_rsp),
+    .i_meg_rsp_ready(i_meg_rsp_ready),
+    .o_be_ack_valid(o_be_ack_valid),
+    .o_be_ack_id(o_be_ack_id),
+    .o_be_ack_err(o_be_ack_err),
+    .o_drop(rsp_drop)
+  );
+
+  // Both networks share one drop pulse. A request drop waits while a pulse is held.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_held_r <= 1'b0;
+      err_drop_r <= 1'b0;
+    end else begin
+      err_drop_r <= req_drop || rsp_drop || drop_held_r;
+      drop_held_r <= drop_held_r ? rsp_drop : (req_drop && rsp_drop);
+    end
+  end
+
+  assign o_err_drop = err_drop_r;
+
+  // egress requests
+  // verilator lint_off PINCONNECTEMPTY
+  alp_fifo #(
+    .WIDTH($bits(flit_t)),
+    .DEPTH(EGRESS_DEPTH)
+  ) u_egress (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_meg_req_valid && o_meg_req_ready),
+    .o_ready(egress_room),
+    .i_data(request_flit(i_meg_req)),
+    .o_valid(src_valid[SRC_REQ]),
+    .i_ready(src_take[SRC_REQ]),
+    .o_data(src_flit[SRC_REQ]),
+    .o_count()
+  );
+
+  // The table bounds the slice responses, so this queue never refuses one.
+  alp_fifo #(
+    .WIDTH($bits(crsp_t)),
+    .DEPTH(TABLE_ENTRIES)
+  ) u_response (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_min_rsp_valid && o_min_rsp_ready),
+    .o_ready(rsp_room),
+    .i_data(i_min_rsp),
+    .o_valid(src_valid[SRC_RSP]),
+    .i_ready(src_take[SRC_RSP]),
+    .o_data(rsp_head),
+    .o_count()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign o_meg_req_ready = egress_room && i_rst_n;
+  assign o_min_rsp_ready = rsp_room && i_rst_n;
+  assign src_flit[SRC_RSP] = response_flit(rsp_head);
+
+  assign src_valid[SRC_LINE] = i_be_tx_valid;
+  assign src_flit[SRC_LINE] = line_flit_out(i_be_tx_flit);
+  assign o_be_tx_ready = src_take[SRC_LINE];
+
+  alp_mesh_if_inject #(
+    .SOURCES(SOURCES),
+    .LINE_SOURCE(SRC_LINE),
+    .SHARE_SOURCE(SRC_REQ)
+  ) u_inject (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(src_valid),
+    .i_flit(src_flit),
+    .o_take(src_take),
+    .o_inj_valid(o_inj_valid),
+    .o_inj_flit(o_inj_flit),
+    .i_inj_credit(i_inj_credit)
+  );
+
+  a_ej_no_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ej_valid |-> ej_room[i_ej_flit.vc]);
+  a_ej_credit_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ej_pop & ~ej_valid) == '0);
+  a_min_rsp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_min_rsp_valid |-> o_min_rsp_ready);
+  a_min_rsp_mesh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_min_rsp_valid |-> i_min_rsp.dst.mesh);
+  a_meg_req_remote :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_meg_req_valid |-> i_meg_req.space == SPACE_REMOTE);
+  a_drop_held_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_held_r |-> !req_drop);
+  a_be_tx_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_be_tx_ready |-> i_be_tx_valid);
+  a_inj_idle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_inj_valid);
+
+endmodule
