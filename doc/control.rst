@@ -42,7 +42,8 @@ Output            Behavior
                   stopped and whose quad is enabled
 ``o_stop``        One-cycle pulse per thread on a RUN_STOP write, the thread completes the stop
 ``o_msip``        MSIP, set by MSIP_SET and cleared by MSIP_CLEAR
-``o_tick``        One pulse every TICK_PERIOD cycles, none while TICK_PERIOD is 0
+``o_tick``        One pulse every TICK_PERIOD cycles. A write of 0 is refused, so the tick
+                  never stops and no remote access or line write waits forever
 ``o_boot_pc``     BOOT_PC, reset 0x8000_0000
 ================  ===========================================================================
 
@@ -58,6 +59,17 @@ Defect maps
 The absent units' bits are forced to 1 on reset and on every write. MEM_SIZE and the slice
 substitution table are registered from the two maps, so they follow a map write by one cycle.
 
+Block engine
+------------
+
+A write of BLK_CMD_HI passes ``{BLK_CMD_HI, BLK_CMD_LO}`` to the engine on ``o_block_cmd_valid``
+and ``o_block_cmd`` in the cycle of its grant, unless it is refused. The control block counts
+the commands that it has passed on and that ``i_block_done`` has not yet completed, and refuses a
+command while that count is four, so the engine's queue never overflows. It also refuses the
+reserved kind and a local block at or above MEM_SIZE. Tags, BLK_DONE and BLK_ERROR are kept here,
+the tag of each completion being the oldest open one. The command format and the status rules
+are given in the block engine chapter.
+
 Errors and interrupts
 ---------------------
 
@@ -67,12 +79,15 @@ from several slices are all counted.
 ================  ===========================================================================
 Counter           Sources
 ================  ===========================================================================
-ERR_CORRECTED     Slices, I-caches and the memory window
-ERR_UNCORRECTED   Slices, I-caches and the memory window (poison read back is not counted)
+ERR_CORRECTED     Slices, I-caches, the memory window and the block engine's decoders
+ERR_UNCORRECTED   The same (poison read back is not counted)
 ERR_TAG           Slice tag parity and I-cache parity
-ERR_MESH          Mesh packets dropped (mesh interface, not yet built)
-ERR_AXI           AXI error responses (block engine, not yet built)
-ERR_ACCESS        Error responses of the control block itself
+ERR_MESH          Packets dropped by the mesh interface, stale responses dropped by threads,
+                  and failed line writes of the block engine
+ERR_AXI           Block engine bursts answered with SLVERR or DECERR, one per burst
+ERR_ACCESS        Error responses of the control block itself, including refused block
+                  commands and TICK_PERIOD writes of 0, and stale scratchpad accesses that a
+                  slice answers with an error (``i_err_stale``, one pulse per access)
 ================  ===========================================================================
 
 ``o_irq`` is a register that holds the OR of IRQ_STATUS and IRQ_ENABLE.
@@ -145,9 +160,12 @@ Verification
 control block, the memory switch and the banks, with a thread port driver and a run-control
 model, and checks every register, the start, stop and preset rules, defect map refusal and
 MEM_SIZE, the substitution table against an independent function, counters, interrupts and the
-tick, the error-response rules, window byte merges and ECC cases against an independent encoder,
-and both resets in mid-traffic followed by an access in the first cycle after the reset, then
-each reset in each of the first eight cycles of a window access.
+tick with the refusal of a period of 0, the block command queue (commands passed on, a full
+queue, the reserved kind and a block beyond MEM_SIZE refused from the host and from a thread,
+tags, BLK_DONE and BLK_ERROR), the stale-access and block-engine ECC inputs, the error-response
+rules, window byte merges and ECC cases against an independent encoder, and both resets in
+mid-traffic followed by an access in the first cycle after the reset, then each reset in each of
+the first eight cycles of a window access.
 ``dv/units/ctrl/alp_axi_iso_tb.sv`` drives the master stage with a block engine model and a
 fabric memory model that checks burst framing and at times waits for write data before it takes
 an address. It resets each side alone in mid-burst, and resets the cluster while the fabric holds

@@ -76,6 +76,11 @@
 #define ALP_REG_ERR_MESH        0x08C
 #define ALP_REG_ERR_AXI         0x090
 #define ALP_REG_ERR_ACCESS      0x094
+#define ALP_REG_BLK_CMD_LO      0x0A0
+#define ALP_REG_BLK_CMD_HI      0x0A4
+#define ALP_REG_BLK_STATUS      0x0A8
+#define ALP_REG_BLK_DONE        0x0AC
+#define ALP_REG_BLK_ERROR       0x0B0
 #define ALP_REG_MAILBOX(t)      (0x100 + 4 * (t))
 #define ALP_NUM_MAILBOXES       32
 
@@ -99,6 +104,26 @@
 
 #define ALP_BAR_PRESET_MASK     0xFF
 #define ALP_TICK_PERIOD_RESET   4096
+
+/* block engine: a write of BLK_CMD_HI queues the command {BLK_CMD_HI, BLK_CMD_LO} */
+#define ALP_BLK_BANK_TO_AXI     0
+#define ALP_BLK_AXI_TO_BANK     1
+#define ALP_BLK_BANK_TO_REMOTE  2
+#define ALP_BLK_BYTES           1024
+#define ALP_BLK_QUEUE_DEPTH     4
+#define ALP_BLK_KIND_SHIFT      30
+#define ALP_BLK_LOCAL_SHIFT     16
+#define ALP_BLK_LOCAL_MASK      0x7FF
+#define ALP_BLK_FAR_HI_MASK     0xFFFF
+/* far: the AXI4 byte address, or the destination as a remote address (cluster and offset) */
+#define ALP_BLK_CMD_LO(far)     ((far) & 0xFFFFFC00)
+#define ALP_BLK_CMD_HI(kind, local_offset, far_hi) \
+  (((kind) << ALP_BLK_KIND_SHIFT) | ((((local_offset) >> 10) & ALP_BLK_LOCAL_MASK) << ALP_BLK_LOCAL_SHIFT) | \
+   ((far_hi) & ALP_BLK_FAR_HI_MASK))
+#define ALP_BLK_STATUS_TAG(s)   ((s) & 0xF)
+#define ALP_BLK_STATUS_QUEUED(s) (((s) >> 4) & 0x7)
+#define ALP_BLK_STATUS_BUSY     0x100
+#define ALP_BLK_TAG_BIT(tag)    (1 << ((tag) & 0xF))
 
 #define ALP_IRQ_UNCORRECTED     0x1
 #define ALP_IRQ_MESH_DROP       0x2

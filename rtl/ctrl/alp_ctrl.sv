@@ -67,11 +67,18 @@ module alp_ctrl
   input  logic [ERR_SOURCES-1:0] i_err_corrected,
   input  logic [ERR_SOURCES-1:0] i_err_uncorrected,
   input  logic [ERR_SOURCES-1:0] i_err_tag,
-  input  logic                   i_err_mesh,
+  input  logic [MESH_ERR_SOURCES-1:0] i_err_mesh,
   input  logic                   i_err_axi,
-  input  logic                   i_block_done,
-  input  logic                   i_block_err,
-  output logic                   o_irq
+  input  logic [ NUM_SLICES-1:0] i_err_stale,
+  output logic                   o_irq,
+
+  // block engine
+  output logic                  o_block_cmd_valid,
+  output logic [          63:0] o_block_cmd,
+  input  logic                  i_block_done,
+  input  logic                  i_block_err,
+  input  logic [BEAT_WORDS-1:0] i_block_err_corrected,
+  input  logic [BEAT_WORDS-1:0] i_block_err_uncorrected
 );
 
   localparam int unsigned NUM_PORTS = 3;
@@ -392,7 +399,7 @@ module alp_ctrl
 
   // register file
   alp_ctrl_regs #(
-    .ERR_SOURCES(ERR_SOURCES + 1)
+    .ERR_SOURCES(ERR_SOURCES + 1 + BEAT_WORDS)
   ) u_regs (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -420,15 +427,18 @@ module alp_ctrl
     .o_slice_subst(o_slice_subst),
     .i_mem_ready(i_mem_ready),
     .i_block_idle(i_block_idle),
-    .i_err_corrected({win_err_corrected, i_err_corrected}),
-    .i_err_uncorrected({win_err_uncorrected, i_err_uncorrected}),
-    .i_err_tag({1'b0, i_err_tag}),
+    .i_err_corrected({i_block_err_corrected, win_err_corrected, i_err_corrected}),
+    .i_err_uncorrected({i_block_err_uncorrected, win_err_uncorrected, i_err_uncorrected}),
+    .i_err_tag({(BEAT_WORDS + 1)'(0), i_err_tag}),
     .i_err_mesh(i_err_mesh),
     .i_err_axi(i_err_axi),
     .i_err_access(access_err),
+    .i_err_stale(i_err_stale),
+    .o_irq(o_irq),
+    .o_block_cmd_valid(o_block_cmd_valid),
+    .o_block_cmd(o_block_cmd),
     .i_block_done(i_block_done),
-    .i_block_err(i_block_err),
-    .o_irq(o_irq)
+    .i_block_err(i_block_err)
   );
 
   assign o_mem_size = mem_size;

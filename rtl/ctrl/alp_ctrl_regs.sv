@@ -43,12 +43,17 @@ module alp_ctrl_regs
   input  logic [ERR_SOURCES-1:0] i_err_corrected,
   input  logic [ERR_SOURCES-1:0] i_err_uncorrected,
   input  logic [ERR_SOURCES-1:0] i_err_tag,
-  input  logic                   i_err_mesh,
+  input  logic [MESH_ERR_SOURCES-1:0] i_err_mesh,
   input  logic                   i_err_axi,
   input  logic [            2:0] i_err_access,
-  input  logic                   i_block_done,
-  input  logic                   i_block_err,
-  output logic                   o_irq
+  input  logic [ NUM_SLICES-1:0] i_err_stale,
+  output logic                   o_irq,
+
+  // block engine commands and completions
+  output logic        o_block_cmd_valid,
+  output logic [63:0] o_block_cmd,
+  input  logic        i_block_done,
+  input  logic        i_block_err
 );
 
   localparam int unsigned NUM_COUNTERS = 6;
@@ -58,7 +63,7 @@ module alp_ctrl_regs
   localparam int unsigned CNT_MESH = 3;
   localparam int unsigned CNT_AXI = 4;
   localparam int unsigned CNT_ACCESS = 5;
-  localparam int unsigned INC_W = $clog2(ERR_SOURCES + 5);
+  localparam int unsigned INC_W = $clog2(ERR_SOURCES + NUM_SLICES + 6);
   localparam int unsigned NUM_MAILBOXES = 32;
   localparam int unsigned IRQ_BITS = 4;
   localparam int unsigned IRQ_UNCORRECTED = 0;
@@ -71,6 +76,8 @@ module alp_ctrl_regs
   localparam int unsigned BANK_BYTES_LOG2 = $clog2(BANK_BYTES);
   localparam logic [MAX_BANKS-1:0] BANKS_ABSENT = ~MAX_BANKS'((1 << NUM_BANKS) - 1);
   localparam logic [MAX_QUADS-1:0] QUADS_ABSENT = ~MAX_QUADS'((1 << NUM_QUADS) - 1);
+  localparam int unsigned BLK_TAGS = 1 << BLK_TAG_W;
+  localparam int unsigned BLK_COUNT_W = $clog2(BLK_QUEUE_DEPTH + 1);
 
   logic [31:0] boot_pc_r;
   logic [NUM_THREADS-1:0] msip_r;
@@ -83,7 +90,8 @@ module alp_ctrl_regs
   logic [IRQ_BITS-1:0] irq_enable_r;
   logic [IRQ_BITS-1:0] irq_status_r;
   logic irq_r;
-  logic [NUM_COUNTERS-1:0][31:0] counter_r;
+  // public so that a testbench can start a counter just below the top
+  logic [NUM_COUNTERS-1:0][31:0] counter_r  /* verilator public_flat_rw */;
   logic [NUM_MAILBOXES-1:0][31:0] mailbox_r;
   logic [NUM_THREADS-1:0] start_r;
   logic [NUM_THREADS-1:0] stop_r;
@@ -92,10 +100,22 @@ module alp_ctrl_regs
   logic [MBAR_W-1:0] preset_r;
   mem_size_t mem_size_r;
   subst_t subst_r;
+  logic [31:0] blk_cmd_lo_r;
+  logic [31:0] blk_cmd_hi_r;
+  logic [BLK_COUNT_W-1:0] blk_count_r;
+  logic [BLK_TAG_W-1:0] blk_tag_r;
+  logic [BLK_TAG_W-1:0] blk_done_tag_r;
+  logic [BLK_TAGS-1:0] blk_done_r;
+  logic [BLK_TAGS-1:0] blk_error_r;
 
   logic wr;
   logic all_stopped;
   logic defect_refused;
+  logic tick_refused;
+  logic blk_write;
+  logic blk_refused;
+  logic blk_accept;
+  blk_cmd_t blk_cmd;
   logic is_mailbox;
   logic [4:0] mailbox_idx;
   logic [NUM_THREADS-1:0] thread_enable;
@@ -108,6 +128,18 @@ module alp_ctrl_regs
   assign all_stopped = (&i_stopped) && i_block_idle;
   assign defect_refused = wr && !all_stopped
                           && (i_acc_addr == REG_BANK_DEFECT || i_acc_addr == REG_QUAD_DEFECT);
+
+  // a period of zero would stop every remote and line-write timeout, so it is refused
+  assign tick_refused = wr && (i_acc_addr == REG_TICK_PERIOD) && (i_acc_wdata == '0);
+
+  // a command is refused when the queue is full, its kind is reserved or its local block
+  // lies at or above MEM_SIZE
+  assign blk_cmd = blk_cmd_t'({i_acc_wdata, blk_cmd_lo_r});
+  assign blk_write = wr && (i_acc_addr == REG_BLK_CMD_HI);
+  assign blk_refused = blk_write && ((blk_count_r == BLK_COUNT_W'(BLK_QUEUE_DEPTH))
+                                     || (blk_cmd.kind == BLK_KIND_RESERVED)
+                                     || ({1'b0, blk_cmd.local_block, BLK_BYTES_LOG2'(0)} >= mem_size_r));
+  assign blk_accept = blk_write && !blk_refused;
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_enable
     assign thread_enable[t] = !quad_defect_r[t/THREADS_PER_QUAD];
@@ -131,6 +163,8 @@ module alp_ctrl_regs
       bar_scope_r <= '0;
       tick_period_r <= TICK_PERIOD_RESET;
       irq_enable_r <= '0;
+      blk_cmd_lo_r <= '0;
+      blk_cmd_hi_r <= '0;
       mailbox_r <= '0;
       start_r <= '0;
       stop_r <= '0;
@@ -165,7 +199,17 @@ module alp_ctrl_regs
             join_r <= 1'b1;
             preset_r <= i_acc_wdata[MBAR_W-1:0];
           end
-          REG_TICK_PERIOD: tick_period_r <= i_acc_wdata;
+          REG_TICK_PERIOD: begin
+            if (!tick_refused) begin
+              tick_period_r <= i_acc_wdata;
+            end
+          end
+          REG_BLK_CMD_LO: blk_cmd_lo_r <= i_acc_wdata;
+          REG_BLK_CMD_HI: begin
+            if (!blk_refused) begin
+              blk_cmd_hi_r <= i_acc_wdata;
+            end
+          end
           REG_IRQ_ENABLE: irq_enable_r <= i_acc_wdata[IRQ_BITS-1:0];
           default: begin
             if (is_mailbox) begin
@@ -177,7 +221,33 @@ module alp_ctrl_regs
     end
   end
 
-  assign o_acc_err = defect_refused;
+  assign o_acc_err = defect_refused || tick_refused || blk_refused;
+
+  // block command queue, per-command status by tag
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_count_r <= '0;
+      blk_tag_r <= '0;
+      blk_done_tag_r <= '0;
+      blk_done_r <= '0;
+      blk_error_r <= '0;
+    end else begin
+      blk_count_r <= blk_count_r + BLK_COUNT_W'(blk_accept) - BLK_COUNT_W'(i_block_done);
+      if (blk_accept) begin
+        blk_tag_r <= blk_tag_r + 1'b1;
+        blk_done_r[blk_tag_r] <= 1'b0;
+        blk_error_r[blk_tag_r] <= 1'b0;
+      end
+      if (i_block_done) begin
+        blk_done_tag_r <= blk_done_tag_r + 1'b1;
+        blk_done_r[blk_done_tag_r] <= 1'b1;
+        blk_error_r[blk_done_tag_r] <= i_block_err;
+      end
+    end
+  end
+
+  assign o_block_cmd_valid = blk_accept;
+  assign o_block_cmd = blk_cmd;
 
   // register reads
   always_comb begin
@@ -209,6 +279,15 @@ module alp_ctrl_regs
       REG_ERR_MESH: o_acc_rdata = counter_r[CNT_MESH];
       REG_ERR_AXI: o_acc_rdata = counter_r[CNT_AXI];
       REG_ERR_ACCESS: o_acc_rdata = counter_r[CNT_ACCESS];
+      REG_BLK_CMD_LO: o_acc_rdata = blk_cmd_lo_r;
+      REG_BLK_CMD_HI: o_acc_rdata = blk_cmd_hi_r;
+      REG_BLK_STATUS: begin
+        o_acc_rdata[BLK_TAG_W-1:0] = blk_tag_r;
+        o_acc_rdata[BLK_TAG_W+:BLK_COUNT_W] = blk_count_r;
+        o_acc_rdata[8] = !i_block_idle;
+      end
+      REG_BLK_DONE: o_acc_rdata[BLK_TAGS-1:0] = blk_done_r;
+      REG_BLK_ERROR: o_acc_rdata[BLK_TAGS-1:0] = blk_error_r;
       default: begin
         if (is_mailbox) begin
           o_acc_rdata = mailbox_r[mailbox_idx];
@@ -224,9 +303,10 @@ module alp_ctrl_regs
   assign increment[CNT_CORRECTED] = INC_W'($countones(i_err_corrected));
   assign increment[CNT_UNCORRECTED] = INC_W'($countones(i_err_uncorrected));
   assign increment[CNT_TAG] = INC_W'($countones(i_err_tag));
-  assign increment[CNT_MESH] = INC_W'(i_err_mesh);
+  assign increment[CNT_MESH] = INC_W'($countones(i_err_mesh));
   assign increment[CNT_AXI] = INC_W'(i_err_axi);
-  assign increment[CNT_ACCESS] = INC_W'($countones({i_err_access, defect_refused}));
+  assign increment[CNT_ACCESS] = INC_W'($countones({i_err_stale, i_err_access, defect_refused,
+                                                     tick_refused, blk_refused}));
 
   assign counter_clear[CNT_CORRECTED] = wr && (i_acc_addr == REG_ERR_CORRECTED);
   assign counter_clear[CNT_UNCORRECTED] = wr && (i_acc_addr == REG_ERR_UNCORRECTED);
@@ -255,7 +335,7 @@ module alp_ctrl_regs
   logic [IRQ_BITS-1:0] irq_set;
 
   assign irq_set[IRQ_UNCORRECTED] = (increment[CNT_UNCORRECTED] != '0);
-  assign irq_set[IRQ_MESH] = i_err_mesh;
+  assign irq_set[IRQ_MESH] = |i_err_mesh;
   assign irq_set[IRQ_BLOCK_DONE] = i_block_done;
   assign irq_set[IRQ_BLOCK_ERR] = i_block_err;
 
@@ -276,9 +356,6 @@ module alp_ctrl_regs
   // remote-timeout tick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tick_count_r <= '0;
-      tick_r <= 1'b0;
-    end else if (tick_period_r == '0) begin
       tick_count_r <= '0;
       tick_r <= 1'b0;
     end else if ((tick_count_r + 1'b1) >= tick_period_r) begin
@@ -356,6 +433,14 @@ module alp_ctrl_regs
   ) && $stable(
       quad_defect_r
   ));
+  a_blk_queue_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    blk_count_r <= BLK_COUNT_W'(BLK_QUEUE_DEPTH));
+  a_blk_done_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_block_done |-> (blk_count_r != '0));
+  a_tick_period_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tick_period_r != '0);
   a_subst_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (slice_enable != '0) |-> slice_enable[subst[0]]);

@@ -24,7 +24,8 @@ module alp_slice
 
   output logic o_err_corrected,
   output logic o_err_uncorrected,
-  output logic o_err_tag
+  output logic o_err_tag,
+  output logic o_err_stale
 );
 
   localparam int unsigned CNT_W = 4;
@@ -1031,6 +1032,20 @@ module alp_slice
   assign o_err_corrected = err_corrected_r;
   assign o_err_uncorrected = err_uncorrected_r;
   assign o_err_tag = err_tag_r;
+
+  // stale scratchpad access, answered with an error in S2
+  logic err_stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_stale_r <= 1'b0;
+    end else begin
+      err_stale_r <= s2_live && s2_req && (s2_q.space == SPACE_SCRATCH)
+                     && (({1'b0, s2_q.addr[14:12]} + {1'b0, scratch_k}) < 4'(SLICE_WAYS));
+    end
+  end
+
+  assign o_err_stale = err_stale_r;
 
   // -------- assertions --------
 

@@ -126,11 +126,16 @@ module alp_ctrl_tb
   logic [ERR_SOURCES-1:0] err_corrected;
   logic [ERR_SOURCES-1:0] err_uncorrected;
   logic [ERR_SOURCES-1:0] err_tag;
-  logic err_mesh;
+  logic [MESH_ERR_SOURCES-1:0] err_mesh;
   logic err_axi;
   logic block_done;
   logic block_err;
   logic irq;
+  logic [NUM_SLICES-1:0] err_stale;
+  logic block_cmd_valid;
+  logic [63:0] block_cmd;
+  logic [BEAT_WORDS-1:0] block_corrected;
+  logic [BEAT_WORDS-1:0] block_uncorrected;
 
   alp_ctrl #(
     .ERR_SOURCES(ERR_SOURCES)
@@ -185,9 +190,14 @@ module alp_ctrl_tb
     .i_err_tag(err_tag),
     .i_err_mesh(err_mesh),
     .i_err_axi(err_axi),
+    .i_err_stale(err_stale),
+    .o_irq(irq),
+    .o_block_cmd_valid(block_cmd_valid),
+    .o_block_cmd(block_cmd),
     .i_block_done(block_done),
     .i_block_err(block_err),
-    .o_irq(irq)
+    .i_block_err_corrected(block_corrected),
+    .i_block_err_uncorrected(block_uncorrected)
   );
 
   logic [NUM_BANKS-1:0] bank_init_done;
@@ -439,6 +449,15 @@ module alp_ctrl_tb
   int start_pulses [NUM_THREADS];
   int preset_pulses[NUM_THREADS];
   int ticks;
+  int cmd_pulses;
+  logic [63:0] last_cmd;
+
+  always @(posedge clk) begin
+    if (rst_n && block_cmd_valid) begin
+      cmd_pulses <= cmd_pulses + 1;
+      last_cmd <= block_cmd;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -507,6 +526,10 @@ module alp_ctrl_tb
     err_axi = 0;
     block_done = 0;
     block_err = 0;
+    err_stale = '0;
+    block_corrected = '0;
+    block_uncorrected = '0;
+    cmd_pulses = 0;
     ticks = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       start_pulses[t]  = 0;

@@ -212,6 +212,7 @@ endtask
 
 task automatic case_counters();
   int ticks_before;
+  logic [1:0] resp;
   $display("counters, tick and interrupts");
   wr(22'(REG_ERR_CORRECTED), 0);
   wr(22'(REG_ERR_UNCORRECTED), 0);
@@ -244,6 +245,8 @@ task automatic case_counters();
   rd(22'(REG_ERR_AXI), 32'd1);
   wr(22'(REG_IRQ_ENABLE), 32'h4);
   check(!irq, "irq without status");
+  wr(22'(REG_BLK_CMD_LO), 32'h0);
+  wr(22'(REG_BLK_CMD_HI), 32'h4000_0000);
   @(negedge clk);
   block_done = 1'b1;
   @(negedge clk);
@@ -263,11 +266,111 @@ task automatic case_counters();
   repeat (200) @(negedge clk);
   check(ticks - ticks_before == 20, $sformatf(
         "%0d ticks in 200 cycles, expected 20", ticks - ticks_before));
-  wr(22'(REG_TICK_PERIOD), 32'd0);
+  wr(22'(REG_ERR_ACCESS), 32'h0);
+  lite_write(22'(REG_TICK_PERIOD), 32'd0, 4'hF, resp);
+  check(resp == SLVERR, "TICK_PERIOD 0 accepted");
+  rd(22'(REG_TICK_PERIOD), 32'd10);
+  rd(22'(REG_ERR_ACCESS), 32'd1);
   ticks_before = ticks;
   repeat (100) @(negedge clk);
-  check(ticks == ticks_before, "tick with period 0");
+  check(ticks - ticks_before == 10, "tick stopped by a refused period of 0");
   wr(22'(REG_TICK_PERIOD), 32'd4096);
+endtask
+
+// block command queue: accepted commands reach the engine, refused ones change nothing
+task automatic case_block();
+  logic [1:0] resp;
+  logic [31:0] status;
+  logic [3:0] tag;
+  logic [31:0] done_before;
+  int pulses;
+  $display("block engine registers");
+  wr(22'(REG_ERR_ACCESS), 32'h0);
+  wr(22'(REG_IRQ_STATUS), 32'hF);
+  lite_read(22'(REG_BLK_STATUS), status, resp);
+  check(status[6:4] == 3'd0 && status[8] == 1'b0, $sformatf("BLK_STATUS %h while idle", status));
+  tag = status[3:0];
+  pulses = cmd_pulses;
+  lite_read(22'(REG_BLK_DONE), done_before, resp);
+
+  // four commands fill the queue
+  for (int i = 0; i < 4; i++) begin
+    wr(22'(REG_BLK_CMD_LO), 32'h0001_0000 + 32'(i << 10));
+    wr(22'(REG_BLK_CMD_HI), 32'h4000_0000 | 32'(i << 16));
+    repeat (2) @(negedge clk);
+    check(cmd_pulses == pulses + i + 1, "accepted command not passed to the engine");
+    check(last_cmd == {32'h4000_0000 | 32'(i << 16), 32'h0001_0000 + 32'(i << 10)},
+          $sformatf("engine got command %h", last_cmd));
+  end
+  rd(22'(REG_BLK_STATUS), {23'd0, 1'b0, 1'b0, 3'd4, 4'(tag + 4'd4)});
+  rd(22'(REG_BLK_DONE), done_before & ~(32'hF << tag));
+  rd(22'(REG_BLK_CMD_HI), 32'h4003_0000);
+
+  // a fifth command, a reserved kind and a block beyond MEM_SIZE are refused
+  wr(22'(REG_BLK_CMD_LO), 32'h0);
+  lite_write(22'(REG_BLK_CMD_HI), 32'h4000_0000, 4'hF, resp);
+  check(resp == SLVERR, "fifth command accepted");
+  rd(22'(REG_BLK_CMD_HI), 32'h4003_0000);
+  thread_access(MOP_STORE, SIZE_W, 12'(REG_BLK_CMD_HI), 32'h4000_0000);
+  check(th_last.err && th_last.ack, "thread command into a full queue accepted");
+  repeat (2) @(negedge clk);
+  check(cmd_pulses == pulses + 4, "refused command passed to the engine");
+  @(negedge clk);
+  block_done = 1'b1;
+  block_err = 1'b0;
+  @(negedge clk);
+  block_done = 1'b1;
+  block_err = 1'b1;
+  @(negedge clk);
+  block_done = 1'b0;
+  block_err = 1'b0;
+  lite_write(22'(REG_BLK_CMD_HI), 32'hC000_0000, 4'hF, resp);
+  check(resp == SLVERR, "reserved kind accepted");
+  // with the top bank defective the last blocks lie beyond MEM_SIZE
+  wr(22'(REG_BANK_DEFECT), 32'h80);
+  lite_write(22'(REG_BLK_CMD_HI),
+             32'h4000_0000 | 32'(((NUM_BANKS - 1) * BANK_ROWS * 32) >> 10 << 16), 4'hF, resp);
+  check(resp == SLVERR, "block beyond MEM_SIZE accepted");
+  wr(22'(REG_BANK_DEFECT), 32'h0);
+  rd(22'(REG_ERR_ACCESS), 32'd4);
+  rd(22'(REG_BLK_STATUS), {23'd0, 1'b0, 1'b0, 3'd2, 4'(tag + 4'd4)});
+  rd(22'(REG_BLK_DONE), (done_before & ~(32'hF << tag)) | (32'(3) << tag));
+  rd(22'(REG_BLK_ERROR), 32'(2) << tag);
+  rd(22'(REG_IRQ_STATUS), 32'hC);
+
+  // completions of the last two, one more command reuses no tag early
+  @(negedge clk);
+  block_done = 1'b1;
+  repeat (2) @(negedge clk);
+  block_done = 1'b0;
+  rd(22'(REG_BLK_DONE), done_before | (32'(15) << tag));
+  rd(22'(REG_BLK_ERROR), 32'(2) << tag);
+  wr(22'(REG_BLK_CMD_HI), 32'h0000_0000);
+  rd(22'(REG_BLK_STATUS), {23'd0, 1'b0, 1'b0, 3'd1, 4'(tag + 4'd5)});
+  @(negedge clk);
+  block_done = 1'b1;
+  @(negedge clk);
+  block_done = 1'b0;
+  block_idle = 1'b0;
+  rd(22'(REG_BLK_STATUS), {23'd0, 1'b1, 1'b0, 3'd0, 4'(tag + 4'd5)});
+  block_idle = 1'b1;
+
+  // stale scratchpad accesses and the engine's ECC events reach their counters
+  wr(22'(REG_ERR_ACCESS), 32'h0);
+  wr(22'(REG_ERR_CORRECTED), 32'h0);
+  wr(22'(REG_ERR_UNCORRECTED), 32'h0);
+  @(negedge clk);
+  err_stale = '1;
+  block_corrected = 4'b1011;
+  block_uncorrected = 4'b0100;
+  @(negedge clk);
+  err_stale = '0;
+  block_corrected = '0;
+  block_uncorrected = '0;
+  rd(22'(REG_ERR_ACCESS), 32'(NUM_SLICES));
+  rd(22'(REG_ERR_CORRECTED), 32'd3);
+  rd(22'(REG_ERR_UNCORRECTED), 32'd1);
+  wr(22'(REG_IRQ_STATUS), 32'hF);
 endtask
 
 // the cluster resets under transfers in flight; the fabric side stays up
@@ -502,6 +605,7 @@ task automatic run_cases();
   case_ecc();
   case_run_control();
   case_counters();
+  case_block();
   case_fabric_reset();
   case_cluster_reset();
   case_reset_sweep();

@@ -1,0 +1,246 @@
+Block engine
+============
+
+The block engine moves 1 KB blocks between local memory and the AXI4 master port, and from
+local memory to the memory of another cluster as line writes over the mesh. It also writes the
+line writes that other clusters send to this one into the banks. Commands come from the control
+registers through a queue of four and complete in order. The engine is ``alp_block_engine`` in
+``rtl/block``, with the incoming line writes in ``alp_block_rx``. It reaches the banks as
+requester ``MREQ_BLOCK`` of the memory switch and the AXI4 port through ``alp_axi_iso_master``.
+
+Commands
+--------
+
+A command is 64 bits. Software writes the low word to ``BLK_CMD_LO`` and then the high word to
+``BLK_CMD_HI``, and the write of ``BLK_CMD_HI`` queues the command.
+
+=========== ================ =====================================================================
+Bits        Field            Meaning
+=========== ================ =====================================================================
+63:62       ``kind``         0 bank to AXI4, 1 AXI4 to bank, 2 bank to a remote cluster, 3 reserved
+61:59       ``zero``         Ignored
+58:48       ``local_block``  Local-memory offset bits 20:10 of the block in this cluster
+47:0        ``far_addr``     AXI4 byte address (kinds 0 and 1), or the destination in the form
+                             of a remote address (kind 2): cluster in bits 29:26, local offset of
+                             the destination cluster in bits 20:0. Bits 9:0 are ignored
+=========== ================ =====================================================================
+
+A command is refused when four commands are already accepted and not completed, when its kind
+is 3, or when its local block lies at or above ``MEM_SIZE``. A refused command changes no
+register, is answered with ``SLVERR`` (an error acknowledgment to a thread) and adds one to
+``ERR_ACCESS``. The destination of a remote move is checked by the destination cluster.
+
+Each accepted command takes the tag that ``BLK_STATUS[3:0]`` shows at the time of the write, and
+the tag then advances by one, modulo 16. Accepting a command clears the ``BLK_DONE`` and
+``BLK_ERROR`` bits of its tag, and its completion sets its ``BLK_DONE`` bit, its ``BLK_ERROR``
+bit if it failed, ``IRQ_STATUS`` bit 2, and bit 3 if it failed. The status of a command can
+therefore be read until 16 more commands have been accepted. ``BLK_CMD_LO`` is one register for
+every master, so only one master at a time may write commands.
+
+Moves
+-----
+
+The engine executes one command at a time. A move reads or writes the 32 rows of its local
+block through the memory switch, 32 bytes a request. Reads go into a buffer of eight rows and
+are decoded there. Up to eight row reads, or eight row writes, of the command are in flight,
+and the incoming line writes have their own ids.
+
+Toward AXI4 the block is four INCR bursts of 16 beats of 16 bytes (``AxSIZE`` 4), with IDs 0 to
+3 and addresses ``far_addr + 256 * id``. A 1 KB-aligned block never crosses a 4 KB boundary. All
+four addresses are issued as soon as the isolation stage takes them. Write data follows each
+burst's rows in address order. Read data may arrive in any order across IDs and may interleave,
+and each pair of beats becomes one row write. A move completes when every write response has
+arrived (bank to AXI4) or when every burst has ended and every row write has been acknowledged
+by its bank (AXI4 to bank).
+
+A remote move sends 16 line writes, one for each 64-byte line of the block, in line order.
+The head of line ``i`` (``pkt_line_t``) has kind ``PKT_LINE``, ``dst`` from ``far_addr[29:26]``,
+``id`` = ``i`` and ``line`` = ``far_addr[20:10] * 16 + i``. Its other fields are zero, and the
+mesh interface fills in ``src``, both parities and the VC. Four data flits follow, each with two
+64-bit words, the lower address in bits 63:0. Line ``i`` is sent once both of its rows have been
+read and its id is free.
+
+Throughput
+~~~~~~~~~~
+
+The figures below are measured by ``make top-block_moves`` on the full cluster with the AXI4
+memory model taking each transfer with probability 0.7 and answering after up to 24 cycles.
+Eight 1 KB moves are kept queued, and the time runs from the first command write to the
+register poll that sees the last completion, so it includes the AXI4-Lite accesses.
+
+================= =========================== ====================================
+Direction         Bytes a cycle               Cycles for 8 KB
+================= =========================== ====================================
+AXI4 to bank      10.98                       746
+Bank to AXI4      8.57                        956
+================= =========================== ====================================
+
+Timing
+~~~~~~
+
+Synthesis of the engine on its own (``make synth-unit UNIT=alp_block_engine``, full
+configuration, slow corner) gives 20,275 cells, 4,664 of them registers, and meets the 2.5 ns
+clock by the estimate of the layout with 41 ps to spare. The latest path runs from the memory
+switch response through a decoder and the command's error to ``o_done_err``. Neither the
+router nor the equivalence check has been run on the engine.
+
+Line writes and their acknowledgments
+-------------------------------------
+
+Every line write is answered by exactly one acknowledgment with its ``id``. A line write fails
+when its acknowledgment carries an error, or when none has arrived by the third tick of the
+control block (``o_tick``) after its tail was sent, which is two to three ``TICK_PERIOD``
+intervals. A failed line write sets the command's error and adds one to ``ERR_MESH``. Its id is
+then kept out of use until the late acknowledgment arrives or seven more ticks have passed, so
+a late acknowledgment is never taken for a newer line write. An acknowledgment for an id that
+is not waiting is ignored.
+
+The mesh interface may hold off a flit. A head that it leaves waiting for three ticks is
+withdrawn, and the engine then reads and drops every line of the move that it has not sent,
+counting each as a failed line write. A packet that has started is always sent whole.
+
+The outcomes seen from another cluster follow from these rules.
+
+===================================================== =============================================
+Case                                                  Outcome of the remote move
+===================================================== =============================================
+Every line write acknowledged without error           Completes without error
+Destination line at or above the destination's        That line's acknowledgment carries an error,
+``MEM_SIZE``                                          the command fails, ``ERR_MESH`` + 1
+Error acknowledgment, for example of a line write     The command fails, ``ERR_MESH`` + 1 for each
+dropped by a mesh interface                           failed line (the dropping interface counts
+                                                      its drop as well)
+Destination cluster in reset or behind a down link    The router ejects the line write, the own mesh
+                                                      interface drops it and answers with an error,
+                                                      so each line counts twice in ``ERR_MESH``
+No acknowledgment                                     The line fails at its third tick, ``ERR_MESH``
+                                                      + 1 for each such line
+Poisoned or uncorrectable source word                 Sent as zero data with its poison bit, the
+                                                      command fails
+===================================================== =============================================
+
+Incoming line writes
+--------------------
+
+The mesh interface hands over a head and four data flits. The line is written as two rows, and
+a word whose poison bit is set is written as a poison code word. A line at or above
+``MEM_SIZE`` writes nothing. Each head is answered by one ``o_rx_done_valid`` in the order of
+the heads, after the bank has acknowledged both row writes, with ``o_rx_done_err`` set for a
+line that was refused. Up to four lines are in flight. Incoming line writes go to the banks
+directly and bypass the slices, so software must write back or invalidate the lines that they
+overwrite.
+
+Errors
+------
+
+=============================================== ============= ================= ========================================
+Event                                           Command       Counter           What is written
+=============================================== ============= ================= ========================================
+Single-bit error in a source word               No error      ``ERR_CORRECTED`` The corrected word
+Uncorrectable source word                       Error         ``ERR_UNCORRECTED`` Toward AXI4 its 8 bytes have ``WSTRB``
+                                                                                0, so memory keeps its old contents.
+                                                                                Toward a cluster zero data, poison set
+Poisoned source word                            Error         None              As above
+``SLVERR`` or ``DECERR`` on a read beat         Error         ``ERR_AXI`` + 1   The two words of that beat are written
+                                                              for the burst     as poison code words
+``SLVERR`` or ``DECERR`` write response         Error         ``ERR_AXI`` + 1   The burst's data was sent as usual
+Failed line write                               Error         ``ERR_MESH`` + 1  Whatever the destination wrote
+=============================================== ============= ================= ========================================
+
+``EXOKAY`` is taken as ``OKAY``. A read burst whose ``RLAST`` comes on another beat than the
+sixteenth also fails the command, without a count.
+
+Reset
+-----
+
+A cluster reset clears the engine, the queue and the block registers. The isolation stage then
+completes the open write bursts with ``WSTRB`` zero and absorbs the read data and responses of
+the old bursts, and the bursts of a new command wait until it has done so. A command can be
+written in the first cycle after the reset. The rows that the interrupted move had already
+written stay written, and the sweep of the banks after the reset clears them.
+
+A fabric reset alone makes the isolation stage answer every open burst of the engine, the
+remaining read beats with ``SLVERR`` and each write with a ``SLVERR`` response. The move then
+fails with ``ERR_AXI`` counted for each such burst, and the data of its block is undefined.
+Later commands run normally.
+
+The engine is idle when no command is queued and no incoming line write is in flight. The
+control block sees it, together with the isolation stage, on ``i_block_idle`` and in
+``BLK_STATUS[8]``, and refuses ``BANK_DEFECT`` and ``QUAD_DEFECT`` writes while it is busy.
+
+An AXI4 burst that the fabric never answers holds its command until a fabric reset, because
+the protocol has no way to abandon a burst.
+
+Verification
+------------
+
+``make test-block`` runs ``dv/units/block/alp_block_tb.sv`` on seeds 3 and 11. The testbench
+connects the engine through the real ``alp_axi_iso_master`` to an AXI4 slave model, and
+drives the memory switch port and the mesh interface side with models.
+
+* The memory switch model takes requests with random gaps, answers them in random order after
+  2 to 16 cycles, and checks that no id is reused while in flight and that at most 16 requests
+  are open.
+* The AXI4 slave model takes each transfer with a set probability, answers bursts in random
+  order across IDs with interleaved read beats, injects ``SLVERR`` and ``DECERR`` on write
+  responses and on read beats from a random beat onward, and checks burst type, size, length,
+  4 KB boundaries and ``WLAST``.
+* The mesh side model checks the framing and every word of each line write against the source
+  block, and answers with acknowledgments, error acknowledgments, late acknowledgments and none.
+  It sends incoming line writes with poisoned words and lines beyond ``MEM_SIZE``, and checks
+  the rows and the order and error of every done.
+
+Random commands of every kind run first clean, then with single-bit, double-bit and poison
+faults in the source, AXI4 errors and error acknowledgments, then with lost and late
+acknowledgments, with a mesh interface that takes no flit, and with heavy backpressure and a
+full queue. Cluster resets and fabric resets are applied while a read burst and a write burst
+are open, each followed by a command in the first cycle after the reset. Every completion is
+checked against the expected error, and the data of every move against the models. The error
+events are counted against the faults that the models injected.
+
+The top-level scenarios in ``dv/tb/alp_scn_block.cpp`` run on the full cluster.
+
+========================== ============================================================================
+Target                     What it checks
+========================== ============================================================================
+``top-block_moves``        Every register of the interface table written and read, moves both ways word
+                           for word against the AXI4 memory model, throughput, a ``DECERR`` read burst,
+                           poison and ECC errors in the source (placed through the bank backdoor), a
+                           ``SLVERR`` write, a full queue and the other refusals, ``IRQ_STATUS``, and every
+                           counter that the cluster can drive counting up to saturation. ``o_irq`` is
+                           checked by the control block's testbench only, because the harness holds
+                           every top-level run to an idle interrupt output
+``top-block_reset``        Cluster and fabric resets in the middle of a read burst and of a write burst,
+                           each followed by a command in the first cycle after the reset
+``top-block_boot``         The ``e2e`` program loaded through the engine from AXI4 memory, then run
+``top-block_remote_down``  A remote move toward a cluster behind a down link, and ``ERR_MESH`` saturating
+========================== ============================================================================
+
+Assertions at the end of the engine check that a command is never pushed into a full queue,
+that completions come only for the active command, that read data lands only in a buffer row
+that waits for it, that write responses, read beats and write acknowledgments match issued
+bursts and writes, that AXI4 and mesh valid signals hold until taken, and that a packet, once
+started, is sent whole. ``alp_block_rx`` checks that acknowledgments match open lines and that
+the flits of a line arrive framed.
+
+Results
+-------
+
+================================= ====================================================================
+Run                               Result
+================================= ====================================================================
+``make test-block``               Passes on seeds 3 and 11, 129 commands each, every completion,
+                                  word and error event as expected
+``make test-ctrl``                Passes, including the block registers and the tick rule
+Mutants M33 to M35                Each killed by ``test-block``
+``top-block_remote_down``         Passes: 32 counts in ``ERR_MESH`` for 16 undeliverable line writes,
+                                  and the counter saturates
+``top-block_moves``               Passes (51,771 cycles). ``ERR_TAG`` has no event source in this
+                                  scenario, so its count and saturation are not driven here
+``top-block_reset``               Passes, all four resets
+``top-block_boot``                Passes: five blocks loaded, 32 threads report success, memory
+                                  checks of the program pass
+================================= ====================================================================
+
+The top-level runs used a model built before the last change to the engine, which only
+restructured the head-wait counter, and were started directly rather than through make.
