@@ -9,10 +9,12 @@ returns.
 OR tree
 -------
 
-The OR is built in two registered levels: one per quad over its four threads, then one over the
-quads. Threads of disabled quads (``o_thread_enable`` of the control block) are left out. The
-cluster OR therefore reflects the ``mbar`` values of two cycles earlier. Counting the cycle of the
-CSR write, a release is visible to every thread's read three cycles after the last arrival.
+The OR over the 32 threads' ``mbar`` registers is built in one registered level. Threads of
+disabled quads (``o_thread_enable`` of the control block) are left out. The cluster OR therefore
+reflects the ``mbar`` values of one cycle earlier. Counting the cycle of the CSR write, a release
+is visible to every thread's read two cycles after the last arrival. The OR is a few gates deep,
+and its inputs come straight from the threads' flops, so the single level meets the clock with
+the wires across the cluster.
 
 The BAR_SCOPE bit of barrier ``k`` selects, for its two bits, either the cluster OR or the global
 OR of the mesh tree.
@@ -25,8 +27,8 @@ Mesh tree
 reduction runs west along each row and then north along column 0 to the cluster at (0,0), which
 returns the result south along column 0 and east along every row. Every hop has one register,
 so a node (x, y) and its farthest peer in a W x H mesh see each other's change after
-2 x ((W - 1) + (H - 1)) + 2 cycles of the tree, 6 in a 2 x 2 mesh. Adding the three cycles of
-the cluster OR, a global release reaches every thread of a 2 x 2 mesh 9 cycles after the last
+2 x ((W - 1) + (H - 1)) + 2 cycles of the tree, 6 in a 2 x 2 mesh. Adding the two cycles of
+the cluster OR, a global release reaches every thread of a 2 x 2 mesh 8 cycles after the last
 write.
 
 =================  ==============  =====================================================
@@ -56,8 +58,8 @@ Held view
 ---------
 
 The rule for a read of ``mbar`` is given in the interface chapter, section Custom CSRs. The OR
-is only looked at from the cycle after the fall of the thread's bit. In that cycle the OR still
-contains the thread's own 1 from two cycles earlier, so the view cannot clear on a value that
+is only looked at from the cycle after the fall of the thread's bit. From that cycle on, the
+cluster OR holds values of the fall cycle or later, so the view cannot clear on a value that
 predates the write. For a global barrier the own 1 is in the global OR as well, because the
 thread set it in the same write as an earlier arrival whose release it has already seen.
 
@@ -72,12 +74,33 @@ participant. To arrive, a thread clears the current bit and sets the next bit in
 then polls the view of the current bit until it reads 0. The next arrival swaps the roles of
 the two bits.
 
+Release is measured from the retirement of the last arrival's write to the first retired read
+of every participant that shows the release. It is the two cycles above plus the longest run of
+cycles in which a polling thread retires no read. The test runtime's loop (``alp_barrier``)
+places the arrival write and the loop in one aligned 32-byte block: the write, four reads, the
+test of the third read and the backward branch, followed by one word of the code after the
+loop. The loop is therefore in the prefetch buffer before the write retires and never waits
+for the I-cache, which eight threads share. The branch must not end the block, because fetch
+would then move on to the next block while the branch waits in ID, and the prefetch that
+follows would evict the loop on its first turn. Each turn takes seven cycles, of which three
+retire no read (the test, the branch and the bubble of the taken branch), so the release takes
+at most 5 cycles. The test takes the third read because the fourth is still in EX, which would
+stall the test one cycle.
+
+============================================== ======== ==========================================
+Release, 32 threads                            Cycles   Make target
+============================================== ======== ==========================================
+Barrier unit, last ``mbar`` change to the view 1        ``make test-barrier``
+Cluster, worst episode (target at most 6)      5        ``make top-barrier top-stream``
+Cluster, earliest thread in an episode         2        ``make top-barrier top-stream``
+============================================== ======== ==========================================
+
 Verification
 ------------
 
 ``make test-barrier`` runs ``dv/units/barrier`` on the full configuration. It checks that every
-bit reads 0 after reset, that release appears exactly two cycles after the last ``mbar`` change
-(three after the write) for each barrier, the two-phase protocol over many rounds with all
+bit reads 0 after reset, that release appears exactly one cycle after the last ``mbar`` change
+(two after the write) for each barrier, the two-phase protocol over many rounds with all
 threads, with one thread that polls only every 37 cycles and with one quad disabled (no thread
 passes round ``n`` before every enabled thread has arrived at it, and every thread completes
 every round), and the scope selection and hold of a global bit against a driven global OR.

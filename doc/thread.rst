@@ -63,10 +63,11 @@ Redirects
 JAL and conditional branches with a negative offset are predicted taken in ID, whether or not
 they issue in that cycle. A target that is not word aligned is not predicted and is left to EX.
 Other branches are predicted not taken. EX resolves every branch and redirects on a
-misprediction. JALR redirects from a register one cycle after EX, which keeps the address add
-on forwarded operands off the fetch pc. While a JALR is in EX, nothing issues. WB redirects on a
+misprediction. JALR redirects from a register one cycle after EX, which keeps the address add on
+forwarded operands off the fetch pc. While a JALR is in EX, nothing issues. WB redirects on a
 trap, an MRET and on the serializing instructions (FENCE.I and PMP CSR writes), and refetches
-from the next pc for the last two.
+from the next pc for the last two. The vectored target of the software interrupt is added as
+``mtvec`` is written, so the trap redirect only selects a register.
 
 This departs from the architecture's Thread unit section, which resolves every branch in EX
 and predicts none. The redirect and prefetch behaviour given here is that of the RTL at the time
@@ -79,7 +80,14 @@ ID reads two integer and three FP sources and compares them against EX, MEM and 
 in MEM or WB is forwarded. A source that is written by a load, an FPU operation, a multiply or a
 CSR read still in EX, or by a load, FPU operation or multiply in MEM, stalls issue. An ALU result
 is forwarded from MEM to the next instruction, so dependent ALU instructions issue back to back.
-The register files forward their own writes of the same cycle to the reads.
+The register files forward the in-order writes of the same cycle to the reads. A late result
+written in the same cycle is still marked in the scoreboard, so its readers take it from the
+slot or the FPU result register, and the register files do not forward the second port.
+
+The issue decision depends on an answer arriving in the same cycle only through the slots that
+the instruction waits for. Every other term of the hazard check comes from registers, and the EX
+registers load from ID in every cycle in which EX does not hold, with the EX valid bit alone
+recording the issue.
 
 The scoreboard holds one entry per register (integer and FP apart) that waits for a late
 result, with the source of that result (one of four load slots, or the FPU result register). An
@@ -95,10 +103,11 @@ Load slots and late results
 
 Each thread has four load slots. A load, LR, SC or AMO allocates the lowest free slot at launch,
 and a memory instruction waits in MEM while no slot is free. The slot records the destination,
-size, sign, FP flag and whether the target is the mesh, and its 2-bit generation counts up on
-every allocation. A request carries the slot number and generation, and a response fills the
-slot only if both match and the slot is waiting. The slot sign- or zero-extends the data and
-NaN-boxes an ``flw`` result. Stores and cbo operations take no slot.
+size, sign, FP flag and whether the target is the mesh, and its 2-bit generation advances on
+every allocation, as described in Stale generations. A request carries the slot number and
+generation, and a response fills the slot only if both match and the slot is waiting. The slot
+sign- or zero-extends the data and NaN-boxes an ``flw`` result. Stores and cbo operations take
+no slot.
 
 A slot passes through these states:
 
@@ -115,11 +124,13 @@ A slot is released without a write when its instruction traps at WB, for example
 fault. A slot becomes eligible for the write port only after its instruction has retired.
 
 The second write port of each register file takes one late result a cycle. An oldest-first
-arbiter picks among the full slots and the FPU result register by the order in which they
-became full. Sources that fill in the same cycle are ordered by index, the FPU register last.
-When nothing is waiting, an answer goes to the register file in the cycle it arrives and the
-slot becomes free at once. The FPU result register is accepted into only while it is empty, so
-every FPU result finds room.
+arbiter picks among the full slots and the FPU result register by the order in which they became
+full. Sources that fill in the same cycle are ordered by index, the FPU register last. When
+nothing is waiting and no other result completes in the same cycle, an answer frees its slot at
+once and goes to the register file from a register in the next cycle, which blocks the arbiter
+for that cycle. A reader takes the value from the slot in that cycle, and a later writer of the
+register may issue as the answer arrives. The FPU result register is accepted into only while it
+is empty, so every FPU result finds room.
 
 Remote timeouts
 ~~~~~~~~~~~~~~~
@@ -130,8 +141,7 @@ after launch, the slot completes with data zero and poison set and is written li
 other result. If the answer has not arrived by the time the slot is written, the slot is
 quarantined until the answer arrives or seven ticks have passed since the timeout. An answer
 that arrives while the slot is full or quarantined is discarded. A quarantined slot is not
-allocated, and after it is freed the next allocation uses a new generation. Answers to the own
-slice and other slices of the cluster are never timed out.
+allocated. Answers to the own slice and other slices of the cluster are never timed out.
 
 Stores are counted rather than tracked. The thread counts unacknowledged stores and cbo
 operations in a 6-bit counter and holds a further store in MEM at 63. Every request carries the
@@ -141,6 +151,29 @@ cleared, the epoch advances and ``msterr`` is set. An acknowledgment with the er
 sets ``msterr``. Stores are held in MEM in the cycle of the expiry, so no new store carries the
 old epoch. The expiry also forgets stores to the cluster's own slices that are still
 unacknowledged, so a FENCE after a timeout does not wait for them.
+
+Stale generations
+~~~~~~~~~~~~~~~~~
+
+A quarantine that ends by its seven ticks marks the slot's generation as stale in a 4-bit mask
+per slot, because its answer can still arrive. An answer to a stale generation clears the mark
+and is dropped. An allocation takes the first generation after the current one, counting up and
+wrapping, that is not marked, so a late answer can never fill a newer load, however many times
+the slot has been used since.
+
+A slot whose four generations are all marked is out of use and is never allocated. An answer
+that is lost for good (a request dropped for bad return parity) therefore takes one generation
+of one slot until the cluster is reset, and neither a stop nor a start clears the marks. A
+thread waits for a slot only while some slot is still in use, and such a slot is freed within
+ten tick periods. When all four slots are out of use, a load, LR, SC or AMO does not wait but
+raises an access fault in MEM (cause 5 for a load or LR, 7 otherwise) with ``mtval`` set to the
+address, so the thread never waits forever on answers that may not come.
+
+Every response that the thread drops is counted in ``ERR_MESH``: a load answer that fills no
+slot (its generation does not match, or the slot is not waiting for it) and an acknowledgment of
+an old store epoch. The thread reports each drop as a one-cycle pulse on ``o_rsp_stale``, one
+cycle after the answer. Both ports can drop an answer in the same cycle, and the second pulse
+then follows in the next cycle.
 
 Register poison
 ---------------
@@ -225,7 +258,8 @@ The thread raises a precise fault in MEM, with ``mtval`` set to the address, for
 * an atomic to the slice registers or control block, or a control-block access that is not a
   word (Interface, Access rules),
 * a misaligned access (cause 4 for loads and LR, 6 otherwise). cbo operations are never
-  misaligned.
+  misaligned,
+* a load, LR, SC or AMO while all four load slots are out of use (Stale generations).
 
 Access faults are cause 5 for loads and LR and cause 7 otherwise. A cbo to the remote,
 scratchpad, slice-register or control space retires at once without a request and is not
@@ -440,15 +474,20 @@ Quad
 ``alp_quad`` holds four threads and one ``alp_fpu``. Thread ``t`` of quad ``q`` has thread id
 ``{q, t}``. Every thread port of the quad is a vector with one element per thread, except the
 clock, reset, cluster id, memory size, substitution table, boot pc, tick and ``mbar`` preset
-value, which all four share. The FPU arbitrates its threads' requests (Quad FPU). The quad
-checks that an FPU request and an FPU result, once offered, stay unchanged until taken.
+value, which all four share. ``o_rsp_stale`` carries each thread's dropped responses to the
+control block's ``ERR_MESH`` counter. The FPU arbitrates its threads' requests (Quad FPU). The
+quad checks that an FPU request and an FPU result, once offered, stay unchanged until taken.
 
 Tests
 -----
 
 ``make test-thread`` runs the programs in ``dv/tests/cases/isa/``, generated ALU and multiply
 programs and six generated random streams on one thread with a testbench model of the memory
-system, two seeds each, and five of them on a quad with its own FPU. The programs cover the ISA and its traps, CSR access and counters, PMP regions, locking and
-MPRV, poison including a poisoned ``sp`` in a handler, remote timeouts and late answers, store
-epochs and counter saturation, fences and ordering, cbo, interrupts during FENCE and WFI and in
-random streams, reset and restart, and fetch faults and the fetch stream.
+system, two seeds each, and five of them on a quad with its own FPU. The programs cover the ISA
+and its traps, CSR access and counters, PMP regions, locking and MPRV, poison including a
+poisoned ``sp`` in a handler, remote timeouts and late answers, store epochs and counter
+saturation, a late answer held back until its slot has been reused past a generation wrap
+(``stale_answer``, where the testbench also checks that no request reuses the generation of an
+answer still held and that the drop is counted once), fences and ordering, cbo, interrupts
+during FENCE and WFI and in random streams, reset and restart, and fetch faults and the fetch
+stream.

@@ -76,7 +76,7 @@ test-thread: $(THREAD_TB) $(THREAD_QUAD_TB) $(THREAD_PROGS)
 	  for s in $(THREAD_SEEDS); do \
 	    runs=$$((runs + 1)); \
 	    m=; case $$n in load_use) m=+load_use;; spin_loop) m=+spin;; reset) m=+reset=$$((300 + 37 * s));; \
-      store_saturate) m=+saturate;; late_answer) m=+late;; \
+      store_saturate) m=+saturate;; late_answer) m=+late;; stale_answer) m=+stale;; \
 	      random_*) [ $$s = 2 ] && m=+irq=40;; esac; \
 	    if $(THREAD_TB) +image=$$p +seed=$$s $$m > $(THREAD_BUILD)/$$n.$$s.log 2>&1; then \
 	      echo "PASS $$n seed $$s: $$(tail -1 $(THREAD_BUILD)/$$n.$$s.log)"; \

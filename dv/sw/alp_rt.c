@@ -89,46 +89,35 @@ ALP_RT static void qemu_barrier(unsigned k) {
   }
 }
 
-// arrive by clearing the current-phase bit and setting the next one in the same
-// write, then read the held view until the current bit drops. The dense form
-// reads the view 13 times per turn of a loop aligned to stay in the prefetch
-// buffer, so that the retire trace sees the release within a few cycles. The
-// last read goes to another register, so the test of the bit does not wait on it.
-ALP_RT static void barrier_arrive(unsigned k, int dense) {
+// Arrive by clearing the current-phase bit and setting the next one in the same write,
+// then read the held view until the current bit drops. The write and the polling loop
+// share one aligned 32-byte block, so the loop is in the prefetch buffer by the time the
+// write retires. The branch must not be the last word of the block: fetch would then move
+// on to the next block while the branch waits in ID, and the prefetch of the block after
+// that would evict the loop. The test takes the read before the last one, which avoids a
+// stall on the value it tests.
+ALP_RT static void barrier_arrive(unsigned k) {
   struct alp_tcb *t = tcb();
   uint64_t current = 1ull << (2 * k + t->phase[k]);
   uint64_t next = 1ull << (2 * k + (t->phase[k] ^ 1));
   uint64_t value = (t->mbar & ~current) | next;
   t->mbar = value;
   alp_fence();
-  __asm__ volatile("csrw 0x7c0, %0" ::"r"(value) : "memory");
-  if (dense) {
-    __asm__ volatile(
-        "j 2f\n"
-        ".balign 64\n"
-        "2:\n"
-        ".rept 12\n"
-        "csrr t0, 0x7c0\n"
-        ".endr\n"
-        "csrr t1, 0x7c0\n"
-        "and t0, t0, %0\n"
-        "bnez t0, 2b\n"
-        :
-        : "r"(current)
-        : "t0", "t1", "memory");
-  } else {
-    __asm__ volatile(
-        "1:\n"
-        "csrr t0, 0x7c0\n"
-        "csrr t1, 0x7c0\n"
-        "csrr t2, 0x7c0\n"
-        "csrr t3, 0x7c0\n"
-        "and t3, t3, %0\n"
-        "bnez t3, 1b\n"
-        :
-        : "r"(current)
-        : "t0", "t1", "t2", "t3", "memory");
-  }
+  __asm__ volatile(
+      "j 1f\n"
+      ".balign 32\n"
+      "1:\n"
+      "csrw 0x7c0, %1\n"
+      "2:\n"
+      "csrr t0, 0x7c0\n"
+      "csrr t1, 0x7c0\n"
+      "csrr t2, 0x7c0\n"
+      "csrr t3, 0x7c0\n"
+      "and t2, t2, %0\n"
+      "bnez t2, 2b\n"
+      :
+      : "r"(current), "r"(value)
+      : "t0", "t1", "t2", "t3", "memory");
   t->phase[k] ^= 1;
   alp_fence();
 }
@@ -137,15 +126,11 @@ ALP_RT void alp_barrier(unsigned k) {
   if (alp_on_qemu())
     qemu_barrier(k);
   else
-    barrier_arrive(k, 0);
+    barrier_arrive(k);
 }
 
-ALP_RT void alp_barrier_dense(unsigned k) {
-  if (alp_on_qemu())
-    qemu_barrier(k);
-  else
-    barrier_arrive(k, 1);
-}
+// the same arrival, kept for programs that ask for the densest polling
+ALP_RT void alp_barrier_dense(unsigned k) { alp_barrier(k); }
 
 ALP_RT void alp_flush_range(const volatile void *p, size_t bytes) {
   if (alp_on_qemu()) return;

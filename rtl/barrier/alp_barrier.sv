@@ -14,38 +14,18 @@ module alp_barrier
   input  logic [MBAR_W-1:0] i_global_or
 );
 
-  // quad level
-  logic [NUM_QUADS-1:0][MBAR_W-1:0] quad_or_r;
-
-  for (genvar q = 0; q < NUM_QUADS; q++) begin : g_quad
-    logic [MBAR_W-1:0] quad_or;
-
-    always_comb begin
-      quad_or = '0;
-      for (int t = 0; t < THREADS_PER_QUAD; t++) begin
-        if (i_thread_enable[q*THREADS_PER_QUAD+t]) begin
-          quad_or = quad_or | i_mbar[q*THREADS_PER_QUAD+t];
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        quad_or_r[q] <= '0;
-      end else begin
-        quad_or_r[q] <= quad_or;
-      end
-    end
-  end
-
-  // cluster level
+  // One register level from the threads' mbar flops to the view. The OR of 32 flops is a
+  // few gates and the wires across the cluster, which fit the cycle, and a second level
+  // would add a cycle to every release.
   logic [MBAR_W-1:0] cluster_or;
   logic [MBAR_W-1:0] cluster_or_r;
 
   always_comb begin
     cluster_or = '0;
-    for (int q = 0; q < NUM_QUADS; q++) begin
-      cluster_or = cluster_or | quad_or_r[q];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (i_thread_enable[t]) begin
+        cluster_or = cluster_or | i_mbar[t];
+      end
     end
   end
 
@@ -67,8 +47,8 @@ module alp_barrier
   end
 
   // Held view. A bit that falls arms its pending flag, which keeps it reading 1 until the
-  // selected OR reads 0. The OR lags the thread by two cycles, and the thread's own 1 is still
-  // in it in the cycle after the fall, so the flag cannot clear on a value older than the write.
+  // selected OR reads 0. The OR lags the thread by one cycle, so from the cycle after the fall
+  // on it holds values that already contain the write.
   logic [NUM_THREADS-1:0][MBAR_W-1:0] mbar_prev_r;
   logic [NUM_THREADS-1:0][MBAR_W-1:0] pending_r;
 
@@ -108,30 +88,21 @@ module alp_barrier
       (pending_r[t] & i_mbar[t] & mbar_prev_r[t]) == '0);
   end
 
-  // the cluster OR equals the OR of enabled threads two cycles earlier
-  logic [MBAR_W-1:0] expected_or;
-  logic [1:0] live_r;
-
-  always_comb begin
-    expected_or = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (i_thread_enable[t]) begin
-        expected_or = expected_or | i_mbar[t];
-      end
-    end
-  end
+  // the cluster OR holds every enabled thread's bits of one cycle earlier
+  logic live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r <= '0;
+      live_r <= 1'b0;
     end else begin
-      live_r <= {live_r[0], 1'b1};
+      live_r <= 1'b1;
     end
   end
 
-  a_cluster_or :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r[1] |-> (cluster_or_r == $past(
-      expected_or, 2
-  )));
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_or_check
+    a_cluster_or :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r && $past(i_thread_enable[t]) |-> ((cluster_or_r & $past(i_mbar[t])) == $past(i_mbar[t])));
+  end
 
 endmodule

@@ -26,7 +26,7 @@ module alp_barrier_tree
   // Link-up waits until the registers of a 4 x 4 mesh have refilled: six hops up, six down.
   localparam int unsigned FILL_CYCLES = 16;
   localparam int unsigned FILL_W = $clog2(FILL_CYCLES + 1);
-  // a preset reaches the cluster OR three cycles after its write
+  // a preset reaches the cluster OR two cycles after its write, and the join waits longer
   localparam int unsigned JOIN_CYCLES = 4;
   localparam int unsigned JOIN_W = $clog2(JOIN_CYCLES + 1);
   localparam bit COLUMN_ZERO = (MESH_X == 0);

@@ -38,7 +38,9 @@ module alp_quad
     input  crsp_t [THREADS_PER_QUAD-1:0] i_rsp,
 
     output logic [THREADS_PER_QUAD-1:0][MBAR_W-1:0] o_mbar,
-    input  logic [THREADS_PER_QUAD-1:0][MBAR_W-1:0] i_mbar_view
+    input  logic [THREADS_PER_QUAD-1:0][MBAR_W-1:0] i_mbar_view,
+
+    output logic [THREADS_PER_QUAD-1:0] o_rsp_stale
 );
 
   logic  [THREADS_PER_QUAD-1:0] fpu_req_valid;
@@ -88,7 +90,8 @@ module alp_quad
         .i_fpu_rsp          (fpu_rsp[t]),
         .o_fpu_rsp_ready    (fpu_rsp_ready[t]),
         .o_mbar             (o_mbar[t]),
-        .i_mbar_view        (i_mbar_view[t])
+        .i_mbar_view        (i_mbar_view[t]),
+        .o_rsp_stale        (o_rsp_stale[t])
     );
   end
 

@@ -54,7 +54,10 @@ module alp_thread
 
     // barrier
     output logic [MBAR_W-1:0] o_mbar,
-    input  logic [MBAR_W-1:0] i_mbar_view
+    input  logic [MBAR_W-1:0] i_mbar_view,
+
+    // a response dropped because its slot, generation or epoch is stale
+    output logic o_rsp_stale
 );
 
   localparam int unsigned OPNDS = 3;
@@ -87,6 +90,9 @@ module alp_thread
   logic mem_stall;
   logic id_issue;
   logic id_hazard;
+  logic id_late_wait;
+  logic [LOAD_SLOTS-1:0] id_fill_need;
+  logic [LOAD_SLOTS-1:0] id_through_need;
   logic fetch_take;
   logic fetch_flush;
   logic fetch_redirect;
@@ -243,8 +249,15 @@ module alp_thread
   logic [3:0] sb_query_fp;
   logic [LOAD_SLOTS-1:0] slot_free;
   logic [LOAD_SLOTS-1:0] slot_busy;
+  logic slots_lost;
   logic [LATE_SRCS-1:0][XLEN-1:0] late_data;
-  logic [LOAD_SLOTS-1:0] slot_ready;
+  logic [LOAD_SLOTS-1:0] slot_full;
+  logic [LOAD_SLOTS-1:0] slot_answer;
+  logic [LOAD_SLOTS-1:0] slot_through_open;
+  logic [LOAD_SLOTS-1:0] slot_through;
+  logic two_answers;
+  logic [LOAD_SLOTS-1:0] slot_written;
+  logic [LATE_SRCS-1:0] late_grant;
   logic [LOAD_SLOTS-1:0][XLEN-1:0] slot_data;
   logic [LOAD_SLOTS-1:0] slot_poison;
   logic late_fpu_valid;
@@ -256,6 +269,9 @@ module alp_thread
   logic late_wb_fp;
   logic [XLEN-1:0] late_wb_data;
   logic late_wb_poison;
+  logic drop_local;
+  logic drop_switch;
+  logic [1:0] stale_pending_r;
   logic [GEN_W-1:0] alloc_gen;
   logic fflags_valid;
   logic [4:0] fflags;
@@ -274,6 +290,8 @@ module alp_thread
   logic [SLOT_W-1:0] lsu_alloc_slot;
   logic lsu_alloc_remote;
   logic store_err;
+  logic ack_stale_local;
+  logic ack_stale_switch;
 
   // CSR file
   logic csr_valid;
@@ -533,7 +551,10 @@ module alp_thread
       .o_src      (sb_src)
   );
 
-  // hazards: results still to come stall, results in flight are forwarded
+  // Hazards: results still to come stall, results in flight are forwarded. Everything here
+  // is taken from flops except the answers arriving in this cycle, which only release the
+  // slots named in id_fill_need and id_through_need. This keeps the answer a few gates away
+  // from the issue.
   always_comb begin
     logic ex_long;
     logic mem_long;
@@ -543,7 +564,8 @@ module alp_thread
     logic in_ex;
     logic in_mem;
     logic in_wb;
-    logic ready;
+    logic [SLOT_W-1:0] slot;
+    logic rd_written;
 
     ex_long = (ex_dec_r.unit == UNIT_MEM) || (ex_dec_r.unit == UNIT_FPU)
            || (ex_dec_r.unit == UNIT_MUL) || (ex_dec_r.unit == UNIT_CSR);
@@ -553,6 +575,9 @@ module alp_thread
     mem_late_write = (mem_dec_r.unit == UNIT_MEM) || (mem_dec_r.unit == UNIT_FPU);
     wb_long = wb_late_r;
     id_hazard = 1'b0;
+    id_fill_need = '0;
+    id_through_need = '0;
+    rd_written = 1'b0;
 
     for (int k = 0; k < OPNDS; k++) begin
       in_ex = ex_valid_r && ex_dec_r.rd_wr && (ex_insn_r[11:7] == id_src[k])
@@ -560,11 +585,7 @@ module alp_thread
       in_mem = mem_valid_r && mem_dec_r.rd_wr && (mem_insn_r[11:7] == id_src[k])
             && (mem_dec_r.rd_fp == id_src_fp[k]);
       in_wb = wb_valid_r && wb_rd_wr_r && (wb_rd_r == id_src[k]) && (wb_rd_fp_r == id_src_fp[k]);
-      if (sb_src[k] == LATE_FPU) begin
-        ready = late_fpu_valid && (late_fpu_rd == id_src[k]) && (late_fpu_rd_fp == id_src_fp[k]);
-      end else begin
-        ready = slot_ready[sb_src[k][SLOT_W-1:0]];
-      end
+      slot = sb_src[k][SLOT_W-1:0];
 
       id_sel[k] = OPND_REG;
       id_late_src[k] = sb_src[k];
@@ -578,7 +599,15 @@ module alp_thread
         id_hazard = id_hazard || id_src_used[k];
       end else if (sb_pending[k]) begin
         id_sel[k] = OPND_LATE;
-        id_hazard = id_hazard || (id_src_used[k] && !ready);
+        if (sb_src[k] == LATE_FPU) begin
+          id_hazard = id_hazard || (id_src_used[k] && !(late_fpu_valid
+                                                         && (late_fpu_rd == id_src[k])
+                                                         && (late_fpu_rd_fp == id_src_fp[k])));
+        end else if (id_src_used[k] && !slot_full[slot] && !slot_written[slot]) begin
+          // a busy slot may fill in this cycle, any other state does not hold the result
+          id_hazard = id_hazard || !slot_busy[slot];
+          id_fill_need[slot] = 1'b1;
+        end
       end
       if (!id_src_used[k]) begin
         id_sel[k] = OPND_REG;
@@ -601,12 +630,28 @@ module alp_thread
           && (wb_rd_fp_r == id_dec.rd_fp)) begin
         id_hazard = 1'b1;
       end
-      // unless that result is written in this very cycle
-      if (sb_pending[3] && !(port1_we && (late_wb_rd == id_rd) && (late_wb_fp == id_dec.rd_fp))) begin
-        id_hazard = 1'b1;
+      // unless that result is written in this very cycle, by a grant or straight through
+      slot = sb_src[3][SLOT_W-1:0];
+      rd_written = (sb_src[3] == LATE_FPU)
+                 ? (late_grant[LOAD_SLOTS] && (late_fpu_rd == id_rd) && (late_fpu_rd_fp == id_dec.rd_fp))
+                 : (late_grant[{1'b0, slot}] || slot_written[slot]);
+      if (sb_pending[3] && !rd_written) begin
+        if ((sb_src[3] != LATE_FPU) && slot_busy[slot]) begin
+          id_through_need[slot] = 1'b1;
+        end else begin
+          id_hazard = 1'b1;
+        end
       end
     end
   end
+
+  // A single answer on the two ports releases a later writer as it goes through. Two
+  // answers in one cycle never do, which is safe, because then neither is sure to go
+  // through.
+  assign two_answers = i_lrsp_valid && !i_lrsp.ack && i_rsp_valid && !i_rsp.ack;
+  assign id_late_wait = ((id_fill_need & ~slot_answer) != '0)
+                     || ((id_through_need & ~(slot_answer & slot_through_open
+                                              & {LOAD_SLOTS{!two_answers}})) != '0);
 
   always_comb begin
     for (int k = 0; k < OPNDS; k++) begin
@@ -622,7 +667,7 @@ module alp_thread
 
   // forwarding assumes that the whole back end advances with the issue
   assign id_issue = id_valid_r && (run_r == RUN_ACTIVE) && !id_hazard && !mem_hold && !wb_flush
-                 && !ex_redirect && !(ex_valid_r && ex_jalr);
+                 && !ex_redirect && !(ex_valid_r && ex_jalr) && !id_late_wait;
 
   // EX
 
@@ -636,13 +681,16 @@ module alp_thread
     end
   end
 
+  // EX loads from ID whenever it does not hold, and ex_valid_r alone tells whether that
+  // was an issue. This keeps the late answers, which decide the issue, off the enables of
+  // these registers.
   always_ff @(posedge i_clk) begin
     if (ex_valid_r && mem_hold) begin
       // hold: keep the forwarded operands, whose sources may move on
       ex_value_r  <= ex_opnd;
       ex_poison_r <= ex_opnd_poison;
       ex_source_r <= '{default: SOURCES'(1)};
-    end else if (id_issue) begin
+    end else begin
       ex_pc_r <= id_pc_r;
       ex_pc_target_r <= id_target;
       ex_predict_r <= id_predict;
@@ -913,6 +961,7 @@ module alp_thread
       .o_drained     (lsu_drained),
       .i_slot_free   (slot_free),
       .i_slot_busy   (slot_busy),
+      .i_slots_lost  (slots_lost),
       .i_alloc_gen   (alloc_gen),
       .o_alloc       (lsu_alloc),
       .o_alloc_slot  (lsu_alloc_slot),
@@ -927,7 +976,9 @@ module alp_thread
       .i_rsp_valid   (i_rsp_valid),
       .i_rsp         (i_rsp),
       .i_tick        (i_tick),
-      .o_store_err   (store_err)
+      .o_store_err   (store_err),
+      .o_ack_stale_local (ack_stale_local),
+      .o_ack_stale_switch(ack_stale_switch)
   );
 
   // FPU request
@@ -1135,7 +1186,13 @@ module alp_thread
       .o_fflags       (fflags),
       .o_free         (slot_free),
       .o_busy         (slot_busy),
-      .o_ready        (slot_ready),
+      .o_lost         (slots_lost),
+      .o_full         (slot_full),
+      .o_answer       (slot_answer),
+      .o_through_open (slot_through_open),
+      .o_through      (slot_through),
+      .o_written      (slot_written),
+      .o_grant        (late_grant),
       .o_data         (late_data),
       .o_poison       (slot_poison),
       .o_fpu_valid    (late_fpu_valid),
@@ -1146,10 +1203,27 @@ module alp_thread
       .o_wb_rd        (late_wb_rd),
       .o_wb_fp        (late_wb_fp),
       .o_wb_data      (late_wb_data),
-      .o_wb_poison    (late_wb_poison)
+      .o_wb_poison    (late_wb_poison),
+      .o_drop_local   (drop_local),
+      .o_drop_switch  (drop_switch)
   );
 
   assign slot_data = late_data[LOAD_SLOTS-1:0];
+
+  // Stale responses, counted in ERR_MESH. The two ports can drop one each in a cycle while
+  // the count takes one a cycle, so a second drop is owed to the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_pending_r <= '0;
+    end else begin
+      logic [2:0] stale_count;
+      stale_count = 3'(drop_local || ack_stale_local) + 3'(drop_switch || ack_stale_switch)
+                  + 3'(stale_pending_r) - 3'(o_rsp_stale);
+      stale_pending_r <= (stale_count > 3'd3) ? 2'd3 : 2'(stale_count);
+    end
+  end
+
+  assign o_rsp_stale = (stale_pending_r != '0);
 
   // verification trace
   assign trace_retire_valid = wb_valid_r;
@@ -1173,6 +1247,26 @@ module alp_thread
                    wb_flush |-> !o_fpu_req_valid && !mem_go && !csr_commit);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_stopped |-> !o_fetch_valid && !ex_valid_r && !mem_valid_r);
+
+  // The register files do not forward port 1, so an issuing reader of a register that port
+  // 1 writes in this cycle must take the value from its late source.
+  for (genvar k = 0; k < OPNDS; k++) begin : g_late_read_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     id_issue && id_src_used[k] && port1_we && (late_wb_rd == id_src[k])
+                     && (late_wb_fp == id_src_fp[k]) |-> (id_sel[k] != OPND_REG));
+  end
+
+  // the write-after-write release names the same write as port 1 does
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   id_valid_r && id_dec.rd_wr && sb_pending[3] && port1_we
+                   && (late_wb_rd == id_rd) && (late_wb_fp == id_dec.rd_fp)
+                   |-> ((sb_src[3] == LATE_FPU) ? late_grant[LOAD_SLOTS]
+                        : (late_grant[{1'b0, sb_src[3][SLOT_W-1:0]}]
+                           || slot_written[sb_src[3][SLOT_W-1:0]])));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   id_issue && id_dec.rd_wr && sb_pending[3]
+                   |-> (port1_we && (late_wb_rd == id_rd) && (late_wb_fp == id_dec.rd_fp))
+                   || ((sb_src[3] != LATE_FPU) && slot_through[sb_src[3][SLOT_W-1:0]]));
 
   // only JAL and branches are predicted, and a predicted JAL never redirects from EX
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

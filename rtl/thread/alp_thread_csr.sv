@@ -581,12 +581,34 @@ module alp_thread_csr
     end
   end
 
-  // outputs
-  logic [XLEN-1:2] vector_offset;
+  // The only interrupt is MSI, so its vectored target is added as mtvec is written and the
+  // trap redirect only selects a register. The add takes its own copy of the written value,
+  // built from the mtvec register, which keeps the flags arriving for an fflags read off it.
+  logic [XLEN-1:1] mtvec_value;
+  logic [XLEN-1:1] mtvec_written;
+  logic [XLEN-1:2] irq_target_r;
 
-  assign vector_offset = (mtvec_vectored_r && i_trap_cause[XLEN-1])
-                       ? (XLEN - 2)'(i_trap_cause[CAUSE_W-1:0]) : '0;
-  assign o_trap_pc = {mtvec_base_r + vector_offset, 2'b00};
+  assign mtvec_value = {mtvec_base_r, 1'b0};
+
+  always_comb begin
+    unique case (i_csr_op)
+      OP_RS:   mtvec_written = mtvec_value | i_csr_wdata[XLEN-1:1];
+      OP_RC:   mtvec_written = mtvec_value & ~i_csr_wdata[XLEN-1:1];
+      default: mtvec_written = i_csr_wdata[XLEN-1:1];
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      irq_target_r <= (XLEN - 2)'(MSI);
+    end else if (do_write && (i_csr_addr == CSR_MTVEC) && !mtvec_written[1]) begin
+      irq_target_r <= mtvec_written[XLEN-1:2] + (XLEN - 2)'(MSI);
+    end
+  end
+
+  // outputs
+  assign o_trap_pc = {(mtvec_vectored_r && i_trap_cause[XLEN-1]) ? irq_target_r : mtvec_base_r,
+                      2'b00};
   assign o_mepc = {mepc_r, 2'b00};
 
   assign o_irq_take = i_msip && msie_r && (mie_r || !priv_m_r);
@@ -617,6 +639,17 @@ module alp_thread_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !priv_m_r |-> !mprv_r);
   a_trap_cause_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trap |-> i_trap_cause[XLEN-2:CAUSE_W] == '0);
+  a_irq_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    irq_target_r == mtvec_base_r + (XLEN - 2)'(MSI));
+  a_trap_irq_msi :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trap && i_trap_cause[XLEN-1] |-> (i_trap_cause[CAUSE_W-1:0] == CAUSE_W'(MSI)));
+  a_trap_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trap |-> (o_trap_pc == {mtvec_base_r + ((mtvec_vectored_r && i_trap_cause[XLEN-1])
+                                              ? (XLEN - 2)'(i_trap_cause[CAUSE_W-1:0]) : '0),
+                              2'b00}));
   a_mbar_stopped_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mbar_preset_valid |-> !(i_csr_commit && i_csr_addr == CSR_MBAR));

@@ -39,7 +39,13 @@ module alp_thread_late
     // state seen by issue and MEM
     output logic [LOAD_SLOTS-1:0]           o_free,
     output logic [LOAD_SLOTS-1:0]           o_busy,
-    output logic [LOAD_SLOTS-1:0]           o_ready,
+    output logic                            o_lost,
+    output logic [LOAD_SLOTS-1:0]           o_full,
+    output logic [LOAD_SLOTS-1:0]           o_answer,
+    output logic [LOAD_SLOTS-1:0]           o_through_open,
+    output logic [LOAD_SLOTS-1:0]           o_through,
+    output logic [LOAD_SLOTS-1:0]           o_written,
+    output logic [ LATE_SRCS-1:0]           o_grant,
     output logic [ LATE_SRCS-1:0][XLEN-1:0] o_data,
     output logic [LOAD_SLOTS-1:0]           o_poison,
     output logic                            o_fpu_valid,
@@ -52,11 +58,16 @@ module alp_thread_late
     output logic [     4:0] o_wb_rd,
     output logic            o_wb_fp,
     output logic [XLEN-1:0] o_wb_data,
-    output logic            o_wb_poison
+    output logic            o_wb_poison,
+
+    // load answers that fill no slot
+    output logic o_drop_local,
+    output logic o_drop_switch
 );
 
   localparam int unsigned TICKS_TIMEOUT = 3;
   localparam int unsigned TICKS_QUARANTINE = 7;
+  localparam int unsigned GENS = 2 ** GEN_W;
 
   typedef enum logic [1:0] {
     SLOT_FREE = 2'd0,
@@ -78,6 +89,13 @@ module alp_thread_late
   logic [LOAD_SLOTS-1:0][2:0] ticks_r;
   logic [LOAD_SLOTS-1:0][XLEN-1:0] data_r;
   logic [LOAD_SLOTS-1:0] poison_r;
+
+  // generations whose request timed out and whose answer has not arrived
+  logic [LOAD_SLOTS-1:0][GENS-1:0] stale_r;
+  logic [LOAD_SLOTS-1:0][GEN_W-1:0] next_gen;
+  logic [LOAD_SLOTS-1:0] usable;
+  logic [LOAD_SLOTS-1:0][GENS-1:0] stale_arrival;
+  logic [LOAD_SLOTS-1:0] stale_set;
 
   logic fpu_valid_r;
   logic live_r;
@@ -101,6 +119,14 @@ module alp_thread_late
   logic [LATE_SRCS-1:0] eligible;
   logic [LATE_SRCS-1:0] grant;
   logic [LOAD_SLOTS-1:0] through;
+
+  // an answer that went straight through, written in the next cycle
+  logic through_valid_r;
+  logic [SLOT_W-1:0] through_slot_r;
+  logic [4:0] through_rd_r;
+  logic through_fp_r;
+  logic [XLEN-1:0] through_data_r;
+  logic through_poison_r;
   logic fpu_accept;
 
   function automatic logic [XLEN-1:0] extend(logic [XLEN-1:0] data, size_e size, logic sign,
@@ -121,6 +147,8 @@ module alp_thread_late
 
   // responses that fill a slot
   always_comb begin
+    o_drop_local  = i_lrsp_valid && !i_lrsp.ack;
+    o_drop_switch = i_rsp_valid && !i_rsp.ack;
     for (int s = 0; s < LOAD_SLOTS; s++) begin
       fill_local[s] = i_lrsp_valid && !i_lrsp.ack && (i_lrsp.slot == SLOT_W'(s))
                    && (i_lrsp.gen == gen_r[s]);
@@ -134,6 +162,58 @@ module alp_thread_late
       fill_data[s] =
           extend(fill_local[s] ? i_lrsp.data : i_rsp.data, size_r[s], signed_r[s], fp_r[s]);
       fill_poison[s] = fill_local[s] ? i_lrsp.poison : i_rsp.poison;
+      if (fill_local[s] && (state_r[s] == SLOT_BUSY)) begin
+        o_drop_local = 1'b0;
+      end
+      if (fill_switch[s] && (state_r[s] == SLOT_BUSY)) begin
+        o_drop_switch = 1'b0;
+      end
+    end
+  end
+
+  // The generation after the current one that has no answer outstanding. A slot whose four
+  // generations all wait for lost answers is out of use, because any of them may still come.
+  always_comb begin
+    for (int s = 0; s < LOAD_SLOTS; s++) begin
+      logic found;
+      found = 1'b0;
+      next_gen[s] = gen_r[s] + 1'b1;
+      for (int i = 1; i <= GENS; i++) begin
+        if (!found && !stale_r[s][GEN_W'(gen_r[s] + GEN_W'(i))]) begin
+          found = 1'b1;
+          next_gen[s] = GEN_W'(gen_r[s] + GEN_W'(i));
+        end
+      end
+      usable[s] = (stale_r[s] != '1);
+    end
+  end
+
+  // stale generations: marked when the quarantine runs out, cleared by their answer
+  always_comb begin
+    for (int s = 0; s < LOAD_SLOTS; s++) begin
+      stale_set[s] = (state_r[s] == SLOT_QUARANTINE) && !late_answer[s] && i_tick
+                  && (ticks_r[s] == 3'(TICKS_QUARANTINE - 1));
+      for (int g = 0; g < GENS; g++) begin
+        stale_arrival[s][g] =
+            (i_lrsp_valid && !i_lrsp.ack && (i_lrsp.slot == SLOT_W'(s)) && (i_lrsp.gen == GEN_W'(g)))
+            || (i_rsp_valid && !i_rsp.ack && (i_rsp.slot == SLOT_W'(s)) && (i_rsp.gen == GEN_W'(g)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else begin
+      for (int s = 0; s < LOAD_SLOTS; s++) begin
+        for (int g = 0; g < GENS; g++) begin
+          if (stale_arrival[s][g]) begin
+            stale_r[s][g] <= 1'b0;
+          end else if (stale_set[s] && (gen_r[s] == GEN_W'(g))) begin
+            stale_r[s][g] <= 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -155,19 +235,17 @@ module alp_thread_late
           older_waiting = 1'b1;
         end
       end
-      grant[i] = eligible[i] && !older_waiting;
+      grant[i] = eligible[i] && !older_waiting && !through_valid_r;
     end
 
-    // with nothing older waiting, an answer goes to the register file in the cycle it
-    // arrives, so that a later writer of the register need not wait for the slot
+    // With nothing waiting and nothing else completing, an answer frees its slot at once
+    // and is written in the next cycle from a register, so that a later writer of the
+    // register need not wait for the slot and the answer stays off the register file's
+    // write port. Results that complete together keep their index order in the arbiter.
     through = '0;
-    if (eligible == '0) begin
-      for (int s = LOAD_SLOTS - 1; s >= 0; s--) begin
-        if (fill[s] && committed_r[s]) begin
-          through = '0;
-          through[s] = 1'b1;
-        end
-      end
+    if ((eligible == '0) && (expire == '0) && !fpu_accept
+        && ((fill & (fill - LOAD_SLOTS'(1))) == '0)) begin
+      through = fill & committed_r;
     end
   end
 
@@ -176,6 +254,31 @@ module alp_thread_late
       becomes_full[s] = (fill[s] && !through[s]) || expire[s];
     end
     becomes_full[LOAD_SLOTS] = fpu_accept;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      through_valid_r <= 1'b0;
+    end else begin
+      through_valid_r <= 1'b0;
+      for (int s = 0; s < LOAD_SLOTS; s++) begin
+        if (through[s]) begin
+          through_valid_r <= rd_wr_r[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < LOAD_SLOTS; s++) begin
+      if (through[s]) begin
+        through_slot_r <= SLOT_W'(s);
+        through_rd_r <= rd_r[s];
+        through_fp_r <= fp_r[s];
+        through_data_r <= fill_data[s];
+        through_poison_r <= fill_poison[s];
+      end
+    end
   end
 
   always_comb begin
@@ -195,13 +298,13 @@ module alp_thread_late
         o_wb_data = data_r[s];
         o_wb_poison = poison_r[s];
       end
-      if (through[s]) begin
-        o_wb_valid = rd_wr_r[s];
-        o_wb_rd = rd_r[s];
-        o_wb_fp = fp_r[s];
-        o_wb_data = fill_data[s];
-        o_wb_poison = fill_poison[s];
-      end
+    end
+    if (through_valid_r) begin
+      o_wb_valid = 1'b1;
+      o_wb_rd = through_rd_r;
+      o_wb_fp = through_fp_r;
+      o_wb_data = through_data_r;
+      o_wb_poison = through_poison_r;
     end
   end
 
@@ -246,7 +349,7 @@ module alp_thread_late
           SLOT_FREE: begin
             if (i_alloc && (i_alloc_slot == SLOT_W'(s))) begin
               state_r[s] <= SLOT_BUSY;
-              gen_r[s] <= gen_r[s] + 1'b1;
+              gen_r[s] <= next_gen[s];
               rd_r[s] <= i_alloc_rd;
               rd_wr_r[s] <= i_alloc_rd_wr;
               fp_r[s] <= i_alloc_fp;
@@ -340,22 +443,41 @@ module alp_thread_late
   // outputs
   always_comb begin
     for (int s = 0; s < LOAD_SLOTS; s++) begin
-      o_free[s]   = (state_r[s] == SLOT_FREE);
+      o_free[s]   = (state_r[s] == SLOT_FREE) && usable[s];
       o_busy[s]   = (state_r[s] == SLOT_BUSY);
-      o_ready[s]  = (state_r[s] == SLOT_FULL) || fill[s];
+      o_full[s]   = (state_r[s] == SLOT_FULL);
       o_data[s]   = data_r[s];
       o_poison[s] = poison_r[s];
     end
     o_data[LOAD_SLOTS] = fpu_r.data;
   end
 
+  assign o_lost = (usable == '0);
+  // For the issue: an answer of the slot's generation on either port, and whether a single
+  // answer would go through. These leave out the slot state, which issue checks from flops.
+  always_comb begin
+    for (int s = 0; s < LOAD_SLOTS; s++) begin
+      o_answer[s] = fill_local[s] || fill_switch[s];
+      o_through_open[s] = committed_r[s] && (eligible == '0) && (expire == '0) && !fpu_accept;
+    end
+  end
+
+  assign o_through = through;
+
+  always_comb begin
+    for (int s = 0; s < LOAD_SLOTS; s++) begin
+      o_written[s] = through_valid_r && (through_slot_r == SLOT_W'(s));
+    end
+  end
+  assign o_grant = grant;
+
   assign o_fpu_valid = fpu_valid_r;
   assign o_fpu_rd = fpu_r.rd;
   assign o_fpu_rd_fp = fpu_r.rd_fp;
-  assign o_alloc_gen = gen_r[i_alloc_slot] + 1'b1;
+  assign o_alloc_gen = next_gen[i_alloc_slot];
 
   always_comb begin
-    o_empty = !fpu_valid_r;
+    o_empty = !fpu_valid_r && !through_valid_r;
     for (int s = 0; s < LOAD_SLOTS; s++) begin
       if ((state_r[s] == SLOT_BUSY) || (state_r[s] == SLOT_FULL)) begin
         o_empty = 1'b0;
@@ -367,8 +489,15 @@ module alp_thread_late
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_alloc |-> (state_r[i_alloc_slot] == SLOT_FREE));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({grant, through}));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(i_lrsp_valid && i_rsp_valid && !i_lrsp.ack && !i_rsp.ack
-                     && (i_lrsp.slot == i_rsp.slot)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) through_valid_r |-> (grant == '0));
+
+  // a late answer may meet the answer of a newer load to the same slot, never its twin
+  for (genvar s = 0; s < LOAD_SLOTS; s++) begin : g_slot_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill_local[s] && fill_switch[s]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (state_r[s] == SLOT_BUSY) |-> !stale_r[s][gen_r[s]]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_alloc && (i_alloc_slot == SLOT_W'(s)) |-> usable[s]);
+  end
 
 endmodule

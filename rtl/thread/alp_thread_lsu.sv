@@ -37,6 +37,7 @@ module alp_thread_lsu
     // load slots
     input  logic [LOAD_SLOTS-1:0] i_slot_free,
     input  logic [LOAD_SLOTS-1:0] i_slot_busy,
+    input  logic                  i_slots_lost,
     input  logic [     GEN_W-1:0] i_alloc_gen,
     output logic                  o_alloc,
     output logic [    SLOT_W-1:0] o_alloc_slot,
@@ -56,7 +57,9 @@ module alp_thread_lsu
     input  crsp_t i_rsp,
     // verilator lint_on UNUSEDSIGNAL
     input  logic  i_tick,
-    output logic  o_store_err
+    output logic  o_store_err,
+    output logic  o_ack_stale_local,
+    output logic  o_ack_stale_switch
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -78,6 +81,7 @@ module alp_thread_lsu
   logic [SLICE_W-1:0] window_slice;
   logic window_enabled;
   logic map_fault;
+  logic slot_fault;
   logic misaligned;
   logic is_load_type;
   logic is_store_type;
@@ -200,7 +204,9 @@ module alp_thread_lsu
     misaligned = misaligned && !is_cbo;
   end
 
-  assign o_fault = misaligned || map_fault;
+  // with every slot out of use a slot may never come back, so the access faults
+  assign slot_fault = needs_slot && i_slots_lost;
+  assign o_fault = misaligned || map_fault || slot_fault;
   always_comb begin
     if (misaligned) begin
       o_cause = is_load_type ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
@@ -271,6 +277,7 @@ module alp_thread_lsu
     req.wdata = i_wdata;
     req.wpoison = i_wpoison;
     req.src.mesh = 1'b0;
+    req.src.cluster = '0;
     req.src.id = i_thread_id;
     req.slot = o_alloc_slot;
     req.gen = i_alloc_gen;
@@ -319,6 +326,8 @@ module alp_thread_lsu
   assign ack_switch = i_rsp_valid && i_rsp.ack && (i_rsp.epoch == epoch_r);
   assign acks = {1'b0, ack_local} + {1'b0, ack_switch};
   assign o_store_err = store_expire_r || (ack_local && i_lrsp.err) || (ack_switch && i_rsp.err);
+  assign o_ack_stale_local = i_lrsp_valid && i_lrsp.ack && (i_lrsp.epoch != epoch_r);
+  assign o_ack_stale_switch = i_rsp_valid && i_rsp.ack && (i_rsp.epoch != epoch_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

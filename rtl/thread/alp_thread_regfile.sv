@@ -51,15 +51,14 @@ module alp_thread_regfile
     end
   end
 
-  // reads see the writes of the same cycle
+  // Reads see the in-order writes of the same cycle. A late result written through port 1
+  // is still marked in the scoreboard in that cycle, so its readers take it from the slot
+  // and the load answer stays off the read path.
   always_comb begin
     for (int r = 0; r < READ_PORTS; r++) begin
       if (ZERO_REG && (i_raddr[r] == 5'd0)) begin
         o_rdata[r]   = '0;
         o_rpoison[r] = 1'b0;
-      end else if (write[1] && (i_waddr[1] == i_raddr[r])) begin
-        o_rdata[r]   = i_wdata[1];
-        o_rpoison[r] = i_wpoison[1];
       end else if (write[0] && (i_waddr[0] == i_raddr[r])) begin
         o_rdata[r]   = i_wdata[0];
         o_rpoison[r] = i_wpoison[0];

@@ -81,7 +81,7 @@ module alp_barrier_formal
   assign checking = reset_seen_r && i_rst_n;
 
   // the watched thread's arrival: its bit falls, and it holds 0 from then on
-  assign seen = seen_r || (all_zero_r[1] && age_r == 2'd2);
+  assign seen = seen_r || (all_zero_r[0] && age_r != 2'd0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -122,15 +122,15 @@ module alp_barrier_formal
   assert property (@(posedge i_clk)
     !checking || !arrived || own_bit || view[watch_thread_r][watch_bit_r] || seen);
 
-  // release two cycles after the last enabled thread's bit is 0, three after its write
+  // release one cycle after the last enabled thread's bit is 0, two after its write
   a_release :
   assert property (@(posedge i_clk)
-    !checking || !all_zero_r[1] || own_bit || own_prev_r || own_prev2_r ||
+    !checking || !all_zero_r[0] || own_bit || own_prev_r ||
     !view[watch_thread_r][watch_bit_r]);
 
-  // a bit the thread holds at 1 reads the OR of two cycles earlier
+  // a bit the thread holds at 1 reads the OR of one cycle earlier
   a_follow :
   assert property (@(posedge i_clk)
-    !checking || !live_r[1] || !own_bit || (view[watch_thread_r][watch_bit_r] == !all_zero_r[1]));
+    !checking || !live_r[0] || !own_bit || (view[watch_thread_r][watch_bit_r] == !all_zero_r[0]));
 
 endmodule

@@ -155,10 +155,10 @@ module alp_barrier_tb
     end
     checks++;
     // the value changes in cycle 0, which is the cycle after the CSR write
-    if (seen != 2) begin
-      fail($sformatf("barrier %0d released %0d cycles after the mbar change, expected 2", k, seen));
+    if (seen != 1) begin
+      fail($sformatf("barrier %0d released %0d cycles after the mbar change, expected 1", k, seen));
     end else begin
-      $display("  barrier %0d: release seen 3 cycles after the last write", k);
+      $display("  barrier %0d: release seen 2 cycles after the last write", k);
     end
   endtask
 

@@ -48,7 +48,9 @@ module alp_thread_tb_quad
     // verilator lint_on UNUSEDSIGNAL
 
     output logic [MBAR_W-1:0] o_mbar,
-    input  logic [MBAR_W-1:0] i_mbar_view
+    input  logic [MBAR_W-1:0] i_mbar_view,
+
+    output logic o_rsp_stale
 );
 
   localparam int unsigned T = THREADS_PER_QUAD;
@@ -64,6 +66,7 @@ module alp_thread_tb_quad
   tgt_t [T-1:0] req_tgt;
   logic [T-1:0] req_kill;
   logic [T-1:0][MBAR_W-1:0] mbar;
+  logic [T-1:0] rsp_stale;
   logic [T-1:0] one;
 
   assign sel = i_thread_id[1:0];
@@ -103,7 +106,8 @@ module alp_thread_tb_quad
       .i_rsp_valid        (one & {T{i_rsp_valid}}),
       .i_rsp              ({T{i_rsp}}),
       .o_mbar             (mbar),
-      .i_mbar_view        ({T{i_mbar_view}})
+      .i_mbar_view        ({T{i_mbar_view}}),
+      .o_rsp_stale        (rsp_stale)
   );
 
   assign o_running = running[sel];
@@ -116,6 +120,7 @@ module alp_thread_tb_quad
   assign o_req_tgt = req_tgt[sel];
   assign o_req_kill = req_kill[sel];
   assign o_mbar = mbar[sel];
+  assign o_rsp_stale = rsp_stale[sel];
 
   assign o_fpu_req_valid = 1'b0;
   assign o_fpu_req = '0;

@@ -53,6 +53,11 @@ constexpr unsigned kSlowLatency = 100;
 // tick that times their slot out
 constexpr unsigned kRemoteLate = 7;
 constexpr unsigned kLateStoreLatency = 250;
+// remote cluster whose load answers are held back until their slot has been reused past a
+// generation wrap, long after the timeout and the quarantine
+constexpr unsigned kRemoteStale = 3;
+constexpr unsigned kStaleReuses = 8;
+constexpr uint64_t kStaleData = 0xBAD0BAD0BAD0BAD0ull;
 constexpr unsigned kStoreCountMax = 63;
 constexpr unsigned kTickPeriod = 64;
 constexpr unsigned kDisabledSlice = 7;
@@ -84,15 +89,15 @@ void set_bits(uint32_t* words, Field f, uint64_t v) {
   }
 }
 
-// creq_t: op amo size space addr wdata wpoison src{mesh,id} slot gen epoch (MSB first)
+// creq_t: op amo size space addr wdata wpoison src{mesh,cluster,id} slot gen epoch (MSB first)
 struct CreqLayout {
-  Field epoch{0, 2}, gen{2, 2}, slot{4, 2}, src_id{6, 5}, src_mesh{11, 1}, wpoison{12, 1},
-      wdata{13, 64}, addr{77, 32}, space{109, 3}, size{112, 2}, amo{114, 4}, op{118, 4};
+  Field epoch{0, 2}, gen{2, 2}, slot{4, 2}, src_id{6, 5}, src_cluster{11, 4}, src_mesh{15, 1},
+      wpoison{16, 1}, wdata{17, 64}, addr{81, 32}, space{113, 3}, size{116, 2}, amo{118, 4}, op{122, 4};
 } creq;
-// crsp_t: dst{mesh,id} ack slot gen epoch data poison err
+// crsp_t: dst{mesh,cluster,id} ack slot gen epoch data poison err
 struct CrspLayout {
   Field err{0, 1}, poison{1, 1}, data{2, 64}, epoch{66, 2}, gen{68, 2}, slot{70, 2}, ack{72, 1},
-      dst_id{73, 5}, dst_mesh{78, 1};
+      dst_id{73, 5}, dst_cluster{78, 4}, dst_mesh{82, 1};
 } crsp;
 // freq_t: op dbl rm ifmt a b c rd rd_fp
 struct FreqLayout {
@@ -120,6 +125,7 @@ struct Response {
   uint64_t id;
   bool bound;  // a FENCE must wait for it
   bool late_load;
+  bool stale;  // held back past the quarantine of its slot
   bool ack;
   unsigned slot, gen, epoch;
   uint64_t data;
@@ -452,6 +458,16 @@ class Bench {
   bool aq_pending_ = false;
   unsigned aq_slot_ = 0;
 
+  // answers of the stale cluster, with the later requests that took their slot
+  struct Held {
+    Response p;
+    unsigned reuses;
+  };
+  std::vector<Held> held_;
+  unsigned stale_delivered_ = 0;
+  unsigned stale_pulses_ = 0;
+  unsigned most_reuses_ = 0;
+
   // fpu
   std::deque<FpuResult> fpu_q_;
   bool fpu_req_ready_ = false;
@@ -478,6 +494,7 @@ class Bench {
   bool spin_report_ = false;
   bool expect_saturation_ = false;
   bool expect_late_ = false;
+  bool expect_stale_ = false;
   unsigned irq_period_ = 0;
   uint64_t reset_at_ = 0;
 };
@@ -516,6 +533,7 @@ void Bench::clear_in_flight() {
   local_q_.clear();
   switch_q_.clear();
   delayed_.clear();
+  held_.clear();
   fpu_q_.clear();
   last_handshake_ = false;
   outstanding_ = 0;
@@ -553,7 +571,8 @@ void Bench::respond(const Request& r, uint64_t data, bool poison, bool err, bool
     bool remote = (r.space == SPACE_REMOTE);
     // loads to the late cluster time out by design and are not waited for
     p.late_load = remote && cluster == kRemoteLate && !ack;
-    p.bound = !p.late_load;
+    p.stale = remote && cluster == kRemoteStale && !ack;
+    p.bound = !p.late_load && !p.stale;
   }
   in_flight_.push_back(p);
   if (ack) {
@@ -578,6 +597,11 @@ void Bench::respond(const Request& r, uint64_t data, bool poison, bool err, bool
       // a slot times out at its third tick; answer at that tick or one or two cycles later
       uint64_t third = (r.cycle / kTickPeriod + 2) * kTickPeriod + (kTickPeriod - 1);
       p.due = third + rand_below(3);
+    } else if (p.stale) {
+      // data that no load of the program reads, so a wrong fill shows in its checks
+      p.data = kStaleData;
+      held_.push_back({p, 0});
+      return;
     }
     delayed_.push_back(p);
   } else {
@@ -649,7 +673,8 @@ void Bench::perform(const Request& r) {
   } else if (r.space == SPACE_REMOTE) {
     unsigned cluster = (r.addr >> 26) & 15;
     if (cluster == kRemoteSilent) return;
-    if (cluster != kRemoteServed && cluster != kRemoteSlow && cluster != kRemoteLate) {
+    if (cluster != kRemoteServed && cluster != kRemoteSlow && cluster != kRemoteLate &&
+        cluster != kRemoteStale) {
       respond(r, 0, !store_type, store_type, store_type);
       return;
     }
@@ -731,6 +756,22 @@ void Bench::drive() {
       delayed_.erase(delayed_.begin() + best);
     }
   }
+  // A held answer goes out once its slot has been taken again kStaleReuses times and while a
+  // newer load holds the slot, which is the case that a wrapped generation would fill.
+  for (size_t i = 0; i < held_.size(); i++) {
+    bool newer_waits = false;
+    for (const Response& q : in_flight_) {
+      if (!q.ack && !q.stale && q.slot == held_[i].p.slot) newer_waits = true;
+    }
+    if (held_[i].reuses >= kStaleReuses && newer_waits) {
+      Response p = held_[i].p;
+      p.due = cycle_;
+      if (held_[i].reuses > most_reuses_) most_reuses_ = held_[i].reuses;
+      switch_q_.push_back(p);
+      held_.erase(held_.begin() + i);
+      break;
+    }
+  }
   if (!local_q_.empty() && local_q_.front().due <= cycle_) {
     lrsp_ = local_q_.front();
     local_q_.pop_front();
@@ -777,6 +818,7 @@ void Bench::drive() {
     if (!p.ack) {
       if (aq_pending_ && p.slot == aq_slot_) aq_pending_ = false;
     }
+    if (p.stale) stale_delivered_++;
   }
 
   // fpu
@@ -839,6 +881,14 @@ void Bench::sample() {
     r.epoch = get_bits(w, creq.epoch);
     r.tgt = top_->o_req_tgt;
     r.cycle = cycle_;
+    // a request that takes a slot must not carry the generation of an answer still held
+    if (r.op != MOP_STORE && r.op < MOP_CBO_CLEAN) {
+      for (Held& h : held_) {
+        if (h.p.slot != r.slot) continue;
+        h.reuses++;
+        if (h.p.gen == r.gen) fail("a slot reused the generation of an answer still outstanding");
+      }
+    }
     if (get_bits(w, creq.src_id) != kThreadId || get_bits(w, creq.src_mesh)) fail("bad source");
     if (r.tgt != expected_target(r)) fail("request sent to the wrong target");
     bool atomic = (r.op == MOP_LR) || (r.op == MOP_SC) || (r.op == MOP_AMO);
@@ -872,6 +922,8 @@ void Bench::sample() {
     fpu_q_.push_back(r);
   }
   if (top_->i_fpu_rsp_valid && top_->o_fpu_rsp_ready) fpu_q_.pop_front();
+
+  if (top_->o_rsp_stale) stale_pulses_++;
 
   for (int i = 2; i > 0; i--) mbar_pipe_[i] = mbar_pipe_[i - 1];
   mbar_pipe_[0] = top_->o_mbar;
@@ -1061,6 +1113,15 @@ int Bench::run() {
       pass = false;
     }
   }
+  if (expect_stale_) {
+    // the program receives no other answer that the thread must drop
+    printf("stale answers: %u delivered, the last after %u reuses of its slot, %u counted as stale\n",
+           stale_delivered_, most_reuses_, stale_pulses_);
+    if (stale_delivered_ == 0 || stale_pulses_ != stale_delivered_) {
+      printf("FAIL: every held answer must be delivered and counted once\n");
+      pass = false;
+    }
+  }
   printf("fences checked: %u\n", fences_checked_);
   if (irq_period_) {
     printf("traps taken: %" PRIu64 "\n", traps_);
@@ -1107,6 +1168,7 @@ int main(int argc, char** argv) {
     if (std::string(argv[i]) == "+spin") bench.spin_report_ = true;
     if (std::string(argv[i]) == "+saturate") bench.expect_saturation_ = true;
     if (std::string(argv[i]) == "+late") bench.expect_late_ = true;
+    if (std::string(argv[i]) == "+stale") bench.expect_stale_ = true;
     if (std::string(argv[i]).rfind("+irq=", 0) == 0) bench.irq_period_ = atoi(argv[i] + 5);
     if (std::string(argv[i]).rfind("+reset=", 0) == 0) bench.reset_at_ = atoi(argv[i] + 7);
   }
