@@ -41,11 +41,11 @@ Proof                     Unit and size            Engine       Depth      Run t
 ========================= ======================== ============ ========== ==========
 ``fifo_depth1/3/4``       ``alp_fifo``, 4 bits     pdr          unbounded  1 s each
 ``rr_arb_n4/n5/n9``       ``alp_rr_arb``           pdr          unbounded  1 s each
-``switch_req``            cache switch, reduced    pdr          unbounded  45 s
-``switch_req_reach``      cache switch, reduced    bmc3         20 cycles  10 s
-``switch_req_live``       cache switch, reduced    bmc3         24 cycles  20 s
-``switch_rsp``            cache switch, reduced    pdr          unbounded  35 s
-``switch_rsp_live``       cache switch, reduced    bmc3         24 cycles  10 s
+``switch_req``            cache switch, reduced    pdr          unbounded  46 min
+``switch_req_reach``      cache switch, reduced    bmc3         20 cycles  18 min
+``switch_req_live``       cache switch, reduced    bmc3         24 cycles  46 min
+``switch_rsp``            cache switch, reduced    pdr          unbounded  no result
+``switch_rsp_live``       cache switch, reduced    bmc3         24 cycles  21 min
 ``mem_remap_full``        bank remap, 8 x 8192     pdr          unbounded  1 s
 ``mem_remap_reduced``     bank remap, 2 x 512      pdr          unbounded  1 s
 ``mem_switch_paths``      memory switch, 3 x 2 x 8 bmc3         16 cycles  70 s
@@ -53,6 +53,11 @@ Proof                     Unit and size            Engine       Depth      Run t
 ``barrier_full``          barrier, 32 threads      pdr          unbounded  15 s
 ``barrier_reduced``       barrier, 8 threads       pdr          unbounded  2 s
 ========================= ======================== ============ ========== ==========
+
+The cache switch times were taken with five proofs at once on a machine that other runs
+kept at a load of about 50, and are far longer than the proofs need alone. The last run of
+``switch_rsp`` was stopped after 75 minutes without a result, so its properties are not proved
+on the current response path.
 
 A bounded proof shows that no counterexample exists within the given number of cycles after
 reset. The reduced cache switch has 8 threads, 2 slices and 3 ports per target. The memory
@@ -97,9 +102,12 @@ Cache switch
 The requesters follow the rules of the switch chapter. A thread names a slice of the build,
 the control block or the mesh egress, and the mesh ingress never names the mesh egress. A
 kill comes only in the cycle after a handshake of the same thread. The slices, the control
-block and the mesh egress have free ready inputs. In the request proofs every response input
-is idle, and in the response proofs every request input is idle. A source or destination
-other than the watched one sends arbitrary traffic.
+block and the mesh egress have free ready inputs. In the request proofs each slice answers
+only switched requests that it has taken and not yet answered, always to the first thread of
+the next quad, and the other response inputs are idle. In the response proofs every request
+input is idle. A source or destination other than the watched one sends arbitrary traffic.
+Both harnesses give the switch a smaller answer limit (``OWED``) than the build's 8: 4 in the
+request proofs and 2 in the response proofs.
 
 Request path (``switch_req``), for a watched requester (thread or mesh ingress) and target:
 
@@ -111,13 +119,15 @@ Property                 Statement
                          killed, and has not arrived before
 ``a_order``              Requests of the watched path arrive in handshake order, killed
                          ones left out
-``a_in_flight``          At most two requests of a switched path are between the
+``a_in_flight``          At most three requests of a switched path are between the
                          concentrator and the target
 ``a_direct_same_cycle``  On the own-slice path the request is at the slice in exactly the
                          cycle of its handshake
 ``a_direct_payload``     and carries the thread's request unchanged
 ``a_direct_kill``        ``o_slice_req_kill`` follows the thread's kill in the next cycle
 ``a_kill_only_direct``   A switched request at a slice is never followed by a kill
+``a_answer_taken``       The switch takes every answer of a slice in the cycle it is
+                         presented
 ======================== ==================================================================
 
 A killed request on a switched path is never pushed into the reference queue, so
@@ -126,8 +136,10 @@ A killed request on a switched path is never pushed into the reference queue, so
 ``switch_req_reach`` follows one request from the cycle in which it is presented until it
 reaches the target and counts the grants that the target gives to other requests meanwhile.
 The request is presented while no earlier request of the same path is in flight, and the thread
-holds it until it is accepted. ``a_reach`` states that fewer than 5 x 3 grants go to others,
-with no assumption on the target's ready. ``switch_req_live`` assumes that every target is
+holds it until it is accepted. ``a_reach`` states that fewer than 6 x 3 grants go to others,
+with no assumption on the target's ready. In these two proofs a slice answers in the cycle
+after it takes a switched request, so the answer limit is never reached and the switched
+ports are never held. ``switch_req_live`` assumes that every target is
 ready whenever it has a request and states two cycle bounds: a waiting request is accepted
 within 16 cycles (``a_wait``), and a switched path with requests in flight delivers one within
 8 cycles (``a_deliver``).
@@ -149,7 +161,7 @@ Property                 Statement
 ``a_no_phantom``         A response of the watched pair that arrives was sent and has not
                          arrived before
 ``a_order``              Responses of the watched pair arrive in the order they were sent
-``a_in_flight``          At most two responses of a pair are in the return stages
+``a_in_flight``          At most ``OWED`` + 2 responses of a pair are in the return stages
 ======================== ==================================================================
 
 ``switch_rsp_live`` allows the mesh ingress to hold its ready low for at most one cycle at a
@@ -220,7 +232,8 @@ What the proofs leave out
 -------------------------
 
 * The cache switch is proved in the reduced build only. The full build has the same
-  generate structure with more ports, and its grant bound scales as 5 x 9.
+  generate structure with more ports, and its grant bound scales as 6 x 9. The answer limit
+  of a slice is proved at 4 and 2, and the build's 8 is covered by simulation only.
 * The progress bounds of both switches and all memory switch properties are bounded proofs.
   The unbounded attempts did not converge within ten minutes.
 * The memory switch proof uses all banks good and small banks, and leaves the defect map to
@@ -244,7 +257,7 @@ Proof                         Faults   Result
 ============================= ======== =========================================
 ``fifo``                      4        every proof fails on its property
 ``rr_arb``                    5        every proof fails on its property
-``switch_req`` and bounded    11       every proof fails on its property
+``switch_req`` and bounded    12       every proof fails on its property
 ``switch_rsp`` and bounded    10       every proof fails on its property
 ``mem_remap``                 4        every proof fails on its property
 ``mem_switch``                11       every proof fails on its property
@@ -257,12 +270,12 @@ Two runs share the copy of the RTL in the build folder, so only one ``make forma
 Findings
 --------
 
-Every property holds on the RTL. One statement of the switch chapter is too tight. Its fairness
-section counts at most four turns of the requester's quad port, 4 x 9 grants, before a request
-reaches a saturated target. When the request is presented, the target buffer and the
-concentrator register can each hold a request of another thread, and two more threads can win
-the concentrator before it, so four turns of others can come first. With the two cycles of
-the switched path, the proof finds 14 grants to others in the reduced build, where 4 x 3 is
-12, and it holds the bound of 5 x 3. The full build scales to 5 x 9 = 45 grants, which still
-meets the 64-cycle fairness target and matches the estimate of about 45 cycles in the
-architecture's budget.
+Every property that was decided holds on the RTL. The architecture counts at most four turns of the
+requester's quad port, 4 x 9 grants, before a request reaches a saturated target. When the
+request is presented, the two-entry target buffer and the concentrator register can hold three
+requests of other threads, and two more threads can win the concentrator before it, so five
+turns of others can come first, which allows up to 6 x 2 + 5 = 17 grants to others in the
+reduced build. ``switch_req_reach`` holds the bound of 6 x 3 for 20 cycles. It also holds
+5 x 3 for 20 cycles, so that depth does not reach the worst case of the count above, and the
+tightness of 6 x 3 is not shown by the proof. The full build scales to 6 x 9 = 54 grants,
+which still meets the 64-cycle fairness target.

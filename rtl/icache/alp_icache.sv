@@ -36,11 +36,12 @@ module alp_icache
   localparam int unsigned PAR_W = FETCH_W / 32;
   localparam int unsigned DATA_W = FETCH_W + PAR_W;
 
-  typedef enum logic [1:0] {
-    ST_IDLE  = 2'd0,
-    ST_OWNER = 2'd1,
-    ST_WAIT  = 2'd2,
-    ST_RETRY = 2'd3
+  typedef enum logic [2:0] {
+    ST_IDLE   = 3'd0,
+    ST_FILL   = 3'd1,
+    ST_WAIT   = 3'd2,
+    ST_RETRY  = 3'd3,
+    ST_QUEUED = 3'd4
   } port_state_e;
 
   function automatic logic [PAR_W-1:0] data_parity(logic [FETCH_W-1:0] data);
@@ -87,10 +88,27 @@ module alp_icache
   logic parity_event;
 
   logic lookup_match;
+  logic lookup_arrived;
+  logic lookup_written;
+  logic lookup_filling;
+  logic [WAY_IDX_W-1:0] lookup_way;
   logic [WAYS-1:0] pending_ways;
   logic entry_free;
   logic alloc;
+  logic merge;
+  logic partial;
+  logic [WAYS-1:0] answer_ways;
   logic [WAY_IDX_W-1:0] victim;
+
+  // threads that found no free entry, in the order they missed
+  logic [PORTS-1:0] queued_r;
+  logic queue_push;
+  logic queue_pop;
+  logic queue_any;
+  logic [PORT_W-1:0] queue_head;
+  logic f1_head;
+  logic may_alloc;
+  logic [$clog2(PORTS+1)-1:0] queue_count;
 
   // F2: answer
   logic f2_valid_r;
@@ -103,8 +121,7 @@ module alp_icache
   logic [WAY_IDX_W-1:0] fill_way;
   logic [DATA_ROW_W-1:0] fill_row;
   logic [FETCH_W-1:0] fill_data;
-  logic fill_answer;
-  logic [PORT_W-1:0] fill_port;
+  logic [PORTS-1:0] fill_answer;
   logic fill_err;
   logic release_any;
   logic install;
@@ -187,15 +204,11 @@ module alp_icache
   assign f1_valid_ways = valid_r[f1_set];
 
   always_comb begin
-    hit_data = '0;
     for (int w = 0; w < WAYS; w++) begin
       tag_bad[w] = ^tag_rdata[w];
       tag_err[w] = f1_valid_ways[w] && tag_bad[w];
       match[w]   = f1_valid_ways[w] && !tag_bad[w] && (tag_rdata[w][TAG_W-1:0] == f1_tag);
       data_ok[w] = (data_parity(data_rdata[w][FETCH_W-1:0]) == data_rdata[w][DATA_W-1:FETCH_W]);
-      if (match[w]) begin
-        hit_data = hit_data | data_rdata[w][FETCH_W-1:0];
-      end
     end
   end
 
@@ -204,7 +217,51 @@ module alp_icache
   assign miss = f1_valid_r && !hit;
   assign drop_ways = tag_err | (data_err ? match : '0);
   assign parity_event = f1_valid_r && (|drop_ways);
-  assign alloc = miss && !lookup_match && entry_free;
+
+  // A half that its fill has already written is answered from the way before the line is
+  // valid. A half still on its way is answered by the fill, so no line is read twice.
+  assign partial = miss && lookup_written && data_ok[lookup_way];
+  assign merge = miss && lookup_match && !lookup_arrived && !lookup_filling;
+
+  // while threads are queued, only the head may take a free entry
+  assign f1_head = queue_any && (queue_head == f1_port_r);
+  assign may_alloc = !queue_any || f1_head;
+  assign alloc = miss && !lookup_match && entry_free && may_alloc;
+
+  always_comb begin
+    answer_ways = match;
+    if (partial) begin
+      answer_ways = WAYS'(1) << lookup_way;
+    end
+    hit_data = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (answer_ways[w]) begin
+        hit_data = hit_data | data_rdata[w][FETCH_W-1:0];
+      end
+    end
+  end
+
+  // a miss joins the queue once; the head leaves it when its lookup is settled
+  assign queue_push = miss && !lookup_match && !alloc && !queued_r[f1_port_r];
+  assign queue_pop  = f1_valid_r && f1_head && (hit || partial || merge || alloc);
+
+  alp_fifo #(
+    .WIDTH(PORT_W),
+    .DEPTH(PORTS)
+  ) u_queue (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(queue_push),
+    // a thread is queued at most once, so the queue never overflows
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_ready(),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .i_data(f1_port_r),
+    .o_valid(queue_any),
+    .i_ready(queue_pop),
+    .o_data(queue_head),
+    .o_count(queue_count)
+  );
 
   // victim: a free way first, else round robin, never a way with a fill pending
   always_comb begin
@@ -240,10 +297,16 @@ module alp_icache
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_lookup_line(f1_addr_r[ROW_W-1:1]),
+    .i_lookup_half(f1_addr_r[0]),
     .o_lookup_match(lookup_match),
+    .o_lookup_arrived(lookup_arrived),
+    .o_lookup_written(lookup_written),
+    .o_lookup_filling(lookup_filling),
+    .o_lookup_way(lookup_way),
     .o_lookup_pending(pending_ways),
     .o_free(entry_free),
     .i_alloc(alloc),
+    .i_merge(merge),
     .i_alloc_port(f1_port_r),
     .i_alloc_half(f1_addr_r[0]),
     .i_alloc_way(victim),
@@ -254,7 +317,6 @@ module alp_icache
     .o_fill_row(fill_row),
     .o_fill_data(fill_data),
     .o_fill_answer(fill_answer),
-    .o_fill_port(fill_port),
     .o_fill_err(fill_err),
     .o_release(release_any),
     .o_install(install),
@@ -282,7 +344,7 @@ module alp_icache
       f1_valid_r <= f0_take;
       f1_port_r <= f0_idx;
       f1_stale_r <= inval_any;
-      f2_valid_r <= f1_valid_r && hit;
+      f2_valid_r <= f1_valid_r && (hit || partial);
       f2_port_r <= f1_port_r;
       err_parity_r <= parity_event;
     end
@@ -322,24 +384,37 @@ module alp_icache
   // thread state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= {PORTS{ST_IDLE}};
+      state_r  <= {PORTS{ST_IDLE}};
+      queued_r <= '0;
     end else begin
       for (int p = 0; p < PORTS; p++) begin
         if (f1_valid_r && (f1_port_r == PORT_W'(p))) begin
-          if (hit) begin
+          if (hit || partial) begin
             state_r[p] <= ST_IDLE;
-          end else if (alloc) begin
-            state_r[p] <= ST_OWNER;
-          end else if (release_any) begin
+          end else if (alloc || merge) begin
+            state_r[p] <= ST_FILL;
+          end else if (lookup_filling) begin
             state_r[p] <= ST_RETRY;
+          end else if (lookup_match) begin
+            // the half came back bad, so the line will not be installed
+            state_r[p] <= release_any ? ST_RETRY : ST_WAIT;
           end else begin
-            state_r[p] <= ST_WAIT;
+            state_r[p] <= ST_QUEUED;
           end
-        end else if ((state_r[p] == ST_OWNER) && fill_answer && (fill_port == PORT_W'(p))) begin
+        end else if ((state_r[p] == ST_FILL) && fill_answer[p]) begin
           state_r[p] <= ST_IDLE;
         end else if ((state_r[p] == ST_WAIT) && release_any) begin
           state_r[p] <= ST_RETRY;
+        end else if ((state_r[p] == ST_QUEUED) && queue_any && (queue_head == PORT_W'(p)) &&
+                     entry_free) begin
+          state_r[p] <= ST_RETRY;
         end
+      end
+      if (queue_push) begin
+        queued_r[f1_port_r] <= 1'b1;
+      end
+      if (queue_pop) begin
+        queued_r[f1_port_r] <= 1'b0;
       end
     end
   end
@@ -354,7 +429,7 @@ module alp_icache
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       logic from_fill;
-      from_fill = fill_answer && (fill_port == PORT_W'(p));
+      from_fill = fill_answer[p];
       o_fetch_rsp_valid[p] = ((f2_valid_r && (f2_port_r == PORT_W'(p))) || from_fill) && i_rst_n;
       o_fetch_rsp_data[p] = from_fill ? fill_data : f2_data_r;
       o_fetch_rsp_err[p] = from_fill && fill_err;
@@ -382,8 +457,18 @@ module alp_icache
       o_fetch_ready[p] |-> !busy_r[p] || o_fetch_rsp_valid[p]);
     a_one_answer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(f2_valid_r && (f2_port_r == PORT_W'(p)) && fill_answer && (fill_port == PORT_W'(p))));
+      !(f2_valid_r && (f2_port_r == PORT_W'(p)) && fill_answer[p]));
+    a_queued_waits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queued_r[p] && !(queue_any && queue_head == PORT_W'(p)) |-> state_r[p] == ST_QUEUED);
   end
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_push |-> 32'(queue_count) < PORTS);
+  a_head_gets_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    f1_valid_r && f1_head && miss && !lookup_match |-> alloc);
 
   a_single_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) f1_valid_r |-> $onehot0(match));

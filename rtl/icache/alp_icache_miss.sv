@@ -13,14 +13,20 @@ module alp_icache_miss
   input logic i_clk,
   input logic i_rst_n,
 
-  // lookup of the request in F1
-  input  line_t            i_lookup_line,
-  output logic             o_lookup_match,
-  output logic  [WAYS-1:0] o_lookup_pending,
-  output logic             o_free,
+  // lookup of the request in F1; a match is an entry that is not stale
+  input  line_t                   i_lookup_line,
+  input  logic                    i_lookup_half,
+  output logic                    o_lookup_match,
+  output logic                    o_lookup_arrived,
+  output logic                    o_lookup_written,
+  output logic                    o_lookup_filling,
+  output logic    [WAY_IDX_W-1:0] o_lookup_way,
+  output logic    [     WAYS-1:0] o_lookup_pending,
+  output logic                    o_free,
 
-  // allocation by a missing request in F1
+  // allocation by a missing request in F1, or a merge into the matching entry
   input logic                 i_alloc,
+  input logic                 i_merge,
   input logic [   PORT_W-1:0] i_alloc_port,
   input logic                 i_alloc_half,
   input logic [WAY_IDX_W-1:0] i_alloc_way,
@@ -33,8 +39,7 @@ module alp_icache_miss
   output logic [ WAY_IDX_W-1:0] o_fill_way,
   output logic [DATA_ROW_W-1:0] o_fill_row,
   output logic [   FETCH_W-1:0] o_fill_data,
-  output logic                  o_fill_answer,
-  output logic [    PORT_W-1:0] o_fill_port,
+  output logic [     PORTS-1:0] o_fill_answer,
   output logic                  o_fill_err,
 
   // end of a fill
@@ -55,17 +60,22 @@ module alp_icache_miss
 
   // miss entries
   logic [ENTRIES-1:0] active_r;
-  logic [ENTRIES-1:0][PORT_W-1:0] port_r;
   line_t [ENTRIES-1:0] line_r;
   logic [ENTRIES-1:0] half_r;
   logic [ENTRIES-1:0][WAY_IDX_W-1:0] way_r;
   logic [ENTRIES-1:0] stale_r;
   logic [ENTRIES-1:0][1:0] issued_r;
   logic [ENTRIES-1:0][1:0] got_r;
-  logic [ENTRIES-1:0] bad_r;
+  logic [ENTRIES-1:0][1:0] bad_r;
+
+  // threads waiting on each entry, and the half each of them asked for
+  logic [ENTRIES-1:0][PORTS-1:0] waiter_r;
+  logic [PORTS-1:0] waiter_half_r;
+  logic [PORTS-1:0] answered;
 
   logic [ENTRY_W-1:0] alloc_idx;
   logic [ENTRIES-1:0] free;
+  logic [ENTRY_W-1:0] match_idx;
 
   // memory request selection
   logic [ENTRIES-1:0] want;
@@ -101,15 +111,24 @@ module alp_icache_miss
   always_comb begin
     o_lookup_match   = 1'b0;
     o_lookup_pending = '0;
+    match_idx = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (active_r[e] && (line_r[e] == i_lookup_line)) begin
+      if (active_r[e] && !stale_r[e] && (line_r[e] == i_lookup_line)) begin
         o_lookup_match = 1'b1;
+        match_idx = ENTRY_W'(e);
       end
       if (active_r[e] && (line_r[e][SET_IDX_W-1:0] == i_lookup_line[SET_IDX_W-1:0])) begin
         o_lookup_pending[way_r[e]] = 1'b1;
       end
     end
   end
+
+  // the half is in the way already, or is being written this cycle
+  assign o_lookup_arrived = o_lookup_match && got_r[match_idx][i_lookup_half];
+  assign o_lookup_written = o_lookup_arrived && !bad_r[match_idx][i_lookup_half];
+  assign o_lookup_filling = o_lookup_match && m2_valid_r && (m2_entry_r == match_idx) &&
+                            (m2_half_r == i_lookup_half);
+  assign o_lookup_way = way_r[match_idx];
 
   assign free   = ~active_r;
   assign o_free = |free;
@@ -174,6 +193,7 @@ module alp_icache_miss
       issued_r <= '0;
       got_r <= '0;
       bad_r <= '0;
+      waiter_r <= '0;
       lock_r <= 1'b0;
       lock_idx_r <= '0;
       m1_valid_r <= 1'b0;
@@ -199,10 +219,15 @@ module alp_icache_miss
 
       if (m2_valid_r) begin
         got_r[m2_entry_r][m2_half_r] <= 1'b1;
-        bad_r[m2_entry_r] <= bad_r[m2_entry_r] || m2_bad_r;
+        bad_r[m2_entry_r][m2_half_r] <= m2_bad_r;
+        waiter_r[m2_entry_r] <= waiter_r[m2_entry_r] & ~answered;
       end
       if (m2_last) begin
         active_r[m2_entry_r] <= 1'b0;
+      end
+
+      if (i_merge) begin
+        waiter_r[match_idx][i_alloc_port] <= 1'b1;
       end
 
       if (i_alloc) begin
@@ -210,17 +235,20 @@ module alp_icache_miss
         stale_r[alloc_idx] <= i_alloc_stale || i_inval;
         issued_r[alloc_idx] <= '0;
         got_r[alloc_idx] <= '0;
-        bad_r[alloc_idx] <= 1'b0;
+        bad_r[alloc_idx] <= '0;
+        waiter_r[alloc_idx] <= PORTS'(1) << i_alloc_port;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
-      port_r[alloc_idx] <= i_alloc_port;
       line_r[alloc_idx] <= i_lookup_line;
       half_r[alloc_idx] <= i_alloc_half;
       way_r[alloc_idx]  <= i_alloc_way;
+    end
+    if (i_alloc || i_merge) begin
+      waiter_half_r[i_alloc_port] <= i_alloc_half;
     end
     if (i_mrsp_valid) begin
       m1_entry_r <= i_mrsp.id[ENTRY_W:1];
@@ -240,13 +268,19 @@ module alp_icache_miss
   assign o_fill_way = way_r[m2_entry_r];
   assign o_fill_row = {line_r[m2_entry_r][SET_IDX_W-1:0], m2_half_r};
   assign o_fill_data = m2_data_r;
-  assign o_fill_answer = m2_valid_r && (m2_half_r == half_r[m2_entry_r]);
-  assign o_fill_port = port_r[m2_entry_r];
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      answered[p] = m2_valid_r && waiter_r[m2_entry_r][p] && (waiter_half_r[p] == m2_half_r);
+    end
+  end
+
+  assign o_fill_answer = answered;
   assign o_fill_err = m2_bad_r;
 
   // a line with any bad word is dropped, so that the next fetch reads memory again
   assign o_release = m2_last;
-  assign o_install = m2_last && !stale_r[m2_entry_r] && !i_inval && !bad_r[m2_entry_r] && !m2_bad_r;
+  assign o_install = m2_last && !stale_r[m2_entry_r] && !i_inval && !bad_r[m2_entry_r][!m2_half_r] &&
+                     !m2_bad_r;
   assign o_install_set = line_r[m2_entry_r][SET_IDX_W-1:0];
   assign o_install_way = way_r[m2_entry_r];
 
@@ -270,5 +304,21 @@ module alp_icache_miss
   ));
   a_no_double_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !o_lookup_match);
+  a_merge_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_merge |-> o_lookup_match && !o_lookup_filling && !o_lookup_arrived && !i_alloc);
+  a_release_no_waiter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    m2_last |-> (waiter_r[m2_entry_r] & ~answered) == '0);
+  for (genvar p = 0; p < PORTS; p++) begin : g_checks
+    logic [ENTRIES-1:0] waiting_on;
+
+    for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+      assign waiting_on[e] = waiter_r[e][p];
+    end
+
+    a_one_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(waiting_on));
+  end
 
 endmodule

@@ -1,6 +1,9 @@
 module alp_cache_switch
   import alp_pkg::*, alp_cfg_pkg::*;
-(
+#(
+  // answers that one slice may owe to other quads and the mesh; see owed_r
+  parameter int unsigned OWED = 8
+) (
   input logic i_clk,
   input logic i_rst_n,
 
@@ -70,6 +73,11 @@ module alp_cache_switch
   localparam int unsigned D_MESH = NUM_QUADS;
   localparam int unsigned DEST_W = $clog2(DESTS);
 
+  // The credit loop from a concentrator to its target buffer, and from a source to its
+  // destination buffer, is two cycles long, so two entries keep a path at one a cycle.
+  localparam int unsigned BUF_DEPTH = 2;
+  localparam int unsigned OWED_W = $clog2(OWED + 1);
+
   if (NUM_SLICES != NUM_QUADS) begin : g_bad_config
     $error("the cache switch expects one slice per quad");
   end
@@ -84,6 +92,8 @@ module alp_cache_switch
     return TIDX_W'(tgt);
   endfunction
 
+  // the cluster field of a destination matters only to the mesh interface
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [DEST_W-1:0] dest_index(src_t dst);
     if (dst.mesh) begin
       return DEST_W'(D_MESH);
@@ -94,6 +104,7 @@ module alp_cache_switch
   function automatic logic own_quad(src_t dst, int unsigned slice);
     return !dst.mesh && (int'(dst.id[TID_W-1:2]) == slice);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [NUM_THREADS-1:0][TIDX_W-1:0] thread_tidx;
   logic [TIDX_W-1:0] mesh_tidx;
@@ -119,6 +130,10 @@ module alp_cache_switch
   logic [TARGETS-1:0] tgt_ready;
   logic [TARGETS-1:0] tgt_kill;
 
+  // switched requests into each slice, and the hold that keeps them out
+  logic [NUM_SLICES-1:0] slice_switched_take;
+  logic [NUM_SLICES-1:0] slice_hold;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       thread_tidx[t] = target_index(i_req_tgt[t]);
@@ -140,7 +155,8 @@ module alp_cache_switch
         end
 
         alp_switch_conc #(
-          .INPUTS(TPQ)
+          .INPUTS(TPQ),
+          .CREDITS(BUF_DEPTH)
         ) u_conc (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
@@ -167,7 +183,8 @@ module alp_cache_switch
       assign valid = i_min_req_valid && (mesh_tidx == TIDX_W'(x));
 
       alp_switch_conc #(
-        .INPUTS(1)
+        .INPUTS(1),
+        .CREDITS(BUF_DEPTH)
       ) u_conc (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -214,7 +231,8 @@ module alp_cache_switch
       alp_switch_target #(
         .PORTS(PORTS),
         .HAS_DIRECT(1'b1),
-        .DIRECT_PORT(x)
+        .DIRECT_PORT(x),
+        .BUF_DEPTH(BUF_DEPTH)
       ) u_target (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -225,6 +243,8 @@ module alp_cache_switch
         .i_direct_req(i_req[x*TPQ+:TPQ]),
         .o_direct_ready(direct_ready),
         .i_direct_kill(i_req_kill[x*TPQ+:TPQ]),
+        .i_hold(slice_hold[x]),
+        .o_switched_take(slice_switched_take[x]),
         .o_valid(tgt_valid[x]),
         .o_req(tgt_req[x]),
         .i_ready(tgt_ready[x]),
@@ -234,7 +254,8 @@ module alp_cache_switch
       alp_switch_target #(
         .PORTS(PORTS),
         .HAS_DIRECT(1'b0),
-        .DIRECT_PORT(0)
+        .DIRECT_PORT(0),
+        .BUF_DEPTH(BUF_DEPTH)
       ) u_target (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -243,11 +264,15 @@ module alp_cache_switch
         .o_credit(credit),
         .i_direct_valid('0),
         .i_direct_req('0),
-        // no direct port
+        // no direct port, and the control block and mesh egress answer through ready
         /* verilator lint_off PINCONNECTEMPTY */
         .o_direct_ready(),
         /* verilator lint_on PINCONNECTEMPTY */
         .i_direct_kill('0),
+        .i_hold(1'b0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_switched_take(),
+        /* verilator lint_on PINCONNECTEMPTY */
         .o_valid(tgt_valid[x]),
         .o_req(tgt_req[x]),
         .i_ready(tgt_ready[x]),
@@ -290,6 +315,7 @@ module alp_cache_switch
   logic [SOURCES-1:0][DEST_W-1:0] src_dest;
   logic [SOURCES-1:0][DESTS-1:0] src_send;
   logic [SOURCES-1:0][DESTS-1:0] src_credit;
+  logic [SOURCES-1:0] src_sent;
 
   logic [NUM_SLICES-1:0] slice_own;
 
@@ -322,7 +348,9 @@ module alp_cache_switch
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_src
     alp_switch_rsp_src #(
-      .DESTS(DESTS)
+      .DESTS(DESTS),
+      .DEPTH((s < NUM_SLICES) ? OWED : BUF_DEPTH),
+      .CREDITS(BUF_DEPTH)
     ) u_src (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -332,8 +360,31 @@ module alp_cache_switch
       .o_ready(src_ready[s]),
       .o_valid(src_send[s]),
       .o_rsp(src_out[s]),
-      .i_credit(src_credit[s])
+      .i_credit(src_credit[s]),
+      .o_sent(src_sent[s])
     );
+  end
+
+  // A slice queues every answer behind the one it presents, so an answer that the switch
+  // refused would also stall the hits of the own quad. The switch therefore takes every
+  // slice answer at once: switched requests enter a slice only while its source queue can
+  // hold every answer still owed for them.
+  logic [NUM_SLICES-1:0][OWED_W-1:0] owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        owed_r[s] <= owed_r[s] + OWED_W'(slice_switched_take[s]) - OWED_W'(src_sent[s]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      slice_hold[s] = (owed_r[s] == OWED_W'(OWED));
+    end
   end
 
   for (genvar d = 0; d < DESTS; d++) begin : g_dst
@@ -364,7 +415,8 @@ module alp_cache_switch
 
     alp_switch_rsp_dst #(
       .SOURCES(SOURCES),
-      .OUTPUTS(OUTPUTS)
+      .OUTPUTS(OUTPUTS),
+      .DEPTH(BUF_DEPTH)
     ) u_dst (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -404,6 +456,14 @@ module alp_cache_switch
     a_no_lost_rsp :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_slice_rsp_valid[s] && slice_own[s] |-> o_slice_rsp_ready[s]);
+    a_slice_never_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slice_rsp_valid[s] |-> o_slice_rsp_ready[s]);
+    a_owed_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[s] <= OWED_W'(OWED));
+    a_owed_answered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      src_sent[s] |-> owed_r[s] != '0);
     a_own_not_switched :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) src_send[s][s] == 1'b0);
   end

@@ -1,3 +1,4 @@
+rtl/switch/alp_switch_buf.sv
 rtl/switch/alp_switch_conc.sv
 rtl/switch/alp_switch_target.sv
 rtl/switch/alp_switch_rsp_src.sv

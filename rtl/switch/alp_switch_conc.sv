@@ -2,7 +2,9 @@ module alp_switch_conc
   import alp_pkg::*, alp_cfg_pkg::*;
 #(
   parameter  int unsigned INPUTS = THREADS_PER_QUAD,
-  localparam int unsigned IDX_W  = (INPUTS > 1) ? $clog2(INPUTS) : 1
+  parameter  int unsigned CREDITS = 2,
+  localparam int unsigned IDX_W  = (INPUTS > 1) ? $clog2(INPUTS) : 1,
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1)
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -28,7 +30,7 @@ module alp_switch_conc
   logic fresh_r;
   logic [IDX_W-1:0] owner_r;
   creq_t req_r;
-  logic credit_r;
+  logic [CREDIT_W-1:0] credit_r;
 
   logic [2**IDX_W-1:0] kill_pad;
   logic credit_avail;
@@ -44,7 +46,7 @@ module alp_switch_conc
 
   // a kill reaches the register only in its first cycle, while the request is fresh
   assign killed = valid_r && fresh_r && kill_pad[owner_r];
-  assign credit_avail = credit_r || i_credit;
+  assign credit_avail = (credit_r != '0) || i_credit;
   assign send = valid_r && credit_avail && !killed;
   assign free = !valid_r || send || killed;
   assign take = free && any_req && i_rst_n;
@@ -70,9 +72,9 @@ module alp_switch_conc
       valid_r  <= 1'b0;
       fresh_r  <= 1'b0;
       owner_r  <= '0;
-      credit_r <= 1'b1;
+      credit_r <= CREDIT_W'(CREDITS);
     end else begin
-      credit_r <= credit_avail && !send;
+      credit_r <= credit_r + CREDIT_W'(i_credit) - CREDIT_W'(send);
       if (take) begin
         valid_r <= 1'b1;
         fresh_r <= 1'b1;
@@ -97,7 +99,8 @@ module alp_switch_conc
   end
 
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(credit_r && i_credit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(credit_r) + 32'(i_credit) <= CREDITS);
   a_send_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send |-> credit_avail);
   a_ready_onehot :

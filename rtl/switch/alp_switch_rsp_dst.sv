@@ -3,13 +3,14 @@ module alp_switch_rsp_dst
 #(
   parameter  int unsigned SOURCES = NUM_SLICES + 2,
   parameter  int unsigned OUTPUTS = THREADS_PER_QUAD,
+  parameter  int unsigned DEPTH   = 2,
   localparam int unsigned SRC_W   = (SOURCES > 1) ? $clog2(SOURCES) : 1,
   localparam int unsigned OUT_W   = (OUTPUTS > 1) ? $clog2(OUTPUTS) : 1
 ) (
   input logic i_clk,
   input logic i_rst_n,
 
-  // second return stage, one buffer per source, loaded on credit
+  // second return stage, one queue per source, loaded on credit
   input  logic  [SOURCES-1:0] i_valid,
   input  crsp_t [SOURCES-1:0] i_rsp,
   output logic  [SOURCES-1:0] o_credit,
@@ -23,6 +24,26 @@ module alp_switch_rsp_dst
   logic [SOURCES-1:0] buf_valid_r;
   crsp_t [SOURCES-1:0] buf_rsp_r;
   logic [SOURCES-1:0] pop;
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_queue
+    alp_switch_buf #(
+      .WIDTH($bits(crsp_t)),
+      .DEPTH(DEPTH)
+    ) u_queue (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push(i_valid[s]),
+      .i_data(i_rsp[s]),
+      .o_valid(buf_valid_r[s]),
+      .o_data(buf_rsp_r[s]),
+      .i_pop(pop[s]),
+      // the credits already bound the fill level
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_full(),
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
   logic [OUTPUTS-1:0] out_take;
   logic [OUTPUTS-1:0][SRC_W-1:0] out_idx;
 
@@ -106,25 +127,10 @@ module alp_switch_rsp_dst
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_valid_r <= '0;
       o_credit <= '0;
     end else begin
       o_credit <= pop;
-      buf_valid_r <= (buf_valid_r & ~pop) | i_valid;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < SOURCES; s++) begin
-      if (i_valid[s]) begin
-        buf_rsp_r[s] <= i_rsp[s];
-      end
-    end
-  end
-
-  for (genvar s = 0; s < SOURCES; s++) begin : g_checks
-    a_buffer_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[s] |-> !buf_valid_r[s]);
   end
 
 endmodule

@@ -1,8 +1,11 @@
 module alp_switch_rsp_src
   import alp_pkg::*, alp_cfg_pkg::*;
 #(
-  parameter  int unsigned DESTS  = NUM_QUADS + 1,
-  localparam int unsigned DEST_W = (DESTS > 1) ? $clog2(DESTS) : 1
+  parameter  int unsigned DESTS    = NUM_QUADS + 1,
+  parameter  int unsigned DEPTH    = 2,
+  parameter  int unsigned CREDITS  = 2,
+  localparam int unsigned DEST_W   = (DESTS > 1) ? $clog2(DESTS) : 1,
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1)
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -15,19 +18,30 @@ module alp_switch_rsp_src
   // first return stage, one send a cycle to one destination buffer
   output logic  [DESTS-1:0] o_valid,
   output crsp_t             o_rsp,
-  input  logic  [DESTS-1:0] i_credit
+  input  logic  [DESTS-1:0] i_credit,
+  output logic              o_sent
 );
 
-  logic valid_r;
-  crsp_t rsp_r;
-  logic [DEST_W-1:0] dest_r;
-  logic [DESTS-1:0] credit_r;
+  typedef struct packed {
+    logic [DEST_W-1:0] dest;
+    crsp_t rsp;
+  } entry_t;
+
+  entry_t head;
+  logic head_valid;
+  logic full;
+  logic take;
+  logic send;
+
+  logic [DESTS-1:0][CREDIT_W-1:0] credit_r;
   logic [DESTS-1:0] credit_avail;
   logic [2**DEST_W-1:0] credit_pad;
-  logic send;
-  logic take;
 
-  assign credit_avail = credit_r | i_credit;
+  always_comb begin
+    for (int d = 0; d < DESTS; d++) begin
+      credit_avail[d] = (credit_r[d] != '0) || i_credit[d];
+    end
+  end
 
   // padded to a power of two, so that every index value reads a defined bit
   always_comb begin
@@ -35,40 +49,51 @@ module alp_switch_rsp_src
     credit_pad[DESTS-1:0] = credit_avail;
   end
 
-  assign send = valid_r && credit_pad[dest_r];
-  assign o_ready = (!valid_r || send) && i_rst_n;
+  assign o_ready = !full && i_rst_n;
   assign take = i_valid && o_ready;
+  assign send = head_valid && credit_pad[head.dest];
+
+  alp_switch_buf #(
+    .WIDTH($bits(entry_t)),
+    .DEPTH(DEPTH)
+  ) u_queue (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push(take),
+    .i_data({i_dest, i_rsp}),
+    .o_valid(head_valid),
+    .o_data(head),
+    .i_pop(send),
+    .o_full(full),
+    // the fill level is only needed as full
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   always_comb begin
     o_valid = '0;
-    o_valid[dest_r] = send;
+    o_valid[head.dest] = send;
   end
-  assign o_rsp = rsp_r;
+  assign o_rsp  = head.rsp;
+  assign o_sent = send;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r  <= 1'b0;
-      dest_r   <= '0;
-      credit_r <= '1;
+      credit_r <= {DESTS{CREDIT_W'(CREDITS)}};
     end else begin
-      credit_r <= credit_avail & ~o_valid;
-      if (take) begin
-        valid_r <= 1'b1;
-        dest_r  <= i_dest;
-      end else if (send) begin
-        valid_r <= 1'b0;
+      for (int d = 0; d < DESTS; d++) begin
+        credit_r[d] <= credit_r[d] + CREDIT_W'(i_credit[d]) - CREDIT_W'(o_valid[d]);
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      rsp_r <= i_rsp;
-    end
+  for (genvar d = 0; d < DESTS; d++) begin : g_checks
+    a_credit_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(credit_r[d]) + 32'(i_credit[d]) <= CREDITS);
   end
 
-  a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (credit_r & i_credit) == '0);
   a_dest_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (int'(i_dest) < DESTS));
   a_send_onehot :

@@ -4,15 +4,18 @@ module alp_switch_target
   parameter int unsigned PORTS = NUM_QUADS + 1,
   parameter bit HAS_DIRECT = 1'b0,
   parameter int unsigned DIRECT_PORT = 0,
+  parameter int unsigned BUF_DEPTH = 2,
   localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1,
   localparam int unsigned THREAD_W = $clog2(THREADS_PER_QUAD)
 ) (
   input logic i_clk,
   input logic i_rst_n,
 
-  // switched ports, loaded by the concentrators on credit
+  // switched ports, loaded by the concentrators on credit; the direct port has no buffer
   input  logic  [PORTS-1:0] i_buf_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  creq_t [PORTS-1:0] i_buf_req,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic  [PORTS-1:0] o_credit,
 
   // own quad, straight from the threads in their MEM cycle; unused without HAS_DIRECT
@@ -23,14 +26,19 @@ module alp_switch_target
   input  logic  [THREADS_PER_QUAD-1:0] i_direct_kill,
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // switched ports are held back while i_hold is set; o_switched_take counts what they deliver
+  input  logic i_hold,
+  output logic o_switched_take,
+
   output logic  o_valid,
   output creq_t o_req,
   input  logic  i_ready,
   output logic  o_kill
 );
 
-  logic [PORTS-1:0] buf_valid_r;
-  creq_t [PORTS-1:0] buf_req_r;
+  logic [PORTS-1:0] buf_valid;
+  creq_t [PORTS-1:0] buf_head;
+  logic [PORTS-1:0] buf_pop;
 
   logic [PORTS-1:0] port_req;
   logic [2**PORT_W-1:0] port_req_pad;
@@ -69,9 +77,35 @@ module alp_switch_target
     assign direct_any = 1'b0;
   end
 
+  // port buffers
+  for (genvar p = 0; p < PORTS; p++) begin : g_buf
+    if (HAS_DIRECT && (p == DIRECT_PORT)) begin : g_none
+      assign buf_valid[p] = 1'b0;
+      assign buf_head[p]  = '0;
+    end else begin : g_fifo
+      alp_switch_buf #(
+        .WIDTH($bits(creq_t)),
+        .DEPTH(BUF_DEPTH)
+      ) u_buf (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push(i_buf_valid[p]),
+        .i_data(i_buf_req[p]),
+        .o_valid(buf_valid[p]),
+        .o_data(buf_head[p]),
+        .i_pop(buf_pop[p]),
+        // the credits already bound the fill level
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_full(),
+        .o_count()
+        /* verilator lint_on PINCONNECTEMPTY */
+      );
+    end
+  end
+
   // port requests
   always_comb begin
-    port_req = buf_valid_r;
+    port_req = buf_valid & {PORTS{!i_hold}};
     if (HAS_DIRECT) begin
       port_req[DIRECT_PORT] = direct_any;
     end
@@ -108,6 +142,8 @@ module alp_switch_target
   assign handshake = any_req && i_ready;
   assign direct_take = HAS_DIRECT && handshake && (gnt_idx == PORT_W'(DIRECT_PORT));
   assign o_direct_ready = direct_take ? direct_gnt : '0;
+  assign o_switched_take = handshake && !direct_take;
+  assign buf_pop = handshake ? (gnt & buf_valid) : '0;
 
   // one-hot select
   always_comb begin
@@ -118,42 +154,25 @@ module alp_switch_target
           o_req = o_req | i_direct_req[direct_idx];
         end
       end else if (gnt[p]) begin
-        o_req = o_req | buf_req_r[p];
+        o_req = o_req | buf_head[p];
       end
     end
   end
 
-  // buffers and credit return
+  // credit return
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_valid_r <= '0;
       o_credit <= '0;
       lock_r <= 1'b0;
       lock_idx_r <= '0;
       s1_direct_r <= 1'b0;
       s1_thread_r <= '0;
     end else begin
-      o_credit <= '0;
-      for (int p = 0; p < PORTS; p++) begin
-        if (i_buf_valid[p]) begin
-          buf_valid_r[p] <= 1'b1;
-        end else if (handshake && (gnt_idx == PORT_W'(p)) && buf_valid_r[p]) begin
-          buf_valid_r[p] <= 1'b0;
-          o_credit[p] <= 1'b1;
-        end
-      end
+      o_credit <= buf_pop;
       lock_r <= any_req && !i_ready;
       lock_idx_r <= gnt_idx;
       s1_direct_r <= direct_take;
       s1_thread_r <= direct_idx;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PORTS; p++) begin
-      if (i_buf_valid[p]) begin
-        buf_req_r[p] <= i_buf_req[p];
-      end
     end
   end
 
@@ -162,13 +181,10 @@ module alp_switch_target
 
   if (HAS_DIRECT) begin : g_direct_checks
     a_direct_no_buffer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_buf_valid[DIRECT_PORT]);
+    a_hold_not_locked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !buf_valid_r[DIRECT_PORT] && !i_buf_valid[DIRECT_PORT]);
-  end
-
-  for (genvar p = 0; p < PORTS; p++) begin : g_checks
-    a_buffer_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_valid[p] |-> !buf_valid_r[p]);
+      i_hold && lock_r |-> (lock_idx_r == PORT_W'(DIRECT_PORT)));
   end
 
   a_stable_when_stalled :

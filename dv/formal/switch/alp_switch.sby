@@ -29,6 +29,7 @@ alp_switch_formal.f dv/formal/switch/alp_switch_formal.f
 alp_cfg_pkg.sv ${ALP_FORMAL_RTL}/pkg/alp_cfg_reduced_pkg.sv
 alp_pkg.sv ${ALP_FORMAL_RTL}/pkg/alp_pkg.sv
 alp_rr_arb.sv ${ALP_FORMAL_RTL}/common/alp_rr_arb.sv
+alp_switch_buf.sv ${ALP_FORMAL_RTL}/switch/alp_switch_buf.sv
 alp_switch_conc.sv ${ALP_FORMAL_RTL}/switch/alp_switch_conc.sv
 alp_switch_target.sv ${ALP_FORMAL_RTL}/switch/alp_switch_target.sv
 alp_switch_rsp_src.sv ${ALP_FORMAL_RTL}/switch/alp_switch_rsp_src.sv

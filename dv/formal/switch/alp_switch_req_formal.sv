@@ -5,9 +5,10 @@ module alp_switch_req_formal
     parameter  int unsigned STALL   = 1,
     parameter  int unsigned DELIVER = 16,
     parameter  int unsigned WAIT    = 24,
-    parameter  int unsigned REACH   = 5 * (NUM_QUADS + 1),
+    parameter  int unsigned REACH   = 6 * (NUM_QUADS + 1),
     parameter  int unsigned FIX_SRC = NUM_THREADS + 1,
     parameter  int unsigned FIX_TGT = NUM_SLICES + 2,
+    parameter  int unsigned OWED    = 4,
     localparam int unsigned SOURCES = NUM_THREADS + 1,
     localparam int unsigned SRC_W   = $clog2(SOURCES),
     localparam int unsigned TARGETS = NUM_SLICES + 2,
@@ -24,6 +25,9 @@ module alp_switch_req_formal
     input tgt_t                   i_min_req_tgt,
     input logic [    TARGETS-1:0] i_tgt_ready,
 
+    // slice answers, one per switched request that the slice took
+    input logic [ NUM_SLICES-1:0] i_ans_valid,
+
     input logic [ SRC_W-1:0] i_watch_src,
     input logic [TIDX_W-1:0] i_watch_tgt
 );
@@ -37,7 +41,8 @@ module alp_switch_req_formal
   localparam int unsigned T_MEG = NUM_SLICES + 1;
   localparam int unsigned MESH_SRC = NUM_THREADS;
   localparam int unsigned TAG_W = 3;
-  localparam int unsigned QUEUE = 3;
+  localparam int unsigned QUEUE = 4;
+  localparam int unsigned OWED_W = $clog2(OWED + 2);
   localparam int unsigned QCNT_W = $clog2(QUEUE + 1);
 
   function automatic logic [TIDX_W-1:0] target_index(tgt_t tgt);
@@ -88,6 +93,17 @@ module alp_switch_req_formal
   logic  [     TIDX_W-1:0]             mesh_tidx;
   logic  [      TAG_W-1:0]             tag_r;
 
+  crsp_t [ NUM_SLICES-1:0]             ans;
+  logic  [ NUM_SLICES-1:0]             o_slice_rsp_ready;
+
+  // every answer of a slice goes to the first thread of the next quad
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      ans[s] = '0;
+      ans[s].dst.id = TID_W'(((s + 1) % NUM_QUADS) * THREADS_PER_QUAD);
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       thread_tidx[t] = target_index(i_req_tgt[t]);
@@ -107,7 +123,9 @@ module alp_switch_req_formal
     );
   end
 
-  alp_cache_switch u_switch (
+  alp_cache_switch #(
+      .OWED(OWED)
+  ) u_switch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_req_valid      (i_req_valid),
@@ -123,9 +141,9 @@ module alp_switch_req_formal
       .o_slice_req      (o_slice_req),
       .i_slice_req_ready(i_tgt_ready[NUM_SLICES-1:0]),
       .o_slice_req_kill (o_slice_req_kill),
-      .i_slice_rsp_valid('0),
-      .i_slice_rsp      ('0),
-      .o_slice_rsp_ready(),
+      .i_slice_rsp_valid(i_ans_valid),
+      .i_slice_rsp      (ans),
+      .o_slice_rsp_ready(o_slice_rsp_ready),
       .o_ctrl_req_valid (o_ctrl_req_valid),
       .o_ctrl_req       (o_ctrl_req),
       .i_ctrl_req_ready (i_tgt_ready[T_CTRL]),
@@ -162,6 +180,27 @@ module alp_switch_req_formal
     tgt_valid[T_MEG] = o_meg_req_valid;
     tgt_req[T_MEG] = o_meg_req;
     tgt_take = tgt_valid & i_tgt_ready;
+  end
+
+  // answers owed by each slice for the switched requests it took
+  logic [NUM_SLICES-1:0][OWED_W-1:0] owed_r;
+  logic [NUM_SLICES-1:0] switched_take;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      switched_take[s] = tgt_take[s] &&
+                         (tgt_req[s].src.mesh || int'(tgt_req[s].src.id) / THREADS_PER_QUAD != s);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        owed_r[s] <= owed_r[s] + OWED_W'(switched_take[s]) - OWED_W'(i_ans_valid[s]);
+      end
+    end
   end
 
   // start in reset
@@ -236,6 +275,12 @@ module alp_switch_req_formal
       assume (!i_req_kill[t] || hs_r[t]);
     end
     assume (!i_min_req_valid || legal_target(i_min_req_tgt, 1'b1));
+    // a slice answers only what it owes; the bounds need answers at once, so that the hold
+    // of a slice never engages
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      assume (!i_ans_valid[s] || (owed_r[s] != '0));
+      assume (PATHS || (i_ans_valid[s] == (owed_r[s] != '0)));
+    end
     for (int x = 0; x < TARGETS; x++) begin
       assume (!LIVE || int'(stall_r[x]) < STALL || !tgt_valid[x] || i_tgt_ready[x]);
     end
@@ -389,6 +434,12 @@ module alp_switch_req_formal
   assert property (@(posedge i_clk)
     !checking || !PATHS || watch_direct || watch_mesh || int'(watch_tgt_r) >= NUM_SLICES ||
     !direct_last_r || !o_slice_req_kill[watch_tgt_r]);
+
+  // a slice answer is never refused
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_answer
+    a_answer_taken :
+    assert property (@(posedge i_clk) !checking || !PATHS || !i_ans_valid[s] || o_slice_rsp_ready[s]);
+  end
 
   // a waiting requester is taken within the bound
   a_wait :

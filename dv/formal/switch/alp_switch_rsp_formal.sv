@@ -4,6 +4,7 @@ module alp_switch_rsp_formal
     parameter  bit          LIVE     = 1'b0,
     parameter  int unsigned STALL    = 1,
     parameter  int unsigned DELIVER  = 12,
+    parameter  int unsigned OWED     = 2,
     localparam int unsigned SOURCES  = NUM_SLICES + 2,
     localparam int unsigned SRC_W    = $clog2(SOURCES),
     localparam int unsigned DESTS    = NUM_THREADS + 1,
@@ -25,7 +26,7 @@ module alp_switch_rsp_formal
   localparam int unsigned S_MEG = NUM_SLICES + 1;
   localparam int unsigned MESH_DEST = NUM_THREADS;
   localparam int unsigned TAG_W = 3;
-  localparam int unsigned QUEUE = 3;
+  localparam int unsigned QUEUE = OWED + 3;
   localparam int unsigned QCNT_W = $clog2(QUEUE + 1);
 
   function automatic logic [DEST_W-1:0] dest_of(src_t dst);
@@ -69,7 +70,9 @@ module alp_switch_rsp_formal
   logic                    o_min_rsp_valid;
   crsp_t                   o_min_rsp;
 
-  alp_cache_switch u_switch (
+  alp_cache_switch #(
+      .OWED(OWED)
+  ) u_switch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_req_valid      ('0),
@@ -157,6 +160,7 @@ module alp_switch_rsp_formal
     assume (int'(i_watch_dst) < DESTS);
     for (int s = 0; s < SOURCES; s++) begin
       assume (i_src_dst[s].mesh || int'(i_src_dst[s].id) < NUM_THREADS);
+      assume (i_src_dst[s].mesh || i_src_dst[s].cluster == '0);
     end
     assume (!i_src_dst[S_MEG].mesh);
     assume (!LIVE || int'(stall_r) < STALL || !o_min_rsp_valid || i_min_rsp_ready);
@@ -218,7 +222,7 @@ module alp_switch_rsp_formal
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_rsp_dest :
     assert property (@(posedge i_clk) !checking || LIVE || !o_rsp_valid[t] || (o_rsp[t].dst == src_t
-'{mesh: 1'b0, id: TID_W'(t)}
+'{mesh: 1'b0, cluster: '0, id: TID_W'(t)}
     ));
     a_rsp_not_own :
     assert property (@(posedge i_clk) !checking || LIVE || !o_rsp_valid[t] || (int'(source_of(
@@ -228,7 +232,7 @@ module alp_switch_rsp_formal
     assert property (@(posedge i_clk)
       !checking || LIVE || !o_lrsp_valid[t] ||
       (o_lrsp[t].dst == src_t
-'{mesh: 1'b0, id: TID_W'(t)}
+'{mesh: 1'b0, cluster: '0, id: TID_W'(t)}
     && int'(source_of(
         o_lrsp[t]
     )) == t / THREADS_PER_QUAD));

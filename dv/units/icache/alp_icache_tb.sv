@@ -103,6 +103,13 @@ module alp_icache_tb
   bit hs[PORTS];
   row_t cursor[PORTS];
 
+  // starvation case: every fetch is a new line, memory answers the oldest due read first
+  bit fresh_lines;
+  bit oldest_first;
+  int unsigned fresh_count;
+  int unsigned present_cycle[PORTS];
+  int unsigned worst_wait[PORTS];
+
   task automatic fail(string msg);
     errors++;
     if (errors < 20) begin
@@ -182,6 +189,9 @@ module alp_icache_tb
   task automatic sample ();
     // answers
     for (int p = 0; p < PORTS; p++) begin
+      if (rsp_valid[p] && fresh_lines && cycle - present_cycle[p] > worst_wait[p]) begin
+        worst_wait[p] = cycle - present_cycle[p];
+      end
       if (rsp_valid[p]) begin
         if (expect_q[p].size() == 0) begin
           fail($sformatf("port %0d answered without a request", p));
@@ -279,7 +289,13 @@ module alp_icache_tb
         fetch_valid[p] = 1'b0;
         hs[p] = 1'b0;
       end
-      if (!fetch_valid[p] && issuing && $urandom_range(0, 99) < issue_pct) begin
+      if (!fetch_valid[p] && fresh_lines && issuing && expect_q[p].size() == 0) begin
+        // sets 32 to 63 hold no line of the pool
+        fetch_addr[p] = row_t'({9'(fresh_count / 32), 6'(32 + fresh_count % 32), 1'(p % 2)});
+        fresh_count++;
+        fetch_valid[p] = 1'b1;
+        present_cycle[p] = cycle;
+      end else if (!fetch_valid[p] && !fresh_lines && issuing && $urandom_range(0, 99) < issue_pct) begin
         int unsigned roll;
         roll = $urandom_range(0, 99);
         if (roll < 70) begin
@@ -318,6 +334,13 @@ module alp_icache_tb
       pending_t pend;
       int unsigned b;
       b = ready_banks[$urandom_range(0, ready_banks.size()-1)];
+      if (oldest_first) begin
+        foreach (ready_banks[i]) begin
+          if (bank_q[ready_banks[i]][0].due < bank_q[b][0].due) begin
+            b = ready_banks[i];
+          end
+        end
+      end
       pend = bank_q[b].pop_front();
       mrsp_valid = 1'b1;
       mrsp = pend.rsp;
@@ -537,6 +560,8 @@ module alp_icache_tb
     injected_tag = 0;
     inval_count = 0;
     issuing = 1'b0;
+    fresh_lines = 1'b0;
+    oldest_first = 1'b0;
     ready_period = 0;
     issue_pct = 60;
     inval_per_mille = 4;
@@ -669,6 +694,101 @@ module alp_icache_tb
       end
       if (early != EARLY || late != MISSES - EARLY) begin
         fail("four misses were not served in parallel with a fifth waiting");
+      end
+      min_delay = 2;
+      max_delay = 20;
+    end
+
+    // every thread misses on every fetch; the worst wait of each must stay within the bound
+    begin
+      localparam int unsigned ENTRIES = 4;
+      localparam int unsigned LATENCY = 20;
+      int unsigned reads;
+      int unsigned lifetime;
+      int unsigned handover;
+      int unsigned alloc_at[PORTS+1];
+      int unsigned bound;
+      int unsigned worst;
+      int unsigned fetches_before;
+      reads = 2 * ENTRIES;
+      // an entry from its allocation to its release: both reads wait behind the other
+      // entries' reads, the memory latency, the answers of the other reads, two decode stages
+      lifetime = 1 + reads + LATENCY + (reads - 1) + 2;
+      // a free entry to the queue head's allocation: the retry state, the round robin and the
+      // fill writes of every outstanding read, then the compare stage
+      handover = 2 + (PORTS - 1) + reads + 1;
+      // allocation k of the queue waits for k - 1 before it and for the entry k - ENTRIES
+      alloc_at[1] = lifetime + handover;
+      for (int k = 2; k <= PORTS; k++) begin
+        alloc_at[k] = alloc_at[k-1] + handover;
+        if (k > ENTRIES && alloc_at[k-ENTRIES] + lifetime + handover > alloc_at[k]) begin
+          alloc_at[k] = alloc_at[k-ENTRIES] + lifetime + handover;
+        end
+      end
+      bound = handover + alloc_at[PORTS] + lifetime;
+      min_delay = LATENCY;
+      max_delay = LATENCY;
+      ready_pct = 100;
+      single_pct = 0;
+      inval_per_mille = 0;
+      oldest_first = 1'b1;
+      fresh_lines = 1'b1;
+      fresh_count = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        worst_wait[p] = 0;
+      end
+      fetches_before = fetches;
+      issuing = 1'b1;
+      repeat (6000) step();
+      drain("all threads missing");
+      fresh_lines = 1'b0;
+      oldest_first = 1'b0;
+      worst = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (worst_wait[p] > worst) begin
+          worst = worst_wait[p];
+        end
+      end
+      $display("all threads missing: %0d fetches, worst wait %0d cycles, thread %0d worst %0d (bound %0d)",
+               fetches - fetches_before, worst, PORTS - 1, worst_wait[PORTS-1], bound);
+      if (worst > bound) begin
+        fail($sformatf("a thread waited %0d cycles under sustained misses, bound %0d", worst, bound));
+      end
+      min_delay = 2;
+      max_delay = 20;
+      ready_pct = 70;
+      single_pct = 5;
+      inval_per_mille = 4;
+    end
+
+    // secondary misses to a line in flight merge with its fill and read nothing more
+    begin
+      int unsigned reads_before;
+      int unsigned answers_before;
+      min_delay = 20;
+      max_delay = 20;
+      reads_before = miss_reads;
+      answers_before = answers;
+      fetch_addr[0] = row_t'({9'h1F0, 6'd40, 1'b0});
+      fetch_valid[0] = 1'b1;
+      for (int i = 0; i < 40; i++) begin
+        if (i == 1) begin
+          fetch_addr[1]  = row_t'({9'h1F0, 6'd40, 1'b0});
+          fetch_valid[1] = 1'b1;
+        end
+        if (i == 3) begin
+          fetch_addr[2]  = row_t'({9'h1F0, 6'd40, 1'b1});
+          fetch_valid[2] = 1'b1;
+        end
+        if (i == 24) begin
+          fetch_addr[3]  = row_t'({9'h1F0, 6'd40, 1'b1});
+          fetch_valid[3] = 1'b1;
+        end
+        step();
+      end
+      if (miss_reads - reads_before != 2 || answers - answers_before != 4) begin
+        fail($sformatf("secondary misses: %0d reads and %0d answers for one line",
+                       miss_reads - reads_before, answers - answers_before));
       end
       min_delay = 2;
       max_delay = 20;

@@ -127,6 +127,14 @@ module alp_switch_tb;
   int unsigned fair_victim;
   int unsigned fair_target;
 
+  // rate mode: one source (a quad, or NUM_QUADS for the mesh ingress) streams to one target
+  bit rate_mode;
+  int unsigned rate_src;
+  int unsigned rate_tgt;
+  int unsigned rate_requests;
+  int unsigned rate_answers;
+  bit mesh_rsp_block;
+
   // thread model state
   bit thread_busy[NT];
   int unsigned thread_last_id[NT];
@@ -183,6 +191,9 @@ module alp_switch_tb;
     if (fairness_mode) begin
       return fair_target;
     end
+    if (rate_mode) begin
+      return rate_tgt;
+    end
     roll = $urandom_range(0, 99);
     if (roll < own_pct) begin
       return t / THREADS_PER_QUAD;
@@ -193,8 +204,29 @@ module alp_switch_tb;
 
   function automatic int unsigned pick_mesh_target();
     int unsigned x;
+    if (rate_mode) begin
+      return rate_tgt;
+    end
     x = $urandom_range(0, NTGT - 2);
     return x;
+  endfunction
+
+  function automatic bit rate_source(int unsigned src);
+    if (src == SRC_MESH) begin
+      return rate_src == NUM_QUADS;
+    end
+    return src / THREADS_PER_QUAD == rate_src;
+  endfunction
+
+  // whether a requester draws a new request this cycle
+  function automatic bit wants_request(int unsigned src);
+    if (rate_mode) begin
+      return rate_source(src);
+    end
+    if (fairness_mode) begin
+      return src != SRC_MESH;
+    end
+    return $urandom_range(0, 99) < issue_pct;
   endfunction
 
   function automatic int unsigned new_id(int unsigned src, int unsigned x);
@@ -245,6 +277,9 @@ module alp_switch_tb;
       void'(path_req[src][x].pop_front());
     end
     delivered_count++;
+    if (rate_mode && rate_source(src) && x == rate_tgt) begin
+      rate_requests++;
+    end
   endtask
 
   // the target answers a request it kept
@@ -288,6 +323,9 @@ module alp_switch_tb;
       void'(path_rsp[src][x].pop_front());
     end
     answered_count++;
+    if (rate_mode && rate_source(src) && x == rate_tgt) begin
+      rate_answers++;
+    end
     if (fairness_mode && src == fair_victim) begin
       int unsigned wait_cycles;
       wait_cycles = cycle - thread_wait_start[src];
@@ -428,17 +466,15 @@ module alp_switch_tb;
       if (thread_hs[t]) begin
         req_valid[t] = 1'b0;
         thread_hs[t] = 1'b0;
-        if (!fairness_mode && $urandom_range(0, 99) < kill_pct) begin
+        if (!fairness_mode && !rate_mode && $urandom_range(0, 99) < kill_pct) begin
           req_kill[t] = 1'b1;
         end
       end
-      if (req_valid[t] && !fairness_mode && $urandom_range(0, 99) < drop_pct) begin
+      if (req_valid[t] && !fairness_mode && !rate_mode && $urandom_range(0, 99) < drop_pct) begin
         // the launch register of a failed PMP check is never sent
         req_valid[t] = 1'b0;
       end
-      if (!req_valid[t] && issuing && !thread_busy[t] && (fairness_mode || $urandom_range(
-              0, 99
-          ) < issue_pct)) begin
+      if (!req_valid[t] && issuing && !thread_busy[t] && wants_request(t)) begin
         int unsigned x;
         int unsigned id;
         x = pick_target(t);
@@ -453,7 +489,7 @@ module alp_switch_tb;
       end
     end
 
-    if (!min_busy && issuing && !fairness_mode && $urandom_range(0, 99) < issue_pct) begin
+    if (!min_busy && issuing && !fairness_mode && wants_request(SRC_MESH)) begin
       int unsigned x;
       x = pick_mesh_target();
       min_id = new_id(SRC_MESH, x);
@@ -462,7 +498,7 @@ module alp_switch_tb;
       min_busy = 1'b1;
     end
     min_req_valid = min_busy;
-    min_rsp_ready = fairness_mode || ($urandom_range(0, 99) < ready_pct);
+    min_rsp_ready = !mesh_rsp_block && (fairness_mode || ($urandom_range(0, 99) < ready_pct));
 
     for (int x = 0; x < NS; x++) begin
       slice_req_ready[x] = fairness_mode || ($urandom_range(0, 99) < ready_pct);
@@ -655,6 +691,8 @@ module alp_switch_tb;
     fair_max = 0;
     fair_count = 0;
     fairness_mode = 1'b0;
+    rate_mode = 1'b0;
+    mesh_rsp_block = 1'b0;
     issuing = 1'b0;
     req = '0;
     req_tgt = '0;
@@ -748,6 +786,82 @@ module alp_switch_tb;
     end
     if (lat_remote + 2 > 12) begin
       fail("remote-slice hit load-to-use above 12");
+    end
+
+    // rate of every path with its target free: one request and one answer a cycle
+    begin
+      localparam int unsigned WINDOW = 64;
+      int unsigned slowest;
+      int unsigned slowest_answers;
+      slowest = WINDOW;
+      slowest_answers = WINDOW;
+      rate_mode = 1'b1;
+      for (int unsigned src = 0; src <= NUM_QUADS; src++) begin
+        for (int unsigned x = 0; x < NTGT; x++) begin
+          if (src == NUM_QUADS && x == X_MEG) begin
+            continue;
+          end
+          rate_src = src;
+          rate_tgt = x;
+          issuing = 1'b1;
+          repeat (16) step();
+          rate_requests = 0;
+          rate_answers = 0;
+          repeat (WINDOW) step();
+          if (rate_requests < slowest) begin
+            slowest = rate_requests;
+          end
+          if (rate_answers < slowest_answers) begin
+            slowest_answers = rate_answers;
+          end
+          if (rate_requests != WINDOW || rate_answers != WINDOW) begin
+            fail($sformatf("path %0d to %0d: %0d requests and %0d answers in %0d cycles", src, x,
+                           rate_requests, rate_answers, WINDOW));
+          end
+          issuing = 1'b0;
+          drain("rate");
+        end
+      end
+      rate_mode = 1'b0;
+      $display("path rate: slowest path %0d requests and %0d answers in %0d cycles (target %0d)",
+               slowest, slowest_answers, WINDOW, WINDOW);
+    end
+
+    // a local hit meets answers to the mesh ingress that the switch holds
+    begin
+      int unsigned lat_held;
+      int unsigned refused;
+      int unsigned first_held;
+      first_held = next_id;
+      mesh_rsp_block = 1'b1;
+      rate_mode = 1'b1;
+      rate_src = NUM_QUADS;
+      rate_tgt = 0;
+      issuing = 1'b1;
+      refused = 0;
+      repeat (24) begin
+        step();
+        refused += int'(slice_rsp_valid[0] && !slice_rsp_ready[0]);
+      end
+      issuing = 1'b0;
+      rate_mode = 1'b0;
+      repeat (4) step();
+      if (!(min_rsp_valid && !min_rsp_ready)) begin
+        fail("held case: no answer is held at the mesh ingress");
+      end
+      measure_latency(0, 0, lat_held, handshake_unused);
+      refused += int'(slice_rsp_valid[0] && !slice_rsp_ready[0]);
+      $display("local hit behind %0d held mesh answers: load-to-use %0d cycles (unloaded %0d)",
+               next_id - first_held - 1, lat_held + 2, lat_local + 2);
+      if (lat_held != lat_local) begin
+        fail("the local hit waited behind a held answer");
+      end
+      if (refused != 0) begin
+        fail($sformatf("slice 0 answers refused in %0d cycles", refused));
+      end
+      mesh_rsp_block = 1'b0;
+      drain("held answers");
+      check_all(first_held, "held answers");
     end
 
     // fairness: all threads but one saturate slice 0
