@@ -84,7 +84,10 @@ module alp_slice_decide
   assign reg_size_ok = (q.size == SIZE_W) || (q.size == SIZE_D);
   assign scratch_ok = ({1'b0, q.addr[14:12]} + {1'b0, i_scratch_k}) >= 4'(SLICE_WAYS);
 
+  logic reg_refuse;
+
   always_comb begin
+    reg_refuse = 1'b0;
     o_act.rsp = 1'b0;
     o_act.rsp_data = '0;
     o_act.rsp_data.dst = q.src;
@@ -211,13 +214,15 @@ module alp_slice_decide
             // slice registers
             o_act.done = 1'b1;
             o_act.rsp  = 1'b1;
-            if (!reg_size_ok || ((q.op != MOP_LOAD) && (q.op != MOP_STORE))) begin
-              o_act.rsp_data.err = 1'b1;
+            if (q.op inside {MOP_CBO_CLEAN, MOP_CBO_FLUSH, MOP_CBO_INVAL}) begin
+              // a cbo on the register block does nothing
+            end else if (!reg_size_ok || ((q.op != MOP_LOAD) && (q.op != MOP_STORE))) begin
+              reg_refuse = 1'b1;
             end else if (q.op == MOP_LOAD) begin
               case (reg_addr)
                 REG_SLICE_PARTITION: o_act.rsp_data.data = 64'(i_alloc_k);
                 REG_SLICE_STATUS: o_act.rsp_data.data = {57'd0, i_scratch_k, 3'd0, i_walk_busy};
-                default: o_act.rsp_data.err = 1'b1;
+                default: reg_refuse = 1'b1;
               endcase
             end else if ((reg_addr == REG_SLICE_PARTITION) || (reg_addr == REG_SLICE_FLUSH)) begin
               if (i_walk_busy || (i_op.kind == OP_REQ && i_rq_match)) begin
@@ -230,7 +235,13 @@ module alp_slice_decide
                 o_act.walk = 1'b1;
               end
             end else begin
-              o_act.rsp_data.err = 1'b1;
+              reg_refuse = 1'b1;
+            end
+
+            // refused: poison for a load, an error acknowledgment for a store
+            if (reg_refuse) begin
+              o_act.rsp_data.err = o_act.rsp_data.ack;
+              o_act.rsp_data.poison = !o_act.rsp_data.ack;
             end
           end else if (is_scratch) begin
             o_act.done = 1'b1;
