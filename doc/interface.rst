@@ -48,8 +48,15 @@ AXI4 master
 
 The master has the AXI4 signals ``ID``, ``ADDR``, ``LEN``, ``SIZE``, ``BURST``, ``CACHE``,
 ``PROT``, ``DATA``, ``STRB``, ``LAST``, ``RESP`` with a 4-bit ID, a 48-bit address and
-128-bit data. It serves the block engine. In this release it is idle (valid outputs low,
-ready outputs high after reset).
+128-bit data. It serves the block engine, which issues INCR bursts of 16 beats of 16 bytes
+(``AxSIZE`` 4) with IDs 0 to 3, up to four per direction at a time and one per ID. No burst
+crosses a 4 KB boundary. ``AxCACHE`` is ``0b0011`` and ``AxPROT`` 0. Read data may be returned
+in any order across IDs and interleaved, and ``BREADY`` is always high. ``SLVERR`` and ``DECERR``
+fail the block command and are counted in ``ERR_AXI``, once per burst, and ``EXOKAY`` is taken
+as ``OKAY``. Write data of a source word that is uncorrectable or poisoned is sent with ``WSTRB``
+0 for its 8 bytes, so the memory keeps its old contents there. A read beat answered with an
+error is written to the banks as two poison code words. The block engine chapter gives the
+command rules.
 
 Mesh links
 ~~~~~~~~~~
@@ -70,17 +77,106 @@ Port                  Dir   Description
 ``o_mesh_link_up[d]`` out   This cluster accepts flits from neighbor ``d``
 ===================== ===== =====================================================
 
-The router and mesh interface are not part of this release. The cluster holds
-``o_mesh_link_up`` low, sends no flits and returns no credits, so its neighbors see a down
-link.
+A flit is sent on a VC only while the sender holds a credit for that VC. Every receiver
+input holds ``MESH_VC_DEPTH`` (4) flits per VC, and a sender starts with 4 credits per VC
+when it sees ``i_mesh_link_up`` rise. A pulse on ``o_mesh_credit[d][v]`` returns one credit
+for VC ``v``. While ``i_mesh_link_up[d]`` is low the cluster sends nothing on link ``d`` and
+holds its credits for it at zero, except that a flit granted before the fall was seen may
+still leave in the cycle of the fall or the next one. A receiver drops every flit that
+arrives while its own link-up toward the sender is low. A link toward a position outside the mesh is simply a
+link that never comes up.
 
-A router must follow two rules when a neighbor's link goes down, so that a reset in the
-middle of a packet cannot hold a virtual channel. It ends every packet that was open on
-that input with an error tail, so the packet reaches the mesh interface marked
-undeliverable, and drops the remaining flits of packets that were cut while being sent.
-It holds its own ``o_mesh_link_up`` toward that neighbor low until its input buffers for
-the link are empty, and a sender restarts from full credits only after it sees link-up
-rise again.
+Packets
+^^^^^^^
+
+VCs 0 and 1 form the request network and VCs 2 and 3 the response network. A packet keeps
+its VC from source to destination. A request takes VC ``id[0]`` of its source thread, a
+response VC ``2 + id[0]`` of the thread it answers, and a line write VC 0 and its
+acknowledgment VC 2, so the packets of one thread, and the line writes of one engine, stay
+in order. Requests and responses are one flit (head and tail set). A line write is a head
+flit and four data flits. Routers use XY routing: a packet first travels east or west
+until its column matches, then north or south. North is toward ``y - 1``, west toward
+``x - 1``.
+
+Every head flit begins, from bit 127 down, with these fields (``pkt_head_t``).
+
+=========== ===== ==============================================================================
+Field       Bits  Meaning
+=========== ===== ==============================================================================
+``undeliv`` 1     Set by a router that ejected the packet because its next link was down
+``hdr_par`` 1     Even parity over ``kind``, ``dst`` and every head bit below the return fields
+``ret_par`` 1     Even parity over the return fields ``src``, ``id``, ``slot``, ``gen``, ``epoch``
+``kind``    3     0 request, 1 response, 2 line write, 3 line write acknowledgment, others unknown
+``dst``     4     Destination cluster id
+``src``     4     Return field: source cluster id of a request or line write, echoed in its answer
+``id``      5     Return field: requesting thread, or the block engine's line slot
+``slot``    2     Return field: load slot of the thread
+``gen``     2     Return field: generation of the load slot
+``epoch``   2     Return field: store epoch of the thread
+=========== ===== ==============================================================================
+
+A request (``pkt_req_t``) continues with ``op`` (4 bits, as in ``mop_e``), ``amo`` (4),
+``size`` (2), the 26-bit address in the destination cluster's memory (tag and offset, bits
+25:0 of the thread's address), ``wpoison`` (1), the 64-bit right-aligned store data, and
+two zero bits. A response (``pkt_rsp_t``) continues with ``ack`` (1 for stores, cbo and
+line writes), ``poison``, ``err``, the 64-bit right-aligned load data, and zero bits. A line
+write head (``pkt_line_t``) continues with the 15-bit line number in the destination's
+local memory. Each of its four data flits carries two 64-bit words, lower address in bits
+63:0, and the flit's ``poison`` bits mark poisoned words (bit 0 the lower word). A poisoned
+word is sent with zero data.
+
+When a link goes down in the middle of a packet, the receiving router ends the packet with
+an error tail, a tail flit whose ``poison`` bits are both set and whose data bits are all
+ones. The packet then travels on to its destination, whose mesh interface drops it.
+
+Mesh interface
+^^^^^^^^^^^^^^
+
+Requests from threads to another cluster's address leave through the mesh interface,
+uncached. The interface fills ``src`` with the own cluster id and both parity bits. At the
+destination, the mesh interface checks every packet that the router ejects to it.
+
+========================================================== ==============================================================
+Packet                                                     Outcome
+========================================================== ==============================================================
+Good request                                               Performed at its home slice, answered with a response
+Good line write                                            Written to the banks, answered with a line write acknowledgment
+Response or acknowledgment with good parity                Delivered to its thread or to the block engine
+Request or line write with a bad ``hdr_par``, an unknown   Dropped and counted in ``ERR_MESH``. Answered with an error
+``kind``, a ``dst`` other than the own id, ``undeliv``     response (``err`` set, and ``poison`` for a load, LR, SC or
+set, or ending in an error tail                            AMO) when ``ret_par`` is good, not answered otherwise
+Response or acknowledgment with bad parity, ``undeliv``    Dropped and counted in ``ERR_MESH``
+set or a wrong ``dst``
+Request to an offset at or above ``MEM_SIZE``, with the    Answered with an error response, not counted
+private or a reserved tag, or of a kind a remote address
+does not allow
+========================================================== ==============================================================
+
+A response whose slot, generation or epoch no longer matches the thread's state is dropped
+by the thread and counted in ``ERR_MESH``. The target accepts at most eight requests from the
+mesh at a time, and a request that finds no room waits in the router. Responses never wait
+on requests, because every requester has set aside room for every answer it can receive.
+
+A router follows these rules when a link goes down, so that a reset in the middle of a
+packet can neither hold a virtual channel nor overflow a buffer.
+
+* When a neighbor's link-up falls, the router ends every packet that was open on that input
+  with an error tail, so that the packet reaches its destination's mesh interface and is
+  dropped there, and drops the remaining flits of packets that were cut while being sent on
+  that output.
+* It holds its own ``o_mesh_link_up`` toward that neighbor low until its input buffers for
+  the link are empty.
+* A sender holds its credits at zero while link-up is low and restarts from full credits
+  only when link-up rises again.
+* After its own reset, a router holds every ``o_mesh_link_up`` low for 16 cycles and drops
+  every flit that arrives on a link while its link-up toward that link is low. Flits that a
+  neighbor sent before it saw the reset are dropped in this way.
+* After its own reset, a router holds its credits at zero for 16 cycles before it takes a
+  high ``i_mesh_link_up`` as a rise. A neighbor's link-up can still be high from before the
+  reset while its buffers hold flits, until the neighbor has seen the reset.
+
+16 cycles is longer than the round trip of a link. The protocol model checks these rules
+(``make model``, described in the router chapter).
 
 Barrier tree
 ~~~~~~~~~~~~
@@ -191,7 +287,7 @@ Address    Name       Description
 ========== ========== ==========================================================================================================
 
 A write to ``mbar`` joins the OR of every enabled thread's ``mbar``, and a release that it
-completes can be read by every thread three cycles after the cycle of the write. A read returns
+completes can be read by every thread two cycles after the cycle of the write. A read returns
 a held view. A bit that the thread holds at 1 reads the OR of that bit. A bit that the thread
 has written 0 reads 1 until the OR of that bit has been 0 in some cycle since the write reached
 the OR, and then 0 until the thread writes it 1 again. Writing 0 to a bit that is already 0
@@ -226,7 +322,7 @@ Offset    Name                Access    Reset           Description
 ``0x03C`` ``SLICE_SUBST``     RO        ``0x00FA_C688`` Bits [3s+2:3s], the slice that serves slice s
 ``0x040`` ``BAR_SCOPE``       RW        0               Bit k, barrier k uses the global OR
 ``0x044`` ``BAR_PRESET``      WO        0               [7:0] loaded into ``mbar`` of stopped, enabled threads
-``0x048`` ``TICK_PERIOD``     RW        ``0x0000_1000`` Cycles between remote timeout ticks, 0 stops the tick
+``0x048`` ``TICK_PERIOD``     RW        ``0x0000_1000`` Cycles between remote timeout ticks. A write of 0 is refused
 ``0x050`` ``IRQ_ENABLE``      RW        0               [3:0] enables of the ``IRQ_STATUS`` bits into ``o_irq``
 ``0x054`` ``IRQ_STATUS``      RW1C      0               [0] uncorrectable error, [1] mesh drop, [2] block done, [3] block error
 ``0x080`` ``ERR_CORRECTED``   RO, W clr 0               Corrected single-bit errors
@@ -234,7 +330,12 @@ Offset    Name                Access    Reset           Description
 ``0x088`` ``ERR_TAG``         RO, W clr 0               Slice tag and I-cache parity errors
 ``0x08C`` ``ERR_MESH``        RO, W clr 0               Mesh packets dropped
 ``0x090`` ``ERR_AXI``         RO, W clr 0               AXI error responses
-``0x094`` ``ERR_ACCESS``      RO, W clr 0               Error responses of the control block
+``0x094`` ``ERR_ACCESS``      RO, W clr 0               Error responses of the control block and stale scratchpad accesses
+``0x0A0`` ``BLK_CMD_LO``      RW        0               Bits 31:0 of the next block command
+``0x0A4`` ``BLK_CMD_HI``      RW        0               Bits 63:32 of the last accepted command. A write queues a command
+``0x0A8`` ``BLK_STATUS``      RO        0               [3:0] tag of the next command, [6:4] commands open (0 to 4), [8] busy
+``0x0AC`` ``BLK_DONE``        RO        0               Bit t, the command with tag t has completed
+``0x0B0`` ``BLK_ERROR``       RO        0               Bit t, the command with tag t completed with an error
 ``0x100`` ``MAILBOX[t]``      RW        0               32 registers at ``0x100 + 4t``
 ========= =================== ========= =============== =======================================================================
 
@@ -246,8 +347,18 @@ without a register are ignored. Both get an OKAY response. ``MEM_SIZE`` and ``SL
 
 In slice s of ``SLICE_SUBST``, a slice whose quad is enabled serves itself and a disabled slice
 is served by the next enabled slice above it, wrapping. With every quad disabled each slice
-serves itself. The mesh interface and the block engine are not part of this release, so
-``ERR_MESH``, ``ERR_AXI`` and ``IRQ_STATUS`` bits 1 to 3 stay 0.
+serves itself.
+
+A block command is the 64-bit value ``{BLK_CMD_HI, BLK_CMD_LO}``: the kind in bits 63:62 (0 bank
+to AXI4, 1 AXI4 to bank, 2 bank to a remote cluster, 3 reserved), local-memory offset bits 20:10
+in bits 58:48, and in bits 47:0 the AXI4 byte address or, for a remote move, the destination as
+a remote address (cluster in bits 29:26, offset in bits 20:0). Bits 9:0 of the address and bits
+61:59 are ignored. An accepted command takes the tag in ``BLK_STATUS[3:0]``, and the tag then
+advances by one, modulo 16. Acceptance clears the command's ``BLK_DONE`` and ``BLK_ERROR`` bits.
+Commands complete in order, and a completion sets the bits of its tag, ``IRQ_STATUS`` bit 2 and,
+for an error, bit 3. ``BLK_STATUS[8]`` is set while the block engine has a command or an
+incoming line write, or the AXI4 master has an open burst. Outcomes are given in the block
+engine chapter.
 
 Access rules
 ~~~~~~~~~~~~
@@ -257,15 +368,20 @@ LR or SC to ``0x4010_0000`` to ``0x4010_0FFF`` raises a precise access fault in 
 load access fault for a load or LR, a store/AMO access fault otherwise) and never reaches the
 block. A cbo to that range is acknowledged and does nothing. An AXI4-Lite register write with a
 ``WSTRB`` other than ``0xF`` and an unaligned AXI4-Lite address are answered with ``SLVERR`` and
-change no register. Every such ``SLVERR``, every window access at or above ``MEM_SIZE`` and
-every refused defect-map write adds one to ``ERR_ACCESS``.
+change no register. A ``TICK_PERIOD`` write of 0 is refused with ``SLVERR`` and changes nothing,
+so the tick never stops. A ``BLK_CMD_HI`` write is refused while four commands are open, for
+the reserved kind, and for a local block at or above ``MEM_SIZE``. It then changes no register
+and queues nothing. Every such ``SLVERR`` (or error acknowledgment to a thread), every window
+access at or above ``MEM_SIZE``, every refused defect-map write, and every scratchpad access
+that a slice answers as stale adds one to ``ERR_ACCESS``. ``BLK_CMD_LO`` is shared by every
+master, so only one master at a time may write block commands.
 
 ``RUN_START`` starts a thread only if the thread is stopped and its quad is enabled at the time
 of the write. Bits of other threads, including those of disabled quads, are ignored without an
 error. ``RUN_STOP`` may name any thread.
 
 ``BANK_DEFECT`` and ``QUAD_DEFECT`` writes take effect only while every thread is stopped and
-the block engine is idle. Otherwise they are refused with an error response (``SLVERR``, or an
+the block engine and the AXI4 master are idle (``BLK_STATUS[8]`` clear). Otherwise they are refused with an error response (``SLVERR``, or an
 error acknowledgment to a thread) and change nothing. A write from a thread is always refused,
 because the writer is running, so only the host changes the maps. The bits of absent banks and
 quads stay 1 whatever is written. A changed map moves every local offset, so software writes

@@ -9,4 +9,6 @@ rtl/pkg/alp_pkg.sv
 -f rtl/mem/alp_mem.f
 -f rtl/barrier/alp_barrier.f
 -f rtl/ctrl/alp_ctrl.f
+-f rtl/mesh/alp_mesh.f
+-f rtl/block/alp_block.f
 rtl/top/alp_cluster.sv

@@ -127,6 +127,8 @@ module alp_cluster
   crsp_t [NUM_THREADS-1:0] rsp;
   logic [NUM_THREADS-1:0][MBAR_W-1:0] mbar;
   logic [NUM_THREADS-1:0][MBAR_W-1:0] mbar_view;
+  logic [NUM_THREADS-1:0] rsp_stale;
+  logic mesh_err_drop;
 
   for (genvar q = 0; q < NUM_QUADS; q++) begin : g_quad
     alp_quad u_quad (
@@ -162,7 +164,8 @@ module alp_cluster
       .i_rsp_valid(rsp_valid[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
       .i_rsp(rsp[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
       .o_mbar(mbar[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
-      .i_mbar_view(mbar_view[q*THREADS_PER_QUAD+:THREADS_PER_QUAD])
+      .i_mbar_view(mbar_view[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_rsp_stale(rsp_stale[q*THREADS_PER_QUAD+:THREADS_PER_QUAD])
     );
   end
 
@@ -176,6 +179,7 @@ module alp_cluster
   logic [ERR_SOURCES-1:0] err_corrected;
   logic [ERR_SOURCES-1:0] err_uncorrected;
   logic [ERR_SOURCES-1:0] err_tag;
+  logic [NUM_SLICES-1:0] err_stale;
 
   // I-caches, one per quad pair, with threads 8k to 8k+7 as ports
   for (genvar i = 0; i < NUM_ICACHES; i++) begin : g_icache
@@ -220,14 +224,19 @@ module alp_cluster
   crsp_t ctrl_rsp;
   logic ctrl_rsp_ready;
 
-  // Remote requests leave through the mesh egress, which is not built. It takes every request
-  // and never answers, so the threads' timeouts complete them with poison.
   logic meg_req_valid;
   creq_t meg_req;
+  logic meg_req_ready;
+  logic meg_rsp_valid;
+  crsp_t meg_rsp;
   logic meg_rsp_ready;
+  logic min_req_valid;
+  creq_t min_req;
+  tgt_t min_req_tgt;
   logic min_req_ready;
   logic min_rsp_valid;
   crsp_t min_rsp;
+  logic min_rsp_ready;
 
   alp_cache_switch u_cache_switch (
     .i_clk(i_clk),
@@ -256,17 +265,17 @@ module alp_cluster
     .o_ctrl_rsp_ready(ctrl_rsp_ready),
     .o_meg_req_valid(meg_req_valid),
     .o_meg_req(meg_req),
-    .i_meg_req_ready(1'b1),
-    .i_meg_rsp_valid(1'b0),
-    .i_meg_rsp('0),
+    .i_meg_req_ready(meg_req_ready),
+    .i_meg_rsp_valid(meg_rsp_valid),
+    .i_meg_rsp(meg_rsp),
     .o_meg_rsp_ready(meg_rsp_ready),
-    .i_min_req_valid(1'b0),
-    .i_min_req('0),
-    .i_min_req_tgt('0),
+    .i_min_req_valid(min_req_valid),
+    .i_min_req(min_req),
+    .i_min_req_tgt(min_req_tgt),
     .o_min_req_ready(min_req_ready),
     .o_min_rsp_valid(min_rsp_valid),
     .o_min_rsp(min_rsp),
-    .i_min_rsp_ready(1'b1)
+    .i_min_rsp_ready(min_rsp_ready)
   );
 
   // slices
@@ -289,13 +298,10 @@ module alp_cluster
       .i_mrsp(mrsp[s]),
       .o_err_corrected(err_corrected[s]),
       .o_err_uncorrected(err_uncorrected[s]),
-      .o_err_tag(err_tag[s])
+      .o_err_tag(err_tag[s]),
+      .o_err_stale(err_stale[s])
     );
   end
-
-  // block engine port, idle until the engine is built
-  assign mreq_valid[MREQ_BLOCK] = 1'b0;
-  assign mreq[MREQ_BLOCK] = '0;
 
   // memory switch and banks
   logic [NUM_BANKS-1:0] bank_init_done;
@@ -441,49 +447,157 @@ module alp_cluster
     .o_rd_rsp_ready(lr_rsp_ready)
   );
 
-  // AXI4 master, idle on the block engine side until the engine is built
+  // block engine, between the banks, the AXI4 master and the mesh
   logic block_idle;
+  logic iso_idle;
+  logic be_awvalid;
   logic be_awready;
+  logic [AXI_ID_W-1:0] be_awid;
+  logic [AXI_ADDR_W-1:0] be_awaddr;
+  logic [7:0] be_awlen;
+  logic [2:0] be_awsize;
+  logic [1:0] be_awburst;
+  logic be_wvalid;
   logic be_wready;
+  logic [AXI_DATA_W-1:0] be_wdata;
+  logic [AXI_DATA_W/8-1:0] be_wstrb;
+  logic be_wlast;
   logic be_bvalid;
+  logic be_bready;
   logic [AXI_ID_W-1:0] be_bid;
   logic [1:0] be_bresp;
+  logic be_arvalid;
   logic be_arready;
+  logic [AXI_ID_W-1:0] be_arid;
+  logic [AXI_ADDR_W-1:0] be_araddr;
+  logic [7:0] be_arlen;
+  logic [2:0] be_arsize;
+  logic [1:0] be_arburst;
   logic be_rvalid;
+  logic be_rready;
   logic [AXI_ID_W-1:0] be_rid;
   logic [AXI_DATA_W-1:0] be_rdata;
   logic [1:0] be_rresp;
   logic be_rlast;
+  logic blk_cmd_valid;
+  logic [63:0] blk_cmd;
+  logic blk_cmd_ready;
+  logic blk_done_valid;
+  logic blk_done_err;
+  logic engine_idle;
+  logic blk_err_axi;
+  logic blk_err_mesh;
+  logic [BEAT_WORDS-1:0] blk_err_corrected;
+  logic [BEAT_WORDS-1:0] blk_err_uncorrected;
+  logic be_tx_valid;
+  flit_t be_tx_flit;
+  logic be_tx_ready;
+  logic be_ack_valid;
+  logic [TID_W-1:0] be_ack_id;
+  logic be_ack_err;
+  logic be_rx_valid;
+  flit_t be_rx_flit;
+  logic be_rx_ready;
+  logic be_rx_done_valid;
+  logic be_rx_done_err;
+
+  alp_block_engine #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y)
+  ) u_block_engine (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cmd_valid(blk_cmd_valid),
+    .i_cmd(blk_cmd),
+    .o_cmd_ready(blk_cmd_ready),
+    .o_done_valid(blk_done_valid),
+    .o_done_err(blk_done_err),
+    .o_idle(engine_idle),
+    .i_tick(tick),
+    .i_mem_size(mem_size),
+    .o_err_corrected(blk_err_corrected),
+    .o_err_uncorrected(blk_err_uncorrected),
+    .o_mreq_valid(mreq_valid[MREQ_BLOCK]),
+    .o_mreq(mreq[MREQ_BLOCK]),
+    .i_mreq_ready(mreq_ready[MREQ_BLOCK]),
+    .i_mrsp_valid(mrsp_valid[MREQ_BLOCK]),
+    .i_mrsp(mrsp[MREQ_BLOCK]),
+    .o_awvalid(be_awvalid),
+    .i_awready(be_awready),
+    .o_awid(be_awid),
+    .o_awaddr(be_awaddr),
+    .o_awlen(be_awlen),
+    .o_awsize(be_awsize),
+    .o_awburst(be_awburst),
+    .o_wvalid(be_wvalid),
+    .i_wready(be_wready),
+    .o_wdata(be_wdata),
+    .o_wstrb(be_wstrb),
+    .o_wlast(be_wlast),
+    .i_bvalid(be_bvalid),
+    .o_bready(be_bready),
+    .i_bid(be_bid),
+    .i_bresp(be_bresp),
+    .o_arvalid(be_arvalid),
+    .i_arready(be_arready),
+    .o_arid(be_arid),
+    .o_araddr(be_araddr),
+    .o_arlen(be_arlen),
+    .o_arsize(be_arsize),
+    .o_arburst(be_arburst),
+    .i_rvalid(be_rvalid),
+    .o_rready(be_rready),
+    .i_rid(be_rid),
+    .i_rdata(be_rdata),
+    .i_rresp(be_rresp),
+    .i_rlast(be_rlast),
+    .o_tx_valid(be_tx_valid),
+    .o_tx_flit(be_tx_flit),
+    .i_tx_ready(be_tx_ready),
+    .i_ack_valid(be_ack_valid),
+    .i_ack_id(be_ack_id),
+    .i_ack_err(be_ack_err),
+    .i_rx_valid(be_rx_valid),
+    .i_rx_flit(be_rx_flit),
+    .o_rx_ready(be_rx_ready),
+    .o_rx_done_valid(be_rx_done_valid),
+    .o_rx_done_err(be_rx_done_err),
+    .o_err_axi(blk_err_axi),
+    .o_err_mesh(blk_err_mesh)
+  );
+
+  // the engine counts as idle only once the isolation stage has no open burst either
+  assign block_idle = engine_idle && iso_idle;
 
   alp_axi_iso_master u_axi_iso (
     .i_clk(i_clk),
     .i_axi_rst_n(i_axi_rst_n),
     .i_rst_n(i_rst_n),
-    .i_be_awvalid(1'b0),
+    .i_be_awvalid(be_awvalid),
     .o_be_awready(be_awready),
-    .i_be_awid('0),
-    .i_be_awaddr('0),
-    .i_be_awlen('0),
-    .i_be_awsize('0),
-    .i_be_awburst('0),
-    .i_be_wvalid(1'b0),
+    .i_be_awid(be_awid),
+    .i_be_awaddr(be_awaddr),
+    .i_be_awlen(be_awlen),
+    .i_be_awsize(be_awsize),
+    .i_be_awburst(be_awburst),
+    .i_be_wvalid(be_wvalid),
     .o_be_wready(be_wready),
-    .i_be_wdata('0),
-    .i_be_wstrb('0),
-    .i_be_wlast(1'b0),
+    .i_be_wdata(be_wdata),
+    .i_be_wstrb(be_wstrb),
+    .i_be_wlast(be_wlast),
     .o_be_bvalid(be_bvalid),
-    .i_be_bready(1'b1),
+    .i_be_bready(be_bready),
     .o_be_bid(be_bid),
     .o_be_bresp(be_bresp),
-    .i_be_arvalid(1'b0),
+    .i_be_arvalid(be_arvalid),
     .o_be_arready(be_arready),
-    .i_be_arid('0),
-    .i_be_araddr('0),
-    .i_be_arlen('0),
-    .i_be_arsize('0),
-    .i_be_arburst('0),
+    .i_be_arid(be_arid),
+    .i_be_araddr(be_araddr),
+    .i_be_arlen(be_arlen),
+    .i_be_arsize(be_arsize),
+    .i_be_arburst(be_arburst),
     .o_be_rvalid(be_rvalid),
-    .i_be_rready(1'b1),
+    .i_be_rready(be_rready),
     .o_be_rid(be_rid),
     .o_be_rdata(be_rdata),
     .o_be_rresp(be_rresp),
@@ -517,7 +631,7 @@ module alp_cluster
     .i_axi_rdata(i_axi_rdata),
     .i_axi_rresp(i_axi_rresp),
     .i_axi_rlast(i_axi_rlast),
-    .o_idle(block_idle)
+    .o_idle(iso_idle)
   );
 
   // normal non-cacheable bufferable, data, secure
@@ -579,33 +693,96 @@ module alp_cluster
     .i_err_corrected(err_corrected),
     .i_err_uncorrected(err_uncorrected),
     .i_err_tag(err_tag),
-    .i_err_mesh(1'b0),
-    .i_err_axi(1'b0),
-    .i_block_done(1'b0),
-    .i_block_err(1'b0),
-    .o_irq(o_irq)
+    .i_err_mesh({blk_err_mesh, mesh_err_drop, |rsp_stale}),
+    .i_err_axi(blk_err_axi),
+    .i_err_stale(err_stale),
+    .o_irq(o_irq),
+    .o_block_cmd_valid(blk_cmd_valid),
+    .o_block_cmd(blk_cmd),
+    .i_block_done(blk_done_valid),
+    .i_block_err(blk_done_valid && blk_done_err),
+    .i_block_err_corrected(blk_err_corrected),
+    .i_block_err_uncorrected(blk_err_uncorrected)
   );
 
-  // the router is not built, so every mesh link reads as down to the neighbors
-  assign o_mesh_valid = '0;
-  assign o_mesh_flit = '0;
-  assign o_mesh_credit = '0;
-  assign o_mesh_link_up = '0;
+  // mesh: router and mesh interface
+  logic inj_valid;
+  flit_t inj_flit;
+  logic [NUM_VCS-1:0] inj_credit;
+  logic ej_valid;
+  flit_t ej_flit;
+  logic [NUM_VCS-1:0] ej_credit;
 
-  // inputs of the units that are not built yet, and tie-offs that have no consumer
+  alp_router #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y)
+  ) u_router (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .o_link_valid(o_mesh_valid),
+    .o_link_flit(o_mesh_flit),
+    .i_link_credit(i_mesh_credit),
+    .i_link_up(i_mesh_link_up),
+    .i_link_valid(i_mesh_valid),
+    .i_link_flit(i_mesh_flit),
+    .o_link_credit(o_mesh_credit),
+    .o_link_up(o_mesh_link_up),
+    .i_inj_valid(inj_valid),
+    .i_inj_flit(inj_flit),
+    .o_inj_credit(inj_credit),
+    .o_ej_valid(ej_valid),
+    .o_ej_flit(ej_flit),
+    .i_ej_credit(ej_credit)
+  );
+
+  alp_mesh_if #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y)
+  ) u_mesh_if (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_mem_size(mem_size),
+    .i_slice_subst(slice_subst),
+    .o_inj_valid(inj_valid),
+    .o_inj_flit(inj_flit),
+    .i_inj_credit(inj_credit),
+    .i_ej_valid(ej_valid),
+    .i_ej_flit(ej_flit),
+    .o_ej_credit(ej_credit),
+    .i_meg_req_valid(meg_req_valid),
+    .i_meg_req(meg_req),
+    .o_meg_req_ready(meg_req_ready),
+    .o_meg_rsp_valid(meg_rsp_valid),
+    .o_meg_rsp(meg_rsp),
+    .i_meg_rsp_ready(meg_rsp_ready),
+    .o_min_req_valid(min_req_valid),
+    .o_min_req(min_req),
+    .o_min_req_tgt(min_req_tgt),
+    .i_min_req_ready(min_req_ready),
+    .i_min_rsp_valid(min_rsp_valid),
+    .i_min_rsp(min_rsp),
+    .o_min_rsp_ready(min_rsp_ready),
+    .i_be_tx_valid(be_tx_valid),
+    .i_be_tx_flit(be_tx_flit),
+    .o_be_tx_ready(be_tx_ready),
+    .o_be_ack_valid(be_ack_valid),
+    .o_be_ack_id(be_ack_id),
+    .o_be_ack_err(be_ack_err),
+    .o_be_rx_valid(be_rx_valid),
+    .o_be_rx_flit(be_rx_flit),
+    .i_be_rx_ready(be_rx_ready),
+    .i_be_rx_done_valid(be_rx_done_valid),
+    .i_be_rx_done_err(be_rx_done_err),
+    .o_err_drop(mesh_err_drop)
+  );
+
+  // AxPROT of the control port is ignored
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = ^{i_lite_awprot, i_lite_arprot, i_mesh_credit, i_mesh_link_up, i_mesh_valid,
-                    i_mesh_flit, meg_req_valid, meg_req,
-                    meg_rsp_ready, min_req_ready, min_rsp_valid, min_rsp, mrsp_valid[MREQ_BLOCK],
-                    mrsp[MREQ_BLOCK], mreq_ready[MREQ_BLOCK], be_awready, be_wready, be_bvalid,
-                    be_bid, be_bresp, be_arready, be_rvalid, be_rid, be_rdata, be_rresp, be_rlast};
+  assign unused = ^{i_lite_awprot, i_lite_arprot, blk_cmd_ready};
   // verilator lint_on UNUSEDSIGNAL
 
   // top-level invariants
-  a_no_mesh_traffic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mesh_valid == '0 && o_mesh_link_up == '0);
   a_disabled_never_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (start & ~thread_enable) == '0);
   a_lite_idle_in_reset :
