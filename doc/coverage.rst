@@ -61,7 +61,9 @@ Builds and runs
    * - cluster with the top-level harness
      - reduced build
      - ``e2e`` plain and with a bank and a quad removed, ``stream``,
-       ``atomics``, ``barrier``, ``latency``, cluster and fabric reset
+       ``atomics``, ``barrier``, ``latency``, cluster and fabric reset, and
+       the corner programs ``hitmiss``, ``repart``, ``lrsc``, ``barscope``,
+       ``poison``, ``pmp``, ``subword``, ``cbo``, ``remote`` and ``icache``
 The full cluster and the 2 x 2 top are not built for coverage. The full
 cluster's build alone takes longer than the whole reduced run, and the
 instrumented 2 x 2 model compiled for over half an hour in one compiler process.
@@ -99,6 +101,10 @@ Cover points
    * - ``kill``, ``thread_stalled``
      - a request killed after launch by its PMP fault, a request held by
        the switch
+   * - ``kill_store_other_slice``, ``kill_store_ctrl``
+     - a store killed in the cycle after its launch, whose home slice is
+       not the thread's own quad's (tag class and line, before
+       substitution), or whose space is the control block
    * - ``op_*``
      - an accepted request of each memory operation (load, store, LR, SC,
        AMO, cbo.clean, cbo.flush, cbo.inval)
@@ -109,6 +115,12 @@ Cover points
        block, remote cluster)
    * - ``load_*``, ``store_*``
      - each access size of loads and of stores
+   * - ``load_b_at<n>``, ``load_h_at<n>``, ``store_b_at<n>``,
+       ``store_h_at<n>``
+     - a byte access at each of the eight positions of a word, and a
+       halfword access at each of the four aligned positions
+   * - ``partition_raise``, ``partition_lower``
+     - a ``PARTITION`` write from a thread with k above 0, and with k = 0
    * - ``place_*``
      - each placement class of a memory request (private, all slices, one
        of four, one of a pair, one named slice)
@@ -129,6 +141,9 @@ Cover points
        ``_fall``
      - each phase bit of each barrier rising at a first arrival and falling
        at release
+   * - ``bar<k>_scoped_release``
+     - barrier k releases phase 0 while its ``BAR_SCOPE`` bit is set, as the
+       host last wrote it through AXI4-Lite
    * - ``err_corrected``, ``err_uncorrected``, ``err_tag``
      - each class of error report into the counters
    * - ``tick``
@@ -137,10 +152,10 @@ Cover points
 Measured figures
 ----------------
 
-Measured by ``make coverage``, with every runner built from the same sources.
-Runs that failed their own checks are left out of the merge. Adding them with
-``--count-failing`` changed no figure below. The 2 x 2 top is not part of
-the measurement.
+The line and branch figures below are from the last complete ``make coverage``, taken before
+the mesh interface, router and block engine were added to the RTL, so those units are not in
+the table. Runs that failed their own checks were left out of the merge, and adding them with
+``--count-failing`` changed no figure. The 2 x 2 top is not part of the measurement.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
@@ -182,15 +197,16 @@ the measurement.
      - 2,539 of 2,542 (99.9%)
      - 1,255 of 1,262 (99.4%)
 
-53 of the 71 cover points were hit. The following were MISSED, so the target
-fails: a request killed by its PMP fault, cbo.clean and cbo.inval, the
-scratchpad and remote spaces, byte and halfword loads and stores, poisoned and
-error responses, a poisoned late load, barrier 3's next-phase bit, and every
-error-counter report. None of the passing top-level programs on the reduced
-build does these things. The runs that did not pass on the reduced build are
-``e2e`` with a bank and a quad removed and ``stream`` (both end in store access
-faults), and the two reset scenarios, whose window addresses lie beyond the
-reduced build's 32 KB of memory.
+The cover points were measured again after the corner programs and the new points were
+added, on the reduced cluster alone: its coverage build, the 16 cluster runs of the table
+Coverage builds (``e2e`` with a bank and a quad removed and ``stream`` failed their own checks
+and were left out), merged by ``alp_cov_report.py``. Every one of the 103 cluster cover points
+was hit. The report missed 14 further points, which the mesh interface declares in its own RTL
+and which only the mesh scenarios reach, and these scenarios are not among the coverage runs. A
+complete ``make coverage`` with the unit testbenches was not run after these changes, because
+it could not finish on the shared build machine in the time available. The line and branch
+targets are therefore unconfirmed for the new RTL, and so is whether a unit testbench reaches
+the 14 mesh interface points.
 
 Note that Verilator's points are coarse. A block that was entered counts all
 its lines, continuous assignments carry no points, and expression and toggle

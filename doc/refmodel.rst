@@ -21,6 +21,21 @@ File                     Contents
 A testbench compiles the ``alp_model_*.cpp`` files with its own sources and includes
 ``alp_refmodel.h``. Everything is in namespace ``alp``.
 
+The model runs in these places, and nowhere else:
+
+=========================================== ===============================================================
+Testbench                                   Use
+=========================================== ===============================================================
+``make test-refmodel``                      The self-test and the SECDED cell check (section Self-test)
+``make test-slice`` and its coverage run    Expected answers of the random slice testbench
+Full-cluster harness (``dv/tb``)            Scoreboard at every slice entry and response, in every run of
+                                            both builds: every ``top-*`` target of ``make test-top``, the
+                                            reset scenarios, and the reduced-cluster runs of
+                                            ``make coverage``
+=========================================== ===============================================================
+
+The 2 x 2 top and the unit testbenches other than the slice's do not use it.
+
 Memory system
 -------------
 
@@ -61,6 +76,7 @@ Call                                     Use
 ``window_write(offset, data, mask)``     A write through the memory window (boot load), straight to the bank
 ``window_read(offset)``                  Values a memory-window read may return
 ``inject_bank_poison(offset)``           A double-bit error or poison was written into a bank word
+``forget(offset)``                       A bank word was written past the slices and the window, so any value is allowed
 ``word(offset)``, ``bank_word(offset)``  Values a slice may return, and values the bank may hold
 ``thread_access(thread, addr, request)`` Placement decode of a thread access, then ``apply`` at its home slice
 ======================================== ===============================================================
@@ -102,8 +118,9 @@ write was accepted and that no request has touched since. A testbench that never
 answers gets no such lines, which is the safe side. Reads of ``PARTITION`` and ``STATUS``
 accept the k of the last acknowledged ``PARTITION`` write and of every open one, and either
 busy value while a walker operation is open. Slice register accesses other than ``lw``, ``ld``, ``sw``
-and ``sd`` of a listed offset, reads of ``FLUSH`` and writes of ``STATUS`` expect an error
-answer and change nothing.
+and ``sd`` of a listed offset, reads of ``FLUSH`` and writes of ``STATUS`` change nothing. A
+refused store expects an error acknowledgment, and a refused load expects poison (the ``err``
+bit is then not checked).
 
 Requests whose outcome the specification leaves open are returned unchecked: misaligned
 accesses, LR and SC on a valid scratchpad word, scratchpad accesses while a ``PARTITION``
@@ -230,3 +247,52 @@ Coverage                                 A seed never sees a successful and a fa
 Code words are placed in a 288-bit row with the word of bytes 0 to 7 in bits 71:0. The
 testbench holds tag parity errors out of scope because they cannot be injected from the
 ports, and it does not measure latency or fairness.
+
+The model expects poison for a refused register load. The slice answers such loads with
+``err`` set and no poison, so every seed of ``make test-slice`` fails on them (271 answers in
+the last run, and no other kind of failure). This is a known issue of the slice, also shown by
+``top-corner-slicereg``.
+
+Top-level scoreboard
+--------------------
+
+``dv/tb/alp_scoreboard.sv`` binds the monitor ``alp_scoreboard_mon`` into every instance of
+``alp_cluster``. It watches the slice entries and responses (``slice_req_*``, ``slice_rsp_*``)
+and the AXI4-Lite write channels of the cluster's own ports, and calls the scoreboard in
+``dv/tb/alp_scoreboard.cpp`` through DPI. The scoreboard keeps one model per cluster instance,
+numbered by its cluster id, and attaches itself to every run of the harness.
+
+* A request that a slice accepts is applied to the model in the following cycle unless
+  ``slice_req_kill`` of that slice is asserted then. Requests of one cycle are applied in slice
+  order, which is free, because two slices never hold one line.
+* A response with data is matched to the open request of its slice, source, slot and
+  generation. An acknowledgment is matched to the oldest open request of its slice and source
+  that it fits, because acknowledgments of different lines may return in any order. A response
+  with no open request, or one outside the allowed answers, is an error.
+* A window write answered OKAY is applied to the model's bank. A ``BANK_DEFECT`` or
+  ``QUAD_DEFECT`` write and a cluster reset start the model again from zeroed memory.
+* Every request of a local thread must reach the slice that ``place`` computes for its thread
+  and address, with the same space. Every line that a non-private tag names must reach a single
+  slice for the whole run, whether the request comes from a local thread or from the mesh.
+* When the scenario has ended, every applied request must have been answered. The run prints
+  one line with the number of requests applied, unchecked, answered and killed, the routes
+  checked and the shared lines seen.
+
+The model runs in the harness under the namespace ``alp_ref``, because the harness has its own
+``alp::Config``. Tests reach the scoreboard through ``dv/tb/alp_scoreboard.h``: an access
+watch, the open loads of a slice, and ``inject_bank_poison`` for an error that a test placed in
+a bank word. ``alp_scoreboard_ram.sv`` and ``alp_scoreboard_ram256.sv`` give read and write
+access to the bank macros of the full and the reduced build for that purpose, and
+``alp_scoreboard_ram128.sv`` to the instruction cache data macros.
+
+The model does not see bank writes that bypass the slices other than the window: line writes
+from the mesh and the block engine. A test that makes them calls ``scoreboard::forget`` for the
+written range, or keeps threads from reading that range through the slices, because the
+scoreboard would otherwise report the old values as wrong.
+
+Attaching the scoreboard to another top means compiling ``alp_scoreboard.sv``, the three RAM files,
+``alp_scoreboard.cpp`` (which includes the model sources) with ``-std=c++20`` and
+``-DALP_SCOREBOARD_OWN_HARNESS``, and calling ``scoreboard::set_error_sink`` before the first
+clock and ``scoreboard::finish`` and ``scoreboard::summary`` at the end from that top's own
+harness. The define leaves out the part that attaches to the single-cluster harness. Each cluster instance then gets its own model, keyed by
+``MESH_Y * 4 + MESH_X``. Mesh requesters are told apart by cluster and thread id.

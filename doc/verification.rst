@@ -53,8 +53,15 @@ and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
        returns, and writes per-hart commit logs on request.
    * - watchdog
      - Every run has a cycle budget. Running out of it is a failure.
+   * - scoreboard
+     - The reference model at every slice entry and response, in every run.
+       Checks every answer against the model, one answer per request, the
+       home slice of every thread access and a single slice for every line
+       of a shared tag. Described in the reference model chapter.
 
-The harness never reads the RTL's internal state apart from the retire trace.
+Apart from the retire trace, the harness reads only the slice entry and
+response nets that the scoreboard watches, and writes only the bank and
+instruction cache macros, in the two tests that place ECC and parity errors.
 
 Program flow
 ------------
@@ -140,6 +147,31 @@ Tests
      - Every AMO kind in 32 and 64 bits and LR/SC increment loops from all
        threads on shared hashed lines. Swapped values are checked by sum and
        XOR, the rest against the script.
+   * - ``top-fft``
+     - full
+     - A 512-point radix-2 FFT in binary64 on all threads. The threads
+       compute the first octant of the twiddles by their series, fold the
+       other twiddles from it, load the input in bit-reversed order and run
+       nine butterfly stages, each ended by a barrier. Input, octant,
+       twiddles and data sit behind four different shared tags, so each
+       stage reads other threads' results. The program is compiled without
+       fused multiply-add contraction and the script repeats every rounding
+       in the same order, so the octant and the transform are compared word
+       for word. The script also holds its own transform against a direct
+       DFT (largest difference 1e-9), and the program checks Parseval's
+       relation to a relative 1e-9.
+   * - ``top-bfs``
+     - full
+     - Level-synchronous breadth-first search from vertex 0 of a generated
+       graph of 1,024 vertices with one to five edges each, of which 949 are
+       reachable over 17 levels. Threads claim a vertex by an LR/SC
+       compare-and-swap on its parent, append it to the next frontier with
+       ``amoadd.w`` and meet at a barrier after every level. Levels,
+       per-level counts and the totals gathered with ``amoadd.d``,
+       ``amoxor.d`` and ``amomaxu.w`` are compared with the script. Parents
+       depend on the order of the claims, so the harness writes them out and
+       the script requires each parent to lie one level up with an edge to
+       its vertex. The program checks the same before it reports.
    * - ``top-latency``, ``top-fairness``, ``top-barrier``, ``top-triad``
      - full
      - Target measurements (below). The programs also check their data.
@@ -151,6 +183,86 @@ Tests
    * - ``top-reset_fabric``, ``top-reset_fabric-s2``
      - full
      - The same with ``i_axi_rst_n`` low alone.
+   * - ``top-corner-hitmiss``
+     - full
+     - A thread of quad 1 (a remote miss) and a thread of quad 0 (local to
+       slice 0) reach one uncached line of slice 0 after a barrier release,
+       one storing and one loading, over 64 rounds with their start swept by
+       0 to 7 instructions each. The load must return the old or the new
+       value, both threads must see the store afterwards, and the scenario
+       fails unless slice 0 took the two requests of at least one line in
+       consecutive cycles.
+   * - ``top-corner-repart``
+     - full
+     - Thread 0 leaves 6 dirty lines in two sets of slice 0 and writes
+       PARTITION = 7 while quad 1 has loads open at slice 0 (the scenario
+       requires at least one). After the acknowledgment STATUS and PARTITION
+       must read k = 7, the dirty data must be read back through slice 0
+       and, after a flush, through slice 1, the taken ways must read zero and
+       hold data through both windows, a scratchpad AMO must work, and way 0
+       must answer poison to a load and an error to a store. Lowering k to 0
+       must make way 7 stale again.
+   * - ``top-corner-lrsc``
+     - full
+     - Thread 0 holds a reservation across two barriers while thread 4 (the
+       next quad) stores to the same word, stores to another word of the
+       line, performs an AMO on the line, stores to another line, or does
+       nothing. The SC must fail in the first three cases and succeed in the
+       other two, and the line must hold the right value.
+   * - ``top-corner-defect``
+     - full
+     - Bank 4 and quad 3 removed. RUN_START of the removed threads must leave
+       them stopped. Every barrier is used in both phases twice, the release
+       must not wait for the removed threads, and their result slots must
+       stay 0.
+   * - ``top-corner-barscope``
+     - full
+     - The same program with ``BAR_SCOPE`` = 0xF, so every barrier runs through
+       the tree of the lone root cluster.
+   * - ``top-corner-poison``
+     - full
+     - Before start, the scenario places a double-bit error in one bank word
+       and a single-bit error in another, by flipping macro bits through the
+       backdoor (the bits are those that a window write of data bit 0
+       changes). Thread 0 loads the poisoned word, which misses, into an FMA
+       operand while threads 1 to 3 run FMA chains on the same quad FPU. The
+       FMA must take a load access fault with ``mtval`` 0 at its own PC and
+       leave its destination alone, the other words of the line must read
+       correctly, the other threads' sums must be exact, and ERR_CORRECTED
+       and ERR_UNCORRECTED must each read 1 after the run.
+   * - ``top-corner-pmp``
+     - full
+     - Every thread makes a line in another quad's slice and the control
+       block read-only through PMP with ``mstatus.MPRV`` and MPP = U, then
+       stores to both. Each store must fault with cause 7, its PC and its
+       address in ``mtval``, and change nothing. Loads stay allowed.
+   * - ``top-corner-subword``
+     - full
+     - Byte, halfword and word stores at every aligned position of a word,
+       each followed by signed and unsigned loads of every position, through
+       four placements, against a shadow copy.
+   * - ``top-corner-cbo``
+     - full
+     - ``cbo.clean`` must leave the data in the bank (read through a second
+       slice) and the line in the first slice. ``cbo.inval`` must drop a
+       stale clean copy, so the next load reads the bank. A dirty line
+       invalidated may read either value.
+   * - ``top-corner-slicereg``
+     - full
+     - Refused slice register loads (unlisted offsets, FLUSH, a halfword)
+       must answer poison, so their use faults, and refused stores must set
+       ``msterr``.
+   * - ``top-corner-icache``
+     - full
+     - ``corner_subword`` with one data bit flipped in every row of every
+       instruction cache macro 4,000 cycles after start. The program must
+       still pass, because every hit on a flipped row must be caught by its
+       parity and fetched again, and ERR_TAG must count at least one error.
+   * - ``top-corner-remote``
+     - full
+     - A remote address with the own cluster id must reach local memory. A
+       load from another cluster, whose links never come up here, must
+       answer poison and a store must set ``msterr``.
 
 The reset tests follow the architecture's Reset section. In a cluster reset,
 every transfer accepted before the reset whose response was not yet shown must
@@ -216,11 +328,30 @@ Cover points
    * - AXI4-Lite transfers answered SLVERR by a cluster reset, dropped by a
        fabric reset, accepted in the first cycle after each
      - ``top-reset_cluster``, ``top-reset_fabric``
+   * - a remote miss and a local access to one line in consecutive cycles
+     - ``top-corner-hitmiss``
+   * - repartition with dirty lines and open misses, scratchpad through both
+       windows, stale scratchpad accesses, lowering k
+     - ``top-corner-repart``
+   * - an LR/SC pair broken by a store or AMO of another quad
+     - ``top-corner-lrsc``
+   * - every barrier in both phases with a quad removed, and under
+       ``BAR_SCOPE``
+     - ``top-corner-defect``, ``top-corner-barscope``
+   * - a double-bit and a single-bit bank error, poison reaching an FMA,
+       instruction cache parity errors
+     - ``top-corner-poison``, ``top-corner-icache``
+   * - PMP faults of stores to another slice and to the control block
+     - ``top-corner-pmp``
+   * - byte and halfword accesses at every position, ``cbo.clean`` and
+       ``cbo.inval``, remote addresses
+     - ``top-corner-subword``, ``top-corner-cbo``, ``top-corner-remote``
 
-The AXI4 master and the mesh links carry no traffic yet, because the block
-engine and the router are not built, and the barrier tree neighbors are held
-with their links down. Their models check only the reset rules and that no
-flit is sent on a down link.
+The AXI4 master carries no traffic in these tests, and the mesh and barrier
+tree neighbors are held with their links down. Their models check only the
+reset rules and that no flit is sent on a down link. Remote accesses to
+another cluster therefore end as undeliverable or timed out, never as an
+answer from a peer.
 
 Planned tests
 -------------
@@ -254,12 +385,36 @@ single-threaded TCG, one instruction per translation block and the ``exec``,
 full register state before every compared instruction.
 
 The compared programs are random streams from ``alp_gen_random.py`` on fixed
-seeds. Each of 8 streams is straight-line code of about 120 random
-instructions (integer, M, A with LR/SC, FP through the FPU and in the thread,
-loads and stores of every size, short forward branches and jumps). Hart *h*
-runs stream *h* mod 8 from its own seed, on a 1 KB region that it alone
-touches, reached through placement tag *h* mod 16, and at the end stores all
-its registers into the region.
+seeds. Each of 8 streams is straight-line code of 160 random items
+(integer, M, A with LR/SC, FP through the FPU and in the thread, loads and
+stores of every size, short forward branches and jumps), about 400
+instructions once constants are expanded. Hart *h* runs stream *h* mod 8 from
+its own seed, on a 1 KB region that it alone touches, reached through
+placement tag *h* mod 16, and at the end stores all its registers into the
+region.
+
+About a third of the items are FP, a tenth M and a tenth A. FP operands are
+special values (signed zeros, infinities, quiet and signaling NaNs,
+subnormals, the limits of the integer conversions, halves), values near one
+whose sums and products must round, and raw bits. Doubles live mostly in f0
+to f15 and NaN-boxed singles in f16 to f31, and one operand in ten comes from
+the other half, which checks NaN-boxing. Every rounded operation takes one of
+the five static modes or the dynamic one at random, ``fsrmi`` sets ``frm`` to
+any legal mode, and ``frflags`` and ``fsflags`` read and swap the accrued
+flags, so the flags are compared as well. About half of the multiplies and
+divides take a corner pair: a zero divisor, the signed overflow of either
+width, extreme products, and 32-bit forms with other bits in the upper half.
+AMOs take every ordering suffix and sometimes ``x0`` as destination. Most
+LR/SC pairs succeed with up to two instructions between them. An SC without
+a reservation, or to another address than its LR, fails on both models.
+
+After the random part, the generator appends every coverage goal that the
+seed has not produced yet: each FP operation in both formats, each conversion,
+each rounded operation with each of the six rounding fields, each multiply
+with a corner pair, each divide and remainder with a zero divisor and with
+the overflow pair, each AMO at both widths, and the three LR/SC outcomes at
+both widths. Every seed therefore covers every goal. The mix and the count of
+each goal are written to ``mix.txt`` in the seed's folder.
 
 For each hart the comparison requires:
 
@@ -287,11 +442,12 @@ What the cluster has and QEMU lacks is kept out of the compared range:
   loop, control-block or slice register access, cycle counter read or QEMU
   path is compared.
 * Atomics in the streams act only on the hart's own region, so their return
-  values are deterministic, and an LR is followed directly by its SC, so the
-  SC succeeds on both. Contended atomics (``top-atomics``) are not compared
-  with QEMU. Their expected values come from the script, and
-  ``isa-ref-atomics`` and ``isa-ref-stream`` run those programs on QEMU
-  alone to check the script's values.
+  values are deterministic. An SC follows its LR with no memory access between
+  them, so the outcome of every SC is the same on both. Contended atomics
+  (``top-atomics``, ``top-bfs``) are not compared with QEMU. Their expected
+  values come from the script, and ``isa-ref-stream``, ``isa-ref-atomics``,
+  ``isa-ref-fft`` and ``isa-ref-bfs`` run those programs on QEMU alone to
+  check the script's values.
 * In QEMU each placement tag is a separate range of RAM, while on the
   cluster all tags reach the same offset. Each region is reached through one
   tag only, and memory is compared by offset.
@@ -374,8 +530,10 @@ A run takes ``+image``, ``+checks`` (offset and value pairs), ``+dump`` and
 ``+bank_defect``, ``+quad_defect``, ``+max_cycles``, ``+order_check=0`` (turns
 the same-address order check off), ``+commitlog`` (folder for
 ``hartNN.log``), ``+mesh_up`` (mask of directions whose neighbor shows its link
-up but returns no credit) and ``+scenario`` (``run``, ``reset_cluster`` or
-``reset_fabric``). Commit log lines are ``cycle R|T pc insn`` for a retired or
+up but returns no credit), ``+mesh_live`` (mask of directions whose neighbor is the
+flit-level model of the 2 x 2 top chapter, section Single-cluster mesh neighbors) and
+``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
+its own file, such as the mesh scenarios of that section). Commit log lines are ``cycle R|T pc insn`` for a retired or
 trapped instruction, ``cycle L reg`` for a result that will come late, and
 ``cycle W0|W1 reg value [P]`` for a register write on port 0 or 1, with P when
 the value is poisoned.
@@ -384,10 +542,15 @@ Results
 -------
 
 The figures below were printed by ``make test-top``, in a run in which every
-top-level test passed. Both instruction-set comparisons passed under
-``make test-isa-qemu``. The ISA
-comparison covered 9,147 and 9,172 reference instructions on 32 harts and 8,192
-memory words for each of the two seeds.
+top-level test passed. That run predates ``top-fft``, ``top-bfs`` and the
+current random streams.
+
+In a later run of ``make test-top``, ``top-fft`` passed in 24,194 cycles from
+start to the last report and ``top-bfs`` in 27,907, with every parent valid.
+``make test-isa-qemu`` passed the four reference checks and the comparison on
+all four seeds, over 15,900, 16,058, 15,657 and 16,332 reference instructions
+on 32 harts and 8,192 memory words per seed, in about a minute and a half with
+four jobs.
 
 .. list-table:: Measured targets
    :header-rows: 1
@@ -415,8 +578,8 @@ memory words for each of the two seeds.
      - 38.1
      - met
 
-Not yet covered: traffic on the AXI4 master, the mesh links and the barrier
-tree (their units are not built), ECC error injection and poison at the top
-level, PMP and interrupts at the top level, repartition and scratchpad
-accesses, and runs on a second seed of the random initial state.
+Not yet covered at the top level: interrupts, slice tag parity errors (only
+instruction cache parity errors are placed), answers from a real peer cluster
+to the corner tests' remote accesses, and the corner tests on a second seed of
+the random initial state.
 

@@ -24,5 +24,9 @@ bind alp_cluster alp_cov_cluster #(
     .i_err_uncorrected(err_uncorrected),
     .i_err_tag(err_tag),
     .i_mem_ready(mem_ready),
-    .i_tick(tick)
+    .i_tick(tick),
+    .i_lite_aw_fire(i_lite_awvalid && o_lite_awready),
+    .i_lite_awaddr(i_lite_awaddr),
+    .i_lite_w_fire(i_lite_wvalid && o_lite_wready),
+    .i_lite_wdata(i_lite_wdata)
 );

@@ -24,7 +24,11 @@ module alp_cov_cluster
     input logic  [ERR_SOURCES-1:0] i_err_uncorrected,
     input logic  [ERR_SOURCES-1:0] i_err_tag,
     input logic                    i_mem_ready,
-    input logic                    i_tick
+    input logic                    i_tick,
+    input logic                    i_lite_aw_fire,
+    input logic [ LITE_ADDR_W-1:0] i_lite_awaddr,
+    input logic                    i_lite_w_fire,
+    input logic [            31:0] i_lite_wdata
 );
   // accepted thread requests by kind
   logic [NUM_THREADS-1:0] accepted;
@@ -64,6 +68,112 @@ module alp_cov_cluster
             5'b01???: class_seen[4] = 1'b1;
             default:  ;
           endcase
+        end
+      end
+    end
+  end
+
+  // sub-word accesses by position in the word
+  logic [7:0] load_b_at;
+  logic [3:0] load_h_at;
+  logic [7:0] store_b_at;
+  logic [3:0] store_h_at;
+  logic partition_raise;
+  logic partition_lower;
+
+  always_comb begin
+    load_b_at = '0;
+    load_h_at = '0;
+    store_b_at = '0;
+    store_h_at = '0;
+    partition_raise = 1'b0;
+    partition_lower = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (accepted[t] && i_req[t].op == MOP_LOAD && i_req[t].size == SIZE_B)
+        load_b_at[i_req[t].addr[2:0]] = 1'b1;
+      if (accepted[t] && i_req[t].op == MOP_LOAD && i_req[t].size == SIZE_H)
+        load_h_at[i_req[t].addr[2:1]] = 1'b1;
+      if (accepted[t] && i_req[t].op == MOP_STORE && i_req[t].size == SIZE_B)
+        store_b_at[i_req[t].addr[2:0]] = 1'b1;
+      if (accepted[t] && i_req[t].op == MOP_STORE && i_req[t].size == SIZE_H)
+        store_h_at[i_req[t].addr[2:1]] = 1'b1;
+      if (accepted[t] && i_req[t].op == MOP_STORE && i_req[t].space == SPACE_SLICE_REG &&
+          i_req[t].addr[SLICE_REG_OFFSET_W-1:0] == '0) begin
+        if (i_req[t].wdata[2:0] != 3'd0) partition_raise = 1'b1;
+        else partition_lower = 1'b1;
+      end
+    end
+  end
+
+  // the last accepted request of each thread, for the kill in the cycle after it
+  logic [NUM_THREADS-1:0] store_other_slice;
+  logic [NUM_THREADS-1:0] store_ctrl;
+  logic [NUM_THREADS-1:0] store_other_slice_r;
+  logic [NUM_THREADS-1:0] store_ctrl_r;
+  logic kill_store_other_slice;
+  logic kill_store_ctrl;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      store_other_slice[t] = i_req[t].op == MOP_STORE && i_req[t].space == SPACE_MEM &&
+          home_slice(i_req[t].addr[PTAG_LSB+:PTAG_W], i_req[t].addr[OFFSET_W-1:6], QID_W'(t / 4)) !=
+          SLICE_W'(t / 4);
+      store_ctrl[t] = i_req[t].op == MOP_STORE && i_req[t].space == SPACE_CTRL;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_other_slice_r <= '0;
+      store_ctrl_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (accepted[t]) begin
+          store_other_slice_r[t] <= store_other_slice[t];
+          store_ctrl_r[t] <= store_ctrl[t];
+        end
+      end
+    end
+  end
+
+  assign kill_store_other_slice = |(i_req_kill & store_other_slice_r);
+  assign kill_store_ctrl = |(i_req_kill & store_ctrl_r);
+
+  // BAR_SCOPE as the host writes it
+  logic aw_held_r;
+  logic w_held_r;
+  logic [LITE_ADDR_W-1:0] aw_addr_r;
+  logic [31:0] w_data_r;
+  logic [NUM_BARRIERS-1:0] bar_scope_r;
+  logic lite_write_done;
+  logic [LITE_ADDR_W-1:0] lite_write_addr;
+  logic [31:0] lite_write_data;
+
+  assign lite_write_done = (aw_held_r || i_lite_aw_fire) && (w_held_r || i_lite_w_fire);
+  assign lite_write_addr = aw_held_r ? aw_addr_r : i_lite_awaddr;
+  assign lite_write_data = w_held_r ? w_data_r : i_lite_wdata;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      w_held_r <= 1'b0;
+      aw_addr_r <= '0;
+      w_data_r <= '0;
+      bar_scope_r <= '0;
+    end else begin
+      if (lite_write_done) begin
+        aw_held_r <= 1'b0;
+        w_held_r <= 1'b0;
+        if (!lite_write_addr[LITE_WINDOW_BIT] && lite_write_addr[11:0] == REG_BAR_SCOPE)
+          bar_scope_r <= lite_write_data[NUM_BARRIERS-1:0];
+      end else begin
+        if (i_lite_aw_fire) begin
+          aw_held_r <= 1'b1;
+          aw_addr_r <= i_lite_awaddr;
+        end
+        if (i_lite_w_fire) begin
+          w_held_r <= 1'b1;
+          w_data_r <= i_lite_wdata;
         end
       end
     end
@@ -121,6 +231,10 @@ module alp_cov_cluster
   cover property (@(posedge i_clk) disable iff (!i_rst_n) &accepted_ever_r);
   c_kill :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_req_kill);
+  c_kill_store_other_slice :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) kill_store_other_slice);
+  c_kill_store_ctrl :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) kill_store_ctrl);
   c_thread_stalled :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |(i_req_valid & ~i_req_ready));
   c_op_load :
@@ -183,6 +297,59 @@ module alp_cov_cluster
   cover property (@(posedge i_clk) disable iff (!i_rst_n) store_size_seen[SIZE_W]);
   c_store_d :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) store_size_seen[SIZE_D]);
+  // sub-word positions
+  c_load_b_at0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_b_at[0]);
+  c_load_b_at1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_b_at[1]);
+  c_load_b_at2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_b_at[2]);
+  c_load_b_at3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_b_at[3]);
+  c_load_b_at4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_b_at[4]);
+  c_load_b_at5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_b_at[5]);
+  c_load_b_at6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_b_at[6]);
+  c_load_b_at7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_b_at[7]);
+  c_load_h_at0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_h_at[0]);
+  c_load_h_at2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_h_at[1]);
+  c_load_h_at4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_h_at[2]);
+  c_load_h_at6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load_h_at[3]);
+  c_store_b_at0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_b_at[0]);
+  c_store_b_at1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_b_at[1]);
+  c_store_b_at2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_b_at[2]);
+  c_store_b_at3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_b_at[3]);
+  c_store_b_at4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_b_at[4]);
+  c_store_b_at5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_b_at[5]);
+  c_store_b_at6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_b_at[6]);
+  c_store_b_at7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_b_at[7]);
+  c_store_h_at0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_h_at[0]);
+  c_store_h_at2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_h_at[1]);
+  c_store_h_at4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_h_at[2]);
+  c_store_h_at6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) store_h_at[3]);
+  c_partition_raise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) partition_raise);
+  c_partition_lower :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) partition_lower);
   c_place_private :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) class_seen[0]);
   c_place_all :
@@ -257,6 +424,20 @@ module alp_cov_cluster
   cover property (@(posedge i_clk) disable iff (!i_rst_n) !i_cluster_or[7] ##1 i_cluster_or[7]);
   c_bar3_next_fall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cluster_or[7] ##1 !i_cluster_or[7]);
+
+  // releases of barriers that use the global OR
+  c_bar0_scoped_release :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    bar_scope_r[0] && i_cluster_or[0] ##1 !i_cluster_or[0]);
+  c_bar1_scoped_release :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    bar_scope_r[1] && i_cluster_or[2] ##1 !i_cluster_or[2]);
+  c_bar2_scoped_release :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    bar_scope_r[2] && i_cluster_or[4] ##1 !i_cluster_or[4]);
+  c_bar3_scoped_release :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    bar_scope_r[3] && i_cluster_or[6] ##1 !i_cluster_or[6]);
 
   // errors and the timeout tick
   c_err_corrected :

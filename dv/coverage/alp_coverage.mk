@@ -136,6 +136,16 @@ $(foreach c,$(SWITCH_CONFIGS),$(foreach s,$(SWITCH_SEEDS),$(eval $(call cov_run,
 $(foreach p,$(ICACHE_PORTS),$(foreach s,$(SWITCH_SEEDS),$(eval $(call cov_run,icache_$(p)_$(s),\
   $(COV_BUILD)/icache_$(p)/Valp_icache_tb,+verilator+seed+$(s)))))
 
+# mesh interface
+$(COV_BUILD)/mesh_if_%/Valp_mesh_if_tb: $(MESH_IF_TB) $(MESH_IF_RTL) rtl/pkg/alp_pkg.sv rtl/pkg/alp_cfg_%_pkg.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(MESH_IF_VFLAGS) $(COV_FLAGS) --top-module alp_mesh_if_tb --Mdir $(@D) \
+	  rtl/pkg/alp_cfg_$*_pkg.sv rtl/pkg/alp_pkg.sv $(MESH_IF_RTL) $< >$(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+$(foreach c,$(MESH_IF_CONFIGS),$(foreach s,$(MESH_IF_SEEDS),$(eval $(call cov_run,mesh_if_$(c)_$(s),\
+  $(COV_BUILD)/mesh_if_$(c)/Valp_mesh_if_tb,+verilator+seed+$(s)))))
+
 # memory, control and barrier units: name, configuration, top, sources, included files, seed
 define cov_top_unit
 $(COV_BUILD)/$(1)_$(2)/V$(3): $(4) $(5) rtl/pkg/alp_pkg.sv rtl/pkg/alp_cfg_$(2)_pkg.sv
@@ -161,10 +171,10 @@ COV_TOP := $(COV_BUILD)/cluster_reduced/V$(TOP)
 COV_TOP_PROG := $(TOP_PROG)/reduced
 COV_TOP_DEFECT := +bank_defect=0x2 +quad_defect=0x2
 
-$(COV_TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(COV_CLUSTER_SV) $(COV_DUMP_CPP)
+$(COV_TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_SV) $(COV_CLUSTER_SV) $(COV_DUMP_CPP)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(COV_FLAGS) -Mdir $(@D) -f $(RTL_REDUCED_F) -f $(MACROS_F) \
-	  $(COV_CLUSTER_SV) $(abspath $(TOP_TB_SRCS)) $(COV_DUMP_CPP) >$(@D)/build.log 2>&1 \
+	  $(TOP_TB_SV) $(COV_CLUSTER_SV) $(abspath $(TOP_TB_SRCS)) $(COV_DUMP_CPP) >$(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 # program run on the reduced cluster: name, program, harness options, expected-value options
@@ -184,6 +194,16 @@ $(eval $(call cov_top_prog,stream,stream,+max_cycles=400000,))
 $(eval $(call cov_top_prog,atomics,atomics,+max_cycles=400000,))
 $(eval $(call cov_top_prog,barrier,barrier,+max_cycles=300000,))
 $(eval $(call cov_top_prog,latency,latency,+max_cycles=200000 +threads=0x1 +results=6,))
+$(eval $(call cov_top_prog,corner_hitmiss,corner_hitmiss,+max_cycles=300000 +scenario=corner_hitmiss,))
+$(eval $(call cov_top_prog,corner_repart,corner_repart,+max_cycles=300000 +scenario=corner_repart,))
+$(eval $(call cov_top_prog,corner_lrsc,corner_lrsc,+max_cycles=300000,))
+$(eval $(call cov_top_prog,corner_barscope,corner_barrier,+max_cycles=300000 +scenario=corner_barscope,))
+$(eval $(call cov_top_prog,corner_poison,corner_poison,+max_cycles=300000 +scenario=corner_poison,))
+$(eval $(call cov_top_prog,corner_pmp,corner_pmp,+max_cycles=300000 +scenario=corner_pmp,))
+$(eval $(call cov_top_prog,corner_subword,corner_subword,+max_cycles=300000,))
+$(eval $(call cov_top_prog,corner_cbo,corner_cbo,+max_cycles=300000,))
+$(eval $(call cov_top_prog,corner_remote,corner_remote,+max_cycles=300000,))
+$(eval $(call cov_top_prog,corner_icache,corner_subword,+max_cycles=300000 +scenario=corner_icache,))
 
 $(eval $(call cov_run,top_reset_cluster,$(COV_TOP),+verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
   +seed=$(TOP_SEED) +name=cov-reset_cluster +config=reduced +scenario=reset_cluster +max_cycles=600000))

@@ -1,7 +1,7 @@
 # Models live under TOP_MODEL_BUILD, runs under BUILD. CI builds every model once in one
 # folder and then gives each parallel job its own BUILD, so that no two jobs write one folder.
 TOP_MODEL_BUILD ?= $(BUILD)
-MODEL_JOBS ?= 4
+MODEL_JOBS ?= 2
 TOP_DIR := $(BUILD)/verif
 TOP_MODEL_DIR := $(TOP_MODEL_BUILD)/verif
 TOP_PROG := $(TOP_DIR)/prog
@@ -10,11 +10,14 @@ TOP_ISA := $(TOP_DIR)/isa
 TOP_SCRIPTS := dv/scripts
 TOP_SEED ?= 7
 TOP_JOBS ?= 4
-TOP_ISA_SEEDS ?= 1 2
+TOP_ISA_SEEDS ?= 1 2 3 4
 
 TOP_TB_SRCS := $(wildcard dv/tb/*.cpp)
 TOP_TB_HDRS := $(wildcard dv/tb/*.h)
+TOP_TB_HDRS += dv/tests/cases/mesh_layout.h
 TOP_TB_SV := $(wildcard dv/tb/*.sv)
+# the scoreboard compiles the reference model into the harness
+TOP_TB_HDRS += $(wildcard dv/model/*.h dv/model/alp_model_*.cpp)
 TOP_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 TOP_SW_DEPS := $(wildcard dv/sw/*) $(TOP_SCRIPTS)/alp_build_prog.sh
 
@@ -23,7 +26,7 @@ TOP_SW_DEPS := $(wildcard dv/sw/*) $(TOP_SCRIPTS)/alp_build_prog.sh
 TOP_VERILATOR_FLAGS := --cc --exe --build --top-module $(TOP) --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --build-jobs $(MODEL_JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
-  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/tb"
+  -CFLAGS "-std=c++20 -O1 -I$(CURDIR)/dv/tb"
 TOP_SIM_FLAGS := +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +seed=$(TOP_SEED)
 
 TOP_MODEL_full := $(TOP_MODEL_DIR)/model_full/V$(TOP)
@@ -58,6 +61,25 @@ top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
 endef
 
+# a program run whose result has more than one right answer: the harness writes
+# those regions out and the expected-value script checks them after the run
+define top_run_dump
+.PHONY: top-$(1)
+top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
+	@mkdir -p $$(TOP_RUN)/$(1)
+	@rm -f $$(TOP_RUN)/$(1)/memory.txt
+	@python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
+	  --out $$(TOP_RUN)/$(1)/checks.txt --regions-out $$(TOP_RUN)/$(1)/regions.txt
+	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) +config=$(2) \
+	  +image=$$(TOP_PROG)/$(2)/$(3).bin +checks=$$(TOP_RUN)/$(1)/checks.txt $(4) \
+	  +dump=$$(TOP_RUN)/$(1)/regions.txt +dump_out=$$(TOP_RUN)/$(1)/memory.txt \
+	  >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; \
+	  python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
+	    --verify-dump $$(TOP_RUN)/$(1)/memory.txt --name top-$(1) || rc=1; exit $$$$rc
+endef
+
 # reset scenario: $(1) name, $(2) scenario, $(3) seed
 define top_reset
 .PHONY: top-$(1)
@@ -80,14 +102,50 @@ $(eval $(call top_run,latency,full,latency,+max_cycles=200000 +threads=0x1 +resu
 $(eval $(call top_run,fairness,full,fairness,+max_cycles=300000 +results=4,))
 $(eval $(call top_run,barrier,full,barrier,+max_cycles=300000,))
 $(eval $(call top_run,triad,full,triad,+max_cycles=1500000 +results=3,))
+$(eval $(call top_run,remote_stream,full,remote_stream,+max_cycles=300000 +results=6,))
+$(eval $(call top_run,fft,full,fft,+max_cycles=200000,))
+$(eval $(call top_run_dump,bfs,full,bfs,+max_cycles=200000,))
 $(eval $(call top_reset,reset_cluster,reset_cluster,$(TOP_SEED)))
 $(eval $(call top_reset,reset_fabric,reset_fabric,$(TOP_SEED)))
 $(eval $(call top_reset,reset_cluster-s2,reset_cluster,23))
 $(eval $(call top_reset,reset_fabric-s2,reset_fabric,23))
+$(eval $(call top_run,mesh_remote,full,mesh_remote,+scenario=mesh_remote +max_cycles=600000,))
+$(eval $(call top_reset,mesh_inject,mesh_inject,$(TOP_SEED)))
+$(eval $(call top_reset,mesh_reset_cluster,mesh_reset_cluster,$(TOP_SEED)))
+$(eval $(call top_reset,mesh_reset_fabric,mesh_reset_fabric,$(TOP_SEED)))
+$(eval $(call top_reset,block_moves,block_moves,$(TOP_SEED)))
+$(eval $(call top_reset,block_reset,block_reset,$(TOP_SEED)))
+$(eval $(call top_reset,block_remote_down,block_remote_down,$(TOP_SEED)))
+$(eval $(call top_run,block_boot,full,e2e,+scenario=block_boot +max_cycles=600000,))
 
 TOP_TESTS := top-e2e top-e2e-reduced top-e2e-defect top-stream top-atomics top-latency \
   top-fairness top-barrier top-triad top-reset_cluster top-reset_fabric top-reset_cluster-s2 \
   top-reset_fabric-s2
+TOP_TESTS += top-fft top-bfs
+TOP_TESTS += top-remote_stream
+TOP_TESTS += top-mesh_remote top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric
+TOP_TESTS += top-block_moves top-block_reset top-block_remote_down top-block_boot
+
+# corner cases and cover points, each checked by its program, its scenario and the scoreboard
+TOP_CORNER := +max_cycles=300000
+$(eval $(call top_run,corner-hitmiss,full,corner_hitmiss,$(TOP_CORNER) +scenario=corner_hitmiss,))
+$(eval $(call top_run,corner-repart,full,corner_repart,$(TOP_CORNER) +scenario=corner_repart,))
+$(eval $(call top_run,corner-lrsc,full,corner_lrsc,$(TOP_CORNER),))
+$(eval $(call top_run,corner-defect,full,corner_barrier,$(TOP_CORNER) +scenario=corner_defect $(TOP_DEFECT),$(TOP_DEFECT)))
+$(eval $(call top_run,corner-barscope,full,corner_barrier,$(TOP_CORNER) +scenario=corner_barscope,))
+$(eval $(call top_run,corner-poison,full,corner_poison,$(TOP_CORNER) +scenario=corner_poison,))
+$(eval $(call top_run,corner-pmp,full,corner_pmp,$(TOP_CORNER) +scenario=corner_pmp,))
+$(eval $(call top_run,corner-subword,full,corner_subword,$(TOP_CORNER),))
+$(eval $(call top_run,corner-cbo,full,corner_cbo,$(TOP_CORNER),))
+$(eval $(call top_run,corner-remote,full,corner_remote,$(TOP_CORNER),))
+$(eval $(call top_run,corner-slicereg,full,corner_slicereg,$(TOP_CORNER),))
+$(eval $(call top_run,corner-icache,full,corner_subword,$(TOP_CORNER) +scenario=corner_icache,))
+TOP_TESTS += top-corner-hitmiss top-corner-repart top-corner-lrsc top-corner-defect top-corner-barscope \
+  top-corner-poison top-corner-pmp top-corner-subword top-corner-cbo top-corner-remote top-corner-slicereg \
+  top-corner-icache
+CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner_slicereg
+$(foreach b,full reduced,$(addprefix $(TOP_PROG)/$(b)/,$(addsuffix .elf,$(CORNER_TRAP_PROGS)))): \
+  dv/tests/cases/corner_trap.h
 
 .PHONY: test-top top-model
 top-model: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
@@ -105,7 +163,8 @@ define top_isa
 .PHONY: isa-qemu-$(1)
 isa-qemu-$(1): $$(TOP_MODEL_full)
 	@mkdir -p $$(TOP_ISA)/$(1)/logs
-	@python3 $$(TOP_SCRIPTS)/alp_gen_random.py --seed $(1) --out $$(TOP_ISA)/$(1)/random.S
+	@python3 $$(TOP_SCRIPTS)/alp_gen_random.py --seed $(1) --out $$(TOP_ISA)/$(1)/random.S \
+	  --report $$(TOP_ISA)/$(1)/mix.txt
 	@$$(TOP_SCRIPTS)/alp_build_prog.sh $$(TOP_ISA)/$(1)/random 32 $$(TOP_ISA)/$(1)/random.S
 	@python3 $$(TOP_SCRIPTS)/alp_qemu_compare.py --elf $$(TOP_ISA)/$(1)/random.elf \
 	  --sym $$(TOP_ISA)/$(1)/random.sym --work $$(TOP_ISA)/$(1) --regions-out $$(TOP_ISA)/$(1)/regions.txt
@@ -131,9 +190,10 @@ isa-ref-$(1): dv/tests/cases/$(1).c $$(TOP_SW_DEPS)
 endef
 
 $(foreach s,$(TOP_ISA_SEEDS),$(eval $(call top_isa,$(s))))
-$(foreach p,stream atomics,$(eval $(call top_refcheck,$(p))))
+TOP_REF_PROGRAMS := stream atomics fft bfs
+$(foreach p,$(TOP_REF_PROGRAMS),$(eval $(call top_refcheck,$(p))))
 
-TOP_ISA_TESTS := $(addprefix isa-ref-,stream atomics) $(addprefix isa-qemu-,$(TOP_ISA_SEEDS))
+TOP_ISA_TESTS := $(addprefix isa-ref-,$(TOP_REF_PROGRAMS)) $(addprefix isa-qemu-,$(TOP_ISA_SEEDS))
 
 .PHONY: test-isa-qemu
 test-isa-qemu: $(TOP_MODEL_full)

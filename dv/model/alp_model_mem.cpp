@@ -87,14 +87,16 @@ Expect ack_expect(bool err) {
 
 bool is_ack_op(Op op);
 
-// a request the slice refuses
+// a request the slice refuses: an error acknowledgment, or poison for an answer with data
 Expect error_expect(const Request &req) {
   Expect e;
   e.ack = is_ack_op(req.op);
   Outcome o;
   o.err = true;
   o.check_data = false;
-  o.check_poison = false;
+  o.poison = !e.ack;
+  o.check_poison = !e.ack;
+  o.check_err = e.ack;
   e.outcomes.push_back(o);
   return e;
 }
@@ -183,7 +185,7 @@ void MemModel::write_word(Cell &cell, const std::vector<Value> &next) {
 }
 
 Resv MemModel::resv_state(const Slice &slice, const Request &req, uint32_t line) const {
-  const Reservation &r = req.src.mesh ? slice.mesh[req.src.id & 31] : slice.local[req.src.id & 31];
+  const Reservation &r = req.src.mesh ? slice.mesh[req.src.mesh_index()] : slice.local[req.src.id & 31];
   if (r.state == Resv::kNone || r.line != line) {
     return Resv::kNone;
   }
@@ -218,14 +220,14 @@ void MemModel::set_resv(Slice &slice, const Request &req, uint32_t line) {
   unsigned taken = 0;
   for (unsigned id = 0; id < slice.mesh.size(); id++) {
     const Reservation &r = slice.mesh[id];
-    if (id != (req.src.id & 31u) && r.entry != Resv::kNone && !expired(r)) {
+    if (id != req.src.mesh_index() && r.entry != Resv::kNone && !expired(r)) {
       taken++;
     }
   }
 
   // a full table is never certain, because a later request to another line may clear an
   // entry before this LR executes
-  Reservation &own = slice.mesh[req.src.id & 31];
+  Reservation &own = slice.mesh[req.src.mesh_index()];
   Resv state = lifetime != 0 && taken < kMeshResv ? Resv::kValid : Resv::kMaybe;
   own = Reservation{state, line, req.cycle, state, false};
 
@@ -275,7 +277,7 @@ void MemModel::answered(unsigned slice, const Request &req) {
   if (req.space != Space::kMem) {
     return;
   }
-  Reservation &r = slices_[slice].mesh[req.src.id & 31];
+  Reservation &r = slices_[slice].mesh[req.src.mesh_index()];
   if (req.op == Op::kLr && req.src.mesh && r.cycle == req.cycle) {
     r.answered = true;
   }
@@ -360,7 +362,7 @@ Expect MemModel::apply_mem(unsigned slice, const Request &req) {
       } else {
         e.outcomes.push_back(failure);
       }
-      Reservation &own = req.src.mesh ? s.mesh[req.src.id & 31] : s.local[req.src.id & 31];
+      Reservation &own = req.src.mesh ? s.mesh[req.src.mesh_index()] : s.local[req.src.id & 31];
       own.state = Resv::kNone;
       state.holders |= self;
       break;
@@ -566,6 +568,12 @@ void MemModel::walker_done(unsigned slice, bool partition) {
       state.flush_marks &= static_cast<uint8_t>(~self);
     }
   }
+}
+
+void MemModel::forget(uint32_t offset) {
+  Cell &cell = lines_[offset / kLineBytes].words[(offset / 8) % 8];
+  cell.cur.set_any();
+  cell.bank.set_any();
 }
 
 void MemModel::window_write(uint32_t offset, uint64_t data, uint8_t byte_mask) {

@@ -24,6 +24,10 @@ class ValueSet {
   void merge(const ValueSet &other);
   bool contains(Value v) const;
   bool any() const { return any_; }
+  void set_any() {
+    any_ = true;
+    values_.clear();
+  }
   bool single() const { return !any_ && values_.size() == 1; }
   const std::vector<Value> &values() const { return values_; }
 
@@ -61,6 +65,8 @@ class MemModel {
   ValueSet window_read(uint32_t offset) const;
   // an uncorrectable error or poison written into a bank word
   void inject_bank_poison(uint32_t offset);
+  // a bank word written by a path that the model does not see; any value is allowed from now on
+  void forget(uint32_t offset);
 
   // values a slice may return for the word now
   ValueSet word(uint32_t offset) const;
@@ -111,7 +117,7 @@ class MemModel {
     unsigned flush_pending = 0;
     std::array<std::array<Value, kWayWords>, kSliceWays> scratch{};
     std::array<Reservation, kLocalResv> local{};
-    std::array<Reservation, 32> mesh{};
+    std::array<Reservation, kClusters * 32> mesh{};
   };
 
   Line &line_for(unsigned slice, uint32_t line);

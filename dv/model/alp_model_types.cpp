@@ -46,7 +46,10 @@ std::string hex(uint64_t value) {
 }
 
 std::string source(const Source &src) {
-  return std::string(src.mesh ? "mesh" : "t") + std::to_string(src.id);
+  if (!src.mesh) {
+    return "t" + std::to_string(src.id);
+  }
+  return "mesh" + std::to_string(src.cluster) + "." + std::to_string(src.id);
 }
 
 }  // namespace

@@ -76,13 +76,18 @@ constexpr uint32_t kRegPartition = 0x000;
 constexpr uint32_t kRegFlush = 0x008;
 constexpr uint32_t kRegStatus = 0x010;
 
+constexpr unsigned kClusters = 16;
+
+// a local thread has cluster 0; a mesh requester names its own cluster
 struct Source {
   bool mesh = false;
+  uint8_t cluster = 0;
   uint8_t id = 0;
 
-  unsigned key() const { return (mesh ? 32u : 0u) | id; }
+  unsigned key() const { return (unsigned{cluster} << 6) | (mesh ? 32u : 0u) | id; }
+  unsigned mesh_index() const { return (unsigned{cluster} % kClusters) * 32u + (id & 31u); }
   bool operator==(const Source &other) const {
-    return mesh == other.mesh && id == other.id;
+    return mesh == other.mesh && cluster == other.cluster && id == other.id;
   }
 };
 

@@ -622,10 +622,12 @@ void test_scratch() {
   // refused register accesses
   auto refused = [&](Request r, const std::string &what) {
     Expect x = m.apply(0, r);
-    Response good = r.op == Op::kStore ? ack_rsp(r, true) : data_rsp(r, 0);
+    // an error acknowledgment for a store, poison for a load
+    Response good = r.op == Op::kStore ? ack_rsp(r, true) : data_rsp(r, 0, true);
     good.err = true;
     Response bad = good;
     bad.err = false;
+    bad.poison = false;
     check(x.checked && x.matches(good, r, nullptr) && !x.matches(bad, r, nullptr), what);
   };
   Request narrow = reg(Op::kLoad, kRegStatus);

@@ -6,6 +6,8 @@ symbols and the build's sizes, and writes "offset value" lines of 32-bit words
 for the harness to compare through the memory window.
 """
 import argparse
+import cmath
+import math
 import struct
 import sys
 
@@ -127,11 +129,206 @@ def atomics(lay):
     lay.put64(base + 128, x)
 
 
+def double_bits(x):
+    return struct.unpack("<Q", struct.pack("<d", x))[0]
+
+
+def int32(x):
+    x &= 0xFFFFFFFF
+    return x - (1 << 32) if x >> 31 else x
+
+
+FFT_LOG2 = 9
+FFT_SERIES_TERMS = 9
+FFT_TWO_PI = 2.0 * math.pi
+# largest distance allowed between the program's transform and a direct DFT, in either part
+FFT_TOLERANCE = 1e-9
+
+
+def fft_input(points):
+    out = []
+    for n in range(points):
+        r = mix(0xFF70000000 + n)
+        out.append(complex(int32(r) / 2147483648.0, int32(r >> 32) / 2147483648.0))
+    return out
+
+
+def fft_series(m, points):
+    # cosine and sine of the first octant, one rounding at a time as the program does
+    x = FFT_TWO_PI * float(m) / float(points)
+    x2 = x * x
+    term_c, term_s, c, s = 1.0, x, 1.0, x
+    for n in range(1, FFT_SERIES_TERMS + 1):
+        term_c = -term_c * x2 / float((2 * n - 1) * (2 * n))
+        term_s = -term_s * x2 / float((2 * n) * (2 * n + 1))
+        c = c + term_c
+        s = s + term_s
+    return c, s
+
+
+def fft_twiddle(octant, k, points):
+    eighth = points // 8
+    past_quarter = k >= 2 * eighth
+    r = k - 2 * eighth if past_quarter else k
+    mirrored = r > eighth
+    c, s = octant[2 * eighth - r if mirrored else r]
+    if mirrored:
+        c, s = s, c
+    if past_quarter:
+        c, s = -s, c
+    return c, -s
+
+
+def fft_transform(points, log2):
+    # pairs of floats rather than complex numbers, so that every rounding is the program's
+    octant = [fft_series(m, points) for m in range(points // 8 + 1)]
+    twiddles = [fft_twiddle(octant, k, points) for k in range(points // 2)]
+    data = fft_input(points)
+    a = []
+    for i in range(points):
+        j = int(format(i, f"0{log2}b")[::-1], 2)
+        a.append([data[j].real, data[j].imag])
+    for stage in range(log2):
+        half = 1 << stage
+        for j in range(points // 2):
+            pos = j & (half - 1)
+            top = ((j >> stage) << (stage + 1)) | pos
+            f_re, f_im = twiddles[pos << (log2 - 1 - stage)]
+            x_re, x_im = a[top]
+            y_re, y_im = a[top + half]
+            t_re = f_re * y_re - f_im * y_im
+            t_im = f_re * y_im + f_im * y_re
+            a[top] = [x_re + t_re, x_im + t_im]
+            a[top + half] = [x_re - t_re, x_im - t_im]
+    return octant, twiddles, a
+
+
+def fft_reference_check(points, twiddles, result):
+    data = fft_input(points)
+    roots = [cmath.exp(-2j * math.pi * k / points) for k in range(points)]
+    worst_twiddle = max(abs(complex(*twiddles[k]) - roots[k]) for k in range(points // 2))
+    worst = 0.0
+    for k in range(points):
+        total = 0j
+        for n in range(points):
+            total += data[n] * roots[(n * k) % points]
+        worst = max(worst, abs(total.real - result[k][0]), abs(total.imag - result[k][1]))
+    if worst > FFT_TOLERANCE or worst_twiddle > FFT_TOLERANCE:
+        sys.exit(f"fft: the expected transform is {worst:.3g} and a twiddle {worst_twiddle:.3g} away from "
+                 f"the direct DFT, above {FFT_TOLERANCE:g}")
+
+
+def fft(lay):
+    points = 1 << FFT_LOG2
+    octant, twiddles, result = fft_transform(points, FFT_LOG2)
+    fft_reference_check(points, twiddles, result)
+    for m, (c, s) in enumerate(octant):
+        lay.put64(lay.offset("fft_octant") + 16 * m, double_bits(c))
+        lay.put64(lay.offset("fft_octant") + 16 * m + 8, double_bits(s))
+    for k, (re, im) in enumerate(result):
+        lay.put64(lay.offset("fft_data") + 16 * k, double_bits(re))
+        lay.put64(lay.offset("fft_data") + 16 * k + 8, double_bits(im))
+
+
+BFS_VERTICES = 1024
+BFS_MAX_DEGREE = 5
+BFS_LONG_EDGE_ONE_IN = 16
+BFS_LOCAL_SPAN = 12
+BFS_MAX_LEVELS = 32
+BFS_ROOT = 0
+BFS_NONE = 0xFFFFFFFF
+
+
+def bfs_graph():
+    adjacency = []
+    for v in range(BFS_VERTICES):
+        edges = []
+        for i in range(1 + mix(0xBF5000000000 + v) % BFS_MAX_DEGREE):
+            r = mix(0xBF5100000000 + (v << 3) + i)
+            if r % BFS_LONG_EDGE_ONE_IN == 0:
+                edges.append((r >> 32) % BFS_VERTICES)
+            else:
+                edges.append((v + 1 + (r >> 32) % BFS_LOCAL_SPAN) % BFS_VERTICES)
+        adjacency.append(edges)
+    return adjacency
+
+
+def bfs_levels(adjacency):
+    level = [None] * BFS_VERTICES
+    level[BFS_ROOT] = 0
+    frontier = [BFS_ROOT]
+    while frontier:
+        following = []
+        for u in frontier:
+            for v in adjacency[u]:
+                if level[v] is None:
+                    level[v] = level[u] + 1
+                    following.append(v)
+        frontier = following
+    return level
+
+
+def bfs(lay):
+    adjacency = bfs_graph()
+    level = bfs_levels(adjacency)
+    reached = [v for v in range(BFS_VERTICES) if level[v] is not None]
+    depth = max(level[v] for v in reached)
+    if depth >= BFS_MAX_LEVELS - 1:
+        sys.exit(f"bfs: the graph is {depth} levels deep, more than the program keeps")
+    for v in range(BFS_VERTICES):
+        lay.put32(lay.offset("bfs_level") + 4 * v, BFS_NONE if level[v] is None else level[v])
+    digest = 0
+    for v in reached:
+        digest ^= mix(v)
+    base = lay.offset("bfs_stats")
+    lay.put64(base, sum(len(adjacency[u]) for u in reached))
+    lay.put64(base + 8, len(reached))
+    lay.put64(base + 16, digest)
+    lay.put32(base + 24, depth)
+    for d in range(BFS_MAX_LEVELS):
+        lay.put32(base + 28 + 4 * d, sum(1 for v in reached if level[v] == d))
+
+
+def bfs_parent_check(lay, dump, name):
+    """Every dumped parent must sit one level above its vertex and own an edge to it."""
+    words = {}
+    for line in open(dump):
+        parts = line.split()
+        if len(parts) == 2:
+            words[int(parts[0], 16)] = int(parts[1], 16)
+    adjacency = bfs_graph()
+    level = bfs_levels(adjacency)
+    base = lay.offset("bfs_parent")
+    bad = []
+    for v in range(BFS_VERTICES):
+        p = words.get(base + 4 * v)
+        if v == BFS_ROOT:
+            ok = p == BFS_ROOT
+        elif level[v] is None:
+            ok = p == BFS_NONE
+        else:
+            ok = p is not None and p < BFS_VERTICES and level[p] == level[v] - 1 and v in adjacency[p]
+        if not ok:
+            bad.append((v, p))
+    for v, p in bad[:10]:
+        shown = "missing" if p is None else f"{p:#x}"
+        print(f"ERROR bfs parent of vertex {v} is {shown}, at level {level[v]}")
+    if bad:
+        print(f"FAIL {name}: {len(bad)} of {BFS_VERTICES} parents invalid")
+        return 1
+    print(f"bfs parents: {BFS_VERTICES} checked, all valid")
+    return 0
+
+
 def none(lay):
     pass
 
 
-GENERATORS = {"e2e": e2e, "stream": stream, "atomics": atomics}
+GENERATORS = {"e2e": e2e, "stream": stream, "atomics": atomics, "fft": fft, "bfs": bfs}
+
+# results with more than one right answer, written out by the harness and checked after the run
+DUMPS = {"bfs": [("bfs_parent", 4 * BFS_VERTICES)]}
+VERIFIERS = {"bfs": bfs_parent_check}
 
 
 def main():
@@ -139,15 +336,25 @@ def main():
     ap.add_argument("test")
     ap.add_argument("--sym", required=True)
     ap.add_argument("--config", default="full", choices=sorted(CONFIGS))
-    ap.add_argument("--out", required=True)
+    ap.add_argument("--out", help="expected words")
+    ap.add_argument("--regions-out", help="regions for the harness to write out after the run")
+    ap.add_argument("--verify-dump", help="check the words that the harness wrote out")
+    ap.add_argument("--name", help="test name for the verdict of --verify-dump")
     ap.add_argument("+bank_defect", dest="bank_defect", type=lambda s: int(s, 0), default=0)
     ap.add_argument("+quad_defect", dest="quad_defect", type=lambda s: int(s, 0), default=0)
     args, _ = ap.parse_known_args(normalize(sys.argv[1:]))
     lay = Layout(args)
+    if args.verify_dump:
+        return VERIFIERS[args.test](lay, args.verify_dump, args.name or args.test)
     GENERATORS.get(args.test, none)(lay)
-    with open(args.out, "w") as out:
-        for off in sorted(lay.words):
-            out.write(f"{off:08x} {lay.words[off]:08x}\n")
+    if args.out:
+        with open(args.out, "w") as out:
+            for off in sorted(lay.words):
+                out.write(f"{off:08x} {lay.words[off]:08x}\n")
+    if args.regions_out:
+        with open(args.regions_out, "w") as out:
+            for name, size in DUMPS.get(args.test, []):
+                out.write(f"{lay.offset(name):08x} {size:x}\n")
     return 0
 
 

@@ -42,8 +42,11 @@ def run_qemu(args, begin, end):
            "-monitor", "none", "-serial", f"file:{uart}", "-device", f"loader,file={args.elf}",
            "-accel", "tcg,thread=single,one-insn-per-tb=on", "-d", "exec,cpu,fpu,nochain",
            "-dfilter", f"{begin:#x}..{end - 1:#x}", "-D", log]
-    result = subprocess.run(cmd, timeout=args.timeout)
-    return result.returncode, log, uart
+    try:
+        rc = subprocess.run(cmd, timeout=args.timeout).returncode
+    except subprocess.TimeoutExpired:
+        rc = "a timeout"
+    return rc, log, uart
 
 
 def parse_qemu(path):
@@ -155,7 +158,7 @@ def compare_hart(hart, rtl_log, qemu_states, begin, end, problems):
 
 def compare_memory(rtl_dump, uart, problems):
     ref = {}
-    for line in open(uart, errors="replace"):
+    for line in open(uart, errors="replace") if os.path.exists(uart) else []:
         parts = line.split()
         if len(parts) == 2 and all(re.fullmatch(r"[0-9a-f]{8}", p) for p in parts):
             ref[int(parts[0], 16) & OFFSET_MASK] = int(parts[1], 16)
@@ -179,14 +182,17 @@ def check_reference(args):
     uart = os.path.join(args.work, "qemu_uart.txt")
     cmd = [args.qemu, "-machine", "virt", "-smp", "32", "-m", "128M", "-bios", "none", "-nographic",
            "-monitor", "none", "-serial", f"file:{uart}", "-device", f"loader,file={args.elf}"]
-    rc = subprocess.run(cmd, timeout=args.timeout).returncode
+    try:
+        rc = subprocess.run(cmd, timeout=args.timeout).returncode
+    except subprocess.TimeoutExpired:
+        rc = "a timeout"
     expect = {}
     for line in open(args.checks):
         parts = line.split()
         if len(parts) == 2:
             expect[int(parts[0], 16)] = int(parts[1], 16)
     ref = {}
-    for line in open(uart, errors="replace"):
+    for line in open(uart, errors="replace") if os.path.exists(uart) else []:
         parts = line.split()
         if len(parts) == 2 and all(re.fullmatch(r"[0-9a-f]{8}", p) for p in parts):
             ref[int(parts[0], 16) & OFFSET_MASK] = int(parts[1], 16)
@@ -212,7 +218,7 @@ def main():
     ap.add_argument("--harts", type=int, default=32)
     ap.add_argument("--qemu", default="qemu-system-riscv64")
     ap.add_argument("--objcopy", default="riscv64-unknown-elf-objcopy")
-    ap.add_argument("--timeout", type=int, default=120)
+    ap.add_argument("--timeout", type=int, default=600)
     args = ap.parse_args()
     os.makedirs(args.work, exist_ok=True)
 
@@ -231,7 +237,7 @@ def main():
     problems = []
     if rc != 0:
         problems.append(f"reference run ended with {rc}")
-    qemu = parse_qemu(log)
+    qemu = parse_qemu(log) if os.path.exists(log) else {}
     for hart in range(args.harts):
         compare_hart(hart, os.path.join(args.rtl_logs, f"hart{hart:02d}.log"), qemu.get(hart, []), begin, end,
                      problems)

@@ -7,8 +7,15 @@ namespace {
 constexpr unsigned kBurstIncr = 1;
 constexpr unsigned kDataBytes = 16;
 constexpr unsigned kMaxResponseDelay = 24;
+constexpr uint32_t kRespSlverrCode = 2;
+constexpr uint32_t kRespDecerrCode = 3;
 
 }  // namespace
+
+uint8_t AxiMemory::peek(uint64_t addr) const {
+  auto it = mem_.find(addr);
+  return it == mem_.end() ? 0 : it->second;
+}
 
 void AxiMemory::fabric_reset() {
   aw_q_.clear();
@@ -20,32 +27,70 @@ void AxiMemory::fabric_reset() {
   hold_ar_ = Held();
   b_valid_ = false;
   r_valid_ = false;
+  b_cur_ = -1;
+  r_cur_ = -1;
+}
+
+uint32_t AxiMemory::pick_resp(Burst &b, bool write) {
+  auto forced = forced_resp.find(b.addr);
+  unsigned percent = write ? write_error_percent : read_error_percent;
+  b.resp = 0;
+  b.first_bad_beat = b.len + 1;
+  if (forced != forced_resp.end()) {
+    b.resp = forced->second;
+    b.first_bad_beat = 0;
+  } else if (percent && tb_.rnd(100) < percent) {
+    b.resp = tb_.rnd(2) ? kRespDecerrCode : kRespSlverrCode;
+    b.first_bad_beat = write ? 0 : tb_.rnd(b.len + 1);
+  }
+  if (b.resp) error_bursts.push_back({b.addr, write, b.resp, b.first_bad_beat});
+  return b.resp;
+}
+
+// a random burst whose delay has passed, never overtaking an older burst of its own ID
+int AxiMemory::pick_ready(const std::deque<Burst> &q) const {
+  std::vector<int> eligible;
+  for (size_t i = 0; i < q.size(); i++) {
+    bool older_same_id = false;
+    for (size_t j = 0; j < i; j++)
+      if (q[j].id == q[i].id) older_same_id = true;
+    if (!older_same_id && q[i].ready_cycle <= tb_.cycle) eligible.push_back((int)i);
+  }
+  if (eligible.empty()) return -1;
+  return eligible[tb_.rng() % eligible.size()];
 }
 
 void AxiMemory::drive() {
   Valp_cluster *d = tb_.dut;
   bool live = tb_.axi_rst_n;
-  awready_ = live && tb_.rnd(100) < 70;
-  wready_ = live && tb_.rnd(100) < 70;
-  arready_ = live && tb_.rnd(100) < 70;
+  awready_ = live && tb_.rnd(100) < ready_percent;
+  wready_ = live && tb_.rnd(100) < ready_percent;
+  arready_ = live && tb_.rnd(100) < ready_percent;
   d->i_axi_awready = awready_;
   d->i_axi_wready = wready_;
   d->i_axi_arready = arready_;
 
-  // a response stays up until taken; a new one starts only after its delay
-  if (live && !b_valid_ && !b_q_.empty() && b_q_.front().ready_cycle <= tb_.cycle) b_valid_ = true;
+  // a response stays up until taken; the next one is any burst whose delay has passed
+  if (live && !b_valid_) {
+    b_cur_ = pick_ready(b_q_);
+    b_valid_ = b_cur_ >= 0;
+  }
   d->i_axi_bvalid = b_valid_;
-  d->i_axi_bid = b_valid_ ? b_q_.front().id : 0;
-  d->i_axi_bresp = 0;
+  d->i_axi_bid = b_valid_ ? b_q_[b_cur_].id : 0;
+  d->i_axi_bresp = b_valid_ ? b_q_[b_cur_].resp : 0;
 
-  if (live && !r_valid_ && !ar_q_.empty() && ar_q_.front().ready_cycle <= tb_.cycle) r_valid_ = true;
+  // read beats of different IDs interleave
+  if (live && !r_valid_) {
+    r_cur_ = pick_ready(ar_q_);
+    r_valid_ = r_cur_ >= 0;
+  }
   d->i_axi_rvalid = r_valid_;
   d->i_axi_rresp = 0;
   for (int i = 0; i < 4; i++) d->i_axi_rdata[i] = 0;
   d->i_axi_rid = 0;
   d->i_axi_rlast = 0;
   if (r_valid_) {
-    const Burst &b = ar_q_.front();
+    const Burst &b = ar_q_[r_cur_];
     uint64_t beat_addr = (b.addr & ~(uint64_t)((1u << b.size) - 1)) + ((uint64_t)b.beats_done << b.size);
     uint64_t lane_base = beat_addr & ~(uint64_t)(kDataBytes - 1);
     for (unsigned byte = 0; byte < kDataBytes; byte++) {
@@ -55,6 +100,7 @@ void AxiMemory::drive() {
     }
     d->i_axi_rid = b.id;
     d->i_axi_rlast = b.beats_done == b.len;
+    d->i_axi_rresp = b.beats_done >= b.first_bad_beat ? b.resp : 0;
   }
 }
 
@@ -99,25 +145,24 @@ void AxiMemory::sample() {
   if (fire_ar_) check_burst("AR", d->o_axi_araddr, d->o_axi_arlen, d->o_axi_arsize, d->o_axi_arburst);
 }
 
+// Payloads come from the values sampled before the rising edge, because after it the outputs
+// already show the next transfer.
 void AxiMemory::commit() {
-  Valp_cluster *d = tb_.dut;
   if (!tb_.axi_rst_n) {
     fabric_reset();
     return;
   }
+  auto addr_of = [](const std::vector<uint32_t> &p) { return (uint64_t)p[2] << 32 | p[1]; };
   if (fire_aw_) {
+    const std::vector<uint32_t> &p = hold_aw_.payload;
     Burst b;
-    b.id = d->o_axi_awid;
-    b.addr = d->o_axi_awaddr;
-    b.len = d->o_axi_awlen;
-    b.size = d->o_axi_awsize;
+    b.id = p[0];
+    b.addr = addr_of(p);
+    b.len = p[3];
+    b.size = p[4];
     aw_q_.push_back(b);
   }
-  if (fire_w_) {
-    std::vector<uint32_t> data = {d->o_axi_wdata[0], d->o_axi_wdata[1], d->o_axi_wdata[2], d->o_axi_wdata[3],
-                                  d->o_axi_wstrb, d->o_axi_wlast};
-    w_early_.push_back(data);
-  }
+  if (fire_w_) w_early_.push_back(hold_w_.payload);
 
   // write data follows the order of the write addresses
   while (!aw_q_.empty() && !w_early_.empty()) {
@@ -135,6 +180,7 @@ void AxiMemory::commit() {
     b.beats_done++;
     if (last) {
       b.ready_cycle = tb_.cycle + 1 + tb_.rnd(kMaxResponseDelay);
+      pick_resp(b, true);
       b_q_.push_back(b);
       aw_q_.pop_front();
       bursts_written++;
@@ -142,28 +188,32 @@ void AxiMemory::commit() {
   }
 
   if (fire_b_) {
-    b_q_.pop_front();
+    b_q_.erase(b_q_.begin() + b_cur_);
+    b_cur_ = -1;
     b_valid_ = false;
   }
   if (fire_ar_) {
+    const std::vector<uint32_t> &p = hold_ar_.payload;
     Burst b;
-    b.id = d->o_axi_arid;
-    b.addr = d->o_axi_araddr;
-    b.len = d->o_axi_arlen;
-    b.size = d->o_axi_arsize;
+    b.id = p[0];
+    b.addr = addr_of(p);
+    b.len = p[3];
+    b.size = p[4];
     b.ready_cycle = tb_.cycle + 1 + tb_.rnd(kMaxResponseDelay);
+    pick_resp(b, false);
     ar_q_.push_back(b);
   }
   if (fire_r_) {
-    Burst &b = ar_q_.front();
+    Burst &b = ar_q_[r_cur_];
     r_valid_ = false;
     if (b.beats_done == b.len) {
-      ar_q_.pop_front();
+      ar_q_.erase(ar_q_.begin() + r_cur_);
       bursts_read++;
     } else {
       b.beats_done++;
       b.ready_cycle = tb_.cycle + 1 + tb_.rnd(3);
     }
+    r_cur_ = -1;
   }
 }
 

@@ -137,6 +137,11 @@ std::map<std::string, ScenarioFn> &scenario_table() {
   return table;
 }
 
+std::vector<AttachFn> &attach_table() {
+  static std::vector<AttachFn> table;
+  return table;
+}
+
 
 Config config_by_name(const std::string &name) {
   if (name == "reduced") return {"reduced", 2, 2, 2, 16384};
@@ -326,6 +331,7 @@ int scenario_run(Tb &tb) {
     if (!((quad_defect >> q) & 1)) enabled |= 0xFu << (4 * q);
   uint32_t start_mask = (uint32_t)plusarg_u64("threads", 0xFFFFFFFF) & enabled;
   uint32_t boot_pc = (uint32_t)plusarg_u64("boot_pc", kLocalBase);
+  for (auto &fn : tb.before_start) fn();
   tb.reg_write(REG_BOOT_PC, boot_pc);
   tb.reg_write(REG_BAR_PRESET, kBarrierPreset);
   tb.retire.set_participants(start_mask, kBarrierPreset);
@@ -536,6 +542,8 @@ int main(int argc, char **argv) {
   if (scenario == "run" && traced != cfg.threads())
     tb.error("retire trace found in %u thread scopes, expected %u", traced, cfg.threads());
 
+  for (auto &fn : attach_table()) fn(tb);
+
   int rc = 1;
   if (scenario == "run")
     rc = scenario_run(tb);
@@ -547,6 +555,7 @@ int main(int argc, char **argv) {
     rc = scenario_table()[scenario](tb);
   else
     tb.error("unknown scenario %s", scenario.c_str());
+  for (auto &fn : tb.finishers) fn();
   if (tb.errors) rc = 1;
   printf("%s %s: %s after %" PRIu64 " cycles (%d errors)\n", rc ? "FAIL" : "PASS", name.c_str(), cfg.name.c_str(),
          tb.cycle, tb.errors);

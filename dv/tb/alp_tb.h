@@ -111,7 +111,8 @@ class LiteDriver {
   uint32_t cur_bresp_ = 0, cur_rresp_ = 0, cur_rdata_ = 0;
 };
 
-// AXI4 slave memory on the master port: random delays and protocol checks
+// AXI4 slave memory on the master port: random delays, responses out of order across IDs,
+// injected error responses and protocol checks
 class AxiMemory {
  public:
   explicit AxiMemory(Tb &tb) : tb_(tb) {}
@@ -119,8 +120,25 @@ class AxiMemory {
   void sample();
   void commit();
   void fabric_reset();
+  uint8_t peek(uint64_t addr) const;
+  void poke(uint64_t addr, uint8_t value) { mem_[addr] = value; }
+  bool written(uint64_t addr) const { return mem_.count(addr) != 0; }
   uint64_t bursts_written = 0;
   uint64_t bursts_read = 0;
+  // a burst that starts at an address of this map gets its response code (2 SLVERR, 3 DECERR),
+  // on every beat of a read; others get one at random with the percentages below
+  std::map<uint64_t, uint32_t> forced_resp;
+  unsigned write_error_percent = 0;
+  unsigned read_error_percent = 0;
+  unsigned ready_percent = 70;
+  // start address, direction and response code of every burst answered with an error
+  struct ErrorBurst {
+    uint64_t addr;
+    bool write;
+    uint32_t resp;
+    unsigned first_bad_beat;
+  };
+  std::vector<ErrorBurst> error_bursts;
 
  private:
   struct Burst {
@@ -130,10 +148,15 @@ class AxiMemory {
     unsigned size;
     unsigned beats_done = 0;
     uint64_t ready_cycle = 0;
+    uint32_t resp = 0;
+    unsigned first_bad_beat = 0;
   };
+  uint32_t pick_resp(Burst &b, bool write);
+  int pick_ready(const std::deque<Burst> &q) const;
   Tb &tb_;
   std::map<uint64_t, uint8_t> mem_;
   std::deque<Burst> aw_q_, b_q_, ar_q_;
+  int b_cur_ = -1, r_cur_ = -1;
   std::deque<std::vector<uint32_t>> w_early_;
   bool awready_ = false, wready_ = false, arready_ = false;
   bool fire_aw_ = false, fire_w_ = false, fire_ar_ = false, fire_b_ = false, fire_r_ = false;
@@ -144,16 +167,21 @@ class AxiMemory {
   } hold_aw_, hold_w_, hold_ar_;
 };
 
-// mesh and barrier tree neighbors, and the port rules during reset
+class MeshWorld;
+
+// mesh and barrier tree neighbors, and the port rules during reset. Links in
+// live mode are flit-level models with credits and link-up (+mesh_live mask).
 class Neighbors {
  public:
-  enum class Mode { kDown, kUpNoCredit };
+  enum class Mode { kDown, kUpNoCredit, kLive };
   explicit Neighbors(Tb &tb) : tb_(tb) {}
   void configure(uint32_t up_mask);
+  void go_live(uint32_t live_mask);
   void drive();
   void check();
   Mode mode[4] = {Mode::kDown, Mode::kDown, Mode::kDown, Mode::kDown};
   uint64_t flits_seen = 0;
+  std::shared_ptr<MeshWorld> world;
 
  private:
   Tb &tb_;
@@ -258,6 +286,8 @@ class Tb {
   // extra drivers and monitors of a scenario: drive before the falling edge,
   // sample after it, commit after the rising edge
   std::vector<std::function<void()>> drivers, samplers, committers;
+  // before_start runs once memory is loaded and before RUN_START, finishers once the scenario is over
+  std::vector<std::function<void()>> before_start, finishers;
 };
 
 // scenarios beyond the built-in ones register themselves by name from their own file
@@ -267,7 +297,15 @@ struct ScenarioRegistration {
   ScenarioRegistration(const std::string &name, ScenarioFn fn) { scenario_table()[name] = std::move(fn); }
 };
 
+// monitors that attach themselves to every run from their own file
+using AttachFn = std::function<void(Tb &)>;
+std::vector<AttachFn> &attach_table();
+struct AttachRegistration {
+  explicit AttachRegistration(AttachFn fn) { attach_table().push_back(std::move(fn)); }
+};
+
 // shared helpers of the program flow, for scenarios in other files
+int scenario_run(Tb &tb);
 Config config_by_name(const std::string &name);
 void reset_all(Tb &tb);
 bool wait_memory(Tb &tb);

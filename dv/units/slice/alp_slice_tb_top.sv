@@ -65,7 +65,7 @@ module alp_slice_tb_top
     req.addr    = i_req_addr;
     req.wdata   = i_req_wdata;
     req.wpoison = i_req_wpoison;
-    req.src     = '{mesh: i_req_src_mesh, id: i_req_src_id};
+    req.src     = '{mesh: i_req_src_mesh, cluster: '0, id: i_req_src_id};
     req.slot    = i_req_slot;
     req.gen     = i_req_gen;
     req.epoch   = i_req_epoch;

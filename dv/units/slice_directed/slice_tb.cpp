@@ -30,8 +30,10 @@ uint64_t get_bits(const W &w, int lsb, int width) {
 }
 
 // creq_t, crsp_t, mreq_t and mrsp_t field positions, counted from bit 0
-constexpr int RQ_EPOCH = 0, RQ_GEN = 2, RQ_SLOT = 4, RQ_SRC = 6, RQ_WPOISON = 12, RQ_WDATA = 13,
-              RQ_ADDR = 77, RQ_SPACE = 109, RQ_SIZE = 112, RQ_AMO = 114, RQ_OP = 118;
+constexpr int RQ_EPOCH = 0, RQ_GEN = 2, RQ_SLOT = 4, RQ_SRC = 6, RQ_WPOISON = 16, RQ_WDATA = 17,
+              RQ_ADDR = 81, RQ_SPACE = 113, RQ_SIZE = 116, RQ_AMO = 118, RQ_OP = 122;
+// src_t is {mesh, cluster[3:0], id[4:0]}; the testbench keeps {mesh, id} and cluster 0
+constexpr int SRC_MESH_BIT = 9;
 constexpr int RS_ERR = 0, RS_POISON = 1, RS_DATA = 2, RS_EPOCH = 66, RS_GEN = 68, RS_SLOT = 70,
               RS_ACK = 72, RS_DST = 73;
 constexpr int MQ_WDATA = 0, MQ_ID = 288, MQ_ROW = 292, MQ_WE = 308;
@@ -405,7 +407,8 @@ int SliceTb::issue(const Req &r, bool kill) {
   set_bits(q, RQ_ADDR, 32, r.addr);
   set_bits(q, RQ_WDATA, 64, r.wdata);
   set_bits(q, RQ_WPOISON, 1, r.wpoison);
-  set_bits(q, RQ_SRC, 6, r.src);
+  set_bits(q, RQ_SRC, 5, r.src & 31);
+  set_bits(q, RQ_SRC + SRC_MESH_BIT, 1, (r.src >> 5) & 1);
   set_bits(q, RQ_SLOT, 2, ep->rsp.tag & 3);
   set_bits(q, RQ_GEN, 2, (ep->rsp.tag >> 2) & 3);
   set_bits(q, RQ_EPOCH, 2, (ep->rsp.tag >> 4) & 3);
@@ -507,7 +510,7 @@ void SliceTb::step() {
   mem_cycle();
   top->i_clk = 0;
   top->eval();
-  int dst = int(get_bits(top->o_rsp, RS_DST, 6));
+  int dst = int(get_bits(top->o_rsp, RS_DST, 5) | (get_bits(top->o_rsp, RS_DST + SRC_MESH_BIT, 1) << 5));
   bool own = !((dst >> 5) & 1) && ((dst >> 2) & 7) == slice_id;
   top->i_rsp_ready = own || int(rng() % 100) < rsp_ready_pct;
   top->eval();

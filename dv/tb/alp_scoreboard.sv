@@ -1,0 +1,140 @@
+module alp_scoreboard_mon
+  import alp_pkg::*, alp_cfg_pkg::*;
+#(
+    parameter int unsigned CLUSTER_ID = 0
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_axi_rst_n,
+    input logic  [NUM_SLICES-1:0] i_slice_req_valid,
+    input creq_t [NUM_SLICES-1:0] i_slice_req,
+    input logic  [NUM_SLICES-1:0] i_slice_req_ready,
+    input logic  [NUM_SLICES-1:0] i_slice_req_kill,
+    input logic  [NUM_SLICES-1:0] i_slice_rsp_valid,
+    input crsp_t [NUM_SLICES-1:0] i_slice_rsp,
+    input logic  [NUM_SLICES-1:0] i_slice_rsp_ready,
+
+    input logic                   i_lite_awvalid,
+    input logic                   i_lite_awready,
+    input logic [LITE_ADDR_W-1:0] i_lite_awaddr,
+    input logic                   i_lite_wvalid,
+    input logic                   i_lite_wready,
+    input logic [           31:0] i_lite_wdata,
+    input logic [            3:0] i_lite_wstrb,
+    input logic                   i_lite_bvalid,
+    input logic                   i_lite_bready,
+    input logic [            1:0] i_lite_bresp
+);
+  import "DPI-C" function int alp_sb_attach(
+    input string path,
+    input int    cluster,
+    input int    quads,
+    input int    slices,
+    input int    banks,
+    input int    bank_rows
+  );
+  import "DPI-C" function void alp_sb_cycle(
+    input int handle,
+    input bit rst_n,
+    input bit axi_rst_n,
+    input int kill
+  );
+  import "DPI-C" function void alp_sb_request(
+    input int     handle,
+    input int     slice,
+    input int     op,
+    input int     amo,
+    input int     size,
+    input int     space,
+    input int     addr,
+    input longint wdata,
+    input bit     wpoison,
+    input bit     mesh,
+    input int     cluster,
+    input int     id,
+    input int     slot,
+    input int     gen,
+    input int     epoch
+  );
+  import "DPI-C" function void alp_sb_response(
+    input int     handle,
+    input int     slice,
+    input bit     mesh,
+    input int     cluster,
+    input int     id,
+    input bit     ack,
+    input int     slot,
+    input int     gen,
+    input int     epoch,
+    input longint data,
+    input bit     poison,
+    input bit     err
+  );
+  import "DPI-C" function void alp_sb_lite(
+    input int handle,
+    input int kind,
+    input int value,
+    input int strb
+  );
+
+  localparam int LITE_AW = 0;
+  localparam int LITE_W = 1;
+  localparam int LITE_B = 2;
+
+  int handle;
+
+  initial begin
+    handle = alp_sb_attach($sformatf("%m"), CLUSTER_ID, NUM_QUADS, NUM_SLICES, NUM_BANKS, BANK_ROWS);
+  end
+
+  // kills of the previous cycle first, then this cycle's entries and answers
+  always @(posedge i_clk) begin
+    alp_sb_cycle(handle, i_rst_n, i_axi_rst_n, int'(i_slice_req_kill));
+    if (i_rst_n) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (i_slice_req_valid[s] && i_slice_req_ready[s]) begin
+          alp_sb_request(handle, s, int'(i_slice_req[s].op), int'(i_slice_req[s].amo),
+                         int'(i_slice_req[s].size), int'(i_slice_req[s].space), i_slice_req[s].addr,
+                         i_slice_req[s].wdata, i_slice_req[s].wpoison, i_slice_req[s].src.mesh,
+                         int'(i_slice_req[s].src.cluster), int'(i_slice_req[s].src.id),
+                         int'(i_slice_req[s].slot), int'(i_slice_req[s].gen),
+                         int'(i_slice_req[s].epoch));
+        end
+        if (i_slice_rsp_valid[s] && i_slice_rsp_ready[s]) begin
+          alp_sb_response(handle, s, i_slice_rsp[s].dst.mesh, int'(i_slice_rsp[s].dst.cluster),
+                          int'(i_slice_rsp[s].dst.id), i_slice_rsp[s].ack, int'(i_slice_rsp[s].slot),
+                          int'(i_slice_rsp[s].gen), int'(i_slice_rsp[s].epoch), i_slice_rsp[s].data,
+                          i_slice_rsp[s].poison, i_slice_rsp[s].err);
+        end
+      end
+    end
+    if (i_lite_awvalid && i_lite_awready) alp_sb_lite(handle, LITE_AW, int'(i_lite_awaddr), 0);
+    if (i_lite_wvalid && i_lite_wready) alp_sb_lite(handle, LITE_W, i_lite_wdata, int'(i_lite_wstrb));
+    if (i_lite_bvalid && i_lite_bready) alp_sb_lite(handle, LITE_B, int'(i_lite_bresp), 0);
+  end
+endmodule
+
+bind alp_cluster alp_scoreboard_mon #(
+    .CLUSTER_ID(MESH_Y * 4 + MESH_X)
+) u_refmodel_monitor (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_axi_rst_n(i_axi_rst_n),
+    .i_slice_req_valid(slice_req_valid),
+    .i_slice_req(slice_req),
+    .i_slice_req_ready(slice_req_ready),
+    .i_slice_req_kill(slice_req_kill),
+    .i_slice_rsp_valid(slice_rsp_valid),
+    .i_slice_rsp(slice_rsp),
+    .i_slice_rsp_ready(slice_rsp_ready),
+    .i_lite_awvalid(i_lite_awvalid),
+    .i_lite_awready(o_lite_awready),
+    .i_lite_awaddr(i_lite_awaddr),
+    .i_lite_wvalid(i_lite_wvalid),
+    .i_lite_wready(o_lite_wready),
+    .i_lite_wdata(i_lite_wdata),
+    .i_lite_wstrb(i_lite_wstrb),
+    .i_lite_bvalid(o_lite_bvalid),
+    .i_lite_bready(i_lite_bready),
+    .i_lite_bresp(o_lite_bresp)
+);
