@@ -1,5 +1,5 @@
 # mutants that no test can see: proofs of equivalence at the ports of their unit
-MUTANTS_EQUIV := M19 M28
+MUTANTS_EQUIV := M19 M28 M38
 
 .PHONY: test-mutants
 

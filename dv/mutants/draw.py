@@ -27,6 +27,16 @@ UNITS = {
     "mem": "test-mem",
     "ctrl": "test-ctrl",
     "barrier": "test-barrier",
+    "router": "test-router",
+    "mesh_if": "test-meshif",
+    "block": "test-block",
+}
+
+# units that share their folder with another unit: folder and file pattern under rtl/
+UNIT_FILES = {
+    "router": "mesh/alp_router*.sv",
+    "mesh_if": "mesh/alp_mesh_if*.sv",
+    "block": "block/alp_block_engine.sv",
 }
 
 # files whose own unit test is not the one of their folder
@@ -63,7 +73,7 @@ OPERATORS = [
 def candidates(unit_dirs):
     rows = []
     for unit, directory in unit_dirs:
-        for path in sorted((ROOT / "rtl" / directory).glob("*.sv")):
+        for path in sorted((ROOT / "rtl").glob(UNIT_FILES.get(unit, f"{directory}/*.sv"))):
             in_assert = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 code = text.split("//")[0].rstrip()
@@ -111,6 +121,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--units", nargs="*", help="draw only from these units")
     args = parser.parse_args()
 
     existing = []
@@ -118,7 +129,7 @@ def main():
         existing = [row for row in csv.DictReader(l for l in TABLE.read_text().splitlines() if not l.startswith("#"))]
     taken = {(row["file"], row["line"]) for row in existing}
 
-    unit_dirs = [(unit, unit) for unit in UNITS]
+    unit_dirs = [(unit, unit) for unit in (args.units or UNITS)]
     pool = [row for row in candidates(unit_dirs) if (row[1], str(row[2])) not in taken]
     keyed = {f"{row[1]}:{row[2]}": row for row in pool}
     control = [key for key, row in keyed.items() if row[3] == "control"]
