@@ -51,10 +51,12 @@ $(eval $(call poppy_sv_run,barrier,alp_barrier_tb,9,$(POPPY_PKG_full) $(TOP_UNIT
 $(eval $(call poppy_sv_run,barrier_tree,alp_barrier_tree_tb,17,$(POPPY_PKG_full) $(TOP_UNITS_BARRIER) dv/units/barrier/alp_barrier_tree_tb.sv,^PASS barrier_tree))
 $(foreach c,$(SWITCH_CONFIGS),$(foreach s,$(SWITCH_SEEDS),$(eval $(call poppy_sv_run,switch_$(c)_$(s),alp_switch_tb,$(s),$(POPPY_PKG_$(c)) $(SWITCH_RTL) dv/units/switch/alp_switch_tb.sv,switch: PASS))))
 $(foreach p,$(ICACHE_PORTS),$(foreach s,$(SWITCH_SEEDS),$(eval $(call poppy_sv_run,icache_$(p)_$(s),alp_icache_tb,$(s),-GPORTS=$(p) $(POPPY_PKG_full) $(ICACHE_RTL) dv/units/icache/alp_icache_tb.sv,icache: PASS))))
+$(foreach c,$(MESH_IF_CONFIGS),$(foreach s,$(MESH_IF_SEEDS),$(eval $(call poppy_sv_run,mesh_if_$(c)_$(s),alp_mesh_if_tb,$(s),$(POPPY_PKG_$(c)) $(MESH_IF_RTL) $(MESH_IF_TB),^mesh_if: PASS))))
 
 POPPY_SV_RUNS := fpu mem_full mem_reduced ctrl axi_iso barrier barrier_tree \
   $(foreach c,$(SWITCH_CONFIGS),$(foreach s,$(SWITCH_SEEDS),switch_$(c)_$(s))) \
-  $(foreach p,$(ICACHE_PORTS),$(foreach s,$(SWITCH_SEEDS),icache_$(p)_$(s)))
+  $(foreach p,$(ICACHE_PORTS),$(foreach s,$(SWITCH_SEEDS),icache_$(p)_$(s))) \
+  $(foreach c,$(MESH_IF_CONFIGS),$(foreach s,$(MESH_IF_SEEDS),mesh_if_$(c)_$(s)))
 
 # C++ harnesses: the Verilator targets themselves, built by Poppy's Verilator front end
 POPPY_CC_SUITES := test-csr test-refmodel test-slice-directed test-slice test-thread
@@ -102,16 +104,20 @@ POPPY_REMAP_F := rtl/mem/alp_mem_remap.sv dv/formal/mem_remap/alp_mem_remap_form
   dv/formal/mem_remap/sim/alp_mem_remap_formal_sim.sv
 POPPY_BARRIER_F := rtl/barrier/alp_barrier.sv dv/formal/barrier/alp_barrier_formal.sv \
   dv/formal/barrier/sim/alp_barrier_formal_sim.sv
+POPPY_ROUTER_F := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(filter rtl/mesh/alp_router%,$(shell cat rtl/mesh/alp_mesh.f)) \
+  dv/formal/router/alp_router_formal.sv dv/formal/router/sim/alp_router_formal_sim.sv
 
 $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,fifo_depth$(d)_$(s),alp_fifo_formal_sim,$(s),-GDEPTH=$(d) $(POPPY_FIFO_F),^PASS fifo_formal))))
 $(foreach n,4 5 9,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,rr_arb_n$(n)_$(s),alp_rr_arb_formal_sim,$(s),-GN=$(n) -GWATCH=$(POPPY_WATCH_$(s)) $(POPPY_ARB_F),^PASS rr_arb_formal))))
 $(foreach c,full reduced,$(foreach d,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,mem_remap_$(c)_defects$(d)_$(s),alp_mem_remap_formal_sim,$(s),-GDEFECTS=$(d) $(POPPY_PKG_$(c)) $(POPPY_REMAP_F),^PASS mem_remap_formal)))))
 $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,barrier_$(c)_$(s),alp_barrier_formal_sim,$(s),-GWATCH_THREAD=$(POPPY_WATCH_$(s)) -GWATCH_BIT=$(POPPY_WATCH_$(s)) $(POPPY_PKG_$(c)) $(POPPY_BARRIER_F),^PASS barrier_formal))))
+$(foreach l,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,router_down$(l)_$(s),alp_router_formal_sim,$(s),-GLINK_DOWN=$(l) -GWATCH=$(POPPY_WATCH_$(s)) $(POPPY_PKG_full) $(POPPY_ROUTER_F),^PASS router_formal))))
 
 POPPY_FORMAL_RUNS := $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),fifo_depth$(d)_$(s))) \
   $(foreach n,4 5 9,$(foreach s,$(POPPY_FORMAL_SEEDS),rr_arb_n$(n)_$(s))) \
   $(foreach c,full reduced,$(foreach d,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),mem_remap_$(c)_defects$(d)_$(s)))) \
-  $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),barrier_$(c)_$(s)))
+  $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),barrier_$(c)_$(s))) \
+  $(foreach l,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),router_down$(l)_$(s)))
 
 formal-sim-poppy:
 	@mkdir -p $(POPPY_BUILD)
