@@ -6,6 +6,7 @@ MESH_MODEL_DIR := $(TOP_MODEL_BUILD)/top2x2/model
 MESH_MODEL := $(MESH_MODEL_DIR)/Valp_top2x2__ALL.a
 MESH_TB := $(TOP_MODEL_BUILD)/top2x2/alp_top2x2_tb
 MESH_TB_SRCS := $(wildcard $(MESH_SRC)/*.cpp)
+MESH_SV := $(MESH_SRC)/alp_top2x2_axi_mem.sv $(MESH_SRC)/alp_top2x2.sv
 MESH_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 MESH_SW_DEPS := $(wildcard dv/sw/*) $(MESH_SRC)/alp_mesh.h dv/scripts/alp_build_prog.sh
 MESH_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
@@ -15,21 +16,30 @@ MESH_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 models: $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(MESH_TB)
 
 # scenario and the program it runs
-MESH_SCENARIOS := global local reset_waiting reset_arrived reset_forwarder
+MESH_SCENARIOS := global local reset_waiting reset_arrived reset_forwarder traffic fabric latency held \
+  reset_forwarding reset_receiving block_remote
 mesh_prog_global := alp_mesh_global
 mesh_prog_local := alp_mesh_local
 mesh_prog_reset_waiting := alp_mesh_reset
 mesh_prog_reset_arrived := alp_mesh_reset
 mesh_prog_reset_forwarder := alp_mesh_reset
+mesh_prog_traffic := alp_mesh_traffic
+mesh_prog_fabric := alp_mesh_traffic
+mesh_prog_latency := alp_mesh_latency
+mesh_prog_held := alp_mesh_fault
+mesh_prog_reset_forwarding := alp_mesh_fault
+mesh_prog_reset_receiving := alp_mesh_fault
+mesh_prog_block_remote := alp_mesh_traffic
+MESH_PROGS := $(sort $(foreach s,$(MESH_SCENARIOS),$(mesh_prog_$(s))))
 
 # the model is built as a library, so that a change of the harness recompiles
 # only the harness
-$(MESH_MODEL): $(MESH_RTL_DEPS) $(MESH_SRC)/alp_top2x2.sv
+$(MESH_MODEL): $(MESH_RTL_DEPS) $(MESH_SV)
 	@mkdir -p $(MESH_MODEL_DIR)
 	$(VERILATOR) --cc --build --top-module alp_top2x2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --build-jobs $(MODEL_JOBS) \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --Mdir $(MESH_MODEL_DIR) \
-	  -f $(RTL_REDUCED_F) -f $(MACROS_F) $(MESH_SRC)/alp_top2x2.sv \
+	  -f $(RTL_REDUCED_F) -f $(MACROS_F) $(MESH_SV) \
 	  >$(MESH_MODEL_DIR)/build.log 2>&1 || { tail -40 $(MESH_MODEL_DIR)/build.log; exit 1; }
 
 $(MESH_TB): $(MESH_MODEL) $(MESH_TB_SRCS) $(MESH_SRC)/alp_top2x2_tb.h
@@ -45,12 +55,12 @@ $(MESH_BUILD)/prog/%.elf: $(MESH_SRC)/%.c $(MESH_SW_DEPS)
 .PHONY: test-top2x2 $(addprefix top2x2-,$(MESH_SCENARIOS))
 
 $(addprefix top2x2-,$(MESH_SCENARIOS)): top2x2-%: $(MESH_TB) \
-  $(addprefix $(MESH_BUILD)/prog/,$(addsuffix .elf,alp_mesh_global alp_mesh_local alp_mesh_reset))
+  $(addprefix $(MESH_BUILD)/prog/,$(addsuffix .elf,$(MESH_PROGS)))
 	@mkdir -p $(MESH_BUILD)/run
 	@rc=0; $(MESH_TB) +scenario=$* +image=$(MESH_BUILD)/prog/$(mesh_prog_$*).bin +seed=$(MESH_SEED) \
 	  +verilator+seed+$(MESH_SEED) +verilator+rand+reset+2 +max_cycles=600000 \
 	  >$(MESH_BUILD)/run/$*.log 2>&1 || rc=$$?; \
-	  grep -E '^(ERROR|release|\[)' $(MESH_BUILD)/run/$*.log | head -40 || true; \
+	  grep -E '^(ERROR|release|latency|traffic|fabric|held|reset_|block_|\[)' $(MESH_BUILD)/run/$*.log | head -40 || true; \
 	  tail -1 $(MESH_BUILD)/run/$*.log; exit $$rc
 
 test-top2x2: $(MESH_TB)

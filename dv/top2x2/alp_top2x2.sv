@@ -70,10 +70,36 @@ module alp_top2x2
   logic  [NUM_CLUSTERS-1:0][NUM_DIRS-1:0][ MBAR_W-1:0] bar_down_in;
   logic  [NUM_CLUSTERS-1:0][NUM_DIRS-1:0]              bar_link_up_in;
 
-  // the block engine is not built, so the master port is only watched
+  // the AXI4 master of every cluster, with a memory of the fabric behind it
   logic  [NUM_CLUSTERS-1:0]                            axi_awvalid;
+  logic  [NUM_CLUSTERS-1:0]                            axi_awready;
+  logic  [NUM_CLUSTERS-1:0][        AXI_ID_W-1:0]      axi_awid;
+  logic  [NUM_CLUSTERS-1:0][      AXI_ADDR_W-1:0]      axi_awaddr;
+  logic  [NUM_CLUSTERS-1:0][                 7:0]      axi_awlen;
+  logic  [NUM_CLUSTERS-1:0][                 2:0]      axi_awsize;
+  logic  [NUM_CLUSTERS-1:0][                 1:0]      axi_awburst;
   logic  [NUM_CLUSTERS-1:0]                            axi_wvalid;
+  logic  [NUM_CLUSTERS-1:0]                            axi_wready;
+  logic  [NUM_CLUSTERS-1:0][      AXI_DATA_W-1:0]      axi_wdata;
+  logic  [NUM_CLUSTERS-1:0][    AXI_DATA_W/8-1:0]      axi_wstrb;
+  logic  [NUM_CLUSTERS-1:0]                            axi_wlast;
+  logic  [NUM_CLUSTERS-1:0]                            axi_bvalid;
+  logic  [NUM_CLUSTERS-1:0]                            axi_bready;
+  logic  [NUM_CLUSTERS-1:0][        AXI_ID_W-1:0]      axi_bid;
+  logic  [NUM_CLUSTERS-1:0][                 1:0]      axi_bresp;
   logic  [NUM_CLUSTERS-1:0]                            axi_arvalid;
+  logic  [NUM_CLUSTERS-1:0]                            axi_arready;
+  logic  [NUM_CLUSTERS-1:0][        AXI_ID_W-1:0]      axi_arid;
+  logic  [NUM_CLUSTERS-1:0][      AXI_ADDR_W-1:0]      axi_araddr;
+  logic  [NUM_CLUSTERS-1:0][                 7:0]      axi_arlen;
+  logic  [NUM_CLUSTERS-1:0][                 2:0]      axi_arsize;
+  logic  [NUM_CLUSTERS-1:0][                 1:0]      axi_arburst;
+  logic  [NUM_CLUSTERS-1:0]                            axi_rvalid;
+  logic  [NUM_CLUSTERS-1:0]                            axi_rready;
+  logic  [NUM_CLUSTERS-1:0][        AXI_ID_W-1:0]      axi_rid;
+  logic  [NUM_CLUSTERS-1:0][      AXI_DATA_W-1:0]      axi_rdata;
+  logic  [NUM_CLUSTERS-1:0][                 1:0]      axi_rresp;
+  logic  [NUM_CLUSTERS-1:0]                            axi_rlast;
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
 
@@ -100,7 +126,7 @@ module alp_top2x2
       end
     end
 
-    // the master port's address, data and response fields are not looked at
+    // cache and protection fields are not looked at
     // verilator lint_off PINCONNECTEMPTY
     alp_cluster #(
       .MESH_X(c % MESH_W),
@@ -129,38 +155,38 @@ module alp_top2x2
       .o_lite_rdata  (o_lite_rdata[c]),
       .o_lite_rresp  (o_lite_rresp[c]),
       .o_axi_awvalid (axi_awvalid[c]),
-      .i_axi_awready (1'b1),
-      .o_axi_awid    (),
-      .o_axi_awaddr  (),
-      .o_axi_awlen   (),
-      .o_axi_awsize  (),
-      .o_axi_awburst (),
+      .i_axi_awready (axi_awready[c]),
+      .o_axi_awid    (axi_awid[c]),
+      .o_axi_awaddr  (axi_awaddr[c]),
+      .o_axi_awlen   (axi_awlen[c]),
+      .o_axi_awsize  (axi_awsize[c]),
+      .o_axi_awburst (axi_awburst[c]),
       .o_axi_awcache (),
       .o_axi_awprot  (),
       .o_axi_wvalid  (axi_wvalid[c]),
-      .i_axi_wready  (1'b1),
-      .o_axi_wdata   (),
-      .o_axi_wstrb   (),
-      .o_axi_wlast   (),
-      .i_axi_bvalid  (1'b0),
-      .o_axi_bready  (),
-      .i_axi_bid     ('0),
-      .i_axi_bresp   (2'b00),
+      .i_axi_wready  (axi_wready[c]),
+      .o_axi_wdata   (axi_wdata[c]),
+      .o_axi_wstrb   (axi_wstrb[c]),
+      .o_axi_wlast   (axi_wlast[c]),
+      .i_axi_bvalid  (axi_bvalid[c]),
+      .o_axi_bready  (axi_bready[c]),
+      .i_axi_bid     (axi_bid[c]),
+      .i_axi_bresp   (axi_bresp[c]),
       .o_axi_arvalid (axi_arvalid[c]),
-      .i_axi_arready (1'b1),
-      .o_axi_arid    (),
-      .o_axi_araddr  (),
-      .o_axi_arlen   (),
-      .o_axi_arsize  (),
-      .o_axi_arburst (),
+      .i_axi_arready (axi_arready[c]),
+      .o_axi_arid    (axi_arid[c]),
+      .o_axi_araddr  (axi_araddr[c]),
+      .o_axi_arlen   (axi_arlen[c]),
+      .o_axi_arsize  (axi_arsize[c]),
+      .o_axi_arburst (axi_arburst[c]),
       .o_axi_arcache (),
       .o_axi_arprot  (),
-      .i_axi_rvalid  (1'b0),
-      .o_axi_rready  (),
-      .i_axi_rid     ('0),
-      .i_axi_rdata   ('0),
-      .i_axi_rresp   (2'b00),
-      .i_axi_rlast   (1'b0),
+      .i_axi_rvalid  (axi_rvalid[c]),
+      .o_axi_rready  (axi_rready[c]),
+      .i_axi_rid     (axi_rid[c]),
+      .i_axi_rdata   (axi_rdata[c]),
+      .i_axi_rresp   (axi_rresp[c]),
+      .i_axi_rlast   (axi_rlast[c]),
       .o_mesh_valid  (mesh_valid_out[c]),
       .o_mesh_flit   (mesh_flit_out[c]),
       .i_mesh_credit (mesh_credit_in[c]),
@@ -179,6 +205,40 @@ module alp_top2x2
     );
     // verilator lint_on PINCONNECTEMPTY
 
+    alp_top2x2_axi_mem u_axi_mem (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_axi_rst_n),
+      .i_awvalid(axi_awvalid[c]),
+      .o_awready(axi_awready[c]),
+      .i_awid   (axi_awid[c]),
+      .i_awaddr (axi_awaddr[c]),
+      .i_awlen  (axi_awlen[c]),
+      .i_awsize (axi_awsize[c]),
+      .i_awburst(axi_awburst[c]),
+      .i_wvalid (axi_wvalid[c]),
+      .o_wready (axi_wready[c]),
+      .i_wdata  (axi_wdata[c]),
+      .i_wstrb  (axi_wstrb[c]),
+      .i_wlast  (axi_wlast[c]),
+      .o_bvalid (axi_bvalid[c]),
+      .i_bready (axi_bready[c]),
+      .o_bid    (axi_bid[c]),
+      .o_bresp  (axi_bresp[c]),
+      .i_arvalid(axi_arvalid[c]),
+      .o_arready(axi_arready[c]),
+      .i_arid   (axi_arid[c]),
+      .i_araddr (axi_araddr[c]),
+      .i_arlen  (axi_arlen[c]),
+      .i_arsize (axi_arsize[c]),
+      .i_arburst(axi_arburst[c]),
+      .o_rvalid (axi_rvalid[c]),
+      .i_rready (axi_rready[c]),
+      .o_rid    (axi_rid[c]),
+      .o_rdata  (axi_rdata[c]),
+      .o_rresp  (axi_rresp[c]),
+      .o_rlast  (axi_rlast[c])
+    );
+
     for (genvar d = 0; d < NUM_DIRS; d++) begin : g_watch
       assign o_mesh_credit[c][d] = |mesh_credit_out[c][d];
     end
@@ -190,19 +250,15 @@ module alp_top2x2
   assign o_mesh_link_up = mesh_link_up_out;
   assign o_bar_link_up  = bar_link_up_out;
 
-  // the router is not built, so every link must stay down and silent
-  property p_links_down;
-    @(posedge i_clk) disable iff (!i_axi_rst_n) (mesh_link_up_out == '0) && (mesh_valid_out == '0);
+  // a flit goes only to a neighbor whose link is up, and never over an outer edge. A flit that
+  // the router granted before it saw link-up fall may still leave in the cycle of the fall or
+  // the next one, and the neighbor in reset drops it.
+  property p_flit_needs_link;
+    @(posedge i_clk) disable iff (!i_axi_rst_n)
+      (mesh_valid_out & ~(mesh_link_up_in | $past(mesh_link_up_in) | $past(mesh_link_up_in, 2))) == '0;
   endproperty
-  a_links_down :
-  assert property (p_links_down)
-  else $error("mesh link raised or flit sent without a router");
-
-  property p_master_idle;
-    @(posedge i_clk) disable iff (!i_axi_rst_n) o_axi_request == '0;
-  endproperty
-  a_master_idle :
-  assert property (p_master_idle)
-  else $error("AXI4 master request without a block engine command");
+  a_flit_needs_link :
+  assert property (p_flit_needs_link)
+  else $error("mesh flit sent toward a neighbor whose link-up is low");
 
 endmodule

@@ -91,25 +91,27 @@ void Tb::note(const char *fmt, ...) {
   fflush(stdout);
 }
 
-// port rules of this release at the wrapper: links down and silent, master
-// idle, no interrupt, and tree link-up live from its refill on
+// port rules at the wrapper: a cluster in reset sends no flit, credit or
+// link-up, the masters are idle in a fabric reset, no interrupt, and tree
+// link-up live from its refill on
 void port_checks(Tb &tb) {
   Valp_top2x2 *d = tb.dut;
   if (!tb.checking) return;
   for (unsigned c = 0; c < kClusters; c++) {
-    if (!tb.rst_n[c] && tb.rst_cycles[c] < 2) continue;
+    if (get_bits(d->o_irq, c, 1)) tb.error("cluster %u: o_irq raised with no interrupt enabled", c);
+    if (!tb.axi_rst_n && tb.axi_rst_cycles >= 2 && get_bits(d->o_axi_request, c, 1))
+      tb.error("cluster %u: AXI4 master request during the fabric reset", c);
+    if (tb.rst_n[c] || tb.rst_cycles[c] < 2) continue;
     unsigned mesh_valid = (unsigned)get_bits(d->o_mesh_valid, c * kDirs, kDirs);
     unsigned mesh_up = (unsigned)get_bits(d->o_mesh_link_up, c * kDirs, kDirs);
     unsigned credit = (unsigned)get_bits(d->o_mesh_credit, c * kDirs, kDirs);
-    if (mesh_valid) tb.error("cluster %u: flit sent (valid %#x) with every link down", c, mesh_valid);
-    if (mesh_up) tb.error("cluster %u: mesh link-up %#x raised without a router", c, mesh_up);
-    if (credit) tb.error("cluster %u: mesh credit returned (%#x) with every link down", c, credit);
-    if (tb.axi_rst_n && get_bits(d->o_axi_request, c, 1)) tb.error("cluster %u: AXI4 master request", c);
-    if (get_bits(d->o_irq, c, 1)) tb.error("cluster %u: o_irq raised with no interrupt enabled", c);
+    if (mesh_valid) tb.error("cluster %u: flit sent (valid %#x) in reset", c, mesh_valid);
+    if (mesh_up) tb.error("cluster %u: mesh link-up %#x in reset", c, mesh_up);
+    if (credit) tb.error("cluster %u: mesh credit returned (%#x) in reset", c, credit);
   }
 
   if (!tb.axi_rst_n) {
-    if (tb.cycle > tb.fabric_release_cycle + 1 && d->o_bar_link_up)
+    if (tb.axi_rst_cycles >= 2 && d->o_bar_link_up)
       tb.error("barrier: link-up %#x during the fabric reset", (unsigned)d->o_bar_link_up);
     return;
   }
@@ -147,14 +149,18 @@ void Tb::step() {
   for (auto &l : lite) l->sample();
   port_checks(*this);
   monitor.sample();
+  for (auto &fn : samplers) fn();
 
   dut->i_clk = 1;
   dut->eval();
   ctx->timeInc(1);
   for (auto &l : lite) l->commit();
 
+  for (auto &fn : committers) fn();
+
   cycle++;
   for (unsigned c = 0; c < kClusters; c++) rst_cycles[c] = rst_n[c] ? 0 : rst_cycles[c] + 1;
+  axi_rst_cycles = axi_rst_n ? 0 : axi_rst_cycles + 1;
   if (budget && cycle >= budget && !watchdog_fired) {
     watchdog_fired = true;
     error("watchdog: the run exceeded its budget of %" PRIu64 " cycles", budget);
@@ -201,6 +207,11 @@ uint32_t Tb::reg_write(unsigned c, uint32_t offset, uint32_t value) {
   return op->done ? op->resp : 0xFFFFFFFFu;
 }
 
+std::map<std::string, Scenario> &scenarios() {
+  static std::map<std::string, Scenario> table;
+  return table;
+}
+
 namespace {
 
 std::vector<uint32_t> read_image(const std::string &path) {
@@ -216,6 +227,8 @@ std::vector<uint32_t> read_image(const std::string &path) {
   }
   return words;
 }
+
+}  // namespace
 
 // one register access in every listed cluster at once
 void each_write(Tb &tb, uint32_t clusters, uint32_t offset, uint32_t value) {
@@ -380,6 +393,8 @@ void participate(Tb &tb, unsigned barrier, uint32_t clusters, bool global) {
     tb.monitor.participate(barrier, c, ((clusters >> c) & 1) ? kAllThreads : 0, global);
 }
 
+namespace {
+
 // the release lies between the last read that still showed the phase and the
 // first that showed it released, so a figure is judged on both bounds
 void report_release(Tb &tb, const Monitor::Figure &f, const char *what, int target, unsigned episodes) {
@@ -424,12 +439,16 @@ int scenario_local(Tb &tb, const std::vector<uint32_t> &image) {
   return tb.errors ? 1 : 0;
 }
 
+}  // namespace
+
 void reset_cluster(Tb &tb, unsigned c, unsigned cycles) {
   tb.note("cluster (%u,%u) reset for %u cycles", x_of(c), y_of(c), cycles);
   tb.rst_n[c] = false;
   tb.steps(cycles);
   tb.rst_n[c] = true;
 }
+
+namespace {
 
 // (1,1) has not arrived when it is reset: the others must stay at the barrier,
 // and it completes once (1,1) is preset and started again
@@ -605,6 +624,8 @@ int main(int argc, char **argv) {
     rc = scenario_reset_arrived(tb, image);
   else if (scenario == "reset_forwarder")
     rc = scenario_reset_forwarder(tb, image);
+  else if (scenarios().count(scenario))
+    rc = scenarios()[scenario](tb, image);
   else
     tb.error("unknown scenario %s", scenario.c_str());
   if (tb.errors) rc = 1;

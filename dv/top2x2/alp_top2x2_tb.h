@@ -194,14 +194,34 @@ class Tb {
   bool axi_rst_n = false;
   bool rst_n[kClusters] = {};
   unsigned rst_cycles[kClusters] = {};
+  unsigned axi_rst_cycles = 0;
   uint64_t fabric_release_cycle = 0;
   uint32_t bar_link_seen = 0;
   std::vector<std::unique_ptr<Lite>> lite;
   Monitor monitor;
+  // drivers of a scenario: sample after the falling edge, commit after the rising edge
+  std::vector<std::function<void()>> samplers, committers;
 };
 
 uint64_t plusarg_u64(const char *name, uint64_t dflt);
 std::string plusarg_str(const char *name, const std::string &dflt);
+
+// scenarios of other files, by the name that +scenario gives
+using Scenario = std::function<int(Tb &, const std::vector<uint32_t> &)>;
+std::map<std::string, Scenario> &scenarios();
+struct ScenarioEntry {
+  ScenarioEntry(const std::string &name, Scenario fn) { scenarios()[name] = std::move(fn); }
+};
+
+// steps of the program flow
+void each_write(Tb &tb, uint32_t clusters, uint32_t offset, uint32_t value);
+bool wait_memory(Tb &tb, unsigned c);
+bool load_image(Tb &tb, uint32_t clusters, const std::vector<uint32_t> &words);
+bool boot(Tb &tb, const std::vector<uint32_t> &image, const uint32_t scope[kClusters]);
+void start(Tb &tb, uint32_t clusters);
+bool wait_pass(Tb &tb, uint32_t clusters, uint64_t limit);
+void stop(Tb &tb, uint32_t clusters);
+void reset_cluster(Tb &tb, unsigned c, unsigned cycles);
 
 }  // namespace mesh
 

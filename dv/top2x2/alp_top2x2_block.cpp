@@ -1,0 +1,229 @@
+#include <cinttypes>
+#include <cstdio>
+
+#include "alp_top2x2_tb.h"
+
+namespace mesh {
+
+namespace {
+
+constexpr uint32_t kRegMemSize = 0x038;
+constexpr uint32_t kRegErrMesh = 0x08C;
+constexpr uint32_t kRegCmdLo = 0x0A0;
+constexpr uint32_t kRegCmdHi = 0x0A4;
+constexpr uint32_t kRegBlkStatus = 0x0A8;
+constexpr uint32_t kRegBlkDone = 0x0AC;
+constexpr uint32_t kRegBlkError = 0x0B0;
+
+constexpr uint32_t kAllClusters = 0xF;
+constexpr uint32_t kKindRemote = 2;
+constexpr uint32_t kRemoteBase = 0xC0000000u;
+constexpr unsigned kBlockBytes = 1024;
+constexpr unsigned kBlockWords = kBlockBytes / 4;
+constexpr unsigned kLines = 16;
+constexpr uint64_t kMoveLimit = 20000;
+constexpr uint64_t kFailLimit = 40000;
+constexpr uint64_t kRunLimit = 400000;
+constexpr unsigned kLinkSettle = 64;
+constexpr uint32_t kGuard = 0x5A5AA5A5;
+
+// instances 0 and 3 are clusters 0 and 5; the traffic program leaves 0x7400 up free
+constexpr unsigned kNear = 0, kFar = 3;
+constexpr uint32_t kSourceBlock = 0x7400;
+constexpr uint32_t kDestBlock = 0x7800;
+constexpr uint32_t kReturnBlock = 0x7C00;
+
+unsigned cluster_id(unsigned c) { return (c / kMeshW) * 4 + c % kMeshW; }
+
+uint32_t pattern(unsigned move, unsigned word) {
+  uint32_t x = (move + 1) * 0x9E3779B9u ^ word * 0x85EBCA6Bu;
+  x ^= x >> 15;
+  x *= 0x2C1B3C6Du;
+  return x ^ (x >> 12) ^ word;
+}
+
+uint32_t checked_read(Tb &tb, unsigned c, uint32_t offset, const char *what) {
+  uint32_t resp;
+  uint32_t v = tb.reg_read(c, offset, &resp);
+  if (resp != kRespOkay) tb.error("cluster %u: %s read answered %u", c, what, resp);
+  return v;
+}
+
+uint32_t err_mesh(Tb &tb, unsigned c) { return checked_read(tb, c, kRegErrMesh, "ERR_MESH"); }
+
+bool drain(Tb &tb, const std::vector<LiteOpP> &ops, const char *what) {
+  if (!tb.wait_ops(ops, what)) return false;
+  for (auto &op : ops)
+    if (op->resp != kRespOkay) {
+      tb.error("window access at %#x answered %u", op->addr, op->resp);
+      return false;
+    }
+  return true;
+}
+
+bool fill_block(Tb &tb, unsigned c, uint32_t offset, unsigned move) {
+  std::vector<LiteOpP> ops;
+  for (unsigned i = 0; i < kBlockWords; i++) ops.push_back(tb.lite[c]->write(kWindowBit | (offset + 4 * i), pattern(move, i)));
+  return drain(tb, ops, "the block fill");
+}
+
+// the words just outside a block, the one above only while it lies below MEM_SIZE
+std::vector<uint32_t> guard_offsets(uint32_t offset, uint32_t size) {
+  std::vector<uint32_t> out{offset - 4};
+  if (offset + kBlockBytes < size) out.push_back(offset + kBlockBytes);
+  return out;
+}
+
+bool write_guards(Tb &tb, unsigned c, uint32_t offset, uint32_t size) {
+  std::vector<LiteOpP> ops;
+  for (uint32_t g : guard_offsets(offset, size)) ops.push_back(tb.lite[c]->write(kWindowBit | g, kGuard));
+  return drain(tb, ops, "the guard writes");
+}
+
+// every word against the pattern, and the guard words untouched when size is given
+bool compare_block(Tb &tb, unsigned c, uint32_t offset, unsigned move, uint32_t size) {
+  std::vector<LiteOpP> ops, guards;
+  for (unsigned i = 0; i < kBlockWords; i++) ops.push_back(tb.lite[c]->read(kWindowBit | (offset + 4 * i)));
+  if (size)
+    for (uint32_t g : guard_offsets(offset, size)) guards.push_back(tb.lite[c]->read(kWindowBit | g));
+  std::vector<LiteOpP> all(ops);
+  all.insert(all.end(), guards.begin(), guards.end());
+  if (!drain(tb, all, "the block read-back")) return false;
+  unsigned wrong = 0;
+  for (unsigned i = 0; i < kBlockWords; i++)
+    if (ops[i]->rdata != pattern(move, i) && wrong++ < 8)
+      tb.error("cluster %u: word %#x reads %#x, moved %#x", c, offset + 4 * i, ops[i]->rdata, pattern(move, i));
+  for (auto &g : guards)
+    if (g->rdata != kGuard) {
+      tb.error("cluster %u: guard word %#x reads %#x, written %#x", c, g->addr & ~kWindowBit, g->rdata, kGuard);
+      wrong++;
+    }
+  if (wrong) tb.error("cluster %u: %u wrong words at the block %#x", c, wrong, offset);
+  return wrong == 0;
+}
+
+struct Move {
+  unsigned tag = 0;
+  bool done = false;
+  bool failed = false;
+  uint64_t cycles = 0;
+};
+
+// queue one remote move and poll until its tag completes
+Move remote_move(Tb &tb, unsigned from, uint32_t local, unsigned to, uint32_t dest, uint64_t limit) {
+  Move m;
+  uint32_t status = checked_read(tb, from, kRegBlkStatus, "BLK_STATUS");
+  m.tag = status & 0xF;
+  if ((status >> 4 & 7) != 0) tb.error("cluster %u: %u block commands open before the move", from, status >> 4 & 7);
+
+  uint64_t far = kRemoteBase | (uint64_t)cluster_id(to) << 26 | dest;
+  uint32_t high = kKindRemote << 30 | (local >> 10 & 0x7FF) << 16 | (uint32_t)(far >> 32 & 0xFFFF);
+  uint64_t start = tb.cycle;
+  if (tb.reg_write(from, kRegCmdLo, (uint32_t)far) != kRespOkay) tb.error("cluster %u: BLK_CMD_LO refused", from);
+  if (tb.reg_write(from, kRegCmdHi, high) != kRespOkay) {
+    tb.error("cluster %u: BLK_CMD_HI %#x refused", from, high);
+    return m;
+  }
+  uint32_t next = checked_read(tb, from, kRegBlkStatus, "BLK_STATUS") & 0xF;
+  if (next != ((m.tag + 1) & 0xF)) tb.error("cluster %u: tag %u after the command, expected %u", from, next, (m.tag + 1) & 0xF);
+
+  while (!tb.watchdog_fired) {
+    if (checked_read(tb, from, kRegBlkDone, "BLK_DONE") >> m.tag & 1) {
+      m.done = true;
+      break;
+    }
+    if (tb.cycle - start > limit) break;
+    tb.steps(16);
+  }
+  m.cycles = tb.cycle - start;
+  if (!m.done) {
+    tb.error("cluster %u: move with tag %u not done after %" PRIu64 " cycles", from, m.tag, m.cycles);
+    return m;
+  }
+  m.failed = checked_read(tb, from, kRegBlkError, "BLK_ERROR") >> m.tag & 1;
+  uint32_t open = checked_read(tb, from, kRegBlkStatus, "BLK_STATUS") >> 4 & 7;
+  if (open) tb.error("cluster %u: %u commands open after the last completion", from, open);
+  return m;
+}
+
+int scenario_block_remote(Tb &tb, const std::vector<uint32_t> &image) {
+  const uint32_t scope[kClusters] = {1, 1, 1, 1};
+  if (!boot(tb, image, scope)) return 1;
+  uint32_t near_size = checked_read(tb, kNear, kRegMemSize, "MEM_SIZE");
+  uint32_t far_size = checked_read(tb, kFar, kRegMemSize, "MEM_SIZE");
+  if (near_size <= kReturnBlock || far_size <= kReturnBlock || far_size % kBlockBytes) {
+    tb.error("MEM_SIZE %#x and %#x leave no room for the blocks", near_size, far_size);
+    return 1;
+  }
+  uint32_t base[kClusters];
+  for (unsigned c = 0; c < kClusters; c++) base[c] = err_mesh(tb, c);
+
+  // clean move
+  if (!fill_block(tb, kNear, kSourceBlock, 0) || !write_guards(tb, kFar, kDestBlock, far_size)) return 1;
+  Move clean = remote_move(tb, kNear, kSourceBlock, kFar, kDestBlock, kMoveLimit);
+  if (!clean.done) return 1;
+  if (clean.failed) tb.error("clean move from cluster 0 to cluster 5 completed with BLK_ERROR set");
+  bool same = compare_block(tb, kFar, kDestBlock, 0, far_size);
+  compare_block(tb, kNear, kSourceBlock, 0, 0);
+  for (unsigned c = 0; c < kClusters; c++)
+    if (uint32_t n = err_mesh(tb, c) - base[c]) tb.error("cluster %u: ERR_MESH moved by %u on a clean move", c, n);
+  printf("block_remote: 1 KB from cluster 0 to cluster 5 in %" PRIu64 " cycles, %s\n", clean.cycles,
+         same ? "every word as written" : "words differ");
+
+  // destination at the far cluster's MEM_SIZE
+  for (unsigned c = 0; c < kClusters; c++) base[c] = err_mesh(tb, c);
+  Move beyond = remote_move(tb, kNear, kSourceBlock, kFar, far_size, kFailLimit);
+  if (!beyond.done) return 1;
+  if (!beyond.failed) tb.error("move to offset %#x of cluster 5 completed without BLK_ERROR", far_size);
+  uint32_t near_count = err_mesh(tb, kNear) - base[kNear];
+  uint32_t all_count = 0;
+  for (unsigned c = 0; c < kClusters; c++) all_count += err_mesh(tb, c) - base[c];
+  if (near_count != kLines || all_count != kLines)
+    tb.error("move beyond MEM_SIZE: ERR_MESH moved by %u in cluster 0 and %u in all, expected %u and %u", near_count,
+             all_count, kLines, kLines);
+  printf("block_remote: move beyond MEM_SIZE failed after %" PRIu64 " cycles, ERR_MESH +%u\n", beyond.cycles,
+         near_count);
+
+  // reverse move under traffic
+  if (!fill_block(tb, kFar, kReturnBlock, 1) || !write_guards(tb, kNear, kReturnBlock, near_size)) return 1;
+  for (unsigned c = 0; c < kClusters; c++) base[c] = err_mesh(tb, c);
+  start(tb, kAllClusters);
+  tb.steps(2000);
+  Move back = remote_move(tb, kFar, kReturnBlock, kNear, kReturnBlock, kMoveLimit);
+  if (!back.done) return 1;
+  if (back.failed) tb.error("move from cluster 5 to cluster 0 under traffic completed with BLK_ERROR set");
+  same = compare_block(tb, kNear, kReturnBlock, 1, near_size);
+  if (!wait_pass(tb, kAllClusters, kRunLimit)) return 1;
+  stop(tb, kAllClusters);
+  for (unsigned c = 0; c < kClusters; c++)
+    if (uint32_t n = err_mesh(tb, c) - base[c]) tb.error("cluster %u: ERR_MESH moved by %u under traffic", c, n);
+  printf("block_remote: 1 KB from cluster 5 to cluster 0 under traffic in %" PRIu64 " cycles, %s, 32 threads passed\n",
+         back.cycles, same ? "every word as written" : "words differ");
+
+  // destination held in reset
+  for (unsigned c = 0; c < kClusters; c++) base[c] = err_mesh(tb, c);
+  tb.note("cluster 5 held in reset");
+  tb.rst_n[kFar] = false;
+  tb.steps(kLinkSettle);
+  Move held = remote_move(tb, kNear, kSourceBlock, kFar, kDestBlock, kFailLimit);
+  if (held.done && !held.failed) tb.error("move to cluster 5 in reset completed without BLK_ERROR");
+  uint32_t own = err_mesh(tb, kNear) - base[kNear];
+  uint32_t live = 0;
+  for (unsigned c = 0; c < kClusters; c++)
+    if (c != kFar) live += err_mesh(tb, c) - base[c];
+  if (own != kLines || live != 2 * kLines)
+    tb.error("move to a cluster in reset: ERR_MESH moved by %u in cluster 0 and %u in the live clusters, expected %u "
+             "and %u",
+             own, live, kLines, 2 * kLines);
+  tb.rst_n[kFar] = true;
+  if (!wait_memory(tb, kFar)) return 1;
+  printf("block_remote: move to cluster 5 in reset failed after %" PRIu64 " cycles, ERR_MESH +%u live, +%u in cluster 0\n",
+         held.cycles, live, own);
+  return tb.errors ? 1 : 0;
+}
+
+ScenarioEntry block_remote_entry("block_remote", scenario_block_remote);
+
+}  // namespace
+
+}  // namespace mesh
