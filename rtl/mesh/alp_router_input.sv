@@ -171,8 +171,10 @@ module alp_router_input
     accept |-> fifo_ready[i_flit.vc]);
   // a flit that arrives while link-up is low was sent before the sender saw the fall, or
   // before it saw this router's reset, and is dropped
-  c_late_flit_dropped: cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !up_r && LINK);
+  if (LINK) begin : g_cover
+    c_late_flit_dropped: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !up_r);
+  end
   a_pop_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_vc_pop & ~o_vc_valid) == '0);
   a_pop_one: assert property (@(posedge i_clk) disable iff (!i_rst_n)
