@@ -63,7 +63,7 @@ First review
      - A late acknowledgment of a timed-out remote store cancels a newer store's count, a wrapped generation completes a newer load, and a corrupt source field sends an error response to the wrong thread.
      - high
      - Stores and acknowledgments carry an epoch. Generations advance on every allocation and a timed-out slot is quarantined. Return fields carry their own parity.
-     - ``make test-thread``: ``remote.S``, ``store_epoch.S``, ``late_answer.S``. Return-field parity belongs to the mesh interface, which is not built.
+     - ``make test-thread``: ``remote.S``, ``store_epoch.S``, ``late_answer.S``, and ``stale_answer.S``, in which a late answer arrives after eight reuses of its slot and is dropped, because a slot never reallocates a generation whose answer is still out. ``make test-meshif``: a request with bad return parity is dropped without an answer.
    * - 10
      - A cluster resets in mid-burst, leaving the fabric waiting on a burst or a response, and a reset barrier root broadcasts a release.
      - high
@@ -73,7 +73,7 @@ First review
      - With one-port data RAMs, 31 storing threads delay the 32nd by 76 cycles.
      - high
      - Data ways are 1R1W register files, so a store's write takes no lookup cycle. Misses without an MSHR wait in a replay queue.
-     - ``make test-slice-directed``: ``one_request_a_cycle``. ``make test-top``: fairness, 42 cycles.
+     - ``make test-slice-directed``: ``one_request_a_cycle``. ``make test-top``: fairness, 43 cycles.
    * - 12
      - Alternating the own quad's direct path with the switch queue gives 68 cycles for a remote 32nd thread.
      - high
@@ -92,8 +92,8 @@ First review
    * - 15
      - A flat 33-source round robin with a cross-cluster grant took 2.3 to 2.8 ns.
      - medium
-     - Per-quad concentrators, a one-entry buffer per port at each target and a 9-input round robin on local flops.
-     - ``make synth-unit UNIT=alp_cache_switch``: 69 ps of slack in the synthesis estimate.
+     - Per-quad concentrators, a two-entry buffer per port at each target and a 9-input round robin on local flops.
+     - ``make synth-unit UNIT=alp_cache_switch``: 15 ps of slack in the synthesis estimate.
 
 Second review
 -------------
@@ -125,8 +125,8 @@ Second review
    * - R4
      - A reset in mid-packet leaves a VC of the next router allocated to a packet that never ends, and the restarted neighbor overflows its input buffer.
      - high
-     - A router that sees a link go down ends each open packet from it with an error tail and drops the rest, and holds link-up toward it low until its input buffers for that link are empty. The router is not built in this release, so the rule stands in the specification and the case in the test plan.
-     - Not built
+     - A router that sees a link go down ends each open packet from it with an error tail and drops the rest, and holds link-up toward it low until its input buffers for that link are empty.
+     - ``make test-router``: link-down events and link flaps in mid-packet on every port. ``make formal``: the router proof. ``make test-top2x2``: ``reset_forwarding`` and ``reset_receiving``. ``make test-top``: ``top-mesh_reset_cluster``.
    * - R5
      - A PMP-denied store is launched in MEM and reaches the control block, the mesh or another slice before the fault cancels it.
      - high
@@ -137,3 +137,35 @@ Second review
      - high
      - Each bank writes zero code words to every row after reset, before it accepts requests. Newly taken scratchpad ways are written with zero code words before the repartition is acknowledged.
      - ``make test-mem``: every row read back after the sweep. ``make test-slice-directed``: ``scratch_zeroed_on_partition``.
+
+Third review
+------------
+
+The mesh, the remote-cluster access and the block engine were reviewed in the same way
+before their RTL was written, and the link protocol was model-checked. Cases R7 to R9 came
+out of that work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R7
+     - Remote requests reach the home slice with the index of their remote request table entry as the source. An LR of one remote thread and an SC of another that later gets the same entry match one reservation, so the SC succeeds although a store came between.
+     - high
+     - A mesh requester is named by its cluster and thread (``src_t`` carries the cluster). The slices' mesh reservations and the response to a mesh request use that name, and the table only counts entries.
+     - ``make test-top2x2``: ``traffic``, an LR/SC counter that the threads of all four clusters update, whose thread numbers repeat in every cluster, and ``make test-top``: ``top-mesh_remote``.
+   * - R8
+     - A router comes out of a short reset and still sees its neighbor's link-up high from before the reset, while the neighbor's buffer holds flits sent before the reset. It takes full credits and overflows that buffer.
+     - high
+     - After its own reset a router holds its credits at zero for 16 cycles, longer than the round trip, before it takes a high link-up as a rise.
+     - ``make model``: the mesh link model, and its run without the rule, which finds the overflow. ``make test-router``: a router reset in mid-traffic, with the assertion that every link stays down while the router wakes.
+   * - R9
+     - Flits that a neighbor sent before it saw a router's reset arrive after the reset, and the restarted router takes a body flit without its head.
+     - high
+     - After its own reset a router holds its link-up low for 16 cycles and drops every flit that arrives while its link-up is low.
+     - ``make model``: the mesh link model, and its run without the rule, which finds the stray flit. ``make test-router``: link flaps and router resets in mid-packet.

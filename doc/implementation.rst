@@ -100,7 +100,15 @@ Macros without GDS                   ``fake.*``
 Results
 -------
 
-The synthesis figures below were taken on the current RTL and replace those of the first
+The two cluster tables below were taken on the RTL of this release, with the mesh router,
+the mesh interface and the block engine, the two-entry switch buffers, the ordered I-cache
+miss queue and the thread's registered answer path. The unit table and the table of
+latest paths further below are from the release before and were not repeated in full. Of
+the units, ``make synth-unit`` was run on this release's RTL for the thread (+40 ps), the
+quad (-61 ps, in the FPU's divide and square root), the cache switch (+15 ps), the I-cache
+(+58 ps), the router (+27 ps), the mesh interface (+15 ps) and the block engine (+41 ps),
+all by the layout estimate. The notes that follow describe the release before. The
+synthesis figures of the release before replaced those of the first
 landing. Among the changes since then, the sign correction of the FPU's integer divider is
 split over two cycles, the slice's victim buffer sends its write-backs in capture order
 and every bad word is counted, and the thread's fetch keeps the blocks of a short loop
@@ -181,19 +189,22 @@ and the memory switch has shrunk by about 8,900 cells.
    * - Figure
      - Value
    * - Cells
-     - 3,289,073
+     - 3,350,355
    * - Registers
-     - 590,035
+     - 646,725
    * - Area
-     - 1,466,006 um2, of which 1,001,685 um2 are macros
+     - 1,482,821 um2
    * - Macros
      - 256 ``fakeram7_2048x39`` (banks), 160 ``fakeram7_128x64`` (instruction caches),
        320 ``fakeregfile_128x64`` (slice data ways), 736 in all
    * - Run
-     - 4 to 9 minutes with 4 threads, as the load of the machine allows, 8.6 GB peak
+     - 647 s of processor time with 4 threads, 9.4 GB peak
    * - Worst slack
-     - -231 ps, a load result from slice S2 across the borders of the slice and the quad
-       into the thread's execute operand register (``s2_op_r`` to ``ex_value_r``)
+     - -80 ps by the layout estimate, the FPU's integer divider in one quad
+       (``u_idiv.divisor_r`` to ``u_idiv.part_r``). The release before missed by 231 ps on a
+       load result from slice S2 across the borders of the slice and the quad into the
+       thread's execute operand register (``s2_op_r`` to ``ex_value_r``), which the thread
+       now registers before its operand select
 
 With the split, the integer divider no longer appears among the 200 latest endpoints of
 the full cluster. The quad and the slice are each built once for their eight places and
@@ -210,17 +221,20 @@ software interrupt lines into the quad at -42 ps, a path of two cells.
    * - Figure
      - Value
    * - Cells
-     - 772,561
+     - 879,087
    * - Registers
-     - 145,680
+     - 174,060
    * - Area
-     - 168,086 um2
+     - 184,155 um2
    * - Macros
      - 8 ``fakeram7_256x256``, 40 ``fakeram7_128x64``, 80 ``fakeregfile_128x64``
    * - Run
-     - About 4 minutes with 4 threads, 3.2 GB peak
+     - 264 s of processor time with 4 threads, 3.5 GB peak
    * - Worst slack
-     - -104 ps, the trap target of a thread (``wb_cause_r`` to ``u_fetch.pc_r``)
+     - -20 ps by the layout estimate, the FPU's float-to-integer rounding
+       (``u_pipe.ctl_2_r`` to ``u_f2i.rounded_r``). The release before missed by 104 ps on the
+       trap target of a thread (``wb_cause_r`` to ``u_fetch.pc_r``), which the thread now
+       precomputes when ``mtvec`` is written
 
 The worst slack of each build is the estimate for the design as a whole. The path list of
 the same estimate gives each path its own slack, and it puts the reduced build's trap

@@ -16,7 +16,7 @@ Index                                      Requester
 =========================================  ========================================
 0 to ``NUM_SLICES`` - 1                    Data cache slices
 ``NUM_SLICES`` to ``MREQ_BLOCK`` - 1       I-caches, one per quad pair
-``MREQ_BLOCK``                             Block engine (tied idle in this release)
+``MREQ_BLOCK``                             Block engine
 ``MREQ_CTRL``                              Memory window of the control block
 =========================================  ========================================
 

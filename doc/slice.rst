@@ -133,8 +133,9 @@ Ordering rules
   performed before it.
 - A response leaves S2 directly when the response queue is empty. Otherwise, or when
   ``i_rsp_ready`` is low, it joins the queue, and the queue head is offered until it is taken,
-  unchanged. The queue is shared by all destinations, so responses keep their S2 order, and a
-  response to the own quad can wait behind a remote response that the switch holds off.
+  unchanged. The queue is shared by all destinations, so responses keep their S2 order. The
+  cache switch takes every slice response at once (switch chapter), so the queue does not
+  fill behind a remote response and a response to the own quad never waits behind one.
 - Reservations are taken, checked and cleared when an LR, SC, store or AMO is performed, never
   when it is accepted, so every reservation outcome follows performance order. Whether a mesh LR
   finds a free entry when the table is nearly full, and which of two LRs of one thread to
