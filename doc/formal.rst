@@ -29,8 +29,8 @@ Harness conventions
 Running the proofs
 ------------------
 
-``make formal`` runs every proof, two at a time, in about eight minutes, and fails if any proof fails, is undecided or
-does not build. ``make formal-faults`` plants each fault of ``dv/formal/faults.txt`` in its
+``make formal`` runs every proof, four at a time, in about ten minutes on eight cores, and
+fails if any proof fails, is undecided or does not build. ``make formal-faults`` plants each fault of ``dv/formal/faults.txt`` in its
 own copy of the RTL under the build folder and requires its proof to fail on the named
 property. For that run every other assertion is removed from the proof, so that another
 failure cannot stand in for it. ``PROOFS`` selects proofs by folder or task name, for example
@@ -41,11 +41,11 @@ Proof                     Unit and size            Engine       Depth      Run t
 ========================= ======================== ============ ========== ==========
 ``fifo_depth1/3/4``       ``alp_fifo``, 4 bits     pdr          unbounded  1 s each
 ``rr_arb_n4/n5/n9``       ``alp_rr_arb``           pdr          unbounded  1 s each
-``switch_req``            cache switch, reduced    pdr          unbounded  46 min
-``switch_req_reach``      cache switch, reduced    bmc3         20 cycles  18 min
-``switch_req_live``       cache switch, reduced    bmc3         24 cycles  46 min
-``switch_rsp``            cache switch, reduced    pdr          unbounded  no result
-``switch_rsp_live``       cache switch, reduced    bmc3         24 cycles  21 min
+``switch_req``            cache switch, reduced    pdr          unbounded  6 min
+``switch_req_reach``      cache switch, reduced    bmc3         20 cycles  17 s
+``switch_req_live``       cache switch, reduced    bmc3         24 cycles  9 min
+``switch_rsp``            cache switch, reduced    bmc3         11 cycles  2 min
+``switch_rsp_live``       cache switch, reduced    bmc3         24 cycles  3 min
 ``mem_remap_full``        bank remap, 8 x 8192     pdr          unbounded  1 s
 ``mem_remap_reduced``     bank remap, 2 x 512      pdr          unbounded  1 s
 ``mem_switch_paths``      memory switch, 3 x 2 x 8 bmc3         16 cycles  70 s
@@ -54,10 +54,11 @@ Proof                     Unit and size            Engine       Depth      Run t
 ``barrier_reduced``       barrier, 8 threads       pdr          unbounded  2 s
 ========================= ======================== ============ ========== ==========
 
-The cache switch times were taken with five proofs at once on a machine that other runs
-kept at a load of about 50, and are far longer than the proofs need alone. The last run of
-``switch_rsp`` was stopped after 75 minutes without a result, so its properties are not proved
-on the current response path.
+The times were taken with every proof of ``make formal`` started at once on eight cores.
+With the two-entry response buffers the unbounded ``switch_rsp`` gave no result in 75
+minutes, and its bounded form grows about threefold with every cycle of depth (30 s at 10
+cycles, 100 s at 11, more than 5 minutes at 12), so the response path is proved to 11 cycles
+after reset only. Its properties hold on longer runs only as far as the switch testbench shows them.
 
 A bounded proof shows that no counterexample exists within the given number of cycles after
 reset. The reduced cache switch has 8 threads, 2 slices and 3 ports per target. The memory

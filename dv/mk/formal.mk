@@ -1,5 +1,5 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= 4
 FORMAL_RUN := python3 dv/formal/alp_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS)
 
 .PHONY: formal formal-faults

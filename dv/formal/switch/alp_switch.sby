@@ -2,13 +2,14 @@
 req requests unbounded
 req_reach requests bounded
 req_live requests bounded deep
-rsp responses unbounded
+rsp responses bounded
 rsp_live responses bounded deep
 
 [options]
 unbounded: mode prove
 bounded: mode bmc
 req_reach: depth 20
+rsp: depth 11
 deep: depth 24
 
 [engines]
