@@ -133,19 +133,19 @@ overwrite.
 Errors
 ------
 
-=============================================== ============= ================= ========================================
-Event                                           Command       Counter           What is written
-=============================================== ============= ================= ========================================
-Single-bit error in a source word               No error      ``ERR_CORRECTED`` The corrected word
+=============================================== ============= =================== ========================================
+Event                                           Command       Counter             What is written
+=============================================== ============= =================== ========================================
+Single-bit error in a source word               No error      ``ERR_CORRECTED``   The corrected word
 Uncorrectable source word                       Error         ``ERR_UNCORRECTED`` Toward AXI4 its 8 bytes have ``WSTRB``
-                                                                                0, so memory keeps its old contents.
-                                                                                Toward a cluster zero data, poison set
-Poisoned source word                            Error         None              As above
-``SLVERR`` or ``DECERR`` on a read beat         Error         ``ERR_AXI`` + 1   The two words of that beat are written
-                                                              for the burst     as poison code words
-``SLVERR`` or ``DECERR`` write response         Error         ``ERR_AXI`` + 1   The burst's data was sent as usual
-Failed line write                               Error         ``ERR_MESH`` + 1  Whatever the destination wrote
-=============================================== ============= ================= ========================================
+                                                                                  0, so memory keeps its old contents.
+                                                                                  Toward a cluster zero data, poison set
+Poisoned source word                            Error         None                As above
+``SLVERR`` or ``DECERR`` on a read beat         Error         ``ERR_AXI`` + 1     The two words of that beat are written
+                                                              for the burst       as poison code words
+``SLVERR`` or ``DECERR`` write response         Error         ``ERR_AXI`` + 1     The burst's data was sent as usual
+Failed line write                               Error         ``ERR_MESH`` + 1    Whatever the destination wrote
+=============================================== ============= =================== ========================================
 
 ``EXOKAY`` is taken as ``OKAY``. A read burst whose ``RLAST`` comes on another beat than the
 sixteenth also fails the command, without a count.

@@ -64,6 +64,7 @@ Builds and runs
        ``atomics``, ``barrier``, ``latency``, cluster and fabric reset, and
        the corner programs ``hitmiss``, ``repart``, ``lrsc``, ``barscope``,
        ``poison``, ``pmp``, ``subword``, ``cbo``, ``remote`` and ``icache``
+
 The full cluster and the 2 x 2 top are not built for coverage. The full
 cluster's build alone takes longer than the whole reduced run, and the
 instrumented 2 x 2 model compiled for over half an hour in one compiler process.
