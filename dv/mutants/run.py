@@ -49,11 +49,11 @@ def apply(row, tree):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-        # the line may have moved; it must then be found exactly once
+        # the line may have moved; take its occurrence nearest to the recorded line
         found = [i for i, line in enumerate(lines) if line.split("//")[0].strip() == row["old"]]
-        if len(found) != 1:
+        if not found:
             return False
-        index = found[0]
+        index = min(found, key=lambda i: abs(i - index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))

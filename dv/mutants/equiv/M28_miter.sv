@@ -33,7 +33,13 @@ module alp_equiv_late_miter
     logic [4:0] fflags;
     logic [LOAD_SLOTS-1:0] free;
     logic [LOAD_SLOTS-1:0] busy;
-    logic [LOAD_SLOTS-1:0] ready;
+    logic lost;
+    logic [LOAD_SLOTS-1:0] full;
+    logic [LOAD_SLOTS-1:0] answer;
+    logic [LOAD_SLOTS-1:0] through_open;
+    logic [LOAD_SLOTS-1:0] through;
+    logic [LOAD_SLOTS-1:0] written;
+    logic [LATE_SRCS-1:0] grant;
     logic [LATE_SRCS-1:0][XLEN-1:0] data;
     logic [LOAD_SLOTS-1:0] poison;
     logic fpu_valid;
@@ -45,6 +51,8 @@ module alp_equiv_late_miter
     logic wb_fp;
     logic [XLEN-1:0] wb_data;
     logic wb_poison;
+    logic drop_local;
+    logic drop_switch;
   } late_out_t;
 
   late_out_t gold;
@@ -77,7 +85,13 @@ module alp_equiv_late_miter
       .o_fflags       (gold.fflags),
       .o_free         (gold.free),
       .o_busy         (gold.busy),
-      .o_ready        (gold.ready),
+      .o_lost         (gold.lost),
+      .o_full         (gold.full),
+      .o_answer       (gold.answer),
+      .o_through_open (gold.through_open),
+      .o_through      (gold.through),
+      .o_written      (gold.written),
+      .o_grant        (gold.grant),
       .o_data         (gold.data),
       .o_poison       (gold.poison),
       .o_fpu_valid    (gold.fpu_valid),
@@ -88,7 +102,9 @@ module alp_equiv_late_miter
       .o_wb_rd        (gold.wb_rd),
       .o_wb_fp        (gold.wb_fp),
       .o_wb_data      (gold.wb_data),
-      .o_wb_poison    (gold.wb_poison)
+      .o_wb_poison    (gold.wb_poison),
+      .o_drop_local   (gold.drop_local),
+      .o_drop_switch  (gold.drop_switch)
   );
 
   alp_thread_late_gate u_gate (
@@ -118,7 +134,13 @@ module alp_equiv_late_miter
       .o_fflags       (gate.fflags),
       .o_free         (gate.free),
       .o_busy         (gate.busy),
-      .o_ready        (gate.ready),
+      .o_lost         (gate.lost),
+      .o_full         (gate.full),
+      .o_answer       (gate.answer),
+      .o_through_open (gate.through_open),
+      .o_through      (gate.through),
+      .o_written      (gate.written),
+      .o_grant        (gate.grant),
       .o_data         (gate.data),
       .o_poison       (gate.poison),
       .o_fpu_valid    (gate.fpu_valid),
@@ -129,7 +151,9 @@ module alp_equiv_late_miter
       .o_wb_rd        (gate.wb_rd),
       .o_wb_fp        (gate.wb_fp),
       .o_wb_data      (gate.wb_data),
-      .o_wb_poison    (gate.wb_poison)
+      .o_wb_poison    (gate.wb_poison),
+      .o_drop_local   (gate.drop_local),
+      .o_drop_switch  (gate.drop_switch)
   );
 
   // the first cycle is a reset; later resets are free
