@@ -5,6 +5,7 @@ BUILD ?= build
 JOBS ?= 4
 VERILATOR ?= verilator
 SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 
 RTL_F := rtl/alp_cluster.f
 RTL_REDUCED_F := rtl/alp_cluster_reduced.f
@@ -16,7 +17,7 @@ TOP := alp_cluster
 TEST_TARGETS :=
 CI_TARGETS := lint elab formal coverage mutants-ci
 
-.PHONY: all lint test elab model clean print-test-targets print-ci-targets mutants-ci
+.PHONY: all lint lint-format format test elab model clean print-test-targets print-ci-targets mutants-ci
 
 all: lint test elab
 
@@ -28,8 +29,17 @@ LINT_BUILDS := full reduced
 lint_f_full := $(RTL_F)
 lint_f_reduced := $(RTL_REDUCED_F)
 
-lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS)) lint-format
 	@echo "lint: passed"
+
+# every RTL file must be as the formatter writes it with the house flags
+lint-format:
+	@bad=0; for f in $$(find rtl -name '*.sv' | sort); do \
+	  $(VERIBLE_FORMAT) --flagfile=rtl/verible.flags --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
+	done; [ $$bad -eq 0 ] && echo "lint-format: every RTL file formatted"
+
+format:
+	for f in $$(find rtl -name '*.sv' | sort); do $(VERIBLE_FORMAT) --flagfile=rtl/verible.flags --inplace $$f; done
 
 lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(lint_f_$*) -f $(MACROS_F)

@@ -101,8 +101,13 @@ module alp_barrier
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_or_check
     a_cluster_or :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live_r && $past(i_thread_enable[t]) |-> ((cluster_or_r & $past(i_mbar[t])) == $past(i_mbar[t])));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) live_r && $past(
+        i_thread_enable[t]
+    ) |-> ((cluster_or_r & $past(
+        i_mbar[t]
+    )) == $past(
+        i_mbar[t]
+    )));
   end
 
 endmodule

@@ -726,8 +726,9 @@ module alp_block_engine
   a_cmd_never_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> o_cmd_ready);
   a_done_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({kind_to_axi, kind_from_axi, kind_remote, kind_bad}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {kind_to_axi, kind_from_axi, kind_remote, kind_bad}
+  ));
   a_done_only_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> cmd_valid);
 
@@ -756,24 +757,39 @@ module alp_block_engine
     && (r_bursts_r <= ar_count_r));
   a_ack_of_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_cmd_ack |-> kind_from_axi && wr_busy_r[i_mrsp.id[$bits(wr_id)-1:0]]);
+    rsp_cmd_ack |-> kind_from_axi && wr_busy_r[i_mrsp.id[$bits(
+      wr_id
+  )-1:0]]);
   a_w_after_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wvalid && !i_wready |=> o_wvalid && $stable(o_wdata) && $stable(o_wlast));
+    o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wlast
+  ));
   a_aw_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_awvalid && !i_awready |=> o_awvalid && $stable(o_awaddr) && $stable(o_awid));
+    o_awvalid && !i_awready |=> o_awvalid && $stable(
+      o_awaddr
+  ) && $stable(
+      o_awid
+  ));
   a_ar_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_arvalid && !i_arready |=> o_arvalid && $stable(o_araddr) && $stable(o_arid));
+    o_arvalid && !i_arready |=> o_arvalid && $stable(
+      o_araddr
+  ) && $stable(
+      o_arid
+  ));
 
   // line writes
   a_tx_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_valid && !i_tx_ready |=> (o_tx_valid && $stable(o_tx_flit)) || tx_abandon_r);
+    o_tx_valid && !i_tx_ready |=> (o_tx_valid && $stable(
+      o_tx_flit
+  )) || tx_abandon_r);
   a_tx_packet_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (tx_flit_r != '0) |-> o_tx_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tx_flit_r != '0) |-> o_tx_valid);
   a_drop_between_packets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_abandon_r |-> (tx_flit_r == '0));
   a_no_busy_slot_idle :

@@ -72,11 +72,14 @@ module alp_fifo #(
     end
   end
 
-  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !o_ready |-> !push);
-  a_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= CNT_W'(DEPTH));
-  a_valid_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_data));
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready |-> !push);
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  a_valid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 
 endmodule

@@ -22,7 +22,7 @@ module alp_ram_sp #(
 
   if (DEPTH * WIDTH <= 4096) begin : g_flops
 
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge i_clk) begin
       if (i_ce) begin

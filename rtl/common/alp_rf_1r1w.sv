@@ -24,7 +24,7 @@ module alp_rf_1r1w #(
 
   if (DEPTH * WIDTH <= 4096) begin : g_flops
 
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge i_clk) begin
       if (i_we) begin

@@ -57,11 +57,11 @@ module alp_rr_arb #(
     end
   end
 
-  a_onehot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_gnt));
-  a_grant_requested: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_gnt & ~i_req) == '0);
-  a_grant_when_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_req != '0) |-> (o_gnt != '0));
+  a_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~i_req) == '0);
+  a_grant_when_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req != '0) |-> (o_gnt != '0));
 
 endmodule

@@ -437,8 +437,7 @@ module alp_ctrl_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     blk_count_r <= BLK_COUNT_W'(BLK_QUEUE_DEPTH));
   a_blk_done_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_block_done |-> (blk_count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block_done |-> (blk_count_r != '0));
   a_tick_period_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tick_period_r != '0);
   a_subst_enabled :

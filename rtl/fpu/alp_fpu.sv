@@ -2,16 +2,16 @@ module alp_fpu
   import alp_pkg::*;
   import alp_fpu_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input  logic  [THREADS_PER_QUAD-1:0] i_req_valid,
-    input  freq_t [THREADS_PER_QUAD-1:0] i_req,
-    output logic  [THREADS_PER_QUAD-1:0] o_req_ready,
+  input  logic  [THREADS_PER_QUAD-1:0] i_req_valid,
+  input  freq_t [THREADS_PER_QUAD-1:0] i_req,
+  output logic  [THREADS_PER_QUAD-1:0] o_req_ready,
 
-    output logic  [THREADS_PER_QUAD-1:0] o_rsp_valid,
-    output frsp_t [THREADS_PER_QUAD-1:0] o_rsp,
-    input  logic  [THREADS_PER_QUAD-1:0] i_rsp_ready
+  output logic  [THREADS_PER_QUAD-1:0] o_rsp_valid,
+  output frsp_t [THREADS_PER_QUAD-1:0] o_rsp,
+  input  logic  [THREADS_PER_QUAD-1:0] i_rsp_ready
 );
 
   localparam int unsigned NT = THREADS_PER_QUAD;
@@ -39,26 +39,26 @@ module alp_fpu
   logic [NT-1:0] hold_issue;
 
   alp_fpu_issue #(
-      .RSP_DEPTH(RSP_DEPTH)
+    .RSP_DEPTH(RSP_DEPTH)
   ) u_issue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req_valid  (i_req_valid),
-      .i_req        (i_req),
-      .o_req_ready  (o_req_ready),
-      .i_rsp_pop    (rsp_pop),
-      .i_hold_issue (hold_issue),
-      .o_pipe_valid (pipe_issue),
-      .o_pipe_thread(pipe_thread),
-      .o_pipe_req   (pipe_req),
-      .o_fdiv_valid (fdiv_issue),
-      .o_fdiv_thread(fdiv_thread),
-      .o_fdiv_req   (fdiv_req),
-      .i_fdiv_ready (fdiv_ready),
-      .o_idiv_valid (idiv_issue),
-      .o_idiv_thread(idiv_thread),
-      .o_idiv_req   (idiv_req),
-      .i_idiv_ready (idiv_ready)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_req_valid  (i_req_valid),
+    .i_req        (i_req),
+    .o_req_ready  (o_req_ready),
+    .i_rsp_pop    (rsp_pop),
+    .i_hold_issue (hold_issue),
+    .o_pipe_valid (pipe_issue),
+    .o_pipe_thread(pipe_thread),
+    .o_pipe_req   (pipe_req),
+    .o_fdiv_valid (fdiv_issue),
+    .o_fdiv_thread(fdiv_thread),
+    .o_fdiv_req   (fdiv_req),
+    .i_fdiv_ready (fdiv_ready),
+    .o_idiv_valid (idiv_issue),
+    .o_idiv_thread(idiv_thread),
+    .o_idiv_req   (idiv_req),
+    .i_idiv_ready (idiv_ready)
   );
 
   // execution units
@@ -76,49 +76,49 @@ module alp_fpu
   logic idiv_taken;
 
   alp_fpu_pipe u_pipe (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(pipe_issue),
-      .i_thread(pipe_thread),
-      .i_req(pipe_req),
-      .o_valid(pipe_done),
-      .o_thread(pipe_done_thread),
-      .o_filled(pipe_filled),
-      .o_rsp(pipe_rsp)
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(pipe_issue),
+    .i_thread(pipe_thread),
+    .i_req(pipe_req),
+    .o_valid(pipe_done),
+    .o_thread(pipe_done_thread),
+    .o_filled(pipe_filled),
+    .o_rsp(pipe_rsp)
   );
 
   alp_fpu_divsqrt u_divsqrt (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(fdiv_issue),
-      .o_ready(fdiv_ready),
-      .i_sqrt (fdiv_req.op == FOP_SQRT),
-      .i_dbl  (fdiv_req.dbl),
-      .i_rm   (fdiv_req.rm),
-      .i_a    (fdiv_req.a),
-      .i_b    (fdiv_req.b),
-      .i_tag  ('{thread: fdiv_thread, rd: fdiv_req.rd, rd_fp: fdiv_req.rd_fp}),
-      .o_valid(fdiv_done),
-      .o_data (fdiv_data),
-      .o_flags(fdiv_flags),
-      .o_tag  (fdiv_tag),
-      .i_taken(fdiv_taken)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(fdiv_issue),
+    .o_ready(fdiv_ready),
+    .i_sqrt (fdiv_req.op == FOP_SQRT),
+    .i_dbl  (fdiv_req.dbl),
+    .i_rm   (fdiv_req.rm),
+    .i_a    (fdiv_req.a),
+    .i_b    (fdiv_req.b),
+    .i_tag  ('{thread: fdiv_thread, rd: fdiv_req.rd, rd_fp: fdiv_req.rd_fp}),
+    .o_valid(fdiv_done),
+    .o_data (fdiv_data),
+    .o_flags(fdiv_flags),
+    .o_tag  (fdiv_tag),
+    .i_taken(fdiv_taken)
   );
 
   alp_fpu_idiv u_idiv (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(idiv_issue),
-      .o_ready(idiv_ready),
-      .i_op   (idiv_req.op),
-      .i_ifmt (idiv_req.ifmt),
-      .i_a    (idiv_req.a),
-      .i_b    (idiv_req.b),
-      .i_tag  ('{thread: idiv_thread, rd: idiv_req.rd, rd_fp: idiv_req.rd_fp}),
-      .o_valid(idiv_done),
-      .o_data (idiv_data),
-      .o_tag  (idiv_tag),
-      .i_taken(idiv_taken)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(idiv_issue),
+    .o_ready(idiv_ready),
+    .i_op   (idiv_req.op),
+    .i_ifmt (idiv_req.ifmt),
+    .i_a    (idiv_req.a),
+    .i_b    (idiv_req.b),
+    .i_tag  ('{thread: idiv_thread, rd: idiv_req.rd, rd_fp: idiv_req.rd_fp}),
+    .o_valid(idiv_done),
+    .o_data (idiv_data),
+    .o_tag  (idiv_tag),
+    .i_taken(idiv_taken)
   );
 
   // result write, pipe first, then the held divide and integer results
@@ -165,18 +165,18 @@ module alp_fpu
     // verilator lint_on UNUSEDSIGNAL
 
     alp_fifo #(
-        .WIDTH(RSP_W),
-        .DEPTH(RSP_DEPTH)
+      .WIDTH(RSP_W),
+      .DEPTH(RSP_DEPTH)
     ) u_buf (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(buf_push[t]),
-        .o_ready(buf_ready[t]),
-        .i_data (buf_data[t]),
-        .o_valid(o_rsp_valid[t]),
-        .i_ready(i_rsp_ready[t]),
-        .o_data (o_rsp[t]),
-        .o_count(count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(buf_push[t]),
+      .o_ready(buf_ready[t]),
+      .i_data (buf_data[t]),
+      .o_valid(o_rsp_valid[t]),
+      .i_ready(i_rsp_ready[t]),
+      .o_data (o_rsp[t]),
+      .o_count(count)
     );
 
     assign rsp_pop[t] = o_rsp_valid[t] && i_rsp_ready[t];

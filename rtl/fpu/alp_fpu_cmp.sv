@@ -2,13 +2,13 @@ module alp_fpu_cmp
   import alp_pkg::*;
   import alp_fpu_pkg::*;
 (
-    input fop_e        i_op,
-    input logic        i_dbl,
-    input logic [63:0] i_a,
-    input logic [63:0] i_b,
+  input fop_e        i_op,
+  input logic        i_dbl,
+  input logic [63:0] i_a,
+  input logic [63:0] i_b,
 
-    output logic [       63:0] o_data,
-    output logic [FLAGS_W-1:0] o_flags
+  output logic [       63:0] o_data,
+  output logic [FLAGS_W-1:0] o_flags
 );
 
   // compares read the raw encodings and take only sign and class from the unpacked form

@@ -2,23 +2,23 @@ module alp_fpu_divsqrt
   import alp_pkg::*;
   import alp_fpu_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input  logic         i_valid,
-    output logic         o_ready,
-    input  logic         i_sqrt,
-    input  logic         i_dbl,
-    input  logic  [ 2:0] i_rm,
-    input  logic  [63:0] i_a,
-    input  logic  [63:0] i_b,
-    input  ftag_t        i_tag,
+  input  logic         i_valid,
+  output logic         o_ready,
+  input  logic         i_sqrt,
+  input  logic         i_dbl,
+  input  logic  [ 2:0] i_rm,
+  input  logic  [63:0] i_a,
+  input  logic  [63:0] i_b,
+  input  ftag_t        i_tag,
 
-    output logic                o_valid,
-    output logic  [       63:0] o_data,
-    output logic  [FLAGS_W-1:0] o_flags,
-    output ftag_t               o_tag,
-    input  logic                i_taken
+  output logic                o_valid,
+  output logic  [       63:0] o_data,
+  output logic  [FLAGS_W-1:0] o_flags,
+  output ftag_t               o_tag,
+  input  logic                i_taken
 );
 
   localparam int unsigned REM_W = 60;
@@ -174,14 +174,14 @@ module alp_fpu_divsqrt
   logic [FLAGS_W-1:0] round_flags;
 
   alp_fpu_round u_round (
-      .i_sign  (sign_r),
-      .i_dbl   (dbl_r),
-      .i_rm    (rm_r),
-      .i_exp   (exp_r),
-      .i_sig   (sig_r),
-      .i_sticky(sticky_r),
-      .o_data  (round_data),
-      .o_flags (round_flags)
+    .i_sign  (sign_r),
+    .i_dbl   (dbl_r),
+    .i_rm    (rm_r),
+    .i_exp   (exp_r),
+    .i_sig   (sig_r),
+    .i_sticky(sticky_r),
+    .o_data  (round_data),
+    .o_flags (round_flags)
   );
 
   always_comb begin

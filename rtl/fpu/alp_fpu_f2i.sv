@@ -2,17 +2,17 @@ module alp_fpu_f2i
   import alp_pkg::*;
   import alp_fpu_pkg::*;
 (
-    input logic i_clk,
+  input logic i_clk,
 
-    // zero is covered by the significand, and quiet and signaling NaNs convert alike
-    // verilator lint_off UNUSEDSIGNAL
-    input fp_t         i_src,
-    // verilator lint_on UNUSEDSIGNAL
-    input ifmt_e       i_ifmt,
-    input logic  [2:0] i_rm,
+  // zero is covered by the significand, and quiet and signaling NaNs convert alike
+  // verilator lint_off UNUSEDSIGNAL
+  input fp_t         i_src,
+  // verilator lint_on UNUSEDSIGNAL
+  input ifmt_e       i_ifmt,
+  input logic  [2:0] i_rm,
 
-    output logic [       63:0] o_data,
-    output logic [FLAGS_W-1:0] o_flags
+  output logic [       63:0] o_data,
+  output logic [FLAGS_W-1:0] o_flags
 );
 
   // shift stage

@@ -2,21 +2,21 @@ module alp_fpu_idiv
   import alp_pkg::*;
   import alp_fpu_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input  logic         i_valid,
-    output logic         o_ready,
-    input  fop_e         i_op,
-    input  ifmt_e        i_ifmt,
-    input  logic  [63:0] i_a,
-    input  logic  [63:0] i_b,
-    input  ftag_t        i_tag,
+  input  logic         i_valid,
+  output logic         o_ready,
+  input  fop_e         i_op,
+  input  ifmt_e        i_ifmt,
+  input  logic  [63:0] i_a,
+  input  logic  [63:0] i_b,
+  input  ftag_t        i_tag,
 
-    output logic         o_valid,
-    output logic  [63:0] o_data,
-    output ftag_t        o_tag,
-    input  logic         i_taken
+  output logic         o_valid,
+  output logic  [63:0] o_data,
+  output ftag_t        o_tag,
+  input  logic         i_taken
 );
 
   typedef enum logic [2:0] {

@@ -2,32 +2,32 @@ module alp_fpu_issue
   import alp_pkg::*;
   import alp_fpu_pkg::*;
 #(
-    parameter  int unsigned RSP_DEPTH = 8,
-    localparam int unsigned CREDIT_W  = $clog2(RSP_DEPTH + 1)
+  parameter  int unsigned RSP_DEPTH = 8,
+  localparam int unsigned CREDIT_W  = $clog2(RSP_DEPTH + 1)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input  logic  [THREADS_PER_QUAD-1:0] i_req_valid,
-    input  freq_t [THREADS_PER_QUAD-1:0] i_req,
-    output logic  [THREADS_PER_QUAD-1:0] o_req_ready,
+  input  logic  [THREADS_PER_QUAD-1:0] i_req_valid,
+  input  freq_t [THREADS_PER_QUAD-1:0] i_req,
+  output logic  [THREADS_PER_QUAD-1:0] o_req_ready,
 
-    input logic [THREADS_PER_QUAD-1:0] i_rsp_pop,
-    input logic [THREADS_PER_QUAD-1:0] i_hold_issue,
+  input logic [THREADS_PER_QUAD-1:0] i_rsp_pop,
+  input logic [THREADS_PER_QUAD-1:0] i_hold_issue,
 
-    output logic                 o_pipe_valid,
-    output logic  [THREAD_W-1:0] o_pipe_thread,
-    output freq_t                o_pipe_req,
+  output logic                 o_pipe_valid,
+  output logic  [THREAD_W-1:0] o_pipe_thread,
+  output freq_t                o_pipe_req,
 
-    output logic                 o_fdiv_valid,
-    output logic  [THREAD_W-1:0] o_fdiv_thread,
-    output freq_t                o_fdiv_req,
-    input  logic                 i_fdiv_ready,
+  output logic                 o_fdiv_valid,
+  output logic  [THREAD_W-1:0] o_fdiv_thread,
+  output freq_t                o_fdiv_req,
+  input  logic                 i_fdiv_ready,
 
-    output logic                 o_idiv_valid,
-    output logic  [THREAD_W-1:0] o_idiv_thread,
-    output freq_t                o_idiv_req,
-    input  logic                 i_idiv_ready
+  output logic                 o_idiv_valid,
+  output logic  [THREAD_W-1:0] o_idiv_thread,
+  output freq_t                o_idiv_req,
+  input  logic                 i_idiv_ready
 );
 
   localparam int unsigned NT = THREADS_PER_QUAD;
@@ -81,39 +81,39 @@ module alp_fpu_issue
   assign pipe_req = pipe_raw & ~pipe_mask;
 
   alp_rr_arb #(
-      .N(NT)
+    .N(NT)
   ) u_pipe_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (pipe_req),
-      .i_advance(1'b1),
-      .o_gnt    (pipe_gnt),
-      .o_gnt_idx(o_pipe_thread),
-      .o_valid  (o_pipe_valid)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    (pipe_req),
+    .i_advance(1'b1),
+    .o_gnt    (pipe_gnt),
+    .o_gnt_idx(o_pipe_thread),
+    .o_valid  (o_pipe_valid)
   );
 
   alp_rr_arb #(
-      .N(NT)
+    .N(NT)
   ) u_fdiv_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (fdiv_req),
-      .i_advance(i_fdiv_ready),
-      .o_gnt    (fdiv_gnt),
-      .o_gnt_idx(o_fdiv_thread),
-      .o_valid  (fdiv_any)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    (fdiv_req),
+    .i_advance(i_fdiv_ready),
+    .o_gnt    (fdiv_gnt),
+    .o_gnt_idx(o_fdiv_thread),
+    .o_valid  (fdiv_any)
   );
 
   alp_rr_arb #(
-      .N(NT)
+    .N(NT)
   ) u_idiv_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (idiv_req),
-      .i_advance(i_idiv_ready),
-      .o_gnt    (idiv_gnt),
-      .o_gnt_idx(o_idiv_thread),
-      .o_valid  (idiv_any)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    (idiv_req),
+    .i_advance(i_idiv_ready),
+    .o_gnt    (idiv_gnt),
+    .o_gnt_idx(o_idiv_thread),
+    .o_valid  (idiv_any)
   );
 
   assign o_pipe_req   = slot_r[o_pipe_thread];

@@ -1,16 +1,16 @@
 module alp_fpu_mul
   import alp_fpu_pkg::*;
 #(
-    parameter int unsigned WIDTH = 163
+  parameter int unsigned WIDTH = 163
 ) (
-    input logic i_clk,
+  input logic i_clk,
 
-    input logic [MANT_W-1:0] i_x,
-    input logic [MANT_W-1:0] i_y,
+  input logic [MANT_W-1:0] i_x,
+  input logic [MANT_W-1:0] i_y,
 
-    input  logic [WIDTH-1:0] i_addend,
-    output logic [WIDTH-1:0] o_sum,
-    output logic [WIDTH-1:0] o_carry
+  input  logic [WIDTH-1:0] i_addend,
+  output logic [WIDTH-1:0] o_sum,
+  output logic [WIDTH-1:0] o_carry
 );
 
   localparam int unsigned DIGIT_W = 16;

@@ -2,17 +2,17 @@ module alp_fpu_pipe
   import alp_pkg::*;
   import alp_fpu_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input logic                 i_valid,
-    input logic  [THREAD_W-1:0] i_thread,
-    input freq_t                i_req,
+  input logic                 i_valid,
+  input logic  [THREAD_W-1:0] i_thread,
+  input freq_t                i_req,
 
-    output logic                         o_valid,
-    output logic  [        THREAD_W-1:0] o_thread,
-    output logic  [THREADS_PER_QUAD-1:0] o_filled,
-    output frsp_t                        o_rsp
+  output logic                         o_valid,
+  output logic  [        THREAD_W-1:0] o_thread,
+  output logic  [THREADS_PER_QUAD-1:0] o_filled,
+  output frsp_t                        o_rsp
 );
 
   // sum field: the addend enters at bits 160:108 before alignment, the product at 105:0
@@ -90,12 +90,12 @@ module alp_fpu_pipe
   assign fc = unpack(i_req.c, i_req.dbl);
 
   alp_fpu_cmp u_cmp (
-      .i_op   (op),
-      .i_dbl  (i_req.dbl),
-      .i_a    (i_req.a),
-      .i_b    (i_req.b),
-      .o_data (cmp_data),
-      .o_flags(cmp_flags)
+    .i_op   (op),
+    .i_dbl  (i_req.dbl),
+    .i_a    (i_req.a),
+    .i_b    (i_req.b),
+    .o_data (cmp_data),
+    .o_flags(cmp_flags)
   );
 
   always_comb begin
@@ -273,23 +273,23 @@ module alp_fpu_pipe
   end
 
   alp_fpu_mul #(
-      .WIDTH(ADD_W)
+    .WIDTH(ADD_W)
   ) u_mul (
-      .i_clk   (i_clk),
-      .i_x     (mul_x),
-      .i_y     (mul_y),
-      .i_addend(mul_addend),
-      .o_sum   (mul_sum),
-      .o_carry (mul_carry)
+    .i_clk   (i_clk),
+    .i_x     (mul_x),
+    .i_y     (mul_y),
+    .i_addend(mul_addend),
+    .o_sum   (mul_sum),
+    .o_carry (mul_carry)
   );
 
   alp_fpu_f2i u_f2i (
-      .i_clk  (i_clk),
-      .i_src  (x_1_r),
-      .i_ifmt (ifmt_1_r),
-      .i_rm   (ctl_1_r.rm),
-      .o_data (f2i_data),
-      .o_flags(f2i_flags)
+    .i_clk  (i_clk),
+    .i_src  (x_1_r),
+    .i_ifmt (ifmt_1_r),
+    .i_rm   (ctl_1_r.rm),
+    .o_data (f2i_data),
+    .o_flags(f2i_flags)
   );
 
   logic valid_2_r;
@@ -515,14 +515,14 @@ module alp_fpu_pipe
   logic [FLAGS_W-1:0] round_flags;
 
   alp_fpu_round u_round (
-      .i_sign  (sign_6_r),
-      .i_dbl   (ctl_6_r.dbl),
-      .i_rm    (ctl_6_r.rm),
-      .i_exp   (exp_6_r),
-      .i_sig   (sig_6_r),
-      .i_sticky(sticky_6_r),
-      .o_data  (round_data),
-      .o_flags (round_flags)
+    .i_sign  (sign_6_r),
+    .i_dbl   (ctl_6_r.dbl),
+    .i_rm    (ctl_6_r.rm),
+    .i_exp   (exp_6_r),
+    .i_sig   (sig_6_r),
+    .i_sticky(sticky_6_r),
+    .o_data  (round_data),
+    .o_flags (round_flags)
   );
 
   assign o_valid = valid_6_r;

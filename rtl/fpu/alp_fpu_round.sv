@@ -1,15 +1,15 @@
 module alp_fpu_round
   import alp_fpu_pkg::*;
 (
-    input logic             i_sign,
-    input logic             i_dbl,
-    input logic [      2:0] i_rm,
-    input exp_t             i_exp,
-    input logic [SIG_W-1:0] i_sig,
-    input logic             i_sticky,
+  input logic             i_sign,
+  input logic             i_dbl,
+  input logic [      2:0] i_rm,
+  input exp_t             i_exp,
+  input logic [SIG_W-1:0] i_sig,
+  input logic             i_sticky,
 
-    output logic [       63:0] o_data,
-    output logic [FLAGS_W-1:0] o_flags
+  output logic [       63:0] o_data,
+  output logic [FLAGS_W-1:0] o_flags
 );
 
   // i_sig holds the significand with its leading bit at SIG_W-1 and i_exp is the biased

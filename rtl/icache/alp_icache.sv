@@ -464,8 +464,7 @@ module alp_icache
   end
 
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    queue_push |-> 32'(queue_count) < PORTS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> 32'(queue_count) < PORTS);
   a_head_gets_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     f1_valid_r && f1_head && miss && !lookup_match |-> alloc);

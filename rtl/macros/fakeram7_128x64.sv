@@ -8,13 +8,15 @@ module fakeram7_128x64 (
   output logic [63:0]  rd_out
 );
 
-  logic [63:0] mem [128];
+  logic [63:0] mem[128];
 
 `ifndef SYNTHESIS
   // power-up contents are random, as in silicon
   initial begin
     for (int i = 0; i < 128; i++) begin
-      mem[i] = 64'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      mem[i] = 64'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
     end
   end
 `endif

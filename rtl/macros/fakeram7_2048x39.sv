@@ -8,13 +8,15 @@ module fakeram7_2048x39 (
   output logic [38:0]  rd_out
 );
 
-  logic [38:0] mem [2048];
+  logic [38:0] mem[2048];
 
 `ifndef SYNTHESIS
   // power-up contents are random, as in silicon
   initial begin
     for (int i = 0; i < 2048; i++) begin
-      mem[i] = 39'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      mem[i] = 39'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
     end
   end
 `endif

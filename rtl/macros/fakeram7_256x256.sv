@@ -8,13 +8,15 @@ module fakeram7_256x256 (
   output logic [255:0]  rd_out
 );
 
-  logic [255:0] mem [256];
+  logic [255:0] mem[256];
 
 `ifndef SYNTHESIS
   // power-up contents are random, as in silicon
   initial begin
     for (int i = 0; i < 256; i++) begin
-      mem[i] = 256'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      mem[i] = 256'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
     end
   end
 `endif

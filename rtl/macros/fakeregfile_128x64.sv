@@ -11,13 +11,15 @@ module fakeregfile_128x64 (
   input  logic [63:0]  wmask_in
 );
 
-  logic [63:0] mem [128];
+  logic [63:0] mem[128];
 
 `ifndef SYNTHESIS
   // power-up contents are random, as in silicon
   initial begin
     for (int i = 0; i < 128; i++) begin
-      mem[i] = 64'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      mem[i] = 64'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
     end
   end
 `endif

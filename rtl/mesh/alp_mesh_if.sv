@@ -112,13 +112,7 @@ module alp_mesh_if
     p.wdata = r.wdata;
     p.head.ret_par = pkt_ret_parity(p.head);
     p.head.hdr_par = pkt_hdr_parity(p);
-    return '{
-        head: 1'b1,
-        tail: 1'b1,
-        vc: VC_REQ0 | VC_W'(r.src.id[0]),
-        poison: '0,
-        data: p
-    };
+    return '{head: 1'b1, tail: 1'b1, vc: VC_REQ0 | VC_W'(r.src.id[0]), poison: '0, data: p};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -138,13 +132,7 @@ module alp_mesh_if
     p.data = r.data;
     p.head.ret_par = pkt_ret_parity(p.head);
     p.head.hdr_par = pkt_hdr_parity(p);
-    return '{
-        head: 1'b1,
-        tail: 1'b1,
-        vc: VC_RSP0 | VC_W'(r.dst.id[0]),
-        poison: '0,
-        data: p
-    };
+    return '{head: 1'b1, tail: 1'b1, vc: VC_RSP0 | VC_W'(r.dst.id[0]), poison: '0, data: p};
   endfunction
 
   // the engine leaves src and both parities of its line head to the interface

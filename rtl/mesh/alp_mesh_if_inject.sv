@@ -98,8 +98,7 @@ module alp_mesh_if_inject
   a_send_with_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send |-> credit_r[pick.vc] != '0);
   a_line_vc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gnt[LINE_SOURCE] |-> pick.vc == VC_REQ0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt[LINE_SOURCE] |-> pick.vc == VC_REQ0);
   a_line_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     line_open_r && send && (pick.vc == VC_REQ0) |-> gnt[LINE_SOURCE] && !pick.head);

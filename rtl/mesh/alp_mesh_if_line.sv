@@ -179,7 +179,9 @@ module alp_mesh_if_line
     i_store && (fill_r == '0) |-> o_free && i_flit.head);
   a_rx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_be_rx_valid && !i_be_rx_ready |=> o_be_rx_valid && $stable(o_be_rx_flit));
+    o_be_rx_valid && !i_be_rx_ready |=> o_be_rx_valid && $stable(
+      o_be_rx_flit
+  ));
   a_done_after_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_be_rx_done_valid |-> done_count < info_count);

@@ -113,13 +113,15 @@ module alp_mesh_if_rx_req
     r.err = 1'b1;
     r.head.ret_par = pkt_ret_parity(r.head);
     r.head.hdr_par = pkt_hdr_parity(r);
-    return '{
+    return
+    '{
         head: 1'b1,
         tail: 1'b1,
         vc: line ? VC_RSP0 : (VC_RSP0 | VC_W'(h.id[0])),
         poison: '0,
         data: r
-    };
+    }
+    ;
   endfunction
 
   function automatic creq_t ingress_req(pkt_req_t p);
@@ -368,8 +370,11 @@ module alp_mesh_if_rx_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ing_push |-> table_room);
   a_min_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_min_req_valid && !i_min_req_ready |=> o_min_req_valid && $stable(o_min_req) &&
-      $stable(o_min_req_tgt));
+    o_min_req_valid && !i_min_req_ready |=> o_min_req_valid && $stable(
+      o_min_req
+  ) && $stable(
+      o_min_req_tgt
+  ));
   a_min_req_mesh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_min_req_valid |-> o_min_req.src.mesh && (o_min_req.space == SPACE_MEM));

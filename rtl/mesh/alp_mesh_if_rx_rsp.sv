@@ -148,7 +148,9 @@ module alp_mesh_if_rx_rsp
 
   a_meg_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_meg_rsp_valid && !i_meg_rsp_ready |=> o_meg_rsp_valid && $stable(o_meg_rsp));
+    o_meg_rsp_valid && !i_meg_rsp_ready |=> o_meg_rsp_valid && $stable(
+      o_meg_rsp
+  ));
   a_meg_rsp_local :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_meg_rsp_valid |-> !o_meg_rsp.dst.mesh && (o_meg_rsp.dst.cluster == '0));

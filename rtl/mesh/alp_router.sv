@@ -183,9 +183,11 @@ module alp_router
     );
   end
 
-  a_links_down_waking: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_links_down_waking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !awake |-> (o_link_up == '0) && (o_link_valid == '0));
-  a_idle_in_reset: assert property (@(posedge i_clk)
+  a_idle_in_reset :
+  assert property (@(posedge i_clk)
     !i_rst_n |-> (o_link_valid == '0) && (o_link_credit == '0) && (o_link_up == '0)
       && !o_ej_valid && (o_inj_credit == '0));
 

@@ -144,11 +144,12 @@ module alp_router_alloc
   // XY legality: a packet from north or south never turns east or west
   for (genvar i = 0; i < NUM_DIRS; i++) begin : g_check
     if (i == DIR_N || i == DIR_S) begin : g_column
-      a_xy_turn: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_xy_turn :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         win[i] |-> (in_target[i] != PORT_W'(DIR_E)) && (in_target[i] != PORT_W'(DIR_W)));
     end
-    a_no_uturn: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      win[i] |-> in_target[i] != PORT_W'(i));
+    a_no_uturn :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) win[i] |-> in_target[i] != PORT_W'(i));
   end
 
   for (genvar i = 0; i < PORTS; i++) begin : g_check_in
@@ -160,9 +161,10 @@ module alp_router_alloc
       end
     end
 
-    a_one_output: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(granted_by));
-    a_target_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_one_output :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(granted_by));
+    a_target_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_req[i] |-> in_target[i] < PORT_W'(PORTS));
   end
 

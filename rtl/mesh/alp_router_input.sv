@@ -167,23 +167,25 @@ module alp_router_input
   assign o_credit = credit_r & {NUM_VCS{up_r && i_rst_n}};
   assign o_up = up_r && i_rst_n;
 
-  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> fifo_ready[i_flit.vc]);
+  a_no_overflow:
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> fifo_ready[i_flit.vc]);
   // a flit that arrives while link-up is low was sent before the sender saw the fall, or
   // before it saw this router's reset, and is dropped
   if (LINK) begin : g_cover
-    c_late_flit_dropped: cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !up_r);
+    c_late_flit_dropped :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !up_r);
   end
-  a_pop_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_vc_pop & ~o_vc_valid) == '0);
-  a_pop_one: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(i_vc_pop));
-  a_head_on_closed: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_vc_pop & ~o_vc_valid) == '0);
+  a_pop_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_vc_pop));
+  a_head_on_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && i_flit.head |-> !open_r[i_flit.vc]);
-  a_body_on_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_body_on_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && !i_flit.head |-> open_r[i_flit.vc]);
-  a_err_tail_silent: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (err_pending_r != '0) |-> !i_valid);
+  a_err_tail_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_pending_r != '0) |-> !i_valid);
 
 endmodule

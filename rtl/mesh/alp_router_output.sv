@@ -104,23 +104,26 @@ module alp_router_output
   assign o_drop = drop_r;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_check
-    a_credit_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      credit_r[v] <= CNT_W'(DEPTH));
-    a_credit_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_credit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r[v] <= CNT_W'(DEPTH));
+    a_credit_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_link_up && i_link_up_r && i_credit[v] |-> (credit_r[v] < CNT_W'(DEPTH)) || send_vc[v]);
-    a_send_credit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      send_vc[v] |-> credit_r[v] != '0);
-    a_head_free: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_send_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) send_vc[v] |-> credit_r[v] != '0);
+    a_head_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_vc[v] && i_flit.head |-> !busy_r[v]);
-    a_body_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_body_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant_vc[v] && !i_flit.head |-> busy_r[v]);
-    a_drop_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drop_r[v] |-> busy_r[v]);
-    a_down_no_credit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_link_up_r |-> credit_r[v] == '0);
+    a_drop_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_r[v] |-> busy_r[v]);
+    a_down_no_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_link_up_r |-> credit_r[v] == '0);
   end
 
-  a_idle_in_reset: assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_valid);
+  a_idle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_valid);
 
 endmodule

@@ -1,7 +1,7 @@
 // both builds declare one package name, so the file name differs from it by design
 // verilator lint_off DECLFILENAME
 package alp_cfg_pkg;
-// verilator lint_on DECLFILENAME
+  // verilator lint_on DECLFILENAME
 
   localparam int unsigned NUM_QUADS = 8;
   localparam int unsigned NUM_SLICES = 8;

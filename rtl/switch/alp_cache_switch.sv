@@ -462,8 +462,7 @@ module alp_cache_switch
     a_owed_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[s] <= OWED_W'(OWED));
     a_owed_answered :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      src_sent[s] |-> owed_r[s] != '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) src_sent[s] |-> owed_r[s] != '0);
     a_own_not_switched :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) src_send[s][s] == 1'b0);
   end

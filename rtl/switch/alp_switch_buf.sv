@@ -52,7 +52,8 @@ module alp_switch_buf #(
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
   a_head_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_pop |=> o_valid && $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_pop |=> o_valid && $stable(
+      o_data
+  ));
 
 endmodule

@@ -2,62 +2,62 @@ module alp_thread
   import alp_pkg::*;
   import alp_thread_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // identity and cluster configuration (static while the thread runs)
-    input logic      [CLUSTER_W-1:0] i_cluster_id,
-    input tid_t                      i_thread_id,
-    input mem_size_t                 i_mem_size,
-    input subst_t                    i_slice_subst,
+  // identity and cluster configuration (static while the thread runs)
+  input logic      [CLUSTER_W-1:0] i_cluster_id,
+  input tid_t                      i_thread_id,
+  input mem_size_t                 i_mem_size,
+  input subst_t                    i_slice_subst,
 
-    // run control from the control block
-    input  logic              i_start,
-    input  logic              i_stop,
-    input  logic [      31:0] i_boot_pc,
-    output logic              o_running,
-    output logic              o_stopped,
-    input  logic              i_msip,
-    input  logic              i_tick,
-    input  logic              i_mbar_preset_valid,
-    input  logic [MBAR_W-1:0] i_mbar_preset,
+  // run control from the control block
+  input  logic              i_start,
+  input  logic              i_stop,
+  input  logic [      31:0] i_boot_pc,
+  output logic              o_running,
+  output logic              o_stopped,
+  input  logic              i_msip,
+  input  logic              i_tick,
+  input  logic              i_mbar_preset_valid,
+  input  logic [MBAR_W-1:0] i_mbar_preset,
 
-    // instruction fetch from the pair's I-cache
-    output logic               o_fetch_valid,
-    output row_t               o_fetch_addr,
-    input  logic               i_fetch_ready,
-    input  logic               i_fetch_rsp_valid,
-    input  logic [FETCH_W-1:0] i_fetch_rsp_data,
-    input  logic               i_fetch_rsp_err,
-    output logic               o_icache_inval,
+  // instruction fetch from the pair's I-cache
+  output logic               o_fetch_valid,
+  output row_t               o_fetch_addr,
+  input  logic               i_fetch_ready,
+  input  logic               i_fetch_rsp_valid,
+  input  logic [FETCH_W-1:0] i_fetch_rsp_data,
+  input  logic               i_fetch_rsp_err,
+  output logic               o_icache_inval,
 
-    // memory requests to the cache switch
-    output logic  o_req_valid,
-    output creq_t o_req,
-    output tgt_t  o_req_tgt,
-    input  logic  i_req_ready,
-    output logic  o_req_kill,
+  // memory requests to the cache switch
+  output logic  o_req_valid,
+  output creq_t o_req,
+  output tgt_t  o_req_tgt,
+  input  logic  i_req_ready,
+  output logic  o_req_kill,
 
-    // responses: own slice direct, and through the switch
-    input logic  i_lrsp_valid,
-    input crsp_t i_lrsp,
-    input logic  i_rsp_valid,
-    input crsp_t i_rsp,
+  // responses: own slice direct, and through the switch
+  input logic  i_lrsp_valid,
+  input crsp_t i_lrsp,
+  input logic  i_rsp_valid,
+  input crsp_t i_rsp,
 
-    // quad FPU
-    output logic  o_fpu_req_valid,
-    output freq_t o_fpu_req,
-    input  logic  i_fpu_req_ready,
-    input  logic  i_fpu_rsp_valid,
-    input  frsp_t i_fpu_rsp,
-    output logic  o_fpu_rsp_ready,
+  // quad FPU
+  output logic  o_fpu_req_valid,
+  output freq_t o_fpu_req,
+  input  logic  i_fpu_req_ready,
+  input  logic  i_fpu_rsp_valid,
+  input  frsp_t i_fpu_rsp,
+  output logic  o_fpu_rsp_ready,
 
-    // barrier
-    output logic [MBAR_W-1:0] o_mbar,
-    input  logic [MBAR_W-1:0] i_mbar_view,
+  // barrier
+  output logic [MBAR_W-1:0] o_mbar,
+  input  logic [MBAR_W-1:0] i_mbar_view,
 
-    // a response dropped because its slot, generation or epoch is stale
-    output logic o_rsp_stale
+  // a response dropped because its slot, generation or epoch is stale
+  output logic o_rsp_stale
 );
 
   localparam int unsigned OPNDS = 3;
@@ -403,29 +403,29 @@ module alp_thread
                        || jalr_redirect_r;
 
   alp_thread_fetch u_fetch (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_enable         (run_r == RUN_ACTIVE),
-      .i_redirect       (fetch_redirect),
-      .i_backward       (fetch_backward),
-      .i_redirect_pc    (fetch_redirect_pc),
-      .i_flush          (fetch_flush),
-      .i_transfer       (fetch_transfer),
-      .i_take           (fetch_take),
-      .i_mem_size       (mem_size_r),
-      .i_priv_m         (priv_m),
-      .i_pmp_cfg        (pmp_cfg),
-      .i_pmp_addr       (pmp_addr),
-      .o_valid          (if_valid),
-      .o_pc             (if_pc),
-      .o_insn           (if_insn),
-      .o_fault          (if_fault),
-      .o_fetch_valid    (o_fetch_valid),
-      .o_fetch_addr     (o_fetch_addr),
-      .i_fetch_ready    (i_fetch_ready),
-      .i_fetch_rsp_valid(i_fetch_rsp_valid),
-      .i_fetch_rsp_data (i_fetch_rsp_data),
-      .i_fetch_rsp_err  (i_fetch_rsp_err)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_enable         (run_r == RUN_ACTIVE),
+    .i_redirect       (fetch_redirect),
+    .i_backward       (fetch_backward),
+    .i_redirect_pc    (fetch_redirect_pc),
+    .i_flush          (fetch_flush),
+    .i_transfer       (fetch_transfer),
+    .i_take           (fetch_take),
+    .i_mem_size       (mem_size_r),
+    .i_priv_m         (priv_m),
+    .i_pmp_cfg        (pmp_cfg),
+    .i_pmp_addr       (pmp_addr),
+    .o_valid          (if_valid),
+    .o_pc             (if_pc),
+    .o_insn           (if_insn),
+    .o_fault          (if_fault),
+    .o_fetch_valid    (o_fetch_valid),
+    .o_fetch_addr     (o_fetch_addr),
+    .i_fetch_ready    (i_fetch_ready),
+    .i_fetch_rsp_valid(i_fetch_rsp_valid),
+    .i_fetch_rsp_data (i_fetch_rsp_data),
+    .i_fetch_rsp_err  (i_fetch_rsp_err)
   );
 
   always_ff @(posedge i_clk) begin
@@ -467,8 +467,8 @@ module alp_thread
   end
 
   alp_thread_decode u_decode (
-      .i_insn(id_insn_r),
-      .o_dec (id_dec_raw)
+    .i_insn(id_insn_r),
+    .o_dec (id_dec_raw)
   );
 
   // a fetch fault carries no instruction
@@ -492,33 +492,33 @@ module alp_thread
   assign fp_raddr = id_src;
 
   alp_thread_regfile #(
-      .ZERO_REG  (1'b1),
-      .READ_PORTS(2)
+    .ZERO_REG  (1'b1),
+    .READ_PORTS(2)
   ) u_int_regs (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_raddr  (int_raddr),
-      .o_rdata  (int_rdata),
-      .o_rpoison(int_rpoison),
-      .i_we     (int_we),
-      .i_waddr  (rf_waddr),
-      .i_wdata  (rf_wdata),
-      .i_wpoison(rf_wpoison)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_raddr  (int_raddr),
+    .o_rdata  (int_rdata),
+    .o_rpoison(int_rpoison),
+    .i_we     (int_we),
+    .i_waddr  (rf_waddr),
+    .i_wdata  (rf_wdata),
+    .i_wpoison(rf_wpoison)
   );
 
   alp_thread_regfile #(
-      .ZERO_REG  (1'b0),
-      .READ_PORTS(3)
+    .ZERO_REG  (1'b0),
+    .READ_PORTS(3)
   ) u_fp_regs (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_raddr  (fp_raddr),
-      .o_rdata  (fp_rdata),
-      .o_rpoison(fp_rpoison),
-      .i_we     (fp_we),
-      .i_waddr  (rf_waddr),
-      .i_wdata  (rf_wdata),
-      .i_wpoison(rf_wpoison)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_raddr  (fp_raddr),
+    .o_rdata  (fp_rdata),
+    .o_rpoison(fp_rpoison),
+    .i_we     (fp_we),
+    .i_waddr  (rf_waddr),
+    .i_wdata  (rf_wdata),
+    .i_wpoison(rf_wpoison)
   );
 
   always_comb begin
@@ -534,21 +534,21 @@ module alp_thread
   assign sb_query_fp  = {id_dec.rd_fp, id_src_fp};
 
   alp_thread_scoreboard #(
-      .QUERIES(4)
+    .QUERIES(4)
   ) u_scoreboard (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_set      (wb_valid_r && !wb_trap && wb_late_r && wb_rd_wr_r),
-      .i_set_rd   (wb_rd_r),
-      .i_set_fp   (wb_rd_fp_r),
-      .i_set_src  (wb_late_src_r),
-      .i_clear    (port1_we),
-      .i_clear_rd (late_wb_rd),
-      .i_clear_fp (late_wb_fp),
-      .i_query_reg(sb_query_reg),
-      .i_query_fp (sb_query_fp),
-      .o_pending  (sb_pending),
-      .o_src      (sb_src)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_set      (wb_valid_r && !wb_trap && wb_late_r && wb_rd_wr_r),
+    .i_set_rd   (wb_rd_r),
+    .i_set_fp   (wb_rd_fp_r),
+    .i_set_src  (wb_late_src_r),
+    .i_clear    (port1_we),
+    .i_clear_rd (late_wb_rd),
+    .i_clear_fp (late_wb_fp),
+    .i_query_reg(sb_query_reg),
+    .i_query_fp (sb_query_fp),
+    .o_pending  (sb_pending),
+    .o_src      (sb_src)
   );
 
   // Hazards: results still to come stall, results in flight are forwarded. Everything here
@@ -738,28 +738,28 @@ module alp_thread
   end
 
   alp_thread_exec u_exec (
-      .i_dec      (ex_dec_r),
-      .i_pc       (ex_pc_r),
-      .i_pc_target(ex_pc_target_r),
-      .i_rs1      (ex_opnd[0]),
-      .i_rs2      (ex_opnd[1]),
-      .o_result   (ex_result),
-      .o_addr     (ex_addr),
-      .o_hash     (ex_hash),
-      .o_taken    (ex_taken),
-      .o_target   (ex_target)
+    .i_dec      (ex_dec_r),
+    .i_pc       (ex_pc_r),
+    .i_pc_target(ex_pc_target_r),
+    .i_rs1      (ex_opnd[0]),
+    .i_rs2      (ex_opnd[1]),
+    .o_result   (ex_result),
+    .o_addr     (ex_addr),
+    .o_hash     (ex_hash),
+    .o_taken    (ex_taken),
+    .o_target   (ex_target)
   );
 
   alp_thread_mul u_mul (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_hold  (ex_valid_r && mem_hold),
-      .i_valid (ex_valid_r && (ex_dec_r.unit == UNIT_MUL)),
-      .i_funct3(ex_dec_r.funct3),
-      .i_word  (ex_dec_r.word),
-      .i_a     (ex_opnd[0]),
-      .i_b     (ex_opnd[1]),
-      .o_result(mul_result)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_hold  (ex_valid_r && mem_hold),
+    .i_valid (ex_valid_r && (ex_dec_r.unit == UNIT_MUL)),
+    .i_funct3(ex_dec_r.funct3),
+    .i_word  (ex_dec_r.word),
+    .i_a     (ex_opnd[0]),
+    .i_b     (ex_opnd[1]),
+    .o_result(mul_result)
   );
 
   // poisoned sources fault, except the data of a full store and a swap through mscratch
@@ -932,53 +932,53 @@ module alp_thread
   assign mem_go   = mem_live && mem_is_mem && !mem_exc && !mem_irq && !lsu_stall;
 
   alp_thread_lsu u_lsu (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cluster_id  (cluster_id_r),
-      .i_thread_id   (thread_id_r),
-      .i_mem_size    (mem_size_r),
-      .i_slice_subst (slice_subst_r),
-      .i_clear       (start),
-      .i_priv_m      (ld_priv_m),
-      .i_pmp_cfg     (pmp_cfg),
-      .i_pmp_addr    (pmp_addr),
-      .i_op          (mem_mop),
-      .i_amo         (mem_dec_r.amo),
-      .i_size        (mem_dec_r.size),
-      .i_aq          (mem_dec_r.aq),
-      .i_rl          (mem_dec_r.rl),
-      .i_addr        (mem_addr_r),
-      .i_hash        (mem_hash_r),
-      .i_wdata       (mem_opnd_r[1]),
-      .i_wpoison     (mem_wpoison_r),
-      .i_go          (mem_go),
-      .o_stall       (lsu_stall),
-      .o_fault       (lsu_fault),
-      .o_cause       (lsu_cause),
-      .o_pmp_fault   (lsu_pmp_fault),
-      .o_sc_fail     (lsu_sc_fail),
-      .o_noop        (lsu_noop),
-      .o_drained     (lsu_drained),
-      .i_slot_free   (slot_free),
-      .i_slot_busy   (slot_busy),
-      .i_slots_lost  (slots_lost),
-      .i_alloc_gen   (alloc_gen),
-      .o_alloc       (lsu_alloc),
-      .o_alloc_slot  (lsu_alloc_slot),
-      .o_alloc_remote(lsu_alloc_remote),
-      .o_req_valid   (o_req_valid),
-      .o_req         (o_req),
-      .o_req_tgt     (o_req_tgt),
-      .i_req_ready   (i_req_ready),
-      .o_req_kill    (o_req_kill),
-      .i_lrsp_valid  (i_lrsp_valid),
-      .i_lrsp        (i_lrsp),
-      .i_rsp_valid   (i_rsp_valid),
-      .i_rsp         (i_rsp),
-      .i_tick        (i_tick),
-      .o_store_err   (store_err),
-      .o_ack_stale_local (ack_stale_local),
-      .o_ack_stale_switch(ack_stale_switch)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cluster_id  (cluster_id_r),
+    .i_thread_id   (thread_id_r),
+    .i_mem_size    (mem_size_r),
+    .i_slice_subst (slice_subst_r),
+    .i_clear       (start),
+    .i_priv_m      (ld_priv_m),
+    .i_pmp_cfg     (pmp_cfg),
+    .i_pmp_addr    (pmp_addr),
+    .i_op          (mem_mop),
+    .i_amo         (mem_dec_r.amo),
+    .i_size        (mem_dec_r.size),
+    .i_aq          (mem_dec_r.aq),
+    .i_rl          (mem_dec_r.rl),
+    .i_addr        (mem_addr_r),
+    .i_hash        (mem_hash_r),
+    .i_wdata       (mem_opnd_r[1]),
+    .i_wpoison     (mem_wpoison_r),
+    .i_go          (mem_go),
+    .o_stall       (lsu_stall),
+    .o_fault       (lsu_fault),
+    .o_cause       (lsu_cause),
+    .o_pmp_fault   (lsu_pmp_fault),
+    .o_sc_fail     (lsu_sc_fail),
+    .o_noop        (lsu_noop),
+    .o_drained     (lsu_drained),
+    .i_slot_free   (slot_free),
+    .i_slot_busy   (slot_busy),
+    .i_slots_lost  (slots_lost),
+    .i_alloc_gen   (alloc_gen),
+    .o_alloc       (lsu_alloc),
+    .o_alloc_slot  (lsu_alloc_slot),
+    .o_alloc_remote(lsu_alloc_remote),
+    .o_req_valid   (o_req_valid),
+    .o_req         (o_req),
+    .o_req_tgt     (o_req_tgt),
+    .i_req_ready   (i_req_ready),
+    .o_req_kill    (o_req_kill),
+    .i_lrsp_valid  (i_lrsp_valid),
+    .i_lrsp        (i_lrsp),
+    .i_rsp_valid   (i_rsp_valid),
+    .i_rsp         (i_rsp),
+    .i_tick        (i_tick),
+    .o_store_err   (store_err),
+    .o_ack_stale_local (ack_stale_local),
+    .o_ack_stale_switch(ack_stale_switch)
   );
 
   // FPU request
@@ -1013,51 +1013,51 @@ module alp_thread
   assign csr_commit = csr_valid && !csr_illegal && !mem_csr_wait;
 
   alp_thread_csr u_csr (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_hartid           ({{(XLEN - CLUSTER_W - TID_W) {1'b0}}, cluster_id_r, thread_id_r}),
-      .i_start            (start),
-      .i_stop_clear       (stop_done),
-      .i_mbar_preset_valid(i_mbar_preset_valid && (run_r == RUN_STOPPED)),
-      .i_mbar_preset      (i_mbar_preset),
-      .i_csr_valid        (csr_valid),
-      .i_csr_op           (mem_dec_r.funct3[1:0]),
-      .i_csr_addr         (mem_insn_r[31:20]),
-      .i_csr_wdata        (mem_opnd_r[0]),
-      .i_csr_wpoison      (mem_wpoison_r),
-      .i_csr_write        (mem_dec_r.csr_write),
-      .i_csr_commit       (csr_commit),
-      .o_csr_rdata        (csr_rdata),
-      .o_csr_rpoison      (csr_rpoison),
-      .o_csr_illegal      (csr_illegal),
-      .i_trap             (wb_trap),
-      .i_trap_cause       (wb_cause),
-      .i_trap_epc         (wb_pc_r),
-      .i_trap_tval        (wb_tval),
-      .i_mret             (wb_valid_r && wb_mret_r && !wb_trap),
-      .o_trap_pc          (trap_pc),
-      .o_mepc             (mepc),
-      .i_msip             (i_msip),
-      .o_irq_take         (irq_take),
-      .o_irq_cause        (irq_cause),
-      .o_wfi_wake         (wfi_wake),
-      .o_priv_m           (priv_m),
-      .o_ld_priv_m        (ld_priv_m),
-      .o_tw               (tw),
-      .o_fs               (fs),
-      .o_frm              (frm),
-      .o_mcounteren       (mcounteren),
-      .o_cbie             (cbie),
-      .o_cbcfe            (cbcfe),
-      .o_pmp_cfg          (pmp_cfg),
-      .o_pmp_addr         (pmp_addr),
-      .i_retire           ({1'b0, wb_retire}),
-      .i_fflags_valid     (fflags_valid),
-      .i_fflags           (fflags),
-      .i_fs_dirty         (fs_dirty),
-      .i_store_err        (store_err),
-      .o_mbar             (o_mbar),
-      .i_mbar_view        (i_mbar_view)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_hartid           ({{(XLEN - CLUSTER_W - TID_W) {1'b0}}, cluster_id_r, thread_id_r}),
+    .i_start            (start),
+    .i_stop_clear       (stop_done),
+    .i_mbar_preset_valid(i_mbar_preset_valid && (run_r == RUN_STOPPED)),
+    .i_mbar_preset      (i_mbar_preset),
+    .i_csr_valid        (csr_valid),
+    .i_csr_op           (mem_dec_r.funct3[1:0]),
+    .i_csr_addr         (mem_insn_r[31:20]),
+    .i_csr_wdata        (mem_opnd_r[0]),
+    .i_csr_wpoison      (mem_wpoison_r),
+    .i_csr_write        (mem_dec_r.csr_write),
+    .i_csr_commit       (csr_commit),
+    .o_csr_rdata        (csr_rdata),
+    .o_csr_rpoison      (csr_rpoison),
+    .o_csr_illegal      (csr_illegal),
+    .i_trap             (wb_trap),
+    .i_trap_cause       (wb_cause),
+    .i_trap_epc         (wb_pc_r),
+    .i_trap_tval        (wb_tval),
+    .i_mret             (wb_valid_r && wb_mret_r && !wb_trap),
+    .o_trap_pc          (trap_pc),
+    .o_mepc             (mepc),
+    .i_msip             (i_msip),
+    .o_irq_take         (irq_take),
+    .o_irq_cause        (irq_cause),
+    .o_wfi_wake         (wfi_wake),
+    .o_priv_m           (priv_m),
+    .o_ld_priv_m        (ld_priv_m),
+    .o_tw               (tw),
+    .o_fs               (fs),
+    .o_frm              (frm),
+    .o_mcounteren       (mcounteren),
+    .o_cbie             (cbie),
+    .o_cbcfe            (cbcfe),
+    .o_pmp_cfg          (pmp_cfg),
+    .o_pmp_addr         (pmp_addr),
+    .i_retire           ({1'b0, wb_retire}),
+    .i_fflags_valid     (fflags_valid),
+    .i_fflags           (fflags),
+    .i_fs_dirty         (fs_dirty),
+    .i_store_err        (store_err),
+    .o_mbar             (o_mbar),
+    .i_mbar_view        (i_mbar_view)
   );
 
   // results and side effects passed to WB
@@ -1160,52 +1160,52 @@ module alp_thread
   assign fp_we = {port1_we && late_wb_fp, port0_we && wb_rd_fp_r};
 
   alp_thread_late u_late (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_alloc        (lsu_alloc),
-      .i_alloc_slot   (lsu_alloc_slot),
-      .i_alloc_rd     (mem_insn_r[11:7]),
-      .i_alloc_rd_wr  (mem_dec_r.rd_wr),
-      .i_alloc_fp     (mem_dec_r.rd_fp),
-      .i_alloc_size   (mem_dec_r.size),
-      .i_alloc_signed (mem_dec_r.load_signed),
-      .i_alloc_remote (lsu_alloc_remote),
-      .o_alloc_gen    (alloc_gen),
-      .i_commit       (wb_retire && wb_slot_r),
-      .i_release      (wb_trap && wb_slot_r),
-      .i_wb_slot      (wb_late_src_r[SLOT_W-1:0]),
-      .i_lrsp_valid   (i_lrsp_valid),
-      .i_lrsp         (i_lrsp),
-      .i_rsp_valid    (i_rsp_valid),
-      .i_rsp          (i_rsp),
-      .i_tick         (i_tick),
-      .i_fpu_rsp_valid(i_fpu_rsp_valid),
-      .i_fpu_rsp      (i_fpu_rsp),
-      .o_fpu_rsp_ready(o_fpu_rsp_ready),
-      .o_fflags_valid (fflags_valid),
-      .o_fflags       (fflags),
-      .o_free         (slot_free),
-      .o_busy         (slot_busy),
-      .o_lost         (slots_lost),
-      .o_full         (slot_full),
-      .o_answer       (slot_answer),
-      .o_through_open (slot_through_open),
-      .o_through      (slot_through),
-      .o_written      (slot_written),
-      .o_grant        (late_grant),
-      .o_data         (late_data),
-      .o_poison       (slot_poison),
-      .o_fpu_valid    (late_fpu_valid),
-      .o_fpu_rd       (late_fpu_rd),
-      .o_fpu_rd_fp    (late_fpu_rd_fp),
-      .o_empty        (late_empty),
-      .o_wb_valid     (late_wb_valid),
-      .o_wb_rd        (late_wb_rd),
-      .o_wb_fp        (late_wb_fp),
-      .o_wb_data      (late_wb_data),
-      .o_wb_poison    (late_wb_poison),
-      .o_drop_local   (drop_local),
-      .o_drop_switch  (drop_switch)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_alloc        (lsu_alloc),
+    .i_alloc_slot   (lsu_alloc_slot),
+    .i_alloc_rd     (mem_insn_r[11:7]),
+    .i_alloc_rd_wr  (mem_dec_r.rd_wr),
+    .i_alloc_fp     (mem_dec_r.rd_fp),
+    .i_alloc_size   (mem_dec_r.size),
+    .i_alloc_signed (mem_dec_r.load_signed),
+    .i_alloc_remote (lsu_alloc_remote),
+    .o_alloc_gen    (alloc_gen),
+    .i_commit       (wb_retire && wb_slot_r),
+    .i_release      (wb_trap && wb_slot_r),
+    .i_wb_slot      (wb_late_src_r[SLOT_W-1:0]),
+    .i_lrsp_valid   (i_lrsp_valid),
+    .i_lrsp         (i_lrsp),
+    .i_rsp_valid    (i_rsp_valid),
+    .i_rsp          (i_rsp),
+    .i_tick         (i_tick),
+    .i_fpu_rsp_valid(i_fpu_rsp_valid),
+    .i_fpu_rsp      (i_fpu_rsp),
+    .o_fpu_rsp_ready(o_fpu_rsp_ready),
+    .o_fflags_valid (fflags_valid),
+    .o_fflags       (fflags),
+    .o_free         (slot_free),
+    .o_busy         (slot_busy),
+    .o_lost         (slots_lost),
+    .o_full         (slot_full),
+    .o_answer       (slot_answer),
+    .o_through_open (slot_through_open),
+    .o_through      (slot_through),
+    .o_written      (slot_written),
+    .o_grant        (late_grant),
+    .o_data         (late_data),
+    .o_poison       (slot_poison),
+    .o_fpu_valid    (late_fpu_valid),
+    .o_fpu_rd       (late_fpu_rd),
+    .o_fpu_rd_fp    (late_fpu_rd_fp),
+    .o_empty        (late_empty),
+    .o_wb_valid     (late_wb_valid),
+    .o_wb_rd        (late_wb_rd),
+    .o_wb_fp        (late_wb_fp),
+    .o_wb_data      (late_wb_data),
+    .o_wb_poison    (late_wb_poison),
+    .o_drop_local   (drop_local),
+    .o_drop_switch  (drop_switch)
   );
 
   assign slot_data = late_data[LOAD_SLOTS-1:0];

@@ -1,69 +1,69 @@
 module alp_thread_csr
   import alp_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input logic [XLEN-1:0] i_hartid,
+  input logic [XLEN-1:0] i_hartid,
 
-    // start: reset every CSR but mbar; stop: clear mbar
-    input logic i_start,
-    input logic i_stop_clear,
-    input logic i_mbar_preset_valid,
-    input logic [MBAR_W-1:0] i_mbar_preset,
+  // start: reset every CSR but mbar; stop: clear mbar
+  input logic i_start,
+  input logic i_stop_clear,
+  input logic i_mbar_preset_valid,
+  input logic [MBAR_W-1:0] i_mbar_preset,
 
-    // CSR instruction in MEM; the write takes effect when i_csr_commit is set
-    input  logic            i_csr_valid,
-    input  logic [     1:0] i_csr_op,
-    input  logic [    11:0] i_csr_addr,
-    input  logic [XLEN-1:0] i_csr_wdata,
-    input  logic            i_csr_wpoison,
-    input  logic            i_csr_write,
-    input  logic            i_csr_commit,
-    output logic [XLEN-1:0] o_csr_rdata,
-    output logic            o_csr_rpoison,
-    output logic            o_csr_illegal,
+  // CSR instruction in MEM; the write takes effect when i_csr_commit is set
+  input  logic            i_csr_valid,
+  input  logic [     1:0] i_csr_op,
+  input  logic [    11:0] i_csr_addr,
+  input  logic [XLEN-1:0] i_csr_wdata,
+  input  logic            i_csr_wpoison,
+  input  logic            i_csr_write,
+  input  logic            i_csr_commit,
+  output logic [XLEN-1:0] o_csr_rdata,
+  output logic            o_csr_rpoison,
+  output logic            o_csr_illegal,
 
-    // traps and returns, taken as the instruction reaches WB
-    input  logic            i_trap,
-    input  logic [XLEN-1:0] i_trap_cause,
-    // instructions are 4-byte aligned
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic [XLEN-1:0] i_trap_epc,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic [XLEN-1:0] i_trap_tval,
-    input  logic            i_mret,
-    output logic [XLEN-1:0] o_trap_pc,
-    output logic [XLEN-1:0] o_mepc,
+  // traps and returns, taken as the instruction reaches WB
+  input  logic            i_trap,
+  input  logic [XLEN-1:0] i_trap_cause,
+  // instructions are 4-byte aligned
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic [XLEN-1:0] i_trap_epc,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic [XLEN-1:0] i_trap_tval,
+  input  logic            i_mret,
+  output logic [XLEN-1:0] o_trap_pc,
+  output logic [XLEN-1:0] o_mepc,
 
-    // interrupts
-    input  logic            i_msip,
-    output logic            o_irq_take,
-    output logic [XLEN-1:0] o_irq_cause,
-    output logic            o_wfi_wake,
+  // interrupts
+  input  logic            i_msip,
+  output logic            o_irq_take,
+  output logic [XLEN-1:0] o_irq_cause,
+  output logic            o_wfi_wake,
 
-    // state used by the pipeline
-    output logic             o_priv_m,
-    output logic             o_ld_priv_m,
-    output logic             o_tw,
-    output logic [1:0]       o_fs,
-    output logic [2:0]       o_frm,
-    output logic [2:0]       o_mcounteren,
-    output logic [1:0]       o_cbie,
-    output logic             o_cbcfe,
-    output logic [7:0][ 7:0] o_pmp_cfg,
-    output logic [7:0][29:0] o_pmp_addr,
+  // state used by the pipeline
+  output logic             o_priv_m,
+  output logic             o_ld_priv_m,
+  output logic             o_tw,
+  output logic [1:0]       o_fs,
+  output logic [2:0]       o_frm,
+  output logic [2:0]       o_mcounteren,
+  output logic [1:0]       o_cbie,
+  output logic             o_cbcfe,
+  output logic [7:0][ 7:0] o_pmp_cfg,
+  output logic [7:0][29:0] o_pmp_addr,
 
-    // events
-    input logic [1:0] i_retire,
-    input logic       i_fflags_valid,
-    input logic [4:0] i_fflags,
-    input logic       i_fs_dirty,
-    input logic       i_store_err,
+  // events
+  input logic [1:0] i_retire,
+  input logic       i_fflags_valid,
+  input logic [4:0] i_fflags,
+  input logic       i_fs_dirty,
+  input logic       i_store_err,
 
-    // barrier CSR
-    output logic [MBAR_W-1:0] o_mbar,
-    input  logic [MBAR_W-1:0] i_mbar_view
+  // barrier CSR
+  output logic [MBAR_W-1:0] o_mbar,
+  input  logic [MBAR_W-1:0] i_mbar_view
 );
 
   // addresses

@@ -2,8 +2,8 @@ module alp_thread_decode
   import alp_pkg::*;
   import alp_thread_pkg::*;
 (
-    input  logic [31:0] i_insn,
-    output dec_t        o_dec
+  input  logic [31:0] i_insn,
+  output dec_t        o_dec
 );
 
   localparam logic [6:0] OPC_LOAD = 7'b0000011;

@@ -2,20 +2,20 @@ module alp_thread_exec
   import alp_pkg::*;
   import alp_thread_pkg::*;
 (
-    // the memory, FPU and CSR fields of the decode are not used here
-    // verilator lint_off UNUSEDSIGNAL
-    input dec_t            i_dec,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic [XLEN-1:0] i_pc,
-    input logic [XLEN-1:0] i_pc_target,
-    input logic [XLEN-1:0] i_rs1,
-    input logic [XLEN-1:0] i_rs2,
+  // the memory, FPU and CSR fields of the decode are not used here
+  // verilator lint_off UNUSEDSIGNAL
+  input dec_t            i_dec,
+  // verilator lint_on UNUSEDSIGNAL
+  input logic [XLEN-1:0] i_pc,
+  input logic [XLEN-1:0] i_pc_target,
+  input logic [XLEN-1:0] i_rs1,
+  input logic [XLEN-1:0] i_rs2,
 
-    output logic [   XLEN-1:0] o_result,
-    output logic [   XLEN-1:0] o_addr,
-    output logic [SLICE_W-1:0] o_hash,
-    output logic               o_taken,
-    output logic [   XLEN-1:0] o_target
+  output logic [   XLEN-1:0] o_result,
+  output logic [   XLEN-1:0] o_addr,
+  output logic [SLICE_W-1:0] o_hash,
+  output logic               o_taken,
+  output logic [   XLEN-1:0] o_target
 );
 
   localparam logic [31:0] CANONICAL_NAN_S = 32'h7FC0_0000;

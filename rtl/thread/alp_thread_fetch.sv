@@ -1,33 +1,33 @@
 module alp_thread_fetch
   import alp_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input logic                 i_enable,
-    input logic                 i_redirect,
-    input logic                 i_backward,
-    input logic      [XLEN-1:0] i_redirect_pc,
-    input logic                 i_flush,
-    input logic                 i_transfer,
-    input logic                 i_take,
-    input mem_size_t            i_mem_size,
+  input logic                 i_enable,
+  input logic                 i_redirect,
+  input logic                 i_backward,
+  input logic      [XLEN-1:0] i_redirect_pc,
+  input logic                 i_flush,
+  input logic                 i_transfer,
+  input logic                 i_take,
+  input mem_size_t            i_mem_size,
 
-    input logic             i_priv_m,
-    input logic [7:0][ 7:0] i_pmp_cfg,
-    input logic [7:0][29:0] i_pmp_addr,
+  input logic             i_priv_m,
+  input logic [7:0][ 7:0] i_pmp_cfg,
+  input logic [7:0][29:0] i_pmp_addr,
 
-    output logic            o_valid,
-    output logic [XLEN-1:0] o_pc,
-    output logic [    31:0] o_insn,
-    output logic            o_fault,
+  output logic            o_valid,
+  output logic [XLEN-1:0] o_pc,
+  output logic [    31:0] o_insn,
+  output logic            o_fault,
 
-    output logic               o_fetch_valid,
-    output row_t               o_fetch_addr,
-    input  logic               i_fetch_ready,
-    input  logic               i_fetch_rsp_valid,
-    input  logic [FETCH_W-1:0] i_fetch_rsp_data,
-    input  logic               i_fetch_rsp_err
+  output logic               o_fetch_valid,
+  output row_t               o_fetch_addr,
+  input  logic               i_fetch_ready,
+  input  logic               i_fetch_rsp_valid,
+  input  logic [FETCH_W-1:0] i_fetch_rsp_data,
+  input  logic               i_fetch_rsp_err
 );
 
   localparam int unsigned ENTRIES = 2;
@@ -97,25 +97,25 @@ module alp_thread_fetch
                    && ({1'b0, cur_row, 5'd0} + MEM_SIZE_W'(32) < i_mem_size);
 
   alp_pmp u_pmp_cur (
-      .i_cfg        (i_pmp_cfg),
-      .i_addr       (i_pmp_addr),
-      .i_priv_m     (i_priv_m),
-      .i_access_addr(cur_addr),
-      .i_read       (1'b0),
-      .i_write      (1'b0),
-      .i_exec       (1'b1),
-      .o_fault      (cur_pmp_fault)
+    .i_cfg        (i_pmp_cfg),
+    .i_addr       (i_pmp_addr),
+    .i_priv_m     (i_priv_m),
+    .i_access_addr(cur_addr),
+    .i_read       (1'b0),
+    .i_write      (1'b0),
+    .i_exec       (1'b1),
+    .o_fault      (cur_pmp_fault)
   );
 
   alp_pmp u_pmp_next (
-      .i_cfg        (i_pmp_cfg),
-      .i_addr       (i_pmp_addr),
-      .i_priv_m     (i_priv_m),
-      .i_access_addr(next_addr),
-      .i_read       (1'b0),
-      .i_write      (1'b0),
-      .i_exec       (1'b1),
-      .o_fault      (next_pmp_fault)
+    .i_cfg        (i_pmp_cfg),
+    .i_addr       (i_pmp_addr),
+    .i_priv_m     (i_priv_m),
+    .i_access_addr(next_addr),
+    .i_read       (1'b0),
+    .i_write      (1'b0),
+    .i_exec       (1'b1),
+    .o_fault      (next_pmp_fault)
   );
 
   assign want_row = cur_present ? next_row : cur_row;

@@ -2,67 +2,67 @@ module alp_thread_late
   import alp_pkg::*;
   import alp_thread_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // slot allocation at MEM
-    input  logic               i_alloc,
-    input  logic  [SLOT_W-1:0] i_alloc_slot,
-    input  logic  [       4:0] i_alloc_rd,
-    input  logic               i_alloc_rd_wr,
-    input  logic               i_alloc_fp,
-    input  size_e              i_alloc_size,
-    input  logic               i_alloc_signed,
-    input  logic               i_alloc_remote,
-    output logic  [ GEN_W-1:0] o_alloc_gen,
+  // slot allocation at MEM
+  input  logic               i_alloc,
+  input  logic  [SLOT_W-1:0] i_alloc_slot,
+  input  logic  [       4:0] i_alloc_rd,
+  input  logic               i_alloc_rd_wr,
+  input  logic               i_alloc_fp,
+  input  size_e              i_alloc_size,
+  input  logic               i_alloc_signed,
+  input  logic               i_alloc_remote,
+  output logic  [ GEN_W-1:0] o_alloc_gen,
 
-    // the allocating instruction leaves WB: retired, or trapped and its request cancelled
-    input logic              i_commit,
-    input logic              i_release,
-    input logic [SLOT_W-1:0] i_wb_slot,
+  // the allocating instruction leaves WB: retired, or trapped and its request cancelled
+  input logic              i_commit,
+  input logic              i_release,
+  input logic [SLOT_W-1:0] i_wb_slot,
 
-    // acknowledgments and the destination field are handled elsewhere
-    // verilator lint_off UNUSEDSIGNAL
-    input logic  i_lrsp_valid,
-    input crsp_t i_lrsp,
-    input logic  i_rsp_valid,
-    input crsp_t i_rsp,
-    // verilator lint_on UNUSEDSIGNAL
-    input logic  i_tick,
+  // acknowledgments and the destination field are handled elsewhere
+  // verilator lint_off UNUSEDSIGNAL
+  input logic  i_lrsp_valid,
+  input crsp_t i_lrsp,
+  input logic  i_rsp_valid,
+  input crsp_t i_rsp,
+  // verilator lint_on UNUSEDSIGNAL
+  input logic  i_tick,
 
-    input  logic        i_fpu_rsp_valid,
-    input  frsp_t       i_fpu_rsp,
-    output logic        o_fpu_rsp_ready,
-    output logic        o_fflags_valid,
-    output logic  [4:0] o_fflags,
+  input  logic        i_fpu_rsp_valid,
+  input  frsp_t       i_fpu_rsp,
+  output logic        o_fpu_rsp_ready,
+  output logic        o_fflags_valid,
+  output logic  [4:0] o_fflags,
 
-    // state seen by issue and MEM
-    output logic [LOAD_SLOTS-1:0]           o_free,
-    output logic [LOAD_SLOTS-1:0]           o_busy,
-    output logic                            o_lost,
-    output logic [LOAD_SLOTS-1:0]           o_full,
-    output logic [LOAD_SLOTS-1:0]           o_answer,
-    output logic [LOAD_SLOTS-1:0]           o_through_open,
-    output logic [LOAD_SLOTS-1:0]           o_through,
-    output logic [LOAD_SLOTS-1:0]           o_written,
-    output logic [ LATE_SRCS-1:0]           o_grant,
-    output logic [ LATE_SRCS-1:0][XLEN-1:0] o_data,
-    output logic [LOAD_SLOTS-1:0]           o_poison,
-    output logic                            o_fpu_valid,
-    output logic [           4:0]           o_fpu_rd,
-    output logic                            o_fpu_rd_fp,
-    output logic                            o_empty,
+  // state seen by issue and MEM
+  output logic [LOAD_SLOTS-1:0]           o_free,
+  output logic [LOAD_SLOTS-1:0]           o_busy,
+  output logic                            o_lost,
+  output logic [LOAD_SLOTS-1:0]           o_full,
+  output logic [LOAD_SLOTS-1:0]           o_answer,
+  output logic [LOAD_SLOTS-1:0]           o_through_open,
+  output logic [LOAD_SLOTS-1:0]           o_through,
+  output logic [LOAD_SLOTS-1:0]           o_written,
+  output logic [ LATE_SRCS-1:0]           o_grant,
+  output logic [ LATE_SRCS-1:0][XLEN-1:0] o_data,
+  output logic [LOAD_SLOTS-1:0]           o_poison,
+  output logic                            o_fpu_valid,
+  output logic [           4:0]           o_fpu_rd,
+  output logic                            o_fpu_rd_fp,
+  output logic                            o_empty,
 
-    // second register file write port
-    output logic            o_wb_valid,
-    output logic [     4:0] o_wb_rd,
-    output logic            o_wb_fp,
-    output logic [XLEN-1:0] o_wb_data,
-    output logic            o_wb_poison,
+  // second register file write port
+  output logic            o_wb_valid,
+  output logic [     4:0] o_wb_rd,
+  output logic            o_wb_fp,
+  output logic [XLEN-1:0] o_wb_data,
+  output logic            o_wb_poison,
 
-    // load answers that fill no slot
-    output logic o_drop_local,
-    output logic o_drop_switch
+  // load answers that fill no slot
+  output logic o_drop_local,
+  output logic o_drop_switch
 );
 
   localparam int unsigned TICKS_TIMEOUT = 3;
@@ -179,7 +179,7 @@ module alp_thread_late
       found = 1'b0;
       next_gen[s] = gen_r[s] + 1'b1;
       for (int i = 1; i <= GENS; i++) begin
-        if (!found && !stale_r[s][GEN_W'(gen_r[s] + GEN_W'(i))]) begin
+        if (!found && !stale_r[s][GEN_W'(gen_r[s]+GEN_W'(i))]) begin
           found = 1'b1;
           next_gen[s] = GEN_W'(gen_r[s] + GEN_W'(i));
         end

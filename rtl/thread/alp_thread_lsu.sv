@@ -2,64 +2,64 @@ module alp_thread_lsu
   import alp_pkg::*;
   import alp_thread_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input logic      [CLUSTER_W-1:0] i_cluster_id,
-    input tid_t                      i_thread_id,
-    input mem_size_t                 i_mem_size,
-    input subst_t                    i_slice_subst,
-    input logic                      i_clear,
+  input logic      [CLUSTER_W-1:0] i_cluster_id,
+  input tid_t                      i_thread_id,
+  input mem_size_t                 i_mem_size,
+  input subst_t                    i_slice_subst,
+  input logic                      i_clear,
 
-    input logic             i_priv_m,
-    input logic [7:0][ 7:0] i_pmp_cfg,
-    input logic [7:0][29:0] i_pmp_addr,
+  input logic             i_priv_m,
+  input logic [7:0][ 7:0] i_pmp_cfg,
+  input logic [7:0][29:0] i_pmp_addr,
 
-    // memory instruction in MEM
-    input  mop_e                i_op,
-    input  amo_e                i_amo,
-    input  size_e               i_size,
-    input  logic                i_aq,
-    input  logic                i_rl,
-    input  logic  [   XLEN-1:0] i_addr,
-    input  logic  [SLICE_W-1:0] i_hash,
-    input  logic  [   XLEN-1:0] i_wdata,
-    input  logic                i_wpoison,
-    input  logic                i_go,
-    output logic                o_stall,
-    output logic                o_fault,
-    output logic  [        5:0] o_cause,
-    output logic                o_pmp_fault,
-    output logic                o_sc_fail,
-    output logic                o_noop,
-    output logic                o_drained,
+  // memory instruction in MEM
+  input  mop_e                i_op,
+  input  amo_e                i_amo,
+  input  size_e               i_size,
+  input  logic                i_aq,
+  input  logic                i_rl,
+  input  logic  [   XLEN-1:0] i_addr,
+  input  logic  [SLICE_W-1:0] i_hash,
+  input  logic  [   XLEN-1:0] i_wdata,
+  input  logic                i_wpoison,
+  input  logic                i_go,
+  output logic                o_stall,
+  output logic                o_fault,
+  output logic  [        5:0] o_cause,
+  output logic                o_pmp_fault,
+  output logic                o_sc_fail,
+  output logic                o_noop,
+  output logic                o_drained,
 
-    // load slots
-    input  logic [LOAD_SLOTS-1:0] i_slot_free,
-    input  logic [LOAD_SLOTS-1:0] i_slot_busy,
-    input  logic                  i_slots_lost,
-    input  logic [     GEN_W-1:0] i_alloc_gen,
-    output logic                  o_alloc,
-    output logic [    SLOT_W-1:0] o_alloc_slot,
-    output logic                  o_alloc_remote,
+  // load slots
+  input  logic [LOAD_SLOTS-1:0] i_slot_free,
+  input  logic [LOAD_SLOTS-1:0] i_slot_busy,
+  input  logic                  i_slots_lost,
+  input  logic [     GEN_W-1:0] i_alloc_gen,
+  output logic                  o_alloc,
+  output logic [    SLOT_W-1:0] o_alloc_slot,
+  output logic                  o_alloc_remote,
 
-    output logic  o_req_valid,
-    output creq_t o_req,
-    output tgt_t  o_req_tgt,
-    input  logic  i_req_ready,
-    output logic  o_req_kill,
+  output logic  o_req_valid,
+  output creq_t o_req,
+  output tgt_t  o_req_tgt,
+  input  logic  i_req_ready,
+  output logic  o_req_kill,
 
-    // only acknowledgments are seen here
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic  i_lrsp_valid,
-    input  crsp_t i_lrsp,
-    input  logic  i_rsp_valid,
-    input  crsp_t i_rsp,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic  i_tick,
-    output logic  o_store_err,
-    output logic  o_ack_stale_local,
-    output logic  o_ack_stale_switch
+  // only acknowledgments are seen here
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic  i_lrsp_valid,
+  input  crsp_t i_lrsp,
+  input  logic  i_rsp_valid,
+  input  crsp_t i_rsp,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic  i_tick,
+  output logic  o_store_err,
+  output logic  o_ack_stale_local,
+  output logic  o_ack_stale_switch
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -221,14 +221,14 @@ module alp_thread_lsu
   assign pmp_write = !is_load_type && (i_op != MOP_CBO_CLEAN) && (i_op != MOP_CBO_FLUSH);
 
   alp_pmp u_pmp (
-      .i_cfg        (i_pmp_cfg),
-      .i_addr       (i_pmp_addr),
-      .i_priv_m     (i_priv_m),
-      .i_access_addr(addr),
-      .i_read       (pmp_read),
-      .i_write      (pmp_write),
-      .i_exec       (1'b0),
-      .o_fault      (pmp_fault)
+    .i_cfg        (i_pmp_cfg),
+    .i_addr       (i_pmp_addr),
+    .i_priv_m     (i_priv_m),
+    .i_access_addr(addr),
+    .i_read       (pmp_read),
+    .i_write      (pmp_write),
+    .i_exec       (1'b0),
+    .o_fault      (pmp_fault)
   );
 
   assign o_pmp_fault = pmp_fault;

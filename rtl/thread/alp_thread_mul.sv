@@ -93,8 +93,8 @@ module alp_thread_mul
     row[8][XLEN] = 1'b1;
   end
 
-  function automatic logic [1:0][PROD_W-1:0] csa(input logic [PROD_W-1:0] a, input logic [PROD_W-1:0] b,
-                                                 input logic [PROD_W-1:0] c);
+  function automatic logic [1:0][PROD_W-1:0] csa(
+      input logic [PROD_W-1:0] a, input logic [PROD_W-1:0] b, input logic [PROD_W-1:0] c);
     logic [1:0][PROD_W-1:0] out;
     out[0] = a ^ b ^ c;
     out[1] = ((a & b) | (a & c) | (b & c)) << 1;

@@ -1,21 +1,21 @@
 module alp_thread_regfile
   import alp_pkg::*;
 #(
-    parameter bit ZERO_REG = 1'b1,
-    parameter int unsigned READ_PORTS = 2
+  parameter bit ZERO_REG = 1'b1,
+  parameter int unsigned READ_PORTS = 2
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input  logic [READ_PORTS-1:0][     4:0] i_raddr,
-    output logic [READ_PORTS-1:0][XLEN-1:0] o_rdata,
-    output logic [READ_PORTS-1:0]           o_rpoison,
+  input  logic [READ_PORTS-1:0][     4:0] i_raddr,
+  output logic [READ_PORTS-1:0][XLEN-1:0] o_rdata,
+  output logic [READ_PORTS-1:0]           o_rpoison,
 
-    // port 0 in-order retire, port 1 late results
-    input logic [1:0]           i_we,
-    input logic [1:0][     4:0] i_waddr,
-    input logic [1:0][XLEN-1:0] i_wdata,
-    input logic [1:0]           i_wpoison
+  // port 0 in-order retire, port 1 late results
+  input logic [1:0]           i_we,
+  input logic [1:0][     4:0] i_waddr,
+  input logic [1:0][XLEN-1:0] i_wdata,
+  input logic [1:0]           i_wpoison
 );
 
   localparam int unsigned REGS = 32;

@@ -2,24 +2,24 @@ module alp_thread_scoreboard
   import alp_pkg::*;
   import alp_thread_pkg::*;
 #(
-    parameter int unsigned QUERIES = 4
+  parameter int unsigned QUERIES = 4
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input logic              i_set,
-    input logic [       4:0] i_set_rd,
-    input logic              i_set_fp,
-    input logic [LATE_W-1:0] i_set_src,
+  input logic              i_set,
+  input logic [       4:0] i_set_rd,
+  input logic              i_set_fp,
+  input logic [LATE_W-1:0] i_set_src,
 
-    input logic       i_clear,
-    input logic [4:0] i_clear_rd,
-    input logic       i_clear_fp,
+  input logic       i_clear,
+  input logic [4:0] i_clear_rd,
+  input logic       i_clear_fp,
 
-    input  logic [QUERIES-1:0][       4:0] i_query_reg,
-    input  logic [QUERIES-1:0]             i_query_fp,
-    output logic [QUERIES-1:0]             o_pending,
-    output logic [QUERIES-1:0][LATE_W-1:0] o_src
+  input  logic [QUERIES-1:0][       4:0] i_query_reg,
+  input  logic [QUERIES-1:0]             i_query_fp,
+  output logic [QUERIES-1:0]             o_pending,
+  output logic [QUERIES-1:0][LATE_W-1:0] o_src
 );
 
   localparam int unsigned ENTRIES = 64;
