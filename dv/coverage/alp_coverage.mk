@@ -30,7 +30,7 @@ COV_QUAD_TB := $(COV_BUILD)/quad/tb
 
 $(COV_THREAD_TB): dv/units/thread/tb_thread.cpp $(THREAD_PKG) $(THREAD_RTL)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(THREAD_VFLAGS) $(COV_FLAGS) --top-module alp_thread --Mdir $(@D)/obj -o ../tb \
+	$(VERILATOR) $(THREAD_VFLAGS) $(COV_FLAGS) --top-module alp_thread_tb_single --Mdir $(@D)/obj -o ../tb \
 	  $(THREAD_PKG) $(THREAD_RTL) $(abspath $<) >$(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 $(COV_QUAD_TB): dv/units/thread/tb_thread.cpp $(THREAD_PKG) $(THREAD_QUAD_RTL)

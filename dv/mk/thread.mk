@@ -2,12 +2,12 @@ THREAD_BUILD := $(BUILD)/thread
 THREAD_TB := $(THREAD_BUILD)/tb/tb
 THREAD_QUAD_TB := $(THREAD_BUILD)/quad/tb
 THREAD_PKG := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv
-THREAD_RTL := $(shell sed -e '/alp_quad/d' rtl/thread/alp_thread.f)
+THREAD_RTL := $(shell sed -e '/alp_quad/d' rtl/thread/alp_thread.f) dv/units/thread/alp_thread_tb_single.sv
 THREAD_QUAD_RTL := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(shell cat rtl/fpu/alp_fpu.f) \
   $(shell cat rtl/thread/alp_thread.f) dv/units/thread/alp_thread_tb_quad.sv
 # programs that also run on a quad with its own FPU
 THREAD_QUAD_PROGS := fp muldiv csr_fp random_1 random_2
-THREAD_VFLAGS := --cc --exe --build --build-jobs 2 --assert -O2 -Wno-fatal --public-flat-rw \
+THREAD_VFLAGS := --cc --exe --build --build-jobs 2 --assert -O2 -Wno-fatal \
   -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique
 THREAD_CC := riscv64-unknown-elf-gcc
 THREAD_CFLAGS := -march=rv64imafd_zicsr_zifencei_zicbom -mabi=lp64d -nostdlib -nostartfiles \
@@ -24,7 +24,7 @@ THREAD_SEEDS ?= 1 2
 
 $(THREAD_TB): dv/units/thread/tb_thread.cpp $(THREAD_PKG) $(THREAD_RTL)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(THREAD_VFLAGS) --top-module alp_thread --Mdir $(@D)/obj -o ../tb \
+	$(VERILATOR) $(THREAD_VFLAGS) --top-module alp_thread_tb_single --Mdir $(@D)/obj -o ../tb \
 	  $(THREAD_PKG) $(THREAD_RTL) $(abspath $<) > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; exit 1; }
 

@@ -50,7 +50,22 @@ module alp_thread_tb_quad
     output logic [MBAR_W-1:0] o_mbar,
     input  logic [MBAR_W-1:0] i_mbar_view,
 
-    output logic o_rsp_stale
+    output logic o_rsp_stale,
+
+    // pipeline state that the testbench checks, taken from the selected thread
+    output logic                        o_probe_retire_valid,
+    output logic [          63:0]       o_probe_retire_pc,
+    output logic [          31:0]       o_probe_retire_insn,
+    output logic                        o_probe_retire_trap,
+    output logic [           1:0]       o_probe_wb_valid,
+    output logic [           1:0][ 4:0] o_probe_wb_rd,
+    output logic [           1:0]       o_probe_wb_fp,
+    output logic [           1:0][63:0] o_probe_wb_data,
+    output logic [           1:0]       o_probe_wb_poison,
+    output logic                        o_probe_launch_valid,
+    output logic [          31:0]       o_probe_mem_insn,
+    output logic [   EPOCH_W-1:0]       o_probe_epoch,
+    output logic [LOAD_SLOTS-1:0][ 1:0] o_probe_late_state
 );
 
   localparam int unsigned T = THREADS_PER_QUAD;
@@ -125,6 +140,51 @@ module alp_thread_tb_quad
   assign o_fpu_req_valid = 1'b0;
   assign o_fpu_req = '0;
   assign o_fpu_rsp_ready = 1'b0;
+
+  // probes
+  logic [T-1:0] retire_valid;
+  logic [T-1:0][63:0] retire_pc;
+  logic [T-1:0][31:0] retire_insn;
+  logic [T-1:0] retire_trap;
+  logic [T-1:0][1:0] wb_valid;
+  logic [T-1:0][1:0][4:0] wb_rd;
+  logic [T-1:0][1:0] wb_fp;
+  logic [T-1:0][1:0][63:0] wb_data;
+  logic [T-1:0][1:0] wb_poison;
+  logic [T-1:0] launch_valid;
+  logic [T-1:0][31:0] mem_insn;
+  logic [T-1:0][EPOCH_W-1:0] epoch;
+  logic [T-1:0][LOAD_SLOTS-1:0][1:0] late_state;
+
+  for (genvar t = 0; t < T; t++) begin : g_probe
+    assign retire_valid[t] = u_quad.g_thread[t].u_thread.trace_retire_valid;
+    assign retire_pc[t] = u_quad.g_thread[t].u_thread.trace_retire_pc;
+    assign retire_insn[t] = u_quad.g_thread[t].u_thread.trace_retire_insn;
+    assign retire_trap[t] = u_quad.g_thread[t].u_thread.trace_retire_trap;
+    assign wb_valid[t] = u_quad.g_thread[t].u_thread.trace_wb_valid;
+    assign wb_rd[t] = u_quad.g_thread[t].u_thread.trace_wb_rd;
+    assign wb_fp[t] = u_quad.g_thread[t].u_thread.trace_wb_fp;
+    assign wb_data[t] = u_quad.g_thread[t].u_thread.trace_wb_data;
+    assign wb_poison[t] = u_quad.g_thread[t].u_thread.trace_wb_poison;
+    assign launch_valid[t] = u_quad.g_thread[t].u_thread.u_lsu.launch_valid_r;
+    assign mem_insn[t] = u_quad.g_thread[t].u_thread.mem_insn_r;
+    assign epoch[t] = u_quad.g_thread[t].u_thread.u_lsu.epoch_r;
+    assign late_state[t] = u_quad.g_thread[t].u_thread.u_late.state_r;
+  end
+
+  assign o_probe_retire_valid = retire_valid[sel];
+  assign o_probe_retire_pc = retire_pc[sel];
+  assign o_probe_retire_insn = retire_insn[sel];
+  assign o_probe_retire_trap = retire_trap[sel];
+  assign o_probe_wb_valid = wb_valid[sel];
+  assign o_probe_wb_rd = wb_rd[sel];
+  assign o_probe_wb_fp = wb_fp[sel];
+  assign o_probe_wb_data = wb_data[sel];
+  assign o_probe_wb_poison = wb_poison[sel];
+  assign o_probe_launch_valid = launch_valid[sel];
+  assign o_probe_mem_insn = mem_insn[sel];
+  assign o_probe_epoch = epoch[sel];
+  assign o_probe_late_state = late_state[sel];
 
   // the other threads stay stopped
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stopped | one) == '1);

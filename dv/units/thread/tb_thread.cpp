@@ -19,17 +19,10 @@
 // the same bench drives one thread, or one thread of a quad with the quad's own FPU
 #ifdef TB_QUAD
 #include "Valp_thread_tb_quad.h"
-#include "Valp_thread_tb_quad___024root.h"
-#include "Valp_thread_tb_quad_alp_thread.h"
 using Top = Valp_thread_tb_quad;
-// thread 5 is thread 1 of quad 1
-#define SIG(name) \
-  __PVT__alp_thread_tb_quad__DOT__u_quad__DOT__g_thread__BRA__1__KET____DOT__u_thread->name
 #else
-#include "Valp_thread.h"
-#include "Valp_thread___024root.h"
-using Top = Valp_thread;
-#define SIG(name) alp_thread__DOT__##name
+#include "Valp_thread_tb_single.h"
+using Top = Valp_thread_tb_single;
 #endif
 
 namespace {
@@ -806,7 +799,7 @@ void Bench::drive() {
     for (size_t i = 0; i < in_flight_.size(); i++) {
       if (in_flight_[i].id == p.id) {
         if (in_flight_[i].late_load) {
-          unsigned state = (top_->rootp->SIG(u_late__DOT__state_r) >> (2 * p.slot)) & 3;
+          unsigned state = (top_->o_probe_late_state >> (2 * p.slot)) & 3;
           if (state == 1) late_same_tick_++;
           else if (state == 2) late_in_full_++;
           else late_in_quarantine_++;
@@ -894,9 +887,7 @@ void Bench::sample() {
     bool atomic = (r.op == MOP_LR) || (r.op == MOP_SC) || (r.op == MOP_AMO);
     if (aq_pending_) fail("request sent while an acquire is outstanding");
     // aq and rl are not in the request: take them from the instruction that launched it
-    uint32_t insn = top_->rootp->SIG(u_lsu__DOT__launch_valid_r)
-                        ? launch_insn_
-                        : top_->rootp->SIG(mem_insn_r);
+    uint32_t insn = top_->o_probe_launch_valid ? launch_insn_ : top_->o_probe_mem_insn;
     bool aq = atomic && ((insn >> 26) & 1);
     bool rl = atomic && ((insn >> 25) & 1);
     if (rl && outstanding_ != 0) fail(".rl request sent while earlier accesses are outstanding");
@@ -910,8 +901,8 @@ void Bench::sample() {
     last_req_ = r;
     last_handshake_ = true;
   }
-  if (top_->o_req_valid && !top_->rootp->SIG(u_lsu__DOT__launch_valid_r)) {
-    launch_insn_ = top_->rootp->SIG(mem_insn_r);
+  if (top_->o_req_valid && !top_->o_probe_launch_valid) {
+    launch_insn_ = top_->o_probe_mem_insn;
   }
 
   // fpu
@@ -931,31 +922,30 @@ void Bench::sample() {
 }
 
 void Bench::trace() {
-  auto* root = top_->rootp;
   if (verbose_) {
     for (int p = 0; p < 2; p++) {
-      if ((root->SIG(trace_wb_valid) >> p) & 1) {
+      if ((top_->o_probe_wb_valid >> p) & 1) {
         printf("%8" PRIu64 "   port %d %c%-2u = %016" PRIx64 "%s\n", cycle_, p,
-               ((root->SIG(trace_wb_fp) >> p) & 1) ? 'f' : 'x',
-               unsigned((root->SIG(trace_wb_rd) >> (5 * p)) & 31),
-               (uint64_t(root->SIG(trace_wb_data)[2 * p + 1]) << 32) |
-                   root->SIG(trace_wb_data)[2 * p],
-               ((root->SIG(trace_wb_poison) >> p) & 1) ? " poison" : "");
+               ((top_->o_probe_wb_fp >> p) & 1) ? 'f' : 'x',
+               unsigned((top_->o_probe_wb_rd >> (5 * p)) & 31),
+               (uint64_t(top_->o_probe_wb_data[2 * p + 1]) << 32) |
+                   top_->o_probe_wb_data[2 * p],
+               ((top_->o_probe_wb_poison >> p) & 1) ? " poison" : "");
       }
     }
   }
-  if (!root->SIG(trace_retire_valid)) return;
-  uint32_t insn = root->SIG(trace_retire_insn);
-  bool trap = root->SIG(trace_retire_trap);
+  if (!top_->o_probe_retire_valid) return;
+  uint32_t insn = top_->o_probe_retire_insn;
+  bool trap = top_->o_probe_retire_trap;
   if (verbose_) {
     printf("%8" PRIu64 " %016" PRIx64 " %08x%s\n", cycle_,
-           uint64_t(root->SIG(trace_retire_pc)), insn, trap ? " trap" : "");
+           uint64_t(top_->o_probe_retire_pc), insn, trap ? " trap" : "");
   }
   if (!trap) retired_++;
   if (trap) traps_++;
   // a FENCE retires only after every load and every store of the current epoch is answered
   if (!trap && (insn & 0x707F) == 0x000F) {
-    unsigned epoch = root->SIG(u_lsu__DOT__epoch_r);
+    unsigned epoch = top_->o_probe_epoch;
     fences_checked_++;
     for (const Response& q : in_flight_) {
       if (q.bound && (!q.ack || q.epoch == epoch)) {
