@@ -22,9 +22,20 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 45
+export CORE_UTILIZATION = 40
+export CORE_MARGIN = 4
 export PLACE_DENSITY = 0.55
-# the register-file macros carry about 200 pins on one 34 um side, so a 2 um channel
-# between neighbours in a row cannot take their wires; 10 um keeps the pin side open
-export MACRO_PLACE_HALO = 10 2
+
+# each macro has all of its pins on one side, on M4 at a 0.144 um pitch. The horizontal
+# halo keeps a channel open on that side, and the rows are cut back to the halo so that
+# no cell is placed in it
+export MACRO_PLACE_HALO = 12 4
+export MACRO_ROWS_HALO_X = 12
+export MACRO_ROWS_HALO_Y = 4
+
+# hold is repaired to 20 ps above zero to leave room for the change from estimated to
+# extracted parasitics
+export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100
+
+export POST_FINAL_REPORT_TCL = $(repo_root)/syn/pnr/signoff_report.tcl
