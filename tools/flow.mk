@@ -78,6 +78,7 @@ PNR_CORES ?= 4
 PNR_TARGET ?= finish
 pnr_work := $(abspath $(PNR_DIR))
 pnr_results := $(pnr_work)/results/asap7/alp_cluster_reduced/base
+pnr_reports := $(pnr_work)/reports/asap7/alp_cluster_reduced/base
 pnr_netlist := $(abspath $(BUILD)/synth_reduced/$(TOP).v)
 
 $(pnr_netlist):
@@ -91,9 +92,14 @@ pnr: $(pnr_netlist)
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(pnr_work) \
 	  SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
 	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc $(PNR_TARGET) \
-	  2>&1 | tee $(pnr_work)/pnr.log
-	@grep -h -E "worst slack|^tns|violation count|^Corner" \
-	  $(pnr_work)/reports/asap7/alp_cluster_reduced/base/6_finish.rpt || true
+	  2>&1 | tee $(pnr_work)/pnr_$(PNR_TARGET).log
+	@if [ "$(PNR_TARGET)" = finish ]; then \
+	  python3 syn/check_pnr.py --signoff $(pnr_reports)/6_signoff.rpt \
+	    --route-drc $(pnr_reports)/5_route_drc.rpt --corners WC BC \
+	    | tee $(pnr_work)/check.txt; \
+	else \
+	  echo "pnr: stopped at $(PNR_TARGET), figures not checked"; \
+	fi
 
 .PHONY: pnr
 
@@ -127,17 +133,89 @@ equiv-unit:
 	cd $(eq_dir) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
 	  grep -m 1 "Verdict" eqcheck.log; exit $$status
 
-# gls: the synthesized control block from unknown state through reset in the simulator,
-# with every control output known afterwards
+# equiv-reduced: the reduced cluster's netlist, the routed one unless EQ_NETLIST names
+# another, proved whole against its RTL with the stages of its synthesis as hints
+EQ_NETLIST ?= $(pnr_results)/6_final.v
+EQ_BUDGET ?= 5400
+eq_reduced_dir := $(BUILD)/equiv/reduced
+
+equiv-reduced:
+	@test -f $(EQ_NETLIST) || { echo "equiv-reduced: FAIL, no netlist $(EQ_NETLIST)"; exit 1; }
+	@test -d $(BUILD)/synth_reduced/stages || { echo "equiv-reduced: FAIL, no synthesis stages"; exit 1; }
+	@rm -rf $(eq_reduced_dir) && mkdir -p $(eq_reduced_dir)/in
+	cp $(EQ_NETLIST) $(eq_reduced_dir)/in/net.v
+	cp -r $(BUILD)/synth_reduced/stages $(eq_reduced_dir)/in/stages
+	$(GATESYN) ref --top $(TOP) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
+	  --ignore-assertions -o $(eq_reduced_dir)/in/ref.v --findings $(eq_reduced_dir)/in/ref.found \
+	  -f $(RTL_REDUCED_F) > $(eq_reduced_dir)/ref.log 2>&1
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: $(TOP)"; \
+	  echo "verilog_design2_top: $(TOP)"; \
+	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(slow_libs) $(macro_libs)))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: [i_clk]"; \
+	  echo "hints: [in/stages]"; \
+	  echo "threads: 2"; \
+	  echo "budget_wall_s: $(EQ_BUDGET)"; \
+	  echo "report_json: report.json"; } > $(eq_reduced_dir)/job.yaml
+	@echo "equiv-reduced: $(EQ_NETLIST)" > $(eq_reduced_dir)/netlist.txt
+	cd $(eq_reduced_dir) && { $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; }; \
+	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  if [ $$status -eq 0 ]; then echo "equiv-reduced: PASS"; else \
+	    echo "equiv-reduced: FAIL, exit code $$status"; exit 1; fi
+
+.PHONY: equiv-reduced
+
+# gls: the control block and the reduced cluster, synthesized, from unknown state in the
+# simulator with the cell models and no timing
 GLS_UNIT := alp_ctrl
 stdcell_models := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-gls:
+gls: gls-ctrl gls-cluster
+
+gls-ctrl:
 	$(MAKE) --no-print-directory synth-unit UNIT=$(GLS_UNIT)
 	@mkdir -p $(BUILD)/gls
 	$(POPPY) sim $(stdcell_models) $(call unit_dir,$(GLS_UNIT))/$(GLS_UNIT).v \
 	  syn/gls/$(GLS_UNIT)_gls_tb.sv --top $(GLS_UNIT)_gls_tb --timescale 1ns/1ps -nospecify --seed 1 \
 	  2>&1 | tee $(BUILD)/gls/$(GLS_UNIT).log
 
-.PHONY: equiv-unit gls
+# the reduced cluster boots over AXI4-Lite and runs one program on all eight threads, and
+# the words that the program's definition expects are read back; GLS_NETLIST may name the
+# routed netlist instead
+GLS_PROGRAM ?= atomics
+GLS_NETLIST ?= $(abspath $(BUILD)/synth_reduced/$(TOP).v)
+GLS_SEED ?= 1
+gls_prog := $(BUILD)/gls/prog/$(GLS_PROGRAM)
+gls_cluster_pkgs := rtl/pkg/alp_cfg_reduced_pkg.sv rtl/pkg/alp_pkg.sv
+gls_cluster_args = syn/gls/alp_cluster_gls_tb.sv --top alp_cluster_gls_tb --timescale 1ns/1ps \
+  --seed $(GLS_SEED) --threads 2 +image=$(gls_prog).hex +checks=$(gls_prog).checks
+
+gls-program:
+	@mkdir -p $(dir $(gls_prog))
+	dv/scripts/alp_build_prog.sh $(gls_prog) 8 dv/tests/cases/$(GLS_PROGRAM).c
+	od -An -v -tx4 -w4 --endian=little $(gls_prog).bin | tr -d ' ' > $(gls_prog).hex
+	python3 dv/scripts/alp_expect.py $(GLS_PROGRAM) --sym $(gls_prog).sym --config reduced \
+	  --out $(gls_prog).checks
+
+gls-cluster: gls-program
+	@test -f $(GLS_NETLIST) || $(MAKE) --no-print-directory synth-reduced
+	@mkdir -p $(BUILD)/gls
+	$(POPPY) sim $(stdcell_models) -f $(MACROS_F) $(gls_cluster_pkgs) $(GLS_NETLIST) \
+	  $(gls_cluster_args) -nospecify \
+	  2>&1 | tee $(BUILD)/gls/alp_cluster.log
+	@grep -q "gls alp_cluster: PASS" $(BUILD)/gls/alp_cluster.log
+
+# the same testbench on the RTL, to tell a testbench fault from a netlist fault
+gls-cluster-rtl: gls-program
+	@mkdir -p $(BUILD)/gls
+	$(POPPY) sim -f $(RTL_REDUCED_F) -f $(MACROS_F) $(gls_cluster_args) \
+	  2>&1 | tee $(BUILD)/gls/alp_cluster_rtl.log
+	@grep -q "gls alp_cluster: PASS" $(BUILD)/gls/alp_cluster_rtl.log
+
+.PHONY: equiv-unit gls gls-ctrl gls-cluster gls-cluster-rtl gls-program
