@@ -33,6 +33,11 @@ export MACRO_PLACE_HALO = 12 4
 export MACRO_ROWS_HALO_X = 12
 export MACRO_ROWS_HALO_Y = 4
 
+# the macro placer sets the register-file macros along the left edge, where they block
+# M4, the layer of the pins on that edge, so no pin is placed there or beside the
+# I-cache macros at the foot of the right edge
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:0-160
+
 # hold is repaired to 20 ps above zero to leave room for the change from estimated to
 # extracted parasitics
 export HOLD_SLACK_MARGIN = 20
