@@ -6,11 +6,14 @@ namespace {
 
 constexpr unsigned kBurstIncr = 1;
 constexpr unsigned kDataBytes = 16;
-constexpr unsigned kMaxResponseDelay = 24;
 constexpr uint32_t kRespSlverrCode = 2;
 constexpr uint32_t kRespDecerrCode = 3;
 
 }  // namespace
+
+bool AxiMemory::idle() const {
+  return aw_q_.empty() && b_q_.empty() && ar_q_.empty() && w_early_.empty() && !b_valid_ && !r_valid_;
+}
 
 uint8_t AxiMemory::peek(uint64_t addr) const {
   auto it = mem_.find(addr);
@@ -63,15 +66,15 @@ int AxiMemory::pick_ready(const std::deque<Burst> &q) const {
 void AxiMemory::drive() {
   Valp_cluster *d = tb_.dut;
   bool live = tb_.axi_rst_n;
-  awready_ = live && tb_.rnd(100) < ready_percent;
-  wready_ = live && tb_.rnd(100) < ready_percent;
-  arready_ = live && tb_.rnd(100) < ready_percent;
+  awready_ = live && !hold_aw && tb_.rnd(100) < ready_percent;
+  wready_ = live && !hold_w && tb_.rnd(100) < ready_percent;
+  arready_ = live && !hold_ar && tb_.rnd(100) < ready_percent;
   d->i_axi_awready = awready_;
   d->i_axi_wready = wready_;
   d->i_axi_arready = arready_;
 
   // a response stays up until taken; the next one is any burst whose delay has passed
-  if (live && !b_valid_) {
+  if (live && !b_valid_ && !hold_b) {
     b_cur_ = pick_ready(b_q_);
     b_valid_ = b_cur_ >= 0;
   }
@@ -80,7 +83,7 @@ void AxiMemory::drive() {
   d->i_axi_bresp = b_valid_ ? b_q_[b_cur_].resp : 0;
 
   // read beats of different IDs interleave
-  if (live && !r_valid_) {
+  if (live && !r_valid_ && !hold_r) {
     r_cur_ = pick_ready(ar_q_);
     r_valid_ = r_cur_ >= 0;
   }
@@ -172,14 +175,20 @@ void AxiMemory::commit() {
     uint64_t beat_addr = (b.addr & ~(uint64_t)((1u << b.size) - 1)) + ((uint64_t)b.beats_done << b.size);
     uint64_t lane_base = beat_addr & ~(uint64_t)(kDataBytes - 1);
     uint32_t strb = beat[4];
-    for (unsigned byte = 0; byte < kDataBytes; byte++)
-      if ((strb >> byte) & 1) mem_[lane_base + byte] = (uint8_t)(beat[byte / 4] >> (8 * (byte % 4)));
+    for (unsigned byte = 0; byte < kDataBytes; byte++) {
+      if (!((strb >> byte) & 1)) continue;
+      uint8_t value = (uint8_t)(beat[byte / 4] >> (8 * (byte % 4)));
+      if (write_at_response)
+        b.staged.push_back({lane_base + byte, value});
+      else
+        mem_[lane_base + byte] = value;
+    }
     bool last = b.beats_done == b.len;
     if ((bool)beat[5] != last)
       tb_.error("axi: WLAST %u on beat %u of a %u-beat burst", beat[5], b.beats_done + 1, b.len + 1);
     b.beats_done++;
     if (last) {
-      b.ready_cycle = tb_.cycle + 1 + tb_.rnd(kMaxResponseDelay);
+      b.ready_cycle = tb_.cycle + 1 + tb_.rnd(response_delay_max);
       pick_resp(b, true);
       b_q_.push_back(b);
       aw_q_.pop_front();
@@ -188,6 +197,7 @@ void AxiMemory::commit() {
   }
 
   if (fire_b_) {
+    for (auto &byte : b_q_[b_cur_].staged) mem_[byte.first] = byte.second;
     b_q_.erase(b_q_.begin() + b_cur_);
     b_cur_ = -1;
     b_valid_ = false;
@@ -199,7 +209,7 @@ void AxiMemory::commit() {
     b.addr = addr_of(p);
     b.len = p[3];
     b.size = p[4];
-    b.ready_cycle = tb_.cycle + 1 + tb_.rnd(kMaxResponseDelay);
+    b.ready_cycle = tb_.cycle + 1 + tb_.rnd(response_delay_max);
     pick_resp(b, false);
     ar_q_.push_back(b);
   }
@@ -211,7 +221,7 @@ void AxiMemory::commit() {
       bursts_read++;
     } else {
       b.beats_done++;
-      b.ready_cycle = tb_.cycle + 1 + tb_.rnd(3);
+      b.ready_cycle = tb_.cycle + 1 + tb_.rnd(beat_gap_max);
     }
     r_cur_ = -1;
   }

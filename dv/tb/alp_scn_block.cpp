@@ -307,31 +307,48 @@ int block_moves(Tb &tb) {
   e.wait(tag, "bank to AXI4");
   check_axi_from_block(tb, axi_b, source, old, std::vector<bool>(128, false), "bank to AXI4");
 
-  // throughput with the queue kept full, eight moves each way
-  for (unsigned dir = 0; dir < 2; dir++) {
-    unsigned kind = dir ? kToAxi : kFromAxi;
-    for (unsigned i = 0; i < 8; i++) fill_axi(tb, axi_a + i * kBlockBytes, kBlockBytes);
-    uint64_t start = tb.cycle;
-    std::vector<int> tags;
-    for (unsigned i = 0; i < 8; i++) {
-      while (((tb.reg_read(kRegBlkStatus) >> 4) & 7) >= 4) tb.step();
-      tags.push_back(e.issue(kind, local + 0x4000 + i * kBlockBytes, (dir ? axi_b : axi_a) + i * kBlockBytes));
-    }
-    for (int t : tags) e.wait(t, "throughput move");
-    uint64_t cycles = tb.cycle - start;
-    printf("block throughput: %s %.2f bytes/cycle (8 KB in %" PRIu64 " cycles)\n",
-           dir ? "bank to AXI4" : "AXI4 to bank", 8.0 * kBlockBytes / cycles, cycles);
-    for (int t : tags)
-      if (e.error_bit(t)) tb.error("throughput move %d ended with an error", t);
-  }
-  for (unsigned i = 0; i < 8; i++) {
-    std::vector<uint32_t> words = read_block(tb, local + 0x4000 + i * kBlockBytes, nullptr);
-    for (uint32_t w = 0; w < kBlockBytes / 4; w++)
-      if (words[w] != axi_word(tb, axi_b + i * kBlockBytes + 4 * w)) {
-        tb.error("throughput move %u: word %u differs", i, w);
-        break;
+  // throughput with the queue kept full, eight moves each way, first against a fabric with random
+  // backpressure and then against one that takes every transfer and answers at once
+  auto measure = [&](const char *fabric) {
+    for (unsigned dir = 0; dir < 2; dir++) {
+      unsigned kind = dir ? kToAxi : kFromAxi;
+      if (kind == kFromAxi)
+        for (unsigned i = 0; i < 8; i++) fill_axi(tb, axi_a + i * kBlockBytes, kBlockBytes);
+      uint64_t start = tb.cycle;
+      std::vector<int> tags;
+      for (unsigned i = 0; i < 8; i++) {
+        while (((tb.reg_read(kRegBlkStatus) >> 4) & 7) >= 4) tb.step();
+        tags.push_back(e.issue(kind, local + 0x4000 + i * kBlockBytes, (dir ? axi_b : axi_a) + i * kBlockBytes));
       }
-  }
+      for (int t : tags) e.wait(t, "throughput move");
+      uint64_t cycles = tb.cycle - start;
+      printf("block throughput, %s: %s %.2f bytes/cycle (8 KB in %" PRIu64 " cycles)\n", fabric,
+             dir ? "bank to AXI4" : "AXI4 to bank", 8.0 * kBlockBytes / cycles, cycles);
+      for (int t : tags)
+        if (e.error_bit(t)) tb.error("throughput move %d ended with an error", t);
+    }
+    for (unsigned i = 0; i < 8; i++) {
+      std::vector<uint32_t> words = read_block(tb, local + 0x4000 + i * kBlockBytes, nullptr);
+      for (uint32_t w = 0; w < kBlockBytes / 4; w++) {
+        if (words[w] != axi_word(tb, axi_a + i * kBlockBytes + 4 * w)) {
+          tb.error("throughput move %u, %s: word %u differs from its source", i, fabric, w);
+          break;
+        }
+        if (words[w] != axi_word(tb, axi_b + i * kBlockBytes + 4 * w)) {
+          tb.error("throughput move %u back, %s: word %u differs", i, fabric, w);
+          break;
+        }
+      }
+    }
+  };
+  measure("random backpressure");
+  tb.axi.ready_percent = 100;
+  tb.axi.response_delay_max = 0;
+  tb.axi.beat_gap_max = 0;
+  measure("fabric keeping up");
+  tb.axi.ready_percent = 70;
+  tb.axi.response_delay_max = 24;
+  tb.axi.beat_gap_max = 3;
 
   // a DECERR on the second read burst poisons its 256 bytes in the bank
   uint32_t axi_errs = tb.reg_read(kRegErrAxi);

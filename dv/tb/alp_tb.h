@@ -131,6 +131,14 @@ class AxiMemory {
   unsigned write_error_percent = 0;
   unsigned read_error_percent = 0;
   unsigned ready_percent = 70;
+  unsigned response_delay_max = 24;
+  unsigned beat_gap_max = 3;
+  // a held channel takes or offers nothing until released; an offered response stays up
+  bool hold_aw = false, hold_w = false, hold_ar = false, hold_b = false, hold_r = false;
+  // performs a write when its response is taken, as a fabric that answers late does
+  bool write_at_response = false;
+  bool idle() const;
+  unsigned open_write_bursts() const { return (unsigned)aw_q_.size(); }
   // start address, direction and response code of every burst answered with an error
   struct ErrorBurst {
     uint64_t addr;
@@ -150,6 +158,7 @@ class AxiMemory {
     uint64_t ready_cycle = 0;
     uint32_t resp = 0;
     unsigned first_bad_beat = 0;
+    std::vector<std::pair<uint64_t, uint8_t>> staged;
   };
   uint32_t pick_resp(Burst &b, bool write);
   int pick_ready(const std::deque<Burst> &q) const;
