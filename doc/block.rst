@@ -204,7 +204,8 @@ The top-level scenarios in ``dv/tb/alp_scn_block.cpp`` run on the full cluster.
 Target                     What it checks
 ========================== ============================================================================
 ``top-block_moves``        Every register of the interface table written and read, moves both ways word
-                           for word against the AXI4 memory model, throughput, a ``DECERR`` read burst,
+                           for word against the AXI4 memory model, throughput against a fabric with
+                           random backpressure and against one that keeps up, a ``DECERR`` read burst,
                            poison and ECC errors in the source (placed through the bank backdoor), a
                            ``SLVERR`` write, a full queue and the other refusals, ``IRQ_STATUS``, and every
                            counter that the cluster can drive counting up to saturation. ``o_irq`` is
@@ -214,6 +215,16 @@ Target                     What it checks
                            each followed by a command in the first cycle after the reset
 ``top-block_boot``         The ``e2e`` program loaded through the engine from AXI4 memory, then run
 ``top-block_remote_down``  A remote move toward a cluster behind a down link, and ``ERR_MESH`` saturating
+``top-axi_timeout``        With ``TICK_PERIOD`` 128, the AXI4 memory withholds in turn ``AWREADY`` and
+                           ``ARREADY`` after the first address, ``WREADY`` and ``RVALID`` after five
+                           beats, and ``BVALID`` after the first response. The command must fail
+                           within the timeout with one count in ``ERR_AXI``. Once the late answers
+                           arrive, status, counters and the bank stay as they were and every later
+                           write beat has ``WSTRB`` zero. A newer command to the same place, issued
+                           while a response or read data is still owed, must keep its own data. Then
+                           a fabric that never answers fails eight commands, and moves work again
+                           once it answers. Every burst must carry the ID of its position, 16 beats
+                           and ``WLAST`` on the last, and stable addresses until taken
 ========================== ============================================================================
 
 Assertions at the end of the engine check that a command is never pushed into a full queue,

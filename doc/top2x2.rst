@@ -326,6 +326,22 @@ it unchanged on its XY link.
      - Random traffic and a fabric reset of 16 cycles, with a load presented on the south link
        in the first cycle after it.
      - No link-up falls, every request is answered correctly, and ``ERR_MESH`` stays 0.
+   * - ``top-mesh_hol``
+     - ``mesh_hol.c`` on threads 0 to 27 with ``TICK_PERIOD`` 0x10000, every neighbor sending
+       without gaps and answering after 10 cycles. The host steers the phases through
+       ``MAILBOX[29]`` to ``[31]``. The east neighbor stops returning credits of the VC that
+       thread 0 uses, threads 0 to 15 of that VC flood it with loads of the east neighbor, and
+       once no flit of that VC has left for 300 cycles, two threads of the other VC (one in a
+       quad of the flood, one in another quad) time 16 loads each. Then the south neighbor sends
+       eight batches of six loads for slice 0 and two for slice 1 (named-slice tags), first with
+       the threads idle and then while all 28 threads hammer lines of slice 0. Last, the east
+       neighbor sends 16 line writes back to back.
+     - Every load returns its word. The probes' worst load-to-use behind the stalled VC exceeds
+       their idle worst by no more than the VC bound of the mesh interface chapter, and the worst
+       slice 1 request, from its head entering the cluster to its answer leaving it, exceeds its
+       idle worst by no more than the slice bound, while the slice 0 requests take longer than
+       idle. The 80 flits of the line writes are taken at no less than the specified rate, every
+       line reads back through the window, and ``ERR_MESH`` stays 0. Each figure is printed.
 
 .. list-table:: Injected faults and their outcomes
    :header-rows: 1

@@ -14,7 +14,7 @@ TOP_ISA_SEEDS ?= 1 2 3 4
 
 TOP_TB_SRCS := $(wildcard dv/tb/*.cpp)
 TOP_TB_HDRS := $(wildcard dv/tb/*.h)
-TOP_TB_HDRS += dv/tests/cases/mesh_layout.h
+TOP_TB_HDRS += dv/tests/cases/mesh_layout.h dv/tests/cases/mesh_hol.h
 TOP_TB_SV := $(wildcard dv/tb/*.sv)
 # the scoreboard compiles the reference model into the harness
 TOP_TB_HDRS += $(wildcard dv/model/*.h dv/model/alp_model_*.cpp)
@@ -87,7 +87,7 @@ top-$(1): $$(TOP_MODEL_full)
 	@mkdir -p $$(TOP_RUN)/$(1)
 	@$$(TOP_MODEL_full) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) +config=full \
 	  +scenario=$(2) +max_cycles=600000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
-	  grep -E '^(ERROR|cluster|fabric)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
+	  grep -E '^(ERROR|cluster|fabric|block throughput)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
 endef
 
@@ -125,6 +125,23 @@ TOP_TESTS += top-fft top-bfs
 TOP_TESTS += top-remote_stream
 TOP_TESTS += top-mesh_remote top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric
 TOP_TESTS += top-block_moves top-block_reset top-block_remote_down top-block_boot
+
+# a scenario that prints its own figures: $(1) scenario, $(2) program or nothing, $(3) harness
+# options, $(4) prefix of the lines to show
+define top_figures
+.PHONY: top-$(1)
+top-$(1): $$(TOP_MODEL_full) $(if $(2),$$(TOP_PROG)/full/$(2).elf)
+	@mkdir -p $$(TOP_RUN)/$(1)
+	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=top-$(1) +config=full +scenario=$(1) \
+	  $(if $(2),+image=$$(TOP_PROG)/full/$(2).bin) $(3) >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  grep -E '^(ERROR|$(4))' $$(TOP_RUN)/$(1)/sim.log | head -16 || true; \
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
+endef
+
+$(eval $(call top_figures,axi_timeout,,+max_cycles=600000,axi timeout))
+$(eval $(call top_figures,mesh_hol,mesh_hol,+max_cycles=600000,mesh hol))
+$(TOP_PROG)/full/mesh_hol.elf: dv/tests/cases/mesh_hol.h
+TOP_TESTS += top-axi_timeout top-mesh_hol
 
 # corner cases and cover points, each checked by its program, its scenario and the scoreboard
 TOP_CORNER := +max_cycles=300000

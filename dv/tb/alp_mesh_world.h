@@ -128,6 +128,8 @@ class MeshLink {
   uint64_t credits_ignored = 0, falls = 0, went_live = 0, late_flits = 0;
   unsigned gap_percent = 20;
   unsigned credit_delay_max = 3;
+  // credits of a held VC are kept back until released, as from a full receiver
+  bool credit_hold[kMeshVcs] = {};
 
  private:
   void link_lost(bool cluster_fell);

@@ -196,7 +196,7 @@ void MeshLink::drive(Valp_cluster *d) {
   drove_up_ = up;
 
   for (unsigned v = 0; v < kMeshVcs; v++) {
-    drive_credit_[v] = up && !credit_due_[v].empty() && credit_due_[v].front() <= tb_.cycle;
+    drive_credit_[v] = up && !credit_hold[v] && !credit_due_[v].empty() && credit_due_[v].front() <= tb_.cycle;
     if (drive_credit_[v]) d->i_mesh_credit |= (uint16_t)(1u << (dir_ * kMeshVcs + v));
   }
 
