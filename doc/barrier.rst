@@ -54,6 +54,21 @@ the cluster OR. Software must therefore preset ``mbar`` to the current global ph
 cluster reset before the cluster takes part in a global barrier again. The reset at power-up
 freezes nothing.
 
+Restart after a cluster reset
+-----------------------------
+
+No register shows the global phase, so after a cluster resets inside a running mesh, global
+barriers restart from software. The host stops the participating threads of every cluster,
+presets ``mbar`` of every cluster through ``BAR_PRESET``, and starts threads only when every
+preset is written. Every participant then starts again from the phase of the preset, and no
+contribution of the old run is left in the tree. The reset cluster gets its ``BAR_SCOPE``
+written again before its preset, because the cluster reset clears it.
+
+A preset reaches the cluster OR four cycles after its write and every other cluster one tree
+latency later, 10 cycles in a 2 x 2 mesh. A started thread fetches its code and runs its
+start-up before its first arrival, which takes far longer, so a start that follows the last
+preset response sees every preset.
+
 Held view
 ---------
 

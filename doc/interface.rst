@@ -197,7 +197,9 @@ on the fabric reset (``i_axi_rst_n``), so a cluster in reset keeps forwarding it
 values, and an input whose link is down holds the last value received on it. A node raises
 ``o_bar_link_up`` 16 cycles after the fabric reset. After a cluster reset that follows a run, the
 cluster's own contribution holds its value from before the reset until four cycles after the next
-``BAR_PRESET`` write. The reset at power-up freezes nothing.
+``BAR_PRESET`` write. The reset at power-up freezes nothing. After a cluster reset inside a
+running mesh, global barriers restart from software: the host stops the participating threads of
+every cluster, presets every cluster, and starts threads only when every preset is written.
 The tree is described in the barrier chapter.
 
 Reset

@@ -140,6 +140,12 @@ each cluster, above the image and the stacks.
        access must return its data and leave no store error. In phase B (``MAILBOX[26]`` = 2)
        all four clusters, the victim included, run checked word traffic as in
        ``alp_mesh_traffic.c`` on fresh words.
+   * - ``alp_mesh_restart.c``
+     - 16 rounds of barrier 0 with the delays of ``alp_mesh_global.c`` but no late cluster. Before
+       each arrival a thread stores a stamp, the run number from ``MAILBOX[30]`` above the round
+       number, into its word of a 4 x 32 array in every cluster, and FENCE waits for the
+       acknowledgments. After each release it checks that every thread of every cluster has
+       stamped at least this round of this run.
 
 Tests
 -----
@@ -188,6 +194,16 @@ Tests
      - Releases continue while (0,1) is in reset (at least one thread sees one during each
        reset). Barrier link-up stays high. The invariant holds over the 24 participants and all
        12 rounds complete.
+   * - ``top2x2-restart``
+     - ``BAR_SCOPE`` = 1 everywhere, all four clusters run ``alp_mesh_restart`` as run 1. After 96
+       thread releases and a further 0 to 399 cycles drawn from the seed, (1,0) is reset for 16
+       cycles. The host then follows the restart rule of the barrier chapter: ``RUN_STOP`` in every
+       cluster, the sweep of (1,0) awaited, its program reloaded and its ``BAR_SCOPE`` written,
+       ``BAR_PRESET`` 0x55 and run number 2 written in every cluster, then ``RUN_START`` in every
+       cluster.
+     - No thread reports anything in the interrupted run. After the restart the barrier invariant
+       holds over all 32 threads from phase 0, every stamp check passes, all 16 rounds complete
+       in every cluster and give the release figure.
    * - ``top2x2-traffic``
      - All 32 threads run ``alp_mesh_traffic``.
      - The programs' own checks, and ``ERR_MESH`` 0 in every cluster.

@@ -108,6 +108,17 @@ void Monitor::restart(unsigned cluster, uint8_t preset) {
   }
 }
 
+// software restarts a barrier from phase 0 in every cluster: the arrival counts
+// and the episodes seen so far no longer apply
+void Monitor::restart_barrier(unsigned barrier) {
+  for (auto &h : harts_) {
+    h.arrivals[barrier] = 0;
+    h.waiting[barrier] = false;
+  }
+  for (auto it = episodes_.begin(); it != episodes_.end();)
+    it = std::get<0>(it->first) == barrier ? episodes_.erase(it) : std::next(it);
+}
+
 bool Monitor::member(unsigned barrier, const Hart &h) const {
   return h.thread >= 0 && ((participants_[barrier][h.cluster] >> h.thread) & 1);
 }

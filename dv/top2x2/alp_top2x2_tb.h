@@ -116,6 +116,7 @@ class Monitor {
   void sample();
   void participate(unsigned barrier, unsigned cluster, uint32_t threads, bool global);
   void restart(unsigned cluster, uint8_t preset);
+  void restart_barrier(unsigned barrier);
   unsigned arrived(unsigned barrier, unsigned cluster, unsigned phase) const;
   unsigned released_reads(unsigned barrier) const;
   void finish();
