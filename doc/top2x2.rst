@@ -349,7 +349,7 @@ it unchanged on its XY link.
        thread 0 uses, threads 0 to 15 of that VC flood it with loads of the east neighbor, and
        once no flit of that VC has left for 300 cycles, two threads of the other VC (one in a
        quad of the flood, one in another quad) time 16 loads each. Then the south neighbor sends
-       eight batches of six loads for slice 0 and two for slice 1 (named-slice tags), first with
+       eight batches of twelve loads for slice 0 and two for slice 1 (named-slice tags), first with
        the threads idle and then while all 28 threads hammer lines of slice 0. Last, the east
        neighbor sends 16 line writes back to back.
      - Every load returns its word. The probes' worst load-to-use behind the stalled VC exceeds
