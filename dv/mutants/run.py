@@ -15,6 +15,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 BUILD_ERROR_MARKS = ("%Error:", "error: ", "make: *** No rule", "Cannot find file")
+# rows settled without their test: proved equivalent, or waived with a reason
+SETTLED = ("proved equivalent", "waived")
 
 
 def load():
@@ -89,10 +91,10 @@ def main():
     args = parser.parse_args()
 
     rows = load()
-    # a waived row runs only when named
+    # a settled row runs only when named
     selected = [row for row in rows
                 if (not args.units or row["unit"] in args.units) and (not args.ids or row["id"] in args.ids)
-                and (args.ids or not row["status"].startswith("waived"))]
+                and (args.ids or not row["status"].startswith(SETTLED))]
     if not selected:
         print("mutants: no mutant selected")
         return 1
@@ -101,9 +103,9 @@ def main():
         outcomes = list(pool.map(lambda row: run(row, args.timeout), selected))
     for row, outcome in zip(selected, outcomes):
         print(f"{row['id']} {row['unit']:8} {row['test']:20} {outcome}")
-        if outcome != "killed" and not row["status"].startswith("waived"):
+        if outcome != "killed" and not row["status"].startswith(SETTLED):
             failed += 1
-        if args.record and not row["status"].startswith("waived"):
+        if args.record and not row["status"].startswith(SETTLED):
             row["status"] = outcome
     if args.record:
         save(rows)
