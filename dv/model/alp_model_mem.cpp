@@ -298,6 +298,10 @@ Expect MemModel::apply_mem(unsigned slice, const Request &req) {
     return unchecked(req);
   }
   Slice &s = slices_[slice];
+  if (s.lost_set >= 0 && static_cast<uint32_t>(s.lost_set) == line % kSliceSets) {
+    s.lost_set = -1;
+    return error_expect(req);
+  }
   uint8_t self = static_cast<uint8_t>(1u << slice);
   Line &state = line_for(slice, line);
   state.open[slice]++;
@@ -574,6 +578,15 @@ void MemModel::forget(uint32_t offset) {
   Cell &cell = lines_[offset / kLineBytes].words[(offset / 8) % 8];
   cell.cur.set_any();
   cell.bank.set_any();
+}
+
+void MemModel::tag_lost(unsigned slice, uint32_t offset) {
+  Line &state = lines_[offset / kLineBytes];
+  for (Cell &cell : state.words) {
+    cell.cur.merge(cell.bank);
+  }
+  state.holders &= static_cast<uint8_t>(~(1u << slice));
+  slices_[slice].lost_set = static_cast<int>((offset / kLineBytes) % kSliceSets);
 }
 
 void MemModel::window_write(uint32_t offset, uint64_t data, uint8_t byte_mask) {

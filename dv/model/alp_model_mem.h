@@ -67,6 +67,9 @@ class MemModel {
   void inject_bank_poison(uint32_t offset);
   // a bank word written by a path that the model does not see; any value is allowed from now on
   void forget(uint32_t offset);
+  // Both tag copies of the slice's dirty way holding the line failed: the line drops back to
+  // the bank's data, and the next request to its set at that slice is refused unperformed.
+  void tag_lost(unsigned slice, uint32_t offset);
 
   // values a slice may return for the word now
   ValueSet word(uint32_t offset) const;
@@ -115,6 +118,7 @@ class MemModel {
     std::deque<unsigned> open_k;
     unsigned walker_pending = 0;
     unsigned flush_pending = 0;
+    int lost_set = -1;
     std::array<std::array<Value, kWayWords>, kSliceWays> scratch{};
     std::array<Reservation, kLocalResv> local{};
     std::array<Reservation, kClusters * 32> mesh{};

@@ -550,6 +550,29 @@ void test_poison() {
   expect_data(m, 0, make(Op::kLoad, 1, a), 5, "store after poison");
 }
 
+// both tag copies of a dirty way fail: the next access to the set is refused, the data is lost
+void test_tag_lost() {
+  MemModel m(Config::full());
+  const uint32_t a = 0x6040;
+  const uint32_t other = a + 0x1000;
+  m.window_write(a, 0x0102'0304'0506'0708ull);
+  m.window_write(other, 0x77);
+  done(m, 5, make(Op::kStore, 3, a, 0xE2E2));
+  m.tag_lost(5, a);
+  Request first = make(Op::kLoad, 3, other);
+  Expect e = m.apply(5, first);
+  check(e.matches(data_rsp(first, 0, true), first, nullptr) && !e.matches(data_rsp(first, 0x77), first, nullptr),
+        "the access that finds the lost line gets poison, even to another line of the set");
+  expect_data(m, 5, make(Op::kLoad, 3, other), 0x77, "the next access is served");
+  Request again = make(Op::kLoad, 3, a);
+  e = m.apply(5, again);
+  check(e.matches(data_rsp(again, 0x0102'0304'0506'0708ull), again, nullptr), "the line reads the bank's data");
+  m.tag_lost(2, a + 0x40);
+  Request store = make(Op::kStore, 3, a + 0x40, 1);
+  check(m.apply(2, store).matches(ack_rsp(store, true), store, nullptr), "a store that finds it is refused");
+  expect_data(m, 2, make(Op::kLoad, 3, a + 0x40), 0, "and not performed");
+}
+
 Request amo_on(Request r, Amo kind) {
   r.amo = kind;
   return r;
@@ -737,6 +760,7 @@ int main() {
       {"amo", test_amo},
       {"lr/sc", test_lrsc},
       {"poison", test_poison},
+      {"tag loss", test_tag_lost},
       {"scratchpad", test_scratch},
       {"private copies", test_private_copies},
       {"barrier", test_barrier},
