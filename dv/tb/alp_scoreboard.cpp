@@ -32,6 +32,43 @@ struct Pending {
   Walk walk = Walk::kNone;
 };
 
+// a register write that a read may see: open until its response, maybe when a fabric reset
+// cut its response, so that it may or may not have been performed
+struct RegWrite {
+  uint64_t serial = 0;
+  uint32_t value = 0;
+  uint64_t accept = 0;
+  uint64_t done = 0;
+  bool open = true;
+  bool maybe = false;
+};
+
+struct LiteWrite {
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  uint8_t strb = 0;
+  uint64_t serial = 0;
+  bool cut = false;
+};
+
+struct LiteRead {
+  uint32_t addr = 0;
+  uint64_t accept = 0;
+  ref::ValueSet before;
+  bool cut = false;
+};
+
+struct CtrlAccess {
+  bool write = false;
+  unsigned op = 0;
+  unsigned size = 0;
+  unsigned id = 0;
+  uint32_t reg = 0;
+  uint32_t value = 0;
+  uint64_t accept = 0;
+  uint64_t serial = 0;
+};
+
 struct Instance {
   std::string path;
   unsigned cluster = 0;
@@ -47,8 +84,13 @@ struct Instance {
   // home slice and requesting threads of every line reached through a shared tag
   std::map<uint32_t, unsigned> home;
   std::map<uint32_t, uint64_t> home_threads;
-  std::deque<uint32_t> lite_addr;
+  std::deque<std::pair<uint32_t, uint64_t>> lite_addr;
   std::deque<std::pair<uint32_t, uint8_t>> lite_data;
+  std::deque<LiteWrite> lite_writes;
+  std::deque<LiteRead> lite_reads;
+  std::deque<CtrlAccess> ctrl_open;
+  std::map<uint32_t, std::deque<RegWrite>> regs;
+  uint64_t reg_serial = 0;
   Totals totals;
   unsigned reported = 0;
 };
@@ -56,6 +98,7 @@ struct Instance {
 std::vector<Instance> instances_;
 std::function<void(const std::string &)> sink_;
 std::function<void(const Access &)> watch_;
+std::function<void(const CtrlWrite &)> ctrl_watch_;
 
 constexpr unsigned kReportLimit = 20;
 constexpr uint32_t kWindowBit = 1u << 21;
@@ -226,25 +269,413 @@ void answer(Instance &inst, unsigned slice, const ref::Response &rsp) {
   retire_pending(inst, slice, p);
 }
 
-void lite_write(Instance &inst, uint32_t addr, uint32_t data, uint8_t strb) {
-  if (addr & kWindowBit) {
-    uint32_t offset = addr & ref::kOffsetMask;
+// registers
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegConfig = 0x004;
+constexpr uint32_t kRegBootPc = 0x008;
+constexpr uint32_t kRegMemStatus = 0x00C;
+constexpr uint32_t kRegRunning = 0x018;
+constexpr uint32_t kRegStopped = 0x01C;
+constexpr uint32_t kRegMsip = 0x028;
+constexpr uint32_t kRegBarScope = 0x040;
+constexpr uint32_t kRegTickPeriod = 0x048;
+constexpr uint32_t kRegIrqEnable = 0x050;
+constexpr uint32_t kRegIrqStatus = 0x054;
+constexpr uint32_t kRegBlkCmdLo = 0x0A0;
+constexpr uint32_t kRegBlkCmdHi = 0x0A4;
+constexpr uint32_t kRegBlkStatus = 0x0A8;
+constexpr uint32_t kRegBlkDone = 0x0AC;
+constexpr uint32_t kRegBlkError = 0x0B0;
+constexpr uint32_t kRegMailbox = 0x100;
+constexpr uint32_t kMailboxes = 32;
+constexpr uint32_t kClusterMagic = 0x414C5031;
+constexpr size_t kRegHistory = 64;
+constexpr uint32_t kBlockBytes = 1024;
+
+// registers whose value is the last write: reset value and the bits a read returns
+struct Stored {
+  uint32_t reset;
+  uint32_t mask;
+};
+
+std::optional<Stored> stored(uint32_t reg) {
+  if (reg >= kRegMailbox && reg < kRegMailbox + 4 * kMailboxes) {
+    return Stored{0, 0xFFFFFFFF};
+  }
+  switch (reg) {
+    case kRegBootPc: return Stored{0x80000000, 0xFFFFFFFF};
+    case kRegBankDefect: return Stored{0, 0xFF};
+    case kRegQuadDefect: return Stored{0, 0xFF};
+    case kRegBarScope: return Stored{0, 0xF};
+    case kRegTickPeriod: return Stored{0x1000, 0xFFFFFFFF};
+    case kRegIrqEnable: return Stored{0, 0xF};
+    case kRegBlkCmdLo: return Stored{0, 0xFFFFFFFF};
+    default: return std::nullopt;
+  }
+}
+
+// write-only registers and offsets without a register
+bool reads_zero(uint32_t reg) {
+  static const uint32_t kWriteOnly[] = {0x010, 0x014, 0x020, 0x024, 0x044};
+  for (uint32_t r : kWriteOnly) {
+    if (reg == r) {
+      return true;
+    }
+  }
+  return reg == 0x02C || reg == 0x04C || (reg >= 0x058 && reg < 0x080) || reg == 0x098 || reg == 0x09C ||
+         (reg >= 0x0B4 && reg < kRegMailbox) || reg >= kRegMailbox + 4 * kMailboxes;
+}
+
+uint32_t absent_bits(unsigned present) { return 0xFFu & ~((1u << present) - 1); }
+
+RegWrite *find_write(Instance &inst, uint32_t reg, uint64_t serial) {
+  auto it = inst.regs.find(reg);
+  if (it == inst.regs.end()) {
+    return nullptr;
+  }
+  for (RegWrite &w : it->second) {
+    if (w.serial == serial) {
+      return &w;
+    }
+  }
+  return nullptr;
+}
+
+uint64_t open_write(Instance &inst, uint32_t reg, uint32_t value) {
+  auto &history = inst.regs[reg];
+  RegWrite w;
+  w.serial = ++inst.reg_serial;
+  w.value = value;
+  w.accept = inst.cycle;
+  history.push_back(w);
+  if (history.size() > kRegHistory) {
+    history.pop_front();
+  }
+  return w.serial;
+}
+
+void close_write(Instance &inst, uint32_t reg, uint64_t serial, bool performed) {
+  auto it = inst.regs.find(reg);
+  if (it == inst.regs.end()) {
+    return;
+  }
+  for (auto w = it->second.begin(); w != it->second.end(); ++w) {
+    if (w->serial != serial) {
+      continue;
+    }
+    if (performed) {
+      w->open = false;
+      w->done = inst.cycle;
+    } else {
+      it->second.erase(w);
+    }
+    return;
+  }
+}
+
+// A read is granted somewhere between its acceptance and its answer. It may return the value
+// of any write that overlaps that span, or of a write finished before it that no later write
+// is known to follow.
+std::vector<uint32_t> candidates(const Instance &inst, uint32_t reg, const Stored &st, uint64_t accept) {
+  std::vector<uint32_t> values;
+  auto it = inst.regs.find(reg);
+  static const std::deque<RegWrite> kNone;
+  const std::deque<RegWrite> &history = it == inst.regs.end() ? kNone : it->second;
+  bool settled = false;
+  for (const RegWrite &w : history) {
+    bool finished = !w.open && w.done < accept;
+    if (!finished) {
+      values.push_back(w.value);
+      continue;
+    }
+    bool followed = false;
+    for (const RegWrite &later : history) {
+      followed |= !later.open && !later.maybe && later.done < accept && later.accept > w.done;
+    }
+    if (!followed) {
+      values.push_back(w.value);
+      settled |= !w.maybe;
+    }
+  }
+  if (!settled) {
+    values.push_back(st.reset);
+  }
+  return values;
+}
+
+// the rules of the register map for one read; empty when the value is allowed
+std::string check_register(const Instance &inst, uint32_t reg, uint32_t value, uint64_t accept) {
+  const ref::Config &b = inst.build;
+  unsigned threads = b.num_quads * 4;
+  uint32_t absent_threads = threads >= 32 ? 0 : ~((1u << threads) - 1);
+  char text[160];
+  auto fail = [&](const char *rule) {
+    std::snprintf(text, sizeof text, "register %#x reads %#x: %s", reg, value, rule);
+    return std::string(text);
+  };
+  if (reg == kRegId) {
+    return value == kClusterMagic ? "" : fail("ID is a constant");
+  }
+  if (reg == kRegConfig) {
+    uint32_t expect = b.num_quads | b.num_slices << 4 | b.num_banks << 8 | inst.cluster << 12;
+    return value == expect ? "" : fail("CONFIG gives the sizes and the cluster id");
+  }
+  if (reads_zero(reg)) {
+    return value == 0 ? "" : fail("write-only registers and unused offsets read 0");
+  }
+  if (reg == kRegMemStatus && (value & ~1u)) {
+    return fail("bits beyond MEM_STATUS[0] read 0");
+  }
+  if (reg == kRegIrqStatus && (value & ~0xFu)) {
+    return fail("bits beyond IRQ_STATUS[3:0] read 0");
+  }
+  if (reg == kRegBlkStatus && ((value & ~0x17Fu) || ((value >> 4) & 7) > 4)) {
+    return fail("BLK_STATUS holds a tag, 0 to 4 open commands and busy");
+  }
+  if ((reg == kRegBlkDone || reg == kRegBlkError) && (value >> 16)) {
+    return fail("there are 16 tags");
+  }
+  if ((reg == kRegRunning || reg == kRegMsip) && (value & absent_threads)) {
+    return fail("absent threads read 0");
+  }
+  if (reg == kRegStopped && (value & absent_threads) != absent_threads) {
+    return fail("absent threads read stopped");
+  }
+  std::optional<Stored> st = stored(reg);
+  if (!st) {
+    return "";
+  }
+  uint32_t forced = reg == kRegBankDefect ? absent_bits(b.num_banks) : reg == kRegQuadDefect ? absent_bits(b.num_quads) : 0;
+  std::string allowed;
+  for (uint32_t v : candidates(inst, reg, *st, accept)) {
+    uint32_t expect = (v & st->mask) | forced;
+    if (value == expect) {
+      return "";
+    }
+    std::snprintf(text, sizeof text, "%s%#x", allowed.empty() ? "" : ", ", expect);
+    allowed += text;
+  }
+  return fail(("expected one of " + allowed).c_str());
+}
+
+// block commands that write the banks past the slices
+void block_command(Instance &inst, uint32_t high) {
+  uint32_t low = 0;
+  if (auto it = inst.regs.find(kRegBlkCmdLo); it != inst.regs.end() && !it->second.empty()) {
+    low = it->second.back().value;
+  }
+  unsigned kind = high >> 30;
+  uint32_t local = ((high >> 16) & 0x7FF) << 10;
+  if (kind == 1) {
+    forget(static_cast<unsigned>(&inst - instances_.data()), local, kBlockBytes);
+  } else if (kind == 2) {
+    int dest = instance_by_cluster((low >> 26) & 0xF);
+    if (dest >= 0) {
+      forget(static_cast<unsigned>(dest), low & 0x1FFC00, kBlockBytes);
+    }
+  }
+}
+
+void register_written(Instance &inst, uint32_t reg, uint32_t data) {
+  if (reg == kRegBankDefect || reg == kRegQuadDefect) {
+    // a new map moves every offset, so the model starts again from the new map
+    if (reg == kRegBankDefect) {
+      inst.cfg.bank_defect = static_cast<uint8_t>(data);
+    } else {
+      inst.cfg.quad_defect = static_cast<uint8_t>(data);
+    }
+    restart(inst);
+  } else if (reg == kRegBlkCmdHi) {
+    block_command(inst, data);
+  }
+}
+
+void lite_write(Instance &inst, const LiteWrite &w, bool okay) {
+  if (w.addr & kWindowBit) {
+    if (!okay) {
+      return;
+    }
+    uint32_t offset = w.addr & ref::kOffsetMask;
     unsigned half = offset & 4;
-    inst.model->window_write(offset & ~7u, uint64_t{data} << (8 * half), static_cast<uint8_t>(strb << half));
+    inst.model->window_write(offset & ~7u, uint64_t{w.data} << (8 * half), static_cast<uint8_t>(w.strb << half));
     inst.totals.window_writes++;
     return;
   }
-  uint32_t reg = addr & 0xFFF;
-  if (reg != kRegBankDefect && reg != kRegQuadDefect) {
+  uint32_t reg = w.addr & 0xFFF;
+  close_write(inst, reg, w.serial, okay);
+  if (okay) {
+    register_written(inst, reg, w.data);
+  }
+}
+
+// a window read may return what the bank held when the read was accepted, what it holds now,
+// or the data of a window write still waiting for its response
+void window_read(Instance &inst, const LiteRead &r, uint32_t data, unsigned resp) {
+  uint32_t offset = r.addr & ref::kOffsetMask;
+  char text[200];
+  if (offset >= inst.cfg.mem_size()) {
+    if (resp != 2) {
+      std::snprintf(text, sizeof text, "window read at %#x, beyond MEM_SIZE, answered %u", offset, resp);
+      report(inst, text);
+    }
+    inst.totals.window_reads++;
     return;
   }
-  // a new map moves every offset, so the model starts again from the new map
-  if (reg == kRegBankDefect) {
-    inst.cfg.bank_defect = static_cast<uint8_t>(data);
-  } else {
-    inst.cfg.quad_defect = static_cast<uint8_t>(data);
+  ref::ValueSet allowed = r.before;
+  allowed.merge(inst.model->window_read(offset & ~7u));
+  if (allowed.any()) {
+    return;
   }
-  restart(inst);
+  bool pending = false;
+  for (const LiteWrite &w : inst.lite_writes) {
+    pending |= (w.addr & kWindowBit) && (w.addr & ref::kOffsetMask & ~3u) == (offset & ~3u);
+  }
+  if (pending) {
+    return;
+  }
+  inst.totals.window_reads++;
+  unsigned shift = 8 * (offset & 4);
+  bool ok = false;
+  std::string seen;
+  for (const ref::Value &v : allowed.values()) {
+    ok |= v.poison ? resp == 2 : resp == 0 && static_cast<uint32_t>(v.data >> shift) == data;
+    if (seen.size() < 80) {
+      if (v.poison) {
+        std::snprintf(text, sizeof text, "%sSLVERR", seen.empty() ? "" : ", ");
+      } else {
+        std::snprintf(text, sizeof text, "%s%#x", seen.empty() ? "" : ", ", static_cast<uint32_t>(v.data >> shift));
+      }
+      seen += text;
+    }
+  }
+  if (!ok) {
+    std::snprintf(text, sizeof text, "window read at %#x answered %#x resp %u, allowed ", offset, data, resp);
+    report(inst, text + seen);
+  }
+}
+
+void lite_read(Instance &inst, const LiteRead &r, uint32_t data, unsigned resp) {
+  if (r.cut) {
+    return;
+  }
+  if (r.addr & kWindowBit) {
+    window_read(inst, r, data, resp);
+    return;
+  }
+  uint32_t reg = r.addr & 0xFFF;
+  char text[120];
+  if (r.addr & 3) {
+    if (resp != 2) {
+      std::snprintf(text, sizeof text, "unaligned register read at %#x answered %u", r.addr, resp);
+      report(inst, text);
+    }
+    return;
+  }
+  inst.totals.register_reads++;
+  if (resp != 0) {
+    std::snprintf(text, sizeof text, "register read at %#x answered %u", reg, resp);
+    report(inst, text);
+    return;
+  }
+  std::string why = check_register(inst, reg, data, r.accept);
+  if (!why.empty()) {
+    report(inst, "AXI4-Lite " + why);
+  }
+}
+
+// a cluster reset returns every register to its reset value and cuts what was open
+void registers_reset(Instance &inst) {
+  inst.regs.clear();
+  inst.ctrl_open.clear();
+  for (LiteRead &r : inst.lite_reads) {
+    r.cut = true;
+  }
+  for (LiteWrite &w : inst.lite_writes) {
+    w.cut = true;
+  }
+}
+
+// the fabric reset drops every response the isolation stage still owed
+void fabric_reset(Instance &inst) {
+  inst.lite_addr.clear();
+  inst.lite_data.clear();
+  inst.lite_reads.clear();
+  for (const LiteWrite &w : inst.lite_writes) {
+    if (w.cut) {
+      continue;
+    }
+    if (w.addr & kWindowBit) {
+      inst.model->forget(w.addr & ref::kOffsetMask & ~7u);
+    } else if (RegWrite *r = find_write(inst, w.addr & 0xFFF, w.serial)) {
+      r->open = false;
+      r->maybe = true;
+      r->done = inst.cycle;
+    }
+  }
+  inst.lite_writes.clear();
+}
+
+// thread port of the control block: lw and sw only ever reach it
+void ctrl_request(Instance &inst, const CtrlAccess &a) {
+  auto op = static_cast<ref::Op>(a.op);
+  bool cbo = op == ref::Op::kCboClean || op == ref::Op::kCboFlush || op == ref::Op::kCboInval;
+  if (!cbo && (a.size != ref::kSizeW || (op != ref::Op::kLoad && op != ref::Op::kStore) || (a.reg & 3))) {
+    char text[120];
+    std::snprintf(text, sizeof text, "thread %u reached the control block with op %u size %u at %#x", a.id, a.op,
+                  a.size, a.reg);
+    report(inst, text);
+  }
+  CtrlAccess open = a;
+  open.write = op == ref::Op::kStore;
+  if (open.write && !cbo) {
+    open.serial = open_write(inst, a.reg, a.value);
+    if (ctrl_watch_) {
+      ctrl_watch_(CtrlWrite{inst.cluster, a.id, a.reg, a.value});
+    }
+  }
+  inst.ctrl_open.push_back(open);
+}
+
+void ctrl_response(Instance &inst, unsigned id, bool ack, uint64_t data, bool poison, bool err) {
+  char text[160];
+  if (inst.ctrl_open.empty()) {
+    std::snprintf(text, sizeof text, "the control block answered thread %u without a request", id);
+    report(inst, text);
+    return;
+  }
+  CtrlAccess a = inst.ctrl_open.front();
+  inst.ctrl_open.pop_front();
+  if (a.id != id || a.write != ack) {
+    std::snprintf(text, sizeof text, "the control block answered thread %u (ack %d) for a request of thread %u (op %u)",
+                  id, ack, a.id, a.op);
+    report(inst, text);
+    return;
+  }
+  if (a.write) {
+    bool refused = a.reg == kRegBankDefect || a.reg == kRegQuadDefect;
+    if (refused && !err) {
+      std::snprintf(text, sizeof text, "thread %u wrote defect map %#x and was not refused", id, a.reg);
+      report(inst, text);
+    }
+    close_write(inst, a.reg, a.serial, !err);
+    if (!err) {
+      register_written(inst, a.reg, a.value);
+    }
+    return;
+  }
+  if (ref::Op(a.op) != ref::Op::kLoad || a.size != ref::kSizeW) {
+    return;
+  }
+  inst.totals.thread_register_reads++;
+  if (poison || err) {
+    std::snprintf(text, sizeof text, "thread %u read of register %#x answered poison %d err %d", id, a.reg, poison, err);
+    report(inst, text);
+    return;
+  }
+  std::string why = check_register(inst, a.reg, static_cast<uint32_t>(data), a.accept);
+  if (!why.empty()) {
+    report(inst, "thread " + std::to_string(id) + " " + why);
+  }
 }
 
 Instance *find(int handle) {
@@ -302,10 +733,16 @@ void set_access_watch(std::function<void(const Access &)> watch) { watch_ = std:
 void inject_bank_poison(unsigned instance, uint32_t offset) { instances_.at(instance).model->inject_bank_poison(offset); }
 
 void forget(unsigned instance, uint32_t offset, uint32_t bytes) {
+  Instance &inst = instances_.at(instance);
   for (uint32_t at = offset & ~7u; at < offset + bytes; at += 8) {
-    instances_.at(instance).model->forget(at);
+    inst.model->forget(at);
   }
+  inst.totals.lines_forgotten += (bytes + ref::kLineBytes - 1) / ref::kLineBytes;
 }
+
+void tag_lost(unsigned instance, unsigned slice, uint32_t offset) { instances_.at(instance).model->tag_lost(slice, offset); }
+
+void set_ctrl_watch(std::function<void(const CtrlWrite &)> watch) { ctrl_watch_ = std::move(watch); }
 
 void finish(unsigned instance) {
   Instance &inst = instances_.at(instance);
@@ -332,13 +769,16 @@ void finish(unsigned instance) {
 std::string summary(unsigned instance) {
   const Instance &inst = instances_.at(instance);
   const Totals &t = inst.totals;
-  char text[320];
+  char text[480];
   std::snprintf(text, sizeof text,
                 "scoreboard: cluster %u, %" PRIu64 " requests applied (%" PRIu64 " unchecked), %" PRIu64
                 " answered, %" PRIu64 " killed, %" PRIu64 " routes checked, %" PRIu64
-                " shared lines at one slice each (%" PRIu64 " from several threads), %" PRIu64 " window writes",
+                " shared lines at one slice each (%" PRIu64 " from several threads), %" PRIu64 " window writes, %" PRIu64
+                " window reads checked, %" PRIu64 " register reads checked from AXI4-Lite and %" PRIu64
+                " from threads, %" PRIu64 " lines written past the model",
                 inst.cluster, t.applied, t.unchecked, t.answered, t.killed, t.routing_checked, t.shared_lines,
-                t.shared_lines_many_threads, t.window_writes);
+                t.shared_lines_many_threads, t.window_writes, t.window_reads, t.register_reads,
+                t.thread_register_reads, t.lines_forgotten);
   return text;
 }
 
@@ -369,14 +809,14 @@ extern "C" void alp_sb_cycle(int handle, svBit rst_n, svBit axi_rst_n, int kill)
   }
   inst->cycle++;
   if (!axi_rst_n) {
-    inst->lite_addr.clear();
-    inst->lite_data.clear();
+    fabric_reset(*inst);
   }
   if (!rst_n) {
-    // a cluster reset clears memory and the defect maps, and nothing open is answered
+    // a cluster reset clears memory, the defect maps and the registers, and nothing open is answered
     if (!inst->in_reset) {
       inst->cfg = inst->build;
       restart(*inst);
+      registers_reset(*inst);
     }
     inst->in_reset = true;
     return;
@@ -442,26 +882,125 @@ extern "C" void alp_sb_response(int handle, int slice, svBit mesh, int cluster, 
   answer(*inst, static_cast<unsigned>(slice), rsp);
 }
 
-// AXI4-Lite writes: address, data, then the response, which decides whether the write happened
+// AXI4-Lite: address and data of a write, its response, which decides whether it happened,
+// and the address and answer of a read
 extern "C" void alp_sb_lite(int handle, int kind, int value, int strb) {
   using namespace alp::scoreboard;
   Instance *inst = find(handle);
   if (inst == nullptr) {
     return;
   }
-  if (kind == 0) {
-    inst->lite_addr.push_back(static_cast<uint32_t>(value));
-  } else if (kind == 1) {
-    inst->lite_data.push_back({static_cast<uint32_t>(value), static_cast<uint8_t>(strb)});
-  } else if (!inst->lite_addr.empty() && !inst->lite_data.empty()) {
-    uint32_t addr = inst->lite_addr.front();
-    auto [data, mask] = inst->lite_data.front();
+  switch (kind) {
+    case 0: inst->lite_addr.push_back({static_cast<uint32_t>(value), inst->cycle}); break;
+    case 1: inst->lite_data.push_back({static_cast<uint32_t>(value), static_cast<uint8_t>(strb)}); break;
+    case 2:
+      if (!inst->lite_writes.empty()) {
+        LiteWrite w = inst->lite_writes.front();
+        inst->lite_writes.pop_front();
+        if (!w.cut) {
+          lite_write(*inst, w, value == 0);
+        }
+      }
+      break;
+    case 3: {
+      LiteRead r;
+      r.addr = static_cast<uint32_t>(value);
+      r.accept = inst->cycle;
+      if (r.addr & kWindowBit) {
+        r.before = inst->model->window_read(r.addr & alp_ref::kOffsetMask & ~7u);
+      }
+      inst->lite_reads.push_back(r);
+      break;
+    }
+    default:
+      if (!inst->lite_reads.empty()) {
+        LiteRead r = inst->lite_reads.front();
+        inst->lite_reads.pop_front();
+        lite_read(*inst, r, static_cast<uint32_t>(value), static_cast<unsigned>(strb));
+      }
+      break;
+  }
+  while (!inst->lite_addr.empty() && !inst->lite_data.empty()) {
+    LiteWrite w;
+    w.addr = inst->lite_addr.front().first;
+    w.data = inst->lite_data.front().first;
+    w.strb = inst->lite_data.front().second;
     inst->lite_addr.pop_front();
     inst->lite_data.pop_front();
-    if (value == 0) {
-      lite_write(*inst, addr, data, mask);
+    if (!(w.addr & kWindowBit) && (w.addr & 3) == 0 && w.strb == 0xF) {
+      w.serial = open_write(*inst, w.addr & 0xFFF, w.data);
+    }
+    inst->lite_writes.push_back(w);
+  }
+}
+
+extern "C" void alp_sb_line_write(int handle, int line) {
+  using namespace alp::scoreboard;
+  Instance *inst = find(handle);
+  if (inst == nullptr) {
+    return;
+  }
+  uint32_t offset = static_cast<uint32_t>(line) * alp_ref::kLineBytes;
+  if (offset < inst->cfg.mem_size()) {
+    forget(static_cast<unsigned>(handle), offset, alp_ref::kLineBytes);
+  }
+}
+
+// Monitors of the control block's thread port sit in the cache switch. Each belongs to the
+// scoreboard instance whose cluster scope holds it.
+namespace {
+struct CtrlMonitor {
+  std::string path;
+  int instance = -1;
+};
+std::vector<CtrlMonitor> ctrl_monitors_;
+
+alp::scoreboard::Instance *ctrl_instance(int handle) {
+  using namespace alp::scoreboard;
+  if (handle < 0 || static_cast<size_t>(handle) >= ctrl_monitors_.size()) {
+    return nullptr;
+  }
+  CtrlMonitor &m = ctrl_monitors_[handle];
+  if (m.instance < 0) {
+    for (size_t i = 0; i < instances_.size(); i++) {
+      std::string scope = instances_[i].path.substr(0, instances_[i].path.rfind('.') + 1);
+      if (m.path.compare(0, scope.size(), scope) == 0) {
+        m.instance = static_cast<int>(i);
+      }
     }
   }
+  return find(m.instance);
+}
+}  // namespace
+
+extern "C" int alp_sb_ctrl_attach(const char *path) {
+  ctrl_monitors_.push_back({path, -1});
+  return static_cast<int>(ctrl_monitors_.size() - 1);
+}
+
+extern "C" void alp_sb_ctrl_request(int handle, int op, int size, int addr, long long wdata, int id) {
+  using namespace alp::scoreboard;
+  Instance *inst = ctrl_instance(handle);
+  if (inst == nullptr || inst->in_reset) {
+    return;
+  }
+  CtrlAccess a;
+  a.op = static_cast<unsigned>(op);
+  a.size = static_cast<unsigned>(size);
+  a.id = static_cast<unsigned>(id);
+  a.reg = static_cast<uint32_t>(addr) & 0xFFF;
+  a.value = static_cast<uint32_t>(wdata);
+  a.accept = inst->cycle;
+  ctrl_request(*inst, a);
+}
+
+extern "C" void alp_sb_ctrl_response(int handle, int id, svBit ack, long long data, svBit poison, svBit err) {
+  using namespace alp::scoreboard;
+  Instance *inst = ctrl_instance(handle);
+  if (inst == nullptr || inst->in_reset) {
+    return;
+  }
+  ctrl_response(*inst, static_cast<unsigned>(id), ack, static_cast<uint64_t>(data), poison, err);
 }
 
 // Bank macro backdoor. Every macro type that a build contains exports the same two functions,
@@ -544,6 +1083,50 @@ void flip(const BitRef &ref) {
 extern "C" void alp_bd_attach(const char *path, int words, int width) {
   alp::backdoor::rams_.push_back({path, svGetScope(), static_cast<unsigned>(words), static_cast<unsigned>(width)});
 }
+
+// tag copies of every slice
+extern "C" int alp_tag_peek(int entry, int copy);
+extern "C" void alp_tag_flip(int entry, int copy, int bit_index);
+extern "C" int alp_tag_state(int entry);
+
+namespace alp::tags {
+
+namespace {
+
+struct Slice {
+  std::string path;
+  svScope scope = nullptr;
+};
+
+std::vector<Slice> slices_;
+
+}  // namespace
+
+unsigned slices() { return static_cast<unsigned>(slices_.size()); }
+
+std::string slice_path(unsigned slice) { return slices_.at(slice).path; }
+
+Entry entry(unsigned slice, unsigned set, unsigned way) {
+  svSetScope(slices_.at(slice).scope);
+  int index = static_cast<int>(set * kWays + way);
+  Entry e;
+  int state = alp_tag_state(index);
+  e.valid = state & 1;
+  e.dirty = (state >> 1) & 1;
+  e.flip_waiting = (state >> 2) & 1;
+  e.copy[0] = static_cast<uint16_t>(alp_tag_peek(index, 0));
+  e.copy[1] = static_cast<uint16_t>(alp_tag_peek(index, 1));
+  return e;
+}
+
+void flip(unsigned slice, unsigned set, unsigned way, unsigned copy, unsigned bit) {
+  svSetScope(slices_.at(slice).scope);
+  alp_tag_flip(static_cast<int>(set * kWays + way), static_cast<int>(copy), static_cast<int>(bit));
+}
+
+}  // namespace alp::tags
+
+extern "C" void alp_tag_attach(const char *path) { alp::tags::slices_.push_back({path, svGetScope()}); }
 
 // Every run of the single-cluster harness checks its slices against the model. A top with a
 // harness of its own defines ALP_SCOREBOARD_OWN_HARNESS and calls set_error_sink and finish.

@@ -33,6 +33,18 @@ struct Totals {
   uint64_t shared_lines_many_threads = 0;
   uint64_t routing_checked = 0;
   uint64_t window_writes = 0;
+  uint64_t window_reads = 0;
+  uint64_t register_reads = 0;
+  uint64_t thread_register_reads = 0;
+  uint64_t lines_forgotten = 0;
+};
+
+// a register write that a thread sent to the control block
+struct CtrlWrite {
+  unsigned cluster = 0;
+  unsigned thread = 0;
+  uint32_t reg = 0;
+  uint32_t value = 0;
 };
 
 // Instances are numbered in the order in which their monitors attached.
@@ -46,12 +58,17 @@ unsigned open_loads(unsigned instance, unsigned slice);
 // where errors go, and a line for every accepted request a test wants to follow
 void set_error_sink(std::function<void(const std::string &)> sink);
 void set_access_watch(std::function<void(const Access &)> watch);
+// called in the cycle a thread's register write reaches the control block; the callee must
+// not step the model
+void set_ctrl_watch(std::function<void(const CtrlWrite &)> watch);
 
 // a double-bit error or poison that a test placed in a bank word by the backdoor
 void inject_bank_poison(unsigned instance, uint32_t offset);
 // bank words written past the slices and the window (mesh line writes, the block engine),
 // which the model then leaves unchecked
 void forget(unsigned instance, uint32_t offset, uint32_t bytes);
+// both tag copies of the dirty way that holds the line at this slice were made to fail
+void tag_lost(unsigned instance, unsigned slice, uint32_t offset);
 
 // the final check after every thread has stopped: nothing applied may still be open
 void finish(unsigned instance);
@@ -76,5 +93,26 @@ std::vector<BitRef> changed(const std::vector<uint64_t> &before, const std::vect
 void flip(const BitRef &ref);
 
 }  // namespace alp::backdoor
+
+// both tag copies of every slice, numbered in the order their backdoors attached
+namespace alp::tags {
+
+constexpr unsigned kSets = 64;
+constexpr unsigned kWays = 8;
+
+struct Entry {
+  bool valid = false;
+  bool dirty = false;
+  bool flip_waiting = false;
+  uint16_t copy[2] = {};
+};
+
+unsigned slices();
+std::string slice_path(unsigned slice);
+Entry entry(unsigned slice, unsigned set, unsigned way);
+// takes effect at the next clock edge
+void flip(unsigned slice, unsigned set, unsigned way, unsigned copy, unsigned bit);
+
+}  // namespace alp::tags
 
 #endif

@@ -23,7 +23,17 @@ module alp_scoreboard_mon
     input logic [            3:0] i_lite_wstrb,
     input logic                   i_lite_bvalid,
     input logic                   i_lite_bready,
-    input logic [            1:0] i_lite_bresp
+    input logic [            1:0] i_lite_bresp,
+    input logic                   i_lite_arvalid,
+    input logic                   i_lite_arready,
+    input logic [LITE_ADDR_W-1:0] i_lite_araddr,
+    input logic                   i_lite_rvalid,
+    input logic                   i_lite_rready,
+    input logic [           31:0] i_lite_rdata,
+    input logic [            1:0] i_lite_rresp,
+
+    input logic  [NUM_DIRS-1:0] i_mesh_valid,
+    input flit_t [NUM_DIRS-1:0] i_mesh_flit
 );
   import "DPI-C" function int alp_sb_attach(
     input string path,
@@ -77,9 +87,18 @@ module alp_scoreboard_mon
     input int strb
   );
 
+  import "DPI-C" function void alp_sb_line_write(
+    input int handle,
+    input int line
+  );
+
   localparam int LITE_AW = 0;
   localparam int LITE_W = 1;
   localparam int LITE_B = 2;
+  localparam int LITE_AR = 3;
+  localparam int LITE_R = 4;
+
+  pkt_line_t line_head[NUM_DIRS];
 
   int handle;
 
@@ -111,6 +130,68 @@ module alp_scoreboard_mon
     if (i_lite_awvalid && i_lite_awready) alp_sb_lite(handle, LITE_AW, int'(i_lite_awaddr), 0);
     if (i_lite_wvalid && i_lite_wready) alp_sb_lite(handle, LITE_W, i_lite_wdata, int'(i_lite_wstrb));
     if (i_lite_bvalid && i_lite_bready) alp_sb_lite(handle, LITE_B, int'(i_lite_bresp), 0);
+    if (i_lite_arvalid && i_lite_arready) alp_sb_lite(handle, LITE_AR, int'(i_lite_araddr), 0);
+    if (i_lite_rvalid && i_lite_rready) alp_sb_lite(handle, LITE_R, i_lite_rdata, int'(i_lite_rresp));
+
+    // line writes reach the banks past the slices, so the model lets their lines go
+    for (int d = 0; d < NUM_DIRS; d++) begin
+      line_head[d] = pkt_line_t'(i_mesh_flit[d].data);
+      if (i_rst_n && i_mesh_valid[d] && i_mesh_flit[d].head && line_head[d].head.kind == PKT_LINE &&
+          int'(line_head[d].head.dst) == CLUSTER_ID) begin
+        alp_sb_line_write(handle, int'(line_head[d].line));
+      end
+    end
+  end
+endmodule
+
+// thread port of the control block, at the cache switch
+module alp_scoreboard_ctrl_mon
+  import alp_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input logic  i_req_valid,
+    input creq_t i_req,
+    input logic  i_req_ready,
+    input logic  i_rsp_valid,
+    input crsp_t i_rsp,
+    input logic  i_rsp_ready
+);
+  import "DPI-C" function int alp_sb_ctrl_attach(input string path);
+  import "DPI-C" function void alp_sb_ctrl_request(
+    input int     handle,
+    input int     op,
+    input int     size,
+    input int     addr,
+    input longint wdata,
+    input int     id
+  );
+  import "DPI-C" function void alp_sb_ctrl_response(
+    input int     handle,
+    input int     id,
+    input bit     ack,
+    input longint data,
+    input bit     poison,
+    input bit     err
+  );
+
+  int handle;
+
+  initial begin
+    handle = alp_sb_ctrl_attach($sformatf("%m"));
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (i_req_valid && i_req_ready) begin
+        alp_sb_ctrl_request(handle, int'(i_req.op), int'(i_req.size), i_req.addr, i_req.wdata,
+                            int'(i_req.src.id));
+      end
+      if (i_rsp_valid && i_rsp_ready) begin
+        alp_sb_ctrl_response(handle, int'(i_rsp.dst.id), i_rsp.ack, i_rsp.data, i_rsp.poison,
+                             i_rsp.err);
+      end
+    end
   end
 endmodule
 
@@ -136,5 +217,25 @@ bind alp_cluster alp_scoreboard_mon #(
     .i_lite_wstrb(i_lite_wstrb),
     .i_lite_bvalid(o_lite_bvalid),
     .i_lite_bready(i_lite_bready),
-    .i_lite_bresp(o_lite_bresp)
+    .i_lite_bresp(o_lite_bresp),
+    .i_lite_arvalid(i_lite_arvalid),
+    .i_lite_arready(o_lite_arready),
+    .i_lite_araddr(i_lite_araddr),
+    .i_lite_rvalid(o_lite_rvalid),
+    .i_lite_rready(i_lite_rready),
+    .i_lite_rdata(o_lite_rdata),
+    .i_lite_rresp(o_lite_rresp),
+    .i_mesh_valid(i_mesh_valid),
+    .i_mesh_flit(i_mesh_flit)
+);
+
+bind alp_cache_switch alp_scoreboard_ctrl_mon u_ctrl_monitor (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req_valid(o_ctrl_req_valid),
+    .i_req(o_ctrl_req),
+    .i_req_ready(i_ctrl_req_ready),
+    .i_rsp_valid(i_ctrl_rsp_valid),
+    .i_rsp(i_ctrl_rsp),
+    .i_rsp_ready(o_ctrl_rsp_ready)
 );
