@@ -116,7 +116,6 @@ void Neighbors::check() {
       if (o.active) tb_.error("reset: %s asserted while the fabric is in reset", o.name);
     if (d->o_bar_link_up) tb_.error("reset: barrier link up while the fabric is in reset");
   }
-  if (tb_.rst_n && tb_.axi_rst_n && d->o_irq) tb_.error("irq: o_irq raised with no interrupt enabled");
   if (world) world->sample();
 }
 

@@ -40,7 +40,8 @@ Tb::Tb(VerilatedContext *context, const Config &config, uint64_t seed)
       lite(*this),
       axi(*this),
       neighbors(*this),
-      retire(*this) {}
+      retire(*this),
+      irq(*this) {}
 
 Tb::~Tb() {
   dut->final();
@@ -82,6 +83,7 @@ void Tb::step() {
   lite.sample();
   axi.sample();
   neighbors.check();
+  irq.sample();
   if (rst_n) retire.sample();
   for (auto &fn : samplers) fn();
 
@@ -99,6 +101,38 @@ void Tb::step() {
   if (budget && cycle >= budget && !watchdog_fired) {
     watchdog_fired = true;
     error("watchdog: the run exceeded its budget of %" PRIu64 " cycles", budget);
+  }
+}
+
+void IrqWatch::sample() {
+  Valp_cluster *d = tb_.dut;
+  if (!tb_.rst_n) {
+    enable_ = recent_ = 0;
+    writes_.clear();
+    return;
+  }
+  if (!tb_.axi_rst_n) {
+    for (auto &w : writes_) enable_ |= w.second;
+    writes_.clear();
+    return;
+  }
+  uint32_t allowed = enable_ | recent_;
+  for (auto &w : writes_)
+    if (w.first == REG_IRQ_ENABLE) allowed |= w.second;
+  if (d->o_irq) raised_cycles++;
+  if (d->o_irq && !(allowed & 0xF)) tb_.error("irq: o_irq raised with no interrupt source enabled");
+
+  // a disabled source may still show for the cycle that o_irq takes to follow
+  if (recent_left_ && !--recent_left_) recent_ = 0;
+  if (d->i_lite_awvalid && d->o_lite_awready) writes_.push_back({d->i_lite_awaddr, d->i_lite_wdata});
+  if (d->o_lite_bvalid && d->i_lite_bready && !writes_.empty()) {
+    auto w = writes_.front();
+    writes_.pop_front();
+    if (w.first == REG_IRQ_ENABLE && d->o_lite_bresp == kRespOkay) {
+      recent_ = enable_;
+      recent_left_ = 3;
+      enable_ = w.second & 0xF;
+    }
   }
 }
 

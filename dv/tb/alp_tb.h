@@ -262,6 +262,23 @@ class RetireMonitor {
   std::map<std::pair<unsigned, unsigned>, Episode> episodes_;
 };
 
+// o_irq may rise only while a source is enabled, as far as the AXI4-Lite writes of
+// IRQ_ENABLE tell; the interrupt tests check the rest
+class IrqWatch {
+ public:
+  explicit IrqWatch(Tb &tb) : tb_(tb) {}
+  void sample();
+  uint32_t enabled() const { return enable_; }
+  uint64_t raised_cycles = 0;
+
+ private:
+  Tb &tb_;
+  uint32_t enable_ = 0;
+  uint32_t recent_ = 0;
+  unsigned recent_left_ = 0;
+  std::deque<std::pair<uint32_t, uint32_t>> writes_;
+};
+
 class Tb {
  public:
   Tb(VerilatedContext *ctx, const Config &cfg, uint64_t seed);
@@ -292,6 +309,7 @@ class Tb {
   AxiMemory axi;
   Neighbors neighbors;
   RetireMonitor retire;
+  IrqWatch irq;
   // extra drivers and monitors of a scenario: drive before the falling edge,
   // sample after it, commit after the rising edge
   std::vector<std::function<void()>> drivers, samplers, committers;

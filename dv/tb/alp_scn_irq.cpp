@@ -1,0 +1,220 @@
+#include <cinttypes>
+#include <cstdio>
+#include <functional>
+
+#include "alp_mesh_world.h"
+#include "alp_scoreboard.h"
+
+namespace alp {
+
+namespace {
+
+constexpr uint32_t kRegErrUncorrected = 0x084;
+constexpr uint32_t kRegErrMesh = 0x08C;
+constexpr uint32_t kRegErrAxi = 0x090;
+constexpr uint32_t kRegBlkCmdLo = 0x0A0;
+constexpr uint32_t kRegBlkCmdHi = 0x0A4;
+constexpr uint32_t kRegBlkStatus = 0x0A8;
+constexpr uint32_t kRegBlkDone = 0x0AC;
+constexpr uint32_t kRegBlkError = 0x0B0;
+
+constexpr uint32_t kIrqUncorrected = 1u << 0;
+constexpr uint32_t kIrqMeshDrop = 1u << 1;
+constexpr uint32_t kIrqBlockDone = 1u << 2;
+constexpr uint32_t kIrqBlockError = 1u << 3;
+
+// o_irq is a register behind IRQ_STATUS and IRQ_ENABLE, and the write response leaves the
+// control block a cycle or two after the write took effect
+constexpr uint64_t kFollowCycles = 4;
+constexpr uint64_t kQuietCycles = 40;
+constexpr uint64_t kEventLimit = 6000;
+
+constexpr uint32_t kBlockLocal = 0x20000;
+constexpr uint64_t kBlockAxi = 0x40000;
+constexpr uint32_t kBlockBytes = 1024;
+
+struct IrqTest {
+  Tb &tb;
+  MeshWorld &world;
+  uint64_t high_cycles = 0;
+  unsigned events = 0;
+  unsigned mesh_drops = 0;
+  unsigned axi_errors = 0;
+  unsigned uncorrected = 0;
+  unsigned commands = 0;
+  uint64_t worst_rise = 0;
+
+  bool wait_irq(bool level, uint64_t limit, const char *what) {
+    uint64_t start = tb.cycle;
+    while (bool(tb.dut->o_irq) != level) {
+      if (tb.cycle - start >= limit || tb.watchdog_fired) {
+        tb.error("irq: o_irq did not %s within %" PRIu64 " cycles %s", level ? "rise" : "fall", limit, what);
+        return false;
+      }
+      tb.step();
+    }
+    if (level) worst_rise = std::max(worst_rise, tb.cycle - start);
+    return true;
+  }
+
+  bool stays_low(uint64_t cycles, const char *what) {
+    uint64_t before = high_cycles;
+    for (uint64_t i = 0; i < cycles; i++) tb.step();
+    if (high_cycles != before) {
+      tb.error("irq: o_irq high for %" PRIu64 " cycles %s", high_cycles - before, what);
+      return false;
+    }
+    return true;
+  }
+
+  uint32_t status() { return tb.reg_read(REG_IRQ_STATUS); }
+
+  // A double-bit error in the code word of a local offset, placed by flipping the macro bits
+  // that a window write of data bit 0 changes. The window read that finds it is the event.
+  bool uncorrectable(uint32_t offset) {
+    uint32_t resp = 0;
+    tb.window_write(offset, 0x600DF00D);
+    std::vector<uint64_t> before = backdoor::snapshot();
+    tb.window_write(offset, 0x600DF00C);
+    std::vector<uint64_t> after = backdoor::snapshot();
+    tb.window_write(offset, 0x600DF00D);
+    std::vector<backdoor::BitRef> bits = backdoor::changed(before, after);
+    if (bits.size() != 4) {
+      tb.error("irq: data bit 0 at %#x moved %zu macro bits, expected 4", offset, bits.size());
+      return false;
+    }
+    backdoor::flip(bits[0]);
+    backdoor::flip(bits[1]);
+    scoreboard::inject_bank_poison(0, offset);
+    tb.window_read(offset, &resp);
+    if (resp != kRespSlverr) tb.error("irq: window read of an uncorrectable word at %#x answered %u", offset, resp);
+    uncorrected++;
+    return true;
+  }
+
+  // a request from the south neighbor with a bad header parity, dropped and answered with an error
+  bool mesh_drop() {
+    Flit head = world.request(4, world.own, OP_LOAD, 0, 8, (uint64_t)kTagAll << 21 | 0x190000, 0);
+    Outstanding o;
+    o.expect = Expect::kError;
+    o.op = OP_LOAD;
+    o.check_value = false;
+    world.expected_err_mesh++;
+    mesh_drops++;
+    uint32_t key =
+        world.issue(4, kDirS, head, o, {}, [](Flit &f) { f.set(kHdrPar, 1, f.get(kHdrPar, 1) ^ 1); });
+    return tb.run_until([&] { return !world.cluster(4).outstanding.count(key); }, kEventLimit,
+                        "the error answer to a bad request");
+  }
+
+  // a move from the banks to the AXI4 memory, whose first burst may be answered SLVERR
+  bool block_move(bool fail) {
+    uint32_t tag = tb.reg_read(kRegBlkStatus) & 0xF;
+    uint64_t far = kBlockAxi + (uint64_t)commands * kBlockBytes;
+    uint32_t local = kBlockLocal + commands * kBlockBytes;
+    commands++;
+    if (fail) {
+      tb.axi.forced_resp[far] = kRespSlverr;
+      axi_errors++;
+    }
+    tb.reg_write(kRegBlkCmdLo, (uint32_t)far);
+    uint32_t resp = tb.reg_write(kRegBlkCmdHi, (local >> 10) << 16 | (uint32_t)(far >> 32));
+    if (resp != kRespOkay) {
+      tb.error("irq: block command refused (%u)", resp);
+      return false;
+    }
+    uint64_t start = tb.cycle;
+    while (!((tb.reg_read(kRegBlkDone) >> tag) & 1)) {
+      if (tb.cycle - start > kEventLimit || tb.watchdog_fired) {
+        tb.error("irq: block command %u never completed", tag);
+        return false;
+      }
+      for (int i = 0; i < 16; i++) tb.step();
+    }
+    bool error = (tb.reg_read(kRegBlkError) >> tag) & 1;
+    if (error != fail) tb.error("irq: BLK_ERROR bit %u reads %d, expected %d", tag, error, fail);
+    return true;
+  }
+
+  // Each source in turn: its event with the source masked (every other one enabled), the
+  // enable raising o_irq, the clear lowering it, then the event with the source enabled.
+  void source(const char *name, uint32_t bits, const std::function<bool()> &cause) {
+    tb.note("irq: source %s", name);
+    if (status() != 0) tb.error("irq: IRQ_STATUS not clear before %s", name);
+    tb.reg_write(REG_IRQ_ENABLE, 0xF & ~bits);
+    if (!cause()) return;
+    events++;
+    stays_low(kQuietCycles, (std::string("after ") + name + " with its source masked").c_str());
+    uint32_t seen = status();
+    if (seen != bits) tb.error("irq: IRQ_STATUS reads %#x after %s, expected %#x", seen, name, bits);
+
+    tb.reg_write(REG_IRQ_ENABLE, bits);
+    wait_irq(true, kFollowCycles, "after the enable of a pending source");
+    tb.reg_write(REG_IRQ_STATUS, bits);
+    wait_irq(false, kFollowCycles, "after IRQ_STATUS was cleared");
+    if (status() != 0) tb.error("irq: IRQ_STATUS not clear after a write of %#x", bits);
+    stays_low(kQuietCycles, "after the clear");
+
+    if (!cause()) return;
+    events++;
+    wait_irq(true, kEventLimit, (std::string("after ") + name).c_str());
+    seen = status();
+    if (seen != bits) tb.error("irq: IRQ_STATUS reads %#x after %s, expected %#x", seen, name, bits);
+    if (!tb.dut->o_irq) tb.error("irq: o_irq fell before IRQ_STATUS was cleared");
+    tb.reg_write(REG_IRQ_STATUS, bits);
+    wait_irq(false, kFollowCycles, "after IRQ_STATUS was cleared");
+    tb.reg_write(REG_IRQ_ENABLE, 0);
+    stays_low(kQuietCycles, "with every source disabled");
+    printf("irq: %s raised and cleared IRQ_STATUS %#x\n", name, bits);
+  }
+
+  void counters() {
+    struct {
+      const char *name;
+      uint32_t reg;
+      unsigned expect;
+    } table[] = {{"ERR_UNCORRECTED", kRegErrUncorrected, uncorrected},
+                 {"ERR_MESH", kRegErrMesh, mesh_drops},
+                 {"ERR_AXI", kRegErrAxi, axi_errors}};
+    for (auto &c : table) {
+      uint32_t v = tb.reg_read(c.reg);
+      printf("irq: %s %u\n", c.name, v);
+      if (v != c.expect) tb.error("irq: %s reads %u, expected %u", c.name, v, c.expect);
+    }
+  }
+};
+
+int scenario_irq(Tb &tb) {
+  MeshWorld &world = mesh_world(tb);
+  auto test = std::make_shared<IrqTest>(IrqTest{tb, world});
+  tb.committers.push_back([&tb, test] {
+    if (tb.dut->o_irq) test->high_cycles++;
+  });
+  if (!boot(tb, world)) return 1;
+  if (tb.dut->o_irq || tb.reg_read(REG_IRQ_ENABLE) != 0 || tb.reg_read(REG_IRQ_STATUS) != 0)
+    tb.error("irq: not idle after reset");
+
+  uint32_t word = 0x10000;
+  test->source("uncorrectable window read", kIrqUncorrected, [&] {
+    word += 0x40;
+    return test->uncorrectable(word);
+  });
+  test->source("mesh drop", kIrqMeshDrop, [&] { return test->mesh_drop(); });
+  test->source("block done", kIrqBlockDone, [&] { return test->block_move(false); });
+  test->source("block error", kIrqBlockDone | kIrqBlockError, [&] { return test->block_move(true); });
+
+  test->counters();
+  check_err_mesh(tb, world, "end");
+  world.finish();
+  printf("irq: %u events, o_irq high for %" PRIu64 " cycles, rise at most %" PRIu64
+         " cycles after its cause was seen, %" PRIu64 " cycles raised in all\n",
+         test->events, test->high_cycles, test->worst_rise, tb.irq.raised_cycles);
+  if (test->events != 8) tb.error("irq: %u of 8 events caused", test->events);
+  return tb.errors ? 1 : 0;
+}
+
+ScenarioRegistration irq_registration("irq", scenario_irq);
+
+}  // namespace
+
+}  // namespace alp
