@@ -143,24 +143,60 @@ $(eval $(call top_figures,mesh_hol,mesh_hol,+max_cycles=600000,mesh hol))
 $(TOP_PROG)/full/mesh_hol.elf: dv/tests/cases/mesh_hol.h
 TOP_TESTS += top-axi_timeout top-mesh_hol
 
-# corner cases and cover points, each checked by its program, its scenario and the scoreboard
+# corner cases and cover points, each checked by its program, its scenario and the scoreboard,
+# on the default seed and on every seed of TOP_CORNER_SEEDS (targets top-corner-<name>-s<seed>)
 TOP_CORNER := +max_cycles=300000
-$(eval $(call top_run,corner-hitmiss,full,corner_hitmiss,$(TOP_CORNER) +scenario=corner_hitmiss,))
-$(eval $(call top_run,corner-repart,full,corner_repart,$(TOP_CORNER) +scenario=corner_repart,))
-$(eval $(call top_run,corner-lrsc,full,corner_lrsc,$(TOP_CORNER),))
-$(eval $(call top_run,corner-defect,full,corner_barrier,$(TOP_CORNER) +scenario=corner_defect $(TOP_DEFECT),$(TOP_DEFECT)))
-$(eval $(call top_run,corner-barscope,full,corner_barrier,$(TOP_CORNER) +scenario=corner_barscope,))
-$(eval $(call top_run,corner-poison,full,corner_poison,$(TOP_CORNER) +scenario=corner_poison,))
-$(eval $(call top_run,corner-pmp,full,corner_pmp,$(TOP_CORNER) +scenario=corner_pmp,))
-$(eval $(call top_run,corner-subword,full,corner_subword,$(TOP_CORNER),))
-$(eval $(call top_run,corner-cbo,full,corner_cbo,$(TOP_CORNER),))
-$(eval $(call top_run,corner-remote,full,corner_remote,$(TOP_CORNER),))
-$(eval $(call top_run,corner-slicereg,full,corner_slicereg,$(TOP_CORNER),))
-$(eval $(call top_run,corner-icache,full,corner_subword,$(TOP_CORNER) +scenario=corner_icache,))
-TOP_TESTS += top-corner-hitmiss top-corner-repart top-corner-lrsc top-corner-defect top-corner-barscope \
-  top-corner-poison top-corner-pmp top-corner-subword top-corner-cbo top-corner-remote top-corner-slicereg \
-  top-corner-icache
-CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner_slicereg
+TOP_CORNER_SEEDS ?= 11 23 31
+TOP_CORNERS := hitmiss repart lrsc defect barscope poison pmp subword cbo remote slicereg icache tagpar
+corner_prog_hitmiss := corner_hitmiss
+corner_opts_hitmiss := +scenario=corner_hitmiss
+corner_prog_repart := corner_repart
+corner_opts_repart := +scenario=corner_repart
+corner_prog_lrsc := corner_lrsc
+corner_prog_defect := corner_barrier
+corner_opts_defect := +scenario=corner_defect $(TOP_DEFECT)
+corner_expect_defect := $(TOP_DEFECT)
+corner_prog_barscope := corner_barrier
+corner_opts_barscope := +scenario=corner_barscope
+corner_prog_poison := corner_poison
+corner_opts_poison := +scenario=corner_poison
+corner_prog_pmp := corner_pmp
+corner_opts_pmp := +scenario=corner_pmp
+corner_prog_subword := corner_subword
+corner_prog_cbo := corner_cbo
+corner_prog_remote := corner_remote
+corner_prog_slicereg := corner_slicereg
+corner_prog_icache := corner_subword
+corner_opts_icache := +scenario=corner_icache
+corner_prog_tagpar := corner_tagpar
+# the lost line reads older data than the thread's own store, which the order check would report
+corner_opts_tagpar := +scenario=corner_tagpar +threads=0x1 +order_check=0
+
+# a corner test on another seed of the random initial state, with its run time: $(1) name, $(2) seed
+define top_corner_seed
+.PHONY: top-corner-$(1)-s$(2)
+top-corner-$(1)-s$(2): $$(TOP_MODEL_full) $$(TOP_PROG)/full/$$(corner_prog_$(1)).elf
+	@mkdir -p $$(TOP_RUN)/corner-$(1)-s$(2)
+	@python3 $$(TOP_SCRIPTS)/alp_expect.py $$(corner_prog_$(1)) --sym $$(TOP_PROG)/full/$$(corner_prog_$(1)).sym \
+	  --config full $$(corner_expect_$(1)) --out $$(TOP_RUN)/corner-$(1)-s$(2)/checks.txt
+	@TIMEFORMAT="time: top-corner-$(1)-s$(2) %R s, %U s user"; time { \
+	  $$(TOP_MODEL_full) +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2) +name=top-corner-$(1)-s$(2) \
+	  +config=full +image=$$(TOP_PROG)/full/$$(corner_prog_$(1)).bin \
+	  +checks=$$(TOP_RUN)/corner-$(1)-s$(2)/checks.txt $$(TOP_CORNER) $$(corner_opts_$(1)) \
+	  >$$(TOP_RUN)/corner-$(1)-s$(2)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
+	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log | head -12 || true; \
+	  tail -1 $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log; exit $$$$rc
+endef
+
+$(foreach c,$(TOP_CORNERS),$(eval $(call top_run,corner-$(c),full,$(corner_prog_$(c)),$(TOP_CORNER) $(corner_opts_$(c)),$(corner_expect_$(c)))))
+$(foreach c,$(TOP_CORNERS),$(foreach s,$(TOP_CORNER_SEEDS),$(eval $(call top_corner_seed,$(c),$(s)))))
+TOP_TESTS += $(addprefix top-corner-,$(TOP_CORNERS))
+TOP_TESTS += $(foreach s,$(TOP_CORNER_SEEDS),$(addsuffix -s$(s),$(addprefix top-corner-,$(TOP_CORNERS))))
+
+# every interrupt source in turn, through IRQ_ENABLE and IRQ_STATUS
+$(eval $(call top_reset,irq,irq,$(TOP_SEED)))
+TOP_TESTS += top-irq
+CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner_slicereg corner_tagpar
 $(foreach b,full reduced,$(addprefix $(TOP_PROG)/$(b)/,$(addsuffix .elf,$(CORNER_TRAP_PROGS)))): \
   dv/tests/cases/corner_trap.h
 
