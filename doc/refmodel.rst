@@ -77,6 +77,7 @@ Call                                     Use
 ``window_read(offset)``                  Values a memory-window read may return
 ``inject_bank_poison(offset)``           A double-bit error or poison was written into a bank word
 ``forget(offset)``                       A bank word was written past the slices and the window, so any value is allowed
+``tag_lost(slice, offset)``              Both tag copies of the dirty way holding the line failed in that slice
 ``word(offset)``, ``bank_word(offset)``  Values a slice may return, and values the bank may hold
 ``thread_access(thread, addr, request)`` Placement decode of a thread access, then ``apply`` at its home slice
 ======================================== ===============================================================
@@ -185,6 +186,7 @@ Memory         Sub-word stores and loads, tag bits ignored by the slice, clean, 
 AMO            Every operation in 32 and 64 bits, with signed and unsigned boundaries
 LR/SC          Success, failure, breaking by store and AMO, races, per-slice reservations, mesh entries and expiry
 Poison         Injected bank errors, full and partial stores, AMO on poison, ``wpoison``
+Tag loss       The next access to the set refused (load and store), then the bank's data
 Scratchpad     Stale accesses, k raised and lowered, zeroed ways, kept ways, ``STATUS``
 Private copies Copies of two quads, exact values again after flushes
 Barrier        OR delay, held view, re-arm after release, stop and preset
@@ -257,10 +259,13 @@ Top-level scoreboard
 --------------------
 
 ``dv/tb/alp_scoreboard.sv`` binds the monitor ``alp_scoreboard_mon`` into every instance of
-``alp_cluster``. It watches the slice entries and responses (``slice_req_*``, ``slice_rsp_*``)
-and the AXI4-Lite write channels of the cluster's own ports, and calls the scoreboard in
+``alp_cluster`` and ``alp_scoreboard_ctrl_mon`` into every ``alp_cache_switch``. They watch the
+slice entries and responses (``slice_req_*``, ``slice_rsp_*``), the control block's thread port
+at the switch (``o_ctrl_req``, ``i_ctrl_rsp``), the AXI4-Lite channels of the cluster's own ports
+and the flits that arrive on its mesh links, and call the scoreboard in
 ``dv/tb/alp_scoreboard.cpp`` through DPI. The scoreboard keeps one model per cluster instance,
-numbered by its cluster id, and attaches itself to every run of the harness.
+numbered by its cluster id, and attaches itself to every run of the harness. A switch monitor
+belongs to the cluster whose scope holds it.
 
 * A request that a slice accepts is applied to the model in the following cycle unless
   ``slice_req_kill`` of that slice is asserted then. Requests of one cycle are applied in slice
@@ -276,21 +281,63 @@ numbered by its cluster id, and attaches itself to every run of the harness.
   slice for the whole run, whether the request comes from a local thread or from the mesh.
 * When the scenario has ended, every applied request must have been answered. The run prints
   one line with the number of requests applied, unchecked, answered and killed, the routes
-  checked and the shared lines seen.
+  checked, the shared lines seen, the window and register reads checked and the lines that
+  were written past the model.
+
+Bank writes that bypass the slices and the window are found by the scoreboard itself, and the
+words they write are then allowed any value (``forget``). These are line writes, seen as head
+flits of kind ``PKT_LINE`` for the own cluster id on any input link, and block commands of kind
+1 (the local block) and kind 2 (the block at the destination cluster, when that cluster has a
+model too), seen as accepted ``BLK_CMD_HI`` writes from either master. A window write whose
+response a fabric reset dropped may or may not have been performed, so its word is let go as
+well.
+
+Window reads and register reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window read answered OKAY must return the 32-bit half of a value that the model's bank
+allowed when the read was accepted or allows when it is answered. A word that may be poisoned
+may be answered SLVERR, and an offset at or above ``MEM_SIZE`` must be. A read is not checked
+while a window write to the same word waits for its response, or when a reset cut it.
+
+Register reads from AXI4-Lite and from threads are checked against the register map of the
+interface chapter.
+
+================================================= ==============================================
+Register                                          A read returns
+================================================= ==============================================
+``ID``, ``CONFIG``                                The constants, with the cluster id of the instance
+Write-only registers, offsets without a register  0
+``BOOT_PC``, ``BAR_SCOPE``, ``TICK_PERIOD``,      The value of an allowed write, masked to the
+``IRQ_ENABLE``, ``BLK_CMD_LO``, ``MAILBOX[t]``    field, or the reset value
+``BANK_DEFECT``, ``QUAD_DEFECT``                  The same, with the bits of absent units set
+``MEM_STATUS``, ``IRQ_STATUS``, ``BLK_STATUS``,   Zero in the bits that no field covers, at most
+``BLK_DONE``, ``BLK_ERROR``, ``RUNNING``,         four open block commands, and absent threads
+``MSIP``, ``STOPPED``                             neither running nor pending but stopped
+================================================= ==============================================
+
+A read is granted somewhere between its acceptance and its answer, and a write somewhere
+between its acceptance and its response. A read may therefore return any write that overlaps
+its span, or one that was answered before the read was accepted and that no other answered
+write is known to follow (one accepted after it was answered). A write answered with an error
+changes nothing. A write whose response a fabric reset dropped stays allowed but is never taken
+to follow another. A cluster reset returns every register to its reset value. A thread's write
+to a defect map must be refused, and only ``lw`` and ``sw`` may reach the block, a cbo aside.
+Other registers are not checked, and ``MEM_SIZE`` and ``SLICE_SUBST`` are checked by the
+harness at boot.
 
 The model runs in the harness under the namespace ``alp_ref``, because the harness has its own
 ``alp::Config``. Tests reach the scoreboard through ``dv/tb/alp_scoreboard.h``: an access
-watch, the open loads of a slice, and ``inject_bank_poison`` for an error that a test placed in
-a bank word. ``alp_scoreboard_ram.sv`` and ``alp_scoreboard_ram256.sv`` give read and write
-access to the bank macros of the full and the reduced build for that purpose, and
-``alp_scoreboard_ram128.sv`` to the instruction cache data macros.
+watch, a watch of the register writes that threads send to the control block, the open loads of
+a slice, ``inject_bank_poison`` for an error that a test placed in a bank word, and
+``tag_lost`` when a test has broken both tag copies of a dirty line. ``alp_scoreboard_ram.sv``
+and ``alp_scoreboard_ram256.sv`` give read and write access to the bank macros of the full and
+the reduced build for that purpose, ``alp_scoreboard_ram128.sv`` to the instruction cache data
+macros, and ``alp_scoreboard_tags.sv`` to both tag copies and the valid and dirty bits of every
+slice (``alp::tags``). A tag flip takes effect at the next clock edge, because the slice writes
+its tags with nonblocking assignments.
 
-The model does not see bank writes that bypass the slices other than the window: line writes
-from the mesh and the block engine. A test that makes them calls ``scoreboard::forget`` for the
-written range, or keeps threads from reading that range through the slices, because the
-scoreboard would otherwise report the old values as wrong.
-
-Attaching the scoreboard to another top means compiling ``alp_scoreboard.sv``, the three RAM files,
+Attaching the scoreboard to another top means compiling every ``alp_scoreboard*.sv`` file,
 ``alp_scoreboard.cpp`` (which includes the model sources) with ``-std=c++20`` and
 ``-DALP_SCOREBOARD_OWN_HARNESS``, and calling ``scoreboard::set_error_sink`` before the first
 clock and ``scoreboard::finish`` and ``scoreboard::summary`` at the end from that top's own

@@ -45,8 +45,10 @@ and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
        low, AXI4-Lite READY low and barrier link-up low. The barrier tree runs
        on the fabric reset, so its link-up may stay high through a cluster
        reset. AXI asks only VALID to be low in reset, so the master port's
-       BREADY and RREADY are not checked. Outside reset, ``o_irq`` stays low,
-       since no test enables an interrupt.
+       BREADY and RREADY are not checked. Outside reset, ``o_irq`` may be
+       high only while a source is enabled. The harness follows the
+       AXI4-Lite writes of ``IRQ_ENABLE`` for this, and allows the old
+       enables for three cycles after a write.
    * - retire monitor
      - Finds every thread through its public trace signals, whatever the
        hierarchy, names each one by the hart id its first ``csrr mhartid``
@@ -60,8 +62,11 @@ and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
        of a shared tag. Described in the reference model chapter.
 
 Apart from the retire trace, the harness reads only the slice entry and
-response nets that the scoreboard watches, and writes only the bank and
-instruction cache macros, in the two tests that place ECC and parity errors.
+response nets and the control block's thread port at the cache switch, which
+the scoreboard watches. It writes only the bank and instruction cache macros and
+the slice tag copies, in the tests that place ECC and parity errors
+(``top-corner-poison``, ``top-corner-icache``, ``top-corner-tagpar`` and
+``top-irq``).
 
 Program flow
 ------------
@@ -263,6 +268,38 @@ Tests
      - A remote address with the own cluster id must reach local memory. A
        load from another cluster, whose links never come up here, must
        answer poison and a store must set ``msterr``.
+   * - ``top-corner-tagpar``
+     - full
+     - Thread 0 alone keeps three lines in slice 5, where nothing else is
+       placed, and asks the harness through ``MAILBOX[20]`` to ``[22]`` to
+       break their tags through the backdoor. In a clean line one copy is
+       broken and the bank word is changed through the window, and the next
+       load must return the new bank word, so the line was fetched again. In
+       a dirty line one copy is broken, and the stored data must read back
+       before and after a ``cbo.inval``, while the lines that the broken
+       copy names must keep their data. In a dirty line both copies are
+       broken, and the next load must answer poison (its use faults with
+       ``mtval`` 0), after which the line reads its old bank data. ERR_TAG
+       must count at least three, ERR_UNCORRECTED exactly one and
+       ERR_CORRECTED none. The scoreboard is told of the lost line.
+   * - ``top-irq``
+     - full
+     - Each interrupt source in turn, with the mesh neighbors live: an
+       uncorrectable word read through the window, a request with a bad
+       ``hdr_par`` from the south neighbor, a block move to the AXI4 memory
+       and one whose first burst is answered SLVERR. Each event first comes
+       with its own source masked and every other source enabled, and
+       ``o_irq`` must stay low while ``IRQ_STATUS`` shows exactly the
+       source's bits. Enabling the source must raise ``o_irq`` within four
+       cycles of the write response, and clearing ``IRQ_STATUS`` must lower
+       it as fast. The event is then repeated with the source enabled, and
+       ``o_irq`` must rise, hold until the clear and fall. ERR_UNCORRECTED,
+       ERR_MESH and ERR_AXI must count exactly the events.
+
+The corner tests run on the default seed 7 and again on every seed of
+``TOP_CORNER_SEEDS`` (11, 23 and 31), as ``top-corner-<name>-s<seed>``. The
+seed sets the random initial state of flops and RAMs and the harness's own
+random choices. Each seeded run prints its run time.
 
 The reset tests follow the architecture's Reset section. In a cluster reset,
 every transfer accepted before the reset whose response was not yet shown must
@@ -346,6 +383,11 @@ Cover points
    * - byte and halfword accesses at every position, ``cbo.clean`` and
        ``cbo.inval``, remote addresses
      - ``top-corner-subword``, ``top-corner-cbo``, ``top-corner-remote``
+   * - a slice tag error in a clean line, in a dirty line with one good copy
+       and in a dirty line with none
+     - ``top-corner-tagpar``
+   * - every interrupt source masked, enabled, raised and cleared
+     - ``top-irq``
 
 The AXI4 master carries no traffic in these tests, and the mesh and barrier
 tree neighbors are held with their links down. Their models check only the
@@ -578,8 +620,15 @@ four jobs.
      - 38.1
      - met
 
-Not yet covered at the top level: interrupts, slice tag parity errors (only
-instruction cache parity errors are placed), answers from a real peer cluster
-to the corner tests' remote accesses, and the corner tests on a second seed of
-the random initial state.
+``top-irq`` passed in 3,658 cycles. Each of the four sources stayed masked, raised ``o_irq``
+when enabled and when it occurred again, and was cleared, and ERR_UNCORRECTED, ERR_MESH and
+ERR_AXI read 2 each. ``top-corner-tagpar`` passed in 21,529 cycles with ERR_TAG 3,
+ERR_UNCORRECTED 1 and ERR_CORRECTED 0, and passed on seeds 11, 23 and 31 as well. In its run
+of ``top-block_boot`` the scoreboard checked 6,596 window reads and 6,588 register reads, 272 of
+them from threads.
+
+Not yet covered at the top level: answers from a real peer cluster to the
+corner tests' remote accesses, interrupts raised by a thread's own traffic
+(``top-irq`` causes every event from the host and the neighbors), and a tag
+error found by a fill, a replay or the walker rather than by a request.
 
