@@ -100,9 +100,9 @@ Stage Work
 I     Round-robin issue, operand unpacking, subnormal normalization, special values,
       compares, min and max, integer operand magnitude
 M     Sixteen 16 x 16 partial products, addend alignment, F2I shift
-T     Carry-save tree of the products and the aligned addend, F2I rounding
-A     162-bit carry-propagate add, F2I saturation
-L     Absolute value of the sum and leading-zero count
+T     Carry-save tree of the products and the aligned addend, F2I rounding decision
+A     162-bit carry-propagate add, F2I rounding increment
+L     Absolute value of the sum and leading-zero count, F2I saturation
 N     Normalizing shift, stopped at the subnormal boundary
 R     Rounding, overflow and underflow, result select, write into the response buffer
 ===== ==============================================================================
@@ -122,8 +122,9 @@ Operation                        Cycles
 Every pipe operation             8
 FP divide, binary32 / binary64   34 / 63
 Square root, binary32 / binary64 33 / 62
-Integer divide and remainder     8 plus the number of significant bits of the dividend's
-                                 magnitude, at most 40 for W forms and 72 otherwise
+Integer divide and remainder     9 plus the number of significant bits of the dividend's
+                                 magnitude, at most 41 for W forms and 73 otherwise, and 8
+                                 for a zero dividend
 ================================ ==========================================================
 
 Divides with a NaN, infinite or zero operand and square roots of such values or of negative
@@ -131,6 +132,13 @@ numbers finish in 5 cycles, and integer divides by zero in 7. The integer divide
 leading zeros of the dividend, so that small dividends finish early. Its sign correction takes
 two cycles, one for each 32-bit half of the negation, to keep the 64-bit carry chain out of a
 single cycle.
+
+Both iterative units produce one bit a cycle with a single add or subtract. The integer
+divider is non-restoring. A negative partial remainder adds the divisor in the next step
+instead of being restored, and the quotient bit is the sign of the new partial remainder. A
+negative final remainder is restored in one more cycle, which every divide of a nonzero
+dividend takes. The floating-point unit keeps the minuend and subtrahend of the next step in
+registers, so that the choice between divide and square root is made as they are loaded.
 
 When a pipe result and an iterative result for the same thread finish in one cycle, the
 iterative result waits in the unit's result register, and the unit starts no new operation

@@ -44,7 +44,7 @@ module alp_fpu_divsqrt
   ftag_t tag_r;
   logic [5:0] count_r;
   logic [REM_W-1:0] rem_r;
-  logic [REM_W-1:0] divisor_r;
+  logic [REM_W-1:0] trial_r;
   logic [ROOT_W-1:0] root_r;
   logic [RAD_W-1:0] rad_r;
   exp_t exp_r;
@@ -111,22 +111,19 @@ module alp_fpu_divsqrt
     end
   end
 
-  // one quotient or root bit per cycle from a shared subtractor
-  logic [REM_W-1:0] partial;
-  logic [REM_W-1:0] trial;
-  logic [REM_W-1:0] diff;
+  // One quotient or root bit per cycle from a shared subtractor. rem_r and trial_r already
+  // hold the operands of the next step, so that the operation select stays off the
+  // subtractor's inputs.
+  logic [REM_W:0] diff;
   logic take;
+  logic [REM_W-1:0] rest;
+  logic [ROOT_W-1:0] root_next;
 
   always_comb begin
-    if (sqrt_r) begin
-      partial = {rem_r[REM_W-3:0], rad_r[RAD_W-1-:2]};
-      trial   = {{(REM_W - ROOT_W - 2) {1'b0}}, root_r, 2'b01};
-    end else begin
-      partial = rem_r;
-      trial   = divisor_r;
-    end
-    diff = partial - trial;
-    take = (partial >= trial);
+    diff = {1'b0, rem_r} - {1'b0, trial_r};
+    take = !diff[REM_W];
+    rest = take ? diff[REM_W-1:0] : rem_r;
+    root_next = {root_r[ROOT_W-2:0], take};
   end
 
   // quotient position and subnormal alignment
@@ -242,27 +239,29 @@ module alp_fpu_divsqrt
         flags_r <= special_flags;
         root_r  <= '0;
         if (sqrt_r) begin
-          sign_r  <= 1'b0;
-          exp_r   <= na.exp >>> 1;
-          rem_r   <= '0;
-          rad_r   <= na.exp[0] ? {na.mant, 57'd0} : {1'b0, na.mant, 56'd0};
+          sign_r <= 1'b0;
+          exp_r <= na.exp >>> 1;
+          rem_r <= REM_W'(na.exp[0] ? na.mant[52:51] : {1'b0, na.mant[52]});
+          trial_r <= REM_W'(1);
+          rad_r <= na.exp[0] ? {na.mant[50:0], 59'd0} : {na.mant[51:0], 58'd0};
           count_r <= dbl_r ? 6'd55 : 6'd26;
         end else begin
           sign_r <= quot_sign;
           exp_r <= na.exp - nb.exp;
           rem_r <= REM_W'(na.mant);
-          divisor_r <= REM_W'(nb.mant);
+          trial_r <= REM_W'(nb.mant);
           count_r <= dbl_r ? 6'd56 : 6'd27;
         end
       end
       ITER: begin
         count_r <= count_r - 1'b1;
         rad_r   <= rad_r << 2;
-        root_r  <= {root_r[ROOT_W-2:0], take};
+        root_r  <= root_next;
         if (sqrt_r) begin
-          rem_r <= take ? diff : partial;
+          rem_r   <= {rest[REM_W-3:0], rad_r[RAD_W-1-:2]};
+          trial_r <= {{(REM_W - ROOT_W - 2) {1'b0}}, root_next, 2'b01};
         end else begin
-          rem_r <= (take ? diff : partial) << 1;
+          rem_r <= rest << 1;
         end
       end
       NORM: begin

@@ -32,6 +32,19 @@ module alp_fpu_f2i
   logic [2:0] rm_r;
   logic round_up;
 
+  // increment stage
+  typedef struct packed {
+    logic  sign;
+    logic  nan;
+    logic  big;
+    ifmt_e ifmt;
+    logic  inexact;
+  } range_t;
+
+  logic [63:0] truncated_r;
+  logic round_up_r;
+  range_t range_r;
+
   // range stage
   logic [63:0] rounded_r;
   logic inexact_r;
@@ -79,14 +92,26 @@ module alp_fpu_f2i
     endcase
   end
 
+  always_ff @(posedge i_clk) begin
+    truncated_r <= whole_r;
+    round_up_r <= round_up;
+    range_r <= '{
+        sign: sign_r,
+        nan: nan_r,
+        big: big_r,
+        ifmt: ifmt_r,
+        inexact: guard_r || sticky_r
+    };
+  end
+
   // never carries out, because a 53-bit significand with fraction bits left is below 2**53
   always_ff @(posedge i_clk) begin
-    rounded_r <= whole_r + 64'(round_up);
-    inexact_r <= guard_r || sticky_r;
-    sign_q <= sign_r;
-    nan_q <= nan_r;
-    big_q <= big_r;
-    ifmt_q <= ifmt_r;
+    rounded_r <= truncated_r + 64'(round_up_r);
+    inexact_r <= range_r.inexact;
+    sign_q <= range_r.sign;
+    nan_q <= range_r.nan;
+    big_q <= range_r.big;
+    ifmt_q <= range_r.ifmt;
   end
 
   // NaN saturates like a positive overflow

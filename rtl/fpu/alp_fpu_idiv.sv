@@ -19,14 +19,17 @@ module alp_fpu_idiv
   input  logic         i_taken
 );
 
+  localparam int unsigned PART_W = 66;
+
   typedef enum logic [2:0] {
-    IDLE  = 3'd0,
-    PREP  = 3'd1,
-    ALIGN = 3'd2,
-    ITER  = 3'd3,
-    PICK  = 3'd4,
-    FIX   = 3'd5,
-    DONE  = 3'd6
+    IDLE    = 3'd0,
+    PREP    = 3'd1,
+    ALIGN   = 3'd2,
+    ITER    = 3'd3,
+    RESTORE = 3'd4,
+    PICK    = 3'd5,
+    FIX     = 3'd6,
+    DONE    = 3'd7
   } state_e;
 
   state_e state_r;
@@ -41,7 +44,7 @@ module alp_fpu_idiv
   logic neg_quot_r;
   logic neg_rem_r;
   logic [63:0] quot_r;
-  logic [64:0] part_r;
+  logic [PART_W-1:0] part_r;
   logic [63:0] divisor_r;
   logic [63:0] result_r;
   logic carry_r;
@@ -51,8 +54,12 @@ module alp_fpu_idiv
   logic [63:0] divisor_ext;
   logic [63:0] dividend_mag;
   logic [63:0] divisor_mag;
-  logic [64:0] part_shift;
-  logic [64:0] part_diff;
+  logic part_negative;
+  logic [PART_W-1:0] part_shift;
+  logic [PART_W-1:0] part_addend;
+  logic [PART_W-1:0] part_next;
+  logic [PART_W-1:0] part_restored;
+  logic [PART_W-1:0] divisor_wide;
   logic [63:0] pick_mag;
   logic pick_negate;
   logic [31:0] pick_low;
@@ -94,9 +101,15 @@ module alp_fpu_idiv
     divisor_mag  = (signed_r && divisor_ext[63]) ? -divisor_ext : divisor_ext;
   end
 
-  // restoring step
-  assign part_shift = {part_r[63:0], quot_r[63]};
-  assign part_diff  = part_shift - {1'b0, divisor_r};
+  // Non-restoring step: a negative partial remainder adds the divisor back in the next step
+  // instead of being restored in this one. The quotient bit is the sign of the new partial
+  // remainder, so no select waits for the carry out.
+  assign part_negative = part_r[PART_W-1];
+  assign part_shift = {part_r[PART_W-2:0], quot_r[63]};
+  assign divisor_wide = {2'b00, divisor_r};
+  assign part_addend = divisor_wide ^ {PART_W{!part_negative}};
+  assign part_next = part_shift + part_addend + PART_W'(!part_negative);
+  assign part_restored = part_r + divisor_wide;
 
   // result select and low half of the negation
   always_comb begin
@@ -138,8 +151,11 @@ module alp_fpu_idiv
       end
       ITER: begin
         if (count_r == 7'd1) begin
-          state_nxt = PICK;
+          state_nxt = RESTORE;
         end
+      end
+      RESTORE: begin
+        state_nxt = PICK;
       end
       PICK: begin
         state_nxt = FIX;
@@ -192,12 +208,12 @@ module alp_fpu_idiv
       end
       ITER: begin
         count_r <= count_r - 1'b1;
-        if (!part_diff[64]) begin
-          part_r <= part_diff;
-          quot_r <= {quot_r[62:0], 1'b1};
-        end else begin
-          part_r <= part_shift;
-          quot_r <= {quot_r[62:0], 1'b0};
+        part_r  <= part_next;
+        quot_r  <= {quot_r[62:0], !part_next[PART_W-1]};
+      end
+      RESTORE: begin
+        if (part_negative) begin
+          part_r <= part_restored;
         end
       end
       PICK: begin
@@ -223,6 +239,9 @@ module alp_fpu_idiv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken |-> o_valid);
   a_remainder_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ITER) |-> (part_r < {1'b0, divisor_r}));
+    (state_r == ITER) |-> !part_restored[PART_W-1] && (part_negative || (part_r < divisor_wide)));
+  a_remainder_restored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == PICK) && !div_zero_r |-> !part_negative && (part_r < divisor_wide));
 
 endmodule

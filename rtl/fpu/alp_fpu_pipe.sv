@@ -361,21 +361,12 @@ module alp_fpu_pipe
 
   // stage A
   logic [ADD_W-1:0] total;
-  ctl_t ctl_a;
 
   assign total = sum_3_r + carry_3_r + ADD_W'(cin_3_r);
 
-  always_comb begin
-    ctl_a = ctl_3_r;
-    if (f2i_3_r) begin
-      ctl_a.bypass = 1'b1;
-      ctl_a.byp_data = f2i_data;
-      ctl_a.byp_flags = f2i_flags;
-    end
-  end
-
   logic valid_4_r;
   ctl_t ctl_4_r;
+  logic f2i_4_r;
   logic [ADD_W-1:0] total_4_r;
   logic sticky_4_r;
   logic sub_4_r;
@@ -392,7 +383,8 @@ module alp_fpu_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    ctl_4_r <= ctl_a;
+    ctl_4_r <= ctl_3_r;
+    f2i_4_r <= f2i_3_r;
     total_4_r <= total;
     sticky_4_r <= sticky_3_r;
     sub_4_r <= sub_3_r;
@@ -407,10 +399,20 @@ module alp_fpu_pipe
   logic negative;
   logic [FIELD_W-1:0] magnitude;
   lz_t lead_zeros;
+  ctl_t ctl_l;
 
   assign negative   = total_4_r[ADD_W-1];
   assign magnitude  = negative ? -total_4_r[FIELD_W-1:0] : total_4_r[FIELD_W-1:0];
   assign lead_zeros = lzc_field(magnitude);
+
+  always_comb begin
+    ctl_l = ctl_4_r;
+    if (f2i_4_r) begin
+      ctl_l.bypass = 1'b1;
+      ctl_l.byp_data = f2i_data;
+      ctl_l.byp_flags = f2i_flags;
+    end
+  end
 
   logic valid_5_r;
   ctl_t ctl_5_r;
@@ -431,7 +433,7 @@ module alp_fpu_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    ctl_5_r <= ctl_4_r;
+    ctl_5_r <= ctl_l;
     magnitude_5_r <= magnitude;
     lead_zeros_5_r <= lead_zeros;
     sticky_5_r <= sticky_4_r;
@@ -566,6 +568,6 @@ module alp_fpu_pipe
     valid_5_r && !ctl_5_r.bypass && negative_5_r |-> !sticky_5_r);
   a_no_overflow_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_4_r && !ctl_4_r.bypass && !sub_4_r |-> !total_4_r[ADD_W-1]);
+    valid_4_r && !ctl_4_r.bypass && !f2i_4_r && !sub_4_r |-> !total_4_r[ADD_W-1]);
 
 endmodule
