@@ -128,8 +128,11 @@ arbiter picks among the full slots and the FPU result register by the order in w
 full. Sources that fill in the same cycle are ordered by index, the FPU register last. When
 nothing is waiting and no other result completes in the same cycle, an answer frees its slot at
 once and goes to the register file from a register in the next cycle, which blocks the arbiter
-for that cycle. A reader takes the value from the slot in that cycle, and a later writer of the
-register may issue as the answer arrives. The FPU result register is accepted into only while it
+for that cycle. That register loads in every cycle, from the switch port when its answer fills a
+busy slot and from the own quad's port otherwise. The own quad's answer arrives late in the
+cycle, and this keeps it off the decision whether the answer goes through. A reader takes the
+value from the slot in that cycle, and a later writer of the register may issue as the answer
+arrives. The FPU result register is accepted into only while it
 is empty, so every FPU result finds room.
 
 Remote timeouts

@@ -127,6 +127,9 @@ module alp_thread_late
   logic through_fp_r;
   logic [XLEN-1:0] through_data_r;
   logic through_poison_r;
+  logic switch_fills;
+  logic [SLOT_W-1:0] answer_slot;
+  logic [XLEN-1:0] answer_data;
   logic fpu_accept;
 
   function automatic logic [XLEN-1:0] extend(logic [XLEN-1:0] data, size_e size, logic sign,
@@ -160,7 +163,7 @@ module alp_thread_late
       expire[s] = (state_r[s] == SLOT_BUSY) && remote_r[s] && i_tick
                && (ticks_r[s] == 3'(TICKS_TIMEOUT - 1));
       fill_data[s] =
-          extend(fill_local[s] ? i_lrsp.data : i_rsp.data, size_r[s], signed_r[s], fp_r[s]);
+          extend(fill_switch[s] ? i_rsp.data : i_lrsp.data, size_r[s], signed_r[s], fp_r[s]);
       fill_poison[s] = fill_local[s] ? i_lrsp.poison : i_rsp.poison;
       if (fill_local[s] && (state_r[s] == SLOT_BUSY)) begin
         o_drop_local = 1'b0;
@@ -269,16 +272,27 @@ module alp_thread_late
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // The answer that may go through is picked by the switch port alone, whose fields come
+  // from flops, and is registered in every cycle. The local answer arrives late from the
+  // slice, and through_valid_r tells whether the register holds a result.
+  always_comb begin
+    switch_fills = 1'b0;
     for (int s = 0; s < LOAD_SLOTS; s++) begin
-      if (through[s]) begin
-        through_slot_r <= SLOT_W'(s);
-        through_rd_r <= rd_r[s];
-        through_fp_r <= fp_r[s];
-        through_data_r <= fill_data[s];
-        through_poison_r <= fill_poison[s];
+      if (fill_switch[s] && (state_r[s] == SLOT_BUSY)) begin
+        switch_fills = 1'b1;
       end
     end
+    answer_slot = switch_fills ? i_rsp.slot : i_lrsp.slot;
+    answer_data = switch_fills ? i_rsp.data : i_lrsp.data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    through_slot_r <= answer_slot;
+    through_rd_r <= rd_r[answer_slot];
+    through_fp_r <= fp_r[answer_slot];
+    through_data_r <= extend(answer_data, size_r[answer_slot], signed_r[answer_slot],
+                             fp_r[answer_slot]);
+    through_poison_r <= switch_fills ? i_rsp.poison : i_lrsp.poison;
   end
 
   always_comb begin
