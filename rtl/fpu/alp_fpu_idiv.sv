@@ -56,7 +56,8 @@ module alp_fpu_idiv
   logic [63:0] divisor_mag;
   logic part_negative;
   logic [PART_W-1:0] part_shift;
-  logic [PART_W-1:0] part_addend;
+  logic [PART_W-1:0] part_sum;
+  logic [PART_W-1:0] part_diff;
   logic [PART_W-1:0] part_next;
   logic [PART_W-1:0] part_restored;
   logic [PART_W-1:0] divisor_wide;
@@ -103,12 +104,14 @@ module alp_fpu_idiv
 
   // Non-restoring step: a negative partial remainder adds the divisor back in the next step
   // instead of being restored in this one. The quotient bit is the sign of the new partial
-  // remainder, so no select waits for the carry out.
+  // remainder, so no select waits for the carry out. Sum and difference are written apart so
+  // that the sign can select late.
   assign part_negative = part_r[PART_W-1];
   assign part_shift = {part_r[PART_W-2:0], quot_r[63]};
   assign divisor_wide = {2'b00, divisor_r};
-  assign part_addend = divisor_wide ^ {PART_W{!part_negative}};
-  assign part_next = part_shift + part_addend + PART_W'(!part_negative);
+  assign part_sum = part_shift + divisor_wide;
+  assign part_diff = part_shift - divisor_wide;
+  assign part_next = part_negative ? part_sum : part_diff;
   assign part_restored = part_r + divisor_wide;
 
   // result select and low half of the negation
