@@ -100,23 +100,13 @@ Macros without GDS                   ``fake.*``
 Results
 -------
 
-The two cluster tables below were taken on the RTL of this release, with the mesh router,
-the mesh interface and the block engine, the two-entry switch buffers, the ordered I-cache
-miss queue and the thread's registered answer path. The unit table and the table of
-latest paths further below are from the release before and were not repeated in full. Of
-the units, ``make synth-unit`` was run on this release's RTL for the thread (+40 ps), the
-quad (-61 ps, in the FPU's divide and square root), the cache switch (+15 ps), the I-cache
-(+58 ps), the router (+27 ps), the mesh interface (+15 ps) and the block engine (+41 ps),
-all by the layout estimate. The notes that follow describe the release before. The
-synthesis figures of the release before replaced those of the first
-landing. Among the changes since then, the sign correction of the FPU's integer divider is
-split over two cycles, the slice's victim buffer sends its write-backs in capture order
-and every bad word is counted, and the thread's fetch keeps the blocks of a short loop
-against sequential prefetch. The thread RTL was still changing while the runs were made.
-All three targets read it after the fetch began to mark blocks that end a short loop, and
-one earlier ``make synth`` run, from before that change, is named where it differs. The
-equivalence results, the gate-level run and the layout attempts further below were taken
-on earlier RTL and were not repeated.
+The cluster and unit tables below were taken on the RTL of this release, after the FPU's
+integer divider became non-restoring, its divide and square-root unit began to preload the
+operands of each step, the float-to-integer increment moved into a stage of its own and the
+thread's register for a passed-through load answer began to load in every cycle. The table of
+latest paths further below names the run behind each row, and some rows are from the release
+before. The equivalence results, the gate-level run and the layout attempts further below were
+taken on earlier RTL and were not repeated.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    current RTL)
@@ -128,35 +118,35 @@ on earlier RTL and were not repeated.
      - Area (um2)
      - Slack (ps)
    * - ``alp_thread``
-     - 55,442
-     - 8,574
-     - 7,765
-     - 47
+     - 52,702
+     - 8,622
+     - 7,503
+     - 75
    * - ``alp_quad``
-     - 252,215
-     - 41,293
-     - 35,609
-     - 63
+     - 255,190
+     - 41,906
+     - 36,075
+     - -37
    * - ``alp_fpu``
-     - 37,873
-     - 7,342
-     - 5,458
-     - 22
+     - 37,299
+     - 7,418
+     - 5,464
+     - 26
    * - ``alp_icache``
-     - 33,425
-     - 7,012
-     - 18,472
-     - 43
+     - 33,927
+     - 7,094
+     - 18,546
+     - 58
    * - ``alp_cache_switch``
-     - 126,994
-     - 28,778
-     - 18,226
-     - 27
+     - 204,253
+     - 52,102
+     - 30,442
+     - 15
    * - ``alp_slice``
-     - 98,306
-     - 23,235
-     - 25,291
-     - 85
+     - 99,717
+     - 23,576
+     - 25,492
+     - 58
    * - ``alp_bank``
      - 1,951
      - 335
@@ -168,20 +158,19 @@ on earlier RTL and were not repeated.
      - 16,026
      - 10
    * - ``alp_barrier``
-     - 2,047
-     - 584
-     - 307
-     - 267
+     - 1,956
+     - 520
+     - 287
+     - 305
    * - ``alp_ctrl``
-     - 8,548
-     - 2,194
-     - 1,304
-     - 5
+     - 9,808
+     - 2,309
+     - 1,388
+     - 20
 
 Area includes the macros. Synthesis trades any spare time for area, so a small positive
-slack alone does not mark a deep path. Against the figures of the first landing the thread
-has grown by about 4,900 cells and the slice by about 16,000 cells and 3,650 registers,
-and the memory switch has shrunk by about 8,900 cells.
+slack alone does not mark a deep path. The quad misses in the FPU's integer divider
+(``u_idiv.divisor_r`` to ``u_idiv.quot_r[0]``), the path that also limits the full cluster.
 
 .. list-table:: Full cluster (``make synth``, current RTL)
    :header-rows: 1
@@ -189,31 +178,30 @@ and the memory switch has shrunk by about 8,900 cells.
    * - Figure
      - Value
    * - Cells
-     - 3,350,355
+     - 3,347,697
    * - Registers
-     - 646,725
+     - 647,325
    * - Area
-     - 1,482,821 um2
+     - 1,481,597 um2
    * - Macros
      - 256 ``fakeram7_2048x39`` (banks), 160 ``fakeram7_128x64`` (instruction caches),
        320 ``fakeregfile_128x64`` (slice data ways), 736 in all
    * - Run
-     - 647 s of processor time with 4 threads, 9.4 GB peak
+     - 1,496 s of processor time with 4 threads, 8.2 GB peak
    * - Worst slack
-     - -80 ps by the layout estimate, the FPU's integer divider in one quad
-       (``u_idiv.divisor_r`` to ``u_idiv.part_r``). The release before missed by 231 ps on a
-       load result from slice S2 across the borders of the slice and the quad into the
-       thread's execute operand register (``s2_op_r`` to ``ex_value_r``), which the thread
-       now registers before its operand select
+     - -51 ps by the layout estimate, one step of the FPU's integer divider in one quad
+       (``u_idiv.part_r[65]`` to ``u_idiv.quot_r[0]``). The release before missed by 80 ps
+       on the same divider in its restoring form
 
-With the split, the integer divider no longer appears among the 200 latest endpoints of
-the full cluster. The quad and the slice are each built once for their eight places and
-get an estimated share of the period at their ports, so a path that crosses their borders
-can be shorter when built flat. The worst path above is such a path, and the reduced
-build, which is flat, times the same logic at +28 ps. The shares change from run to run.
-The earlier run, before the loop-end marking, gave 3,269,429 cells and -137 ps on a
-different border path (the first row of the table of latest paths), and listed the
-software interrupt lines into the quad at -42 ps, a path of two cells.
+The quad and the slice are each built once for their eight places and get an estimated
+share of the period at their ports, so a path that crosses their borders can be shorter when
+built flat. The quad's own path list puts the divider step at +10 ps, and the whole-design
+figure, which times it with longer wires and less repair, at -51 ps. The divider's add and
+subtract are written apart, but synthesis shares one adder between them behind an XOR on
+the divisor. In the same run the load answer of the own quad reaches the quad border
+2,324 ps after the clock and is written into its load slot with 16 ps to spare. The path list
+of the whole design also gives -32 ps to the response valid of the memory switch at the
+slice border, a path of two cells between two budgets.
 
 .. list-table:: Reduced cluster synthesis (``make synth-reduced``, current RTL)
    :header-rows: 1
@@ -221,32 +209,31 @@ software interrupt lines into the quad at -42 ps, a path of two cells.
    * - Figure
      - Value
    * - Cells
-     - 879,087
+     - 880,039
    * - Registers
-     - 174,060
+     - 174,212
    * - Area
-     - 184,155 um2
+     - 184,135 um2
    * - Macros
      - 8 ``fakeram7_256x256``, 40 ``fakeram7_128x64``, 80 ``fakeregfile_128x64``
    * - Run
-     - 264 s of processor time with 4 threads, 3.5 GB peak
+     - 564 s of processor time with 4 threads, 3.7 GB peak
    * - Worst slack
-     - -20 ps by the layout estimate, the FPU's float-to-integer rounding
-       (``u_pipe.ctl_2_r`` to ``u_f2i.rounded_r``). The release before missed by 104 ps on the
-       trap target of a thread (``wb_cause_r`` to ``u_fetch.pc_r``), which the thread now
-       precomputes when ``mtvec`` is written
+     - +53 ps by the layout estimate, the first partial products of a thread's multiplier
+       (``ex_source_r`` to ``u_mul.part_r``). The release before missed by 20 ps on the FPU's
+       float-to-integer rounding (``u_pipe.ctl_2_r`` to ``u_f2i.rounded_r``), whose increment
+       now has a stage of its own
 
-The worst slack of each build is the estimate for the design as a whole. The path list of
-the same estimate gives each path its own slack, and it puts the reduced build's trap
-target path at +29 ps. The whole-design figure also counts three nets with many register
-loads (64 on the slice substitution map of the threads), whose buffers are left to
-layout, and no report splits the difference of 133 ps between the two.
+The worst slack of each build is the estimate for the design as a whole, and the path list
+of the same estimate gives each path its own slack. The whole-design figure also counts three
+nets with many register loads (64 on the slice substitution map of the threads), whose
+buffers are left to layout.
 
-The paths below are the latest of the cluster builds on the current RTL. Most cross unit
-borders, so no unit run shows them whole. Slacks are from the path list, except where the
-whole-design figure is named.
+The paths below are the latest of the cluster builds. Most cross unit borders, so no unit
+run shows them whole. Slacks are from the path list, except where the whole-design figure is
+named, and rows measured on the release before say so.
 
-.. list-table:: Latest cluster paths at 2.5 ns (current RTL)
+.. list-table:: Latest cluster paths at 2.5 ns
    :header-rows: 1
 
    * - From
@@ -258,30 +245,36 @@ whole-design figure is named.
      - PMP match of the block to fetch, the fetch request on ``o_fetch_valid``, the quad
        border, the I-cache port request, the round-robin grant over eight ports, the
        address select and the read of the 64-entry tag array
-     - -137 whole design (``make synth``, before the loop-end marking)
+     - -137 whole design (``make synth``, release before, before the loop-end marking)
    * - ``u_thread.wb_cause_r``
      - ``u_thread.u_fetch.pc_r``
      - Vector offset from the cause, the 62-bit add to the ``mtvec`` base as a carry
        chain, and the redirect select into the pc, 47 cells
-     - -104 whole design, +29 path list (``make synth-reduced``)
+     - -104 whole design, +29 path list (``make synth-reduced``, release before)
    * - ``u_slice.s2_op_r``
      - ``u_thread.ex_value_r``
      - Slice S2 select and correction, switch response return, thread result bypass,
        36 cells
-     - +28 (``make synth-reduced``), -231 whole design (``make synth``)
-   * - ``u_fpu.u_divsqrt.sqrt_r``
-     - ``u_fpu.u_divsqrt.rem_r``
-     - One remainder step of the floating-point divide and square root, 46 cells
-     - +31 (``make synth-reduced``), +22 (``make synth-unit UNIT=alp_fpu``)
+     - +28 (``make synth-reduced``), -231 whole design (``make synth``), both release before
+   * - ``i_lrsp`` of the quad (answer of slice S2)
+     - ``u_thread.u_late.data_r``
+     - Data select by answer port and extension into the load slot; the answer reaches
+       the quad border 2,324 ps after the clock
+     - +16 quad path list (``make synth``)
+   * - ``u_fpu.u_idiv.part_r[65]``
+     - ``u_fpu.u_idiv.quot_r[0]``
+     - One step of the non-restoring integer divider, a 66-bit add or subtract chosen by
+       the sign of the partial remainder
+     - +10 quad path list, -51 whole design (``make synth``)
    * - ``u_thread.ex_source_r``
      - ``u_thread.u_mul.part_r``
      - Operand bypass select and the first 16 by 16 partial products, 43 cells
-     - +34 (``make synth-reduced``)
+     - +53 (``make synth-reduced``)
    * - ``u_thread.mem_addr_r``, ``u_thread.mem_insn_r``
      - ``u_slice.s1_op_r``, read address of the slice data ways
      - Placement and launch on the local path, then the entry select of the slice;
        the request valid reaches the slice port 1,762 ps after the clock
-     - +14 (``make synth``)
+     - +14 (``make synth``, release before)
 
 Equivalence and gate-level simulation
 -------------------------------------
