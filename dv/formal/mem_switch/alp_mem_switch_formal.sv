@@ -152,20 +152,26 @@ module alp_mem_switch_formal
 
   assign checking = reset_seen_r && i_rst_n;
 
-  // the sweep ends once per reset
+  // The rules that read harness state are sampled at the clock edge, so that the
+  // simulation driver can change the inputs away from it. They start after the first
+  // reset edge, before which the harness state is unknown in simulation. The sweep ends once per reset.
+  logic inputs_ok;
+
   always_comb begin
     if (!reset_seen_r) begin
       assume (!i_rst_n);
-    end else begin
-      assume (i_watch_req == watch_req_r);
-      assume (i_watch_bank == watch_bank_r);
     end
-    assume (int'(i_watch_req) < REQS);
-    assume ((init_done_r & ~i_bank_init_done) == '0);
+    inputs_ok = (int'(i_watch_req) < REQS) && ((init_done_r & ~i_bank_init_done) == '0);
+    if (reset_seen_r) begin
+      inputs_ok = inputs_ok && (i_watch_req == watch_req_r) && (i_watch_bank == watch_bank_r);
+    end
     for (int r = 0; r < REQS; r++) begin
-      assume (int'(i_mreq_row[r]) < BANKS * ROWS);
+      inputs_ok = inputs_ok && (int'(i_mreq_row[r]) < BANKS * ROWS);
     end
   end
+
+  m_inputs :
+  assume property (@(posedge i_clk) !reset_seen_r || inputs_ok);
 
   // Two requests of the watched requester to the watched bank are marked, the second one
   // after the first. Any pair can be chosen, so order and uniqueness hold for all.

@@ -258,37 +258,44 @@ module alp_switch_req_formal
     watch_wait_tidx_r <= watch_tidx;
   end
 
+  // The rules that read harness state are sampled at the clock edge, so that the
+  // simulation driver can change the inputs away from it. They start after the first
+  // reset edge, before which the harness state is unknown in simulation.
+  logic inputs_ok;
+
   always_comb begin
     if (!reset_seen_r) begin
       assume (!i_rst_n);
-    end else begin
-      assume (i_watch_src == watch_src_r);
-      assume (i_watch_tgt == watch_tgt_r);
     end
-    assume (int'(i_watch_src) < SOURCES);
-    assume (FIX_SRC >= SOURCES || int'(i_watch_src) == FIX_SRC);
-    assume (FIX_TGT >= TARGETS || int'(i_watch_tgt) == FIX_TGT);
-    assume (int'(i_watch_tgt) < TARGETS);
-    assume (watch_mesh ? (int'(i_watch_tgt) != T_MEG) : 1'b1);
+    inputs_ok = (int'(i_watch_src) < SOURCES) && (int'(i_watch_tgt) < TARGETS);
+    if (reset_seen_r) begin
+      inputs_ok = inputs_ok && (i_watch_src == watch_src_r) && (i_watch_tgt == watch_tgt_r);
+    end
+    inputs_ok = inputs_ok && (FIX_SRC >= SOURCES || int'(i_watch_src) == FIX_SRC);
+    inputs_ok = inputs_ok && (FIX_TGT >= TARGETS || int'(i_watch_tgt) == FIX_TGT);
+    inputs_ok = inputs_ok && !(watch_mesh && int'(i_watch_tgt) == T_MEG);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      assume (!i_req_valid[t] || legal_target(i_req_tgt[t], 1'b0));
-      assume (!i_req_kill[t] || hs_r[t]);
+      inputs_ok = inputs_ok && (!i_req_valid[t] || legal_target(i_req_tgt[t], 1'b0));
+      inputs_ok = inputs_ok && (!i_req_kill[t] || hs_r[t]);
     end
-    assume (!i_min_req_valid || legal_target(i_min_req_tgt, 1'b1));
+    inputs_ok = inputs_ok && (!i_min_req_valid || legal_target(i_min_req_tgt, 1'b1));
     // a slice answers only what it owes; the bounds need answers at once, so that the hold
     // of a slice never engages
     for (int s = 0; s < NUM_SLICES; s++) begin
-      assume (!i_ans_valid[s] || (owed_r[s] != '0));
-      assume (PATHS || (i_ans_valid[s] == (owed_r[s] != '0)));
+      inputs_ok = inputs_ok && (!i_ans_valid[s] || (owed_r[s] != '0));
+      inputs_ok = inputs_ok && (PATHS || (i_ans_valid[s] == (owed_r[s] != '0)));
     end
     for (int x = 0; x < TARGETS; x++) begin
-      assume (!LIVE || int'(stall_r[x]) < STALL || !tgt_valid[x] || i_tgt_ready[x]);
+      inputs_ok = inputs_ok && (!LIVE || int'(stall_r[x]) < STALL || !tgt_valid[x] || i_tgt_ready[x]);
     end
     // the watched requester holds a waiting request
     if (!PATHS && watch_wait_r && i_rst_n) begin
-      assume (watch_valid && watch_tidx == watch_wait_tidx_r);
+      inputs_ok = inputs_ok && watch_valid && (watch_tidx == watch_wait_tidx_r);
     end
   end
+
+  m_inputs :
+  assume property (@(posedge i_clk) !reset_seen_r || inputs_ok);
 
   // expected tags of the watched path, killed requests left out
   logic [TAG_W-1:0] pending_tag_r;

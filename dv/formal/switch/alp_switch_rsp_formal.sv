@@ -149,22 +149,29 @@ module alp_switch_rsp_formal
     end
   end
 
+  // The rules that read harness state are sampled at the clock edge, so that the
+  // simulation driver can change the inputs away from it. They start after the first
+  // reset edge, before which the harness state is unknown in simulation.
+  logic inputs_ok;
+
   always_comb begin
     if (!reset_seen_r) begin
       assume (!i_rst_n);
-    end else begin
-      assume (i_watch_src == watch_src_r);
-      assume (i_watch_dst == watch_dst_r);
     end
-    assume (int'(i_watch_src) < SOURCES);
-    assume (int'(i_watch_dst) < DESTS);
+    inputs_ok = (int'(i_watch_src) < SOURCES) && (int'(i_watch_dst) < DESTS);
+    if (reset_seen_r) begin
+      inputs_ok = inputs_ok && (i_watch_src == watch_src_r) && (i_watch_dst == watch_dst_r);
+    end
     for (int s = 0; s < SOURCES; s++) begin
-      assume (i_src_dst[s].mesh || int'(i_src_dst[s].id) < NUM_THREADS);
-      assume (i_src_dst[s].mesh || i_src_dst[s].cluster == '0);
+      inputs_ok = inputs_ok && (i_src_dst[s].mesh || int'(i_src_dst[s].id) < NUM_THREADS);
+      inputs_ok = inputs_ok && (i_src_dst[s].mesh || i_src_dst[s].cluster == '0);
     end
-    assume (!i_src_dst[S_MEG].mesh);
-    assume (!LIVE || int'(stall_r) < STALL || !o_min_rsp_valid || i_min_rsp_ready);
+    inputs_ok = inputs_ok && !i_src_dst[S_MEG].mesh;
+    inputs_ok = inputs_ok && (!LIVE || int'(stall_r) < STALL || !o_min_rsp_valid || i_min_rsp_ready);
   end
+
+  m_inputs :
+  assume property (@(posedge i_clk) !reset_seen_r || inputs_ok);
 
   // arrivals at the watched destination
   logic  arrive;
