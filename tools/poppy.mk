@@ -107,17 +107,42 @@ POPPY_BARRIER_F := rtl/barrier/alp_barrier.sv dv/formal/barrier/alp_barrier_form
 POPPY_ROUTER_F := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(filter rtl/mesh/alp_router%,$(shell cat rtl/mesh/alp_mesh.f)) \
   dv/formal/router/alp_router_formal.sv dv/formal/router/sim/alp_router_formal_sim.sv
 
+POPPY_SWITCH_REQ_F := $(POPPY_PKG_reduced) $(SWITCH_RTL) dv/formal/switch/alp_switch_req_formal.sv \
+  dv/formal/switch/sim/alp_switch_req_formal_sim.sv
+POPPY_SWITCH_RSP_F := $(POPPY_PKG_reduced) $(SWITCH_RTL) dv/formal/switch/alp_switch_rsp_formal.sv \
+  dv/formal/switch/sim/alp_switch_rsp_formal_sim.sv
+POPPY_MEM_SWITCH_F := $(POPPY_PKG_reduced) rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv rtl/mem/alp_mem_remap.sv \
+  rtl/mem/alp_mem_switch.sv dv/formal/mem_switch/alp_mem_switch_formal.sv \
+  dv/formal/mem_switch/sim/alp_mem_switch_formal_sim.sv
+
+# cache and memory switch runs: name and harness options, with the watched pair of each
+POPPY_SWITCH_REQ := switched:-GWATCH_SRC=6+-GWATCH_TGT=0 direct:-GWATCH_SRC=1+-GWATCH_TGT=0 \
+  mesh:-GWATCH_SRC=8+-GWATCH_TGT=1 reach:-GCHECK=1+-GWATCH_SRC=2+-GWATCH_TGT=1 \
+  live:-GCHECK=2+-GSTALL=0+-GWAIT=16+-GDELIVER=8+-GWATCH_SRC=4+-GWATCH_TGT=2
+POPPY_SWITCH_RSP := own:-GWATCH_SRC=0+-GWATCH_DST=2 switched:-GWATCH_SRC=1+-GWATCH_DST=1 \
+  ctrl:-GWATCH_SRC=2+-GWATCH_DST=8 meg:-GWATCH_SRC=3+-GWATCH_DST=6 live:-GLIVE=1+-GWATCH_SRC=0+-GWATCH_DST=8
+POPPY_MEM_SWITCH := paths0:-GWATCH_REQ=0+-GWATCH_BANK=1 paths2:-GWATCH_REQ=2+-GWATCH_BANK=0 \
+  live:-GLIVE=1+-GDELIVER=12+-GWATCH_REQ=1+-GWATCH_BANK=1
+run_name = $(word 1,$(subst :, ,$(1)))
+run_opts = $(subst +, ,$(word 2,$(subst :, ,$(1))))
+
 $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,fifo_depth$(d)_$(s),alp_fifo_formal_sim,$(s),-GDEPTH=$(d) $(POPPY_FIFO_F),^PASS fifo_formal))))
 $(foreach n,4 5 9,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,rr_arb_n$(n)_$(s),alp_rr_arb_formal_sim,$(s),-GN=$(n) -GWATCH=$(POPPY_WATCH_$(s)) $(POPPY_ARB_F),^PASS rr_arb_formal))))
 $(foreach c,full reduced,$(foreach d,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,mem_remap_$(c)_defects$(d)_$(s),alp_mem_remap_formal_sim,$(s),-GDEFECTS=$(d) $(POPPY_PKG_$(c)) $(POPPY_REMAP_F),^PASS mem_remap_formal)))))
 $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,barrier_$(c)_$(s),alp_barrier_formal_sim,$(s),-GWATCH_THREAD=$(POPPY_WATCH_$(s)) -GWATCH_BIT=$(POPPY_WATCH_$(s)) $(POPPY_PKG_$(c)) $(POPPY_BARRIER_F),^PASS barrier_formal))))
 $(foreach l,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,router_down$(l)_$(s),alp_router_formal_sim,$(s),-GLINK_DOWN=$(l) -GWATCH=$(POPPY_WATCH_$(s)) $(POPPY_PKG_full) $(POPPY_ROUTER_F),^PASS router_formal))))
+$(foreach r,$(POPPY_SWITCH_REQ),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,switch_req_$(call run_name,$(r))_$(s),alp_switch_req_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_SWITCH_REQ_F),^PASS switch_req_formal))))
+$(foreach r,$(POPPY_SWITCH_RSP),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,switch_rsp_$(call run_name,$(r))_$(s),alp_switch_rsp_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_SWITCH_RSP_F),^PASS switch_rsp_formal))))
+$(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,mem_switch_$(call run_name,$(r))_$(s),alp_mem_switch_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_MEM_SWITCH_F),^PASS mem_switch_formal))))
 
 POPPY_FORMAL_RUNS := $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),fifo_depth$(d)_$(s))) \
   $(foreach n,4 5 9,$(foreach s,$(POPPY_FORMAL_SEEDS),rr_arb_n$(n)_$(s))) \
   $(foreach c,full reduced,$(foreach d,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),mem_remap_$(c)_defects$(d)_$(s)))) \
   $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),barrier_$(c)_$(s))) \
-  $(foreach l,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),router_down$(l)_$(s)))
+  $(foreach l,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),router_down$(l)_$(s))) \
+  $(foreach r,$(POPPY_SWITCH_REQ),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_req_$(call run_name,$(r))_$(s))) \
+  $(foreach r,$(POPPY_SWITCH_RSP),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_rsp_$(call run_name,$(r))_$(s))) \
+  $(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),mem_switch_$(call run_name,$(r))_$(s)))
 
 formal-sim-poppy:
 	@mkdir -p $(POPPY_BUILD)
