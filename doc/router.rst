@@ -260,49 +260,20 @@ Formal proof
 ``dv/formal/router/`` holds the proof, run by ``make formal PROOFS=router``. The harness
 models a sender with a credit counter and a receiver with a buffer count on every port,
 following the rules above, and tags the payload of every flit with its input port. One input,
-output and VC are watched, chosen freely and held after reset, and the watched stream carries
-a sequence number. Resets may come at any cycle.
+output and VC are watched, chosen freely and held after reset, and two flits of the watched
+stream are marked to check order, loss and duplication. Traffic uses VC 0 of the request
+network and VC 2 of the response network. Resets may come at any cycle. The properties, the
+tasks and the reasons for their bounds are listed in the formal proofs chapter, section Mesh
+router. The proofs run with ``DEPTH`` 2 to 9 cycles and with ``DEPTH`` 1 to 13 cycles. The
+real depth of 4 is covered by simulation only.
 
-======================= ==============================================================
-Property                Statement
-======================= ==============================================================
-``a_rx_room``           A flit never reaches a receiver whose buffer is full
-``a_send_credit``       A sender's credits never exceed ``DEPTH``, and no credit
-                        returns while it holds ``DEPTH``
-``a_conserve``          With every link up, the sender's credits plus the flits of its
-                        port and VC inside the router equal ``DEPTH``
-``a_order``             The watched stream leaves in order, with no flit lost or
-                        repeated
-``a_no_phantom``        A watched flit leaves only after it was sent
-``a_route``             It leaves on the output given by XY routing
-``a_one_output``        It leaves on one output only
-``a_framing``           Every output VC carries head, body and tail in packet order
-``a_flags``             Head and tail bits reach the output unchanged
-======================= ==============================================================
-
-================== ================================================ ======== ========== ========
-Task               Links                                            Engine   Depth      Run time
-================== ================================================ ======== ========== ========
-``router_credits`` go down and up at any time, two cycles low at    bmc3     13 cycles  165 s
-                   least; credit and framing properties
-``router_order``   always up; every property                        bmc3     13 cycles  55 s
-================== ================================================ ======== ========== ========
-
-Both tasks use ``DEPTH`` 1 and let traffic use VCs 0 and 1 only, which keeps every per-VC
-path of the RTL but halves the state. The proofs are bounded: no counterexample exists within
-13 cycles of reset. A property-directed attempt with ``DEPTH`` 2 and four VCs did not converge
-within 30 minutes, and bounded runs at that size took over 7 minutes for 9 cycles. The run
-times were measured on a heavily loaded machine. The credit loop fills and drains in 4 cycles
-at this size, so the bound covers a link that goes down while a packet is open, its error
-tail and the restart from full credits, but not long sequences of packets.
-
-At 13 cycles ``router_credits`` found a packet that got two error tails. A link went down
+At 13 cycles and ``DEPTH`` 1 the credit proof found a packet that got two error tails. A link went down
 while a packet was open, came up for one cycle while the error tail still waited for room, and
 went down again in the cycle in which the error tail entered the buffer. The second fall
 queued another error tail for the packet that the first one had just closed. An error tail is
 now queued only for a VC whose packet is not closed in the same cycle.
 
-The harness also runs as a random simulation with all four VCs and ``DEPTH`` 2
+The harness also runs as a random simulation with all four VCs and ``DEPTH`` 4
 (``formal-sim-poppy``, runs ``router_down0`` and ``router_down1``). No faults of the router
 are planted for ``make formal-faults``.
 

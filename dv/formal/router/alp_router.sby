@@ -1,17 +1,26 @@
 [tasks]
-credits
-order
+credits bounded two
+order bounded two
+full two
+credits_d1 bounded one
+order_d1 bounded one
 
 [options]
-mode bmc
-depth 13
+bounded: mode bmc
+full: mode cover
+two: depth 9
+one: depth 13
 
 [engines]
-abc bmc3
+bounded: abc bmc3
+full: smtbmc yices
 
 [script]
-credits: read_slang -G DEPTH=1 -G LINK_DOWN=1 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
-order: read_slang -G DEPTH=1 -G LINK_DOWN=0 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+credits: read_slang -G DEPTH=2 -G LINK_DOWN=1 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+order: read_slang -G DEPTH=2 -G LINK_DOWN=0 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+full: read_slang -G DEPTH=2 -G LINK_DOWN=0 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+credits_d1: read_slang -G DEPTH=1 -G LINK_DOWN=1 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+order_d1: read_slang -G DEPTH=1 -G LINK_DOWN=0 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
 prep -top alp_router_formal
 
 [files]

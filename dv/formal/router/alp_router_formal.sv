@@ -3,7 +3,7 @@ module alp_router_formal
 #(
   parameter int unsigned DEPTH = 2,
   parameter bit LINK_DOWN = 1'b1,
-  parameter int unsigned VCS = 2,
+  parameter logic [NUM_VCS-1:0] VC_SET = 4'b0101,
   localparam int unsigned PORTS = NUM_PORTS_ROUTER,
   localparam int unsigned PORT_W = $clog2(NUM_PORTS_ROUTER),
   localparam int unsigned CNT_W = $clog2(DEPTH + 1)
@@ -23,12 +23,12 @@ module alp_router_formal
 
   localparam int unsigned HERE_X = 1;
   localparam int unsigned HERE_Y = 1;
-  localparam int unsigned SEQ_W = 3;
+  localparam int unsigned MARK_W = 2;
   localparam int unsigned DST_LSB = FLIT_W - PKT_HEAD_W + PKT_RET_W;
 
   // payload fields that the router carries without looking at them
-  localparam int unsigned SEQ_LSB = 0;
-  localparam int unsigned SRC_LSB = SEQ_LSB + SEQ_W;
+  localparam int unsigned MARK_LSB = 0;
+  localparam int unsigned SRC_LSB = MARK_LSB + MARK_W;
   localparam int unsigned FLAG_LSB = SRC_LSB + PORT_W;
 
   logic  [PORTS-1:0]              out_valid;
@@ -94,7 +94,6 @@ module alp_router_formal
   // senders: credits, packet framing and payload tags
   logic [PORTS-1:0][NUM_VCS-1:0][CNT_W-1:0] send_credit_r;
   logic [PORTS-1:0][NUM_VCS-1:0] send_open_r;
-  logic [SEQ_W-1:0] in_seq_r;
   logic watched_in;
 
   assign watched_in = i_valid[i_watch_in] && (i_flit[i_watch_in].vc == i_watch_vc);
@@ -103,7 +102,6 @@ module alp_router_formal
     if (!i_rst_n) begin
       send_open_r <= '0;
       seen_up_r <= '0;
-      in_seq_r <= '0;
       for (int p = 0; p < PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           send_credit_r[p][v] <= (p == PORT_LOCAL) ? CNT_W'(DEPTH) : '0;
@@ -126,9 +124,6 @@ module alp_router_formal
             send_open_r[p][v] <= !i_flit[p].tail;
           end
         end
-      end
-      if (watched_in) begin
-        in_seq_r <= in_seq_r + 1'b1;
       end
     end
   end
@@ -159,6 +154,38 @@ module alp_router_formal
     watch_vc_r <= i_watch_vc;
   end
 
+  // Two flits of the watched stream are marked, the second one after the first. The marks
+  // can fall on any two, so order and uniqueness hold for every pair of flits.
+  localparam logic [MARK_W-1:0] MARK_FIRST = 2'd1;
+  localparam logic [MARK_W-1:0] MARK_SECOND = 2'd2;
+
+  logic first_sent_r;
+  logic second_sent_r;
+  logic first_out_r;
+  logic second_out_r;
+  logic first_last_credit_r;
+  logic [MARK_W-1:0] in_mark;
+  logic [MARK_W-1:0] allowed_mark;
+
+  assign in_mark = i_flit[i_watch_in].data[MARK_LSB+:MARK_W];
+  assign allowed_mark = !first_sent_r ? MARK_FIRST : (!second_sent_r ? MARK_SECOND : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_sent_r <= 1'b0;
+      second_sent_r <= 1'b0;
+    end else if (watched_in) begin
+      if (in_mark == MARK_FIRST) begin
+        first_sent_r <= 1'b1;
+        first_last_credit_r <= (send_credit_r[i_watch_in][i_watch_vc] == CNT_W'(1))
+          && i_flit[i_watch_in].head && i_flit[i_watch_in].tail;
+      end
+      if (in_mark == MARK_SECOND) begin
+        second_sent_r <= 1'b1;
+      end
+    end
+  end
+
   // input rules; the ones that read harness state are sampled at the clock edge, so
   // that the simulation driver can change the inputs away from it
   logic inputs_ok;
@@ -167,7 +194,7 @@ module alp_router_formal
     if (!reset_seen_r) begin
       assume (!i_rst_n);
     end
-    inputs_ok = (int'(i_watch_in) < PORTS) && (int'(i_watch_out) < PORTS) && (int'(i_watch_vc) < VCS);
+    inputs_ok = (int'(i_watch_in) < PORTS) && (int'(i_watch_out) < PORTS) && VC_SET[i_watch_vc];
     if (reset_seen_r) begin
       inputs_ok = inputs_ok && (i_watch_in == watch_in_r) && (i_watch_out == watch_out_r)
         && (i_watch_vc == watch_vc_r);
@@ -181,7 +208,7 @@ module alp_router_formal
     end
     for (int p = 0; p < PORTS && reset_seen_r; p++) begin
       if (i_valid[p]) begin
-        inputs_ok = inputs_ok && alive[p] && peer_up[p] && seen_up_r[p] && (int'(i_flit[p].vc) < VCS)
+        inputs_ok = inputs_ok && alive[p] && peer_up[p] && seen_up_r[p] && VC_SET[i_flit[p].vc]
           && (send_credit_r[p][i_flit[p].vc] != '0)
           && (i_flit[p].head == !send_open_r[p][i_flit[p].vc])
           && (i_flit[p].data[SRC_LSB+:PORT_W] == PORT_W'(p))
@@ -196,8 +223,13 @@ module alp_router_formal
         inputs_ok = inputs_ok && (!i_pop[p][v] || (rx_count_r[p][v] != '0));
       end
     end
+    for (int p = 0; p < PORTS && reset_seen_r; p++) begin
+      if (i_valid[p] && !(watched_in && PORT_W'(p) == i_watch_in)) begin
+        inputs_ok = inputs_ok && (i_flit[p].data[MARK_LSB+:MARK_W] == '0);
+      end
+    end
     if (reset_seen_r && watched_in) begin
-      inputs_ok = inputs_ok && (i_flit[i_watch_in].data[SEQ_LSB+:SEQ_W] == in_seq_r);
+      inputs_ok = inputs_ok && (in_mark == '0 || in_mark == allowed_mark);
       if (i_flit[i_watch_in].head) begin
         inputs_ok = inputs_ok && (xy_out(i_flit[i_watch_in].data[DST_LSB+:CLUSTER_W]) == i_watch_out);
       end
@@ -255,21 +287,27 @@ module alp_router_formal
   end
 
   // the watched stream at the output
-  logic [SEQ_W-1:0] out_seq_r;
   logic [PORTS-1:0] watched_out;
+  logic [MARK_W-1:0] out_mark;
 
   always_comb begin
+    out_mark = '0;
     for (int o = 0; o < PORTS; o++) begin
       watched_out[o] = out_valid[o] && (out_flit[o].vc == watch_vc_r)
         && (out_flit[o].data[SRC_LSB+:PORT_W] == watch_in_r);
+      if (watched_out[o]) begin
+        out_mark = out_mark | out_flit[o].data[MARK_LSB+:MARK_W];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_seq_r <= '0;
+      first_out_r <= 1'b0;
+      second_out_r <= 1'b0;
     end else if (watched_out != '0) begin
-      out_seq_r <= out_seq_r + 1'b1;
+      first_out_r <= first_out_r || (out_mark == MARK_FIRST);
+      second_out_r <= second_out_r || (out_mark == MARK_SECOND);
     end
   end
 
@@ -299,15 +337,16 @@ module alp_router_formal
           || (out_flit[p].head == !rx_open_r[p][v]);
       end
     end
-    watched_ok = 1'b1;
     watched_place = 1'b1;
     for (int o = 0; o < PORTS; o++) begin
       if (watched_out[o]) begin
-        watched_ok = watched_ok && (out_flit[o].data[SEQ_LSB+:SEQ_W] == out_seq_r);
         watched_place = watched_place && (PORT_W'(o) == watch_out_r);
       end
     end
-    watched_sent = (watched_out == '0) || (in_seq_r != out_seq_r);
+    watched_ok = (watched_out == '0) || (out_mark != MARK_SECOND) || first_out_r;
+    watched_sent = (watched_out == '0) || ((inside_r[watch_in_r][watch_vc_r] != '0)
+      && (out_mark != MARK_FIRST || (first_sent_r && !first_out_r))
+      && (out_mark != MARK_SECOND || (second_sent_r && !second_out_r)));
   end
 
   // credits: a receiver never overflows, a sender never gets back more than its depth,
@@ -323,5 +362,10 @@ module alp_router_formal
   a_one_output: assert property (@(posedge i_clk) !checking || ((watched_out & (watched_out - 1'b1)) == '0));
   a_framing: assert property (@(posedge i_clk) !checking || (framed == '1));
   a_flags: assert property (@(posedge i_clk) !checking || LINK_DOWN || (flags_ok == '1));
+
+  // depth of the bounded proofs: a one-flit packet that took the last credit of its sender,
+  // so that DEPTH flits of its port and VC were inside the router, leaves it
+  c_full_crossed: cover property (@(posedge i_clk) checking && !LINK_DOWN && first_last_credit_r
+    && (watched_out != '0) && (out_mark == MARK_FIRST));
 
 endmodule

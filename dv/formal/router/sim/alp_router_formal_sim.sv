@@ -1,10 +1,11 @@
 module alp_router_formal_sim
   import alp_pkg::*;
 #(
-  parameter int unsigned CYCLES = 6000,
+  parameter int unsigned CYCLES = 16000,
+  parameter int unsigned DEPTH = MESH_VC_DEPTH,
   parameter bit LINK_DOWN = 1'b1,
   parameter int unsigned WATCH = 0,
-  parameter int unsigned VCS = NUM_VCS
+  parameter logic [NUM_VCS-1:0] VC_SET = '1
 );
 
   localparam int unsigned PORTS = NUM_PORTS_ROUTER;
@@ -22,8 +23,9 @@ module alp_router_formal_sim
   logic  [VC_W-1:0]                  watch_vc;
 
   alp_router_formal #(
+    .DEPTH(DEPTH),
     .LINK_DOWN(LINK_DOWN),
-    .VCS(VCS)
+    .VC_SET(VC_SET)
   ) u_harness (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -55,6 +57,9 @@ module alp_router_formal_sim
     if (p == DIR_W || p == DIR_E) return out != p;
     return out == (p + 2) % NUM_DIRS;
   endfunction
+
+  // the VCs that carry traffic, in order
+  int vcs[$];
 
   int down_left[NUM_DIRS];
   int left[PORTS][NUM_VCS];
@@ -88,7 +93,7 @@ module alp_router_formal_sim
       bit watched;
       bit alive;
       alive = (p == PORT_LOCAL) || link_up[p];
-      v = $urandom_range(0, VCS - 1);
+      v = vcs[$urandom_range(0, vcs.size() - 1)];
       watched = (PORT_W'(p) == watch_in) && (VC_W'(v) == watch_vc);
       if (!rst_n || !alive || !u_harness.peer_up[p] || !u_harness.seen_up_r[p]) continue;
       if (u_harness.send_credit_r[p][v] == '0 || $urandom_range(0, 99) >= send_pct) continue;
@@ -108,7 +113,12 @@ module alp_router_formal_sim
       left[p][v]--;
       flit[p].data[u_harness.SRC_LSB+:PORT_W] = PORT_W'(p);
       flit[p].data[u_harness.FLAG_LSB+:2] = {flit[p].head, flit[p].tail};
-      if (watched) flit[p].data[u_harness.SEQ_LSB+:u_harness.SEQ_W] = u_harness.in_seq_r;
+      flit[p].data[u_harness.MARK_LSB+:u_harness.MARK_W] = '0;
+      // a one-flit packet on the last credit is marked more often, for c_full_crossed
+      if (watched && ($urandom_range(0, 49) == 0 || (flit[p].head && flit[p].tail
+          && u_harness.send_credit_r[p][v] == 1))) begin
+        flit[p].data[u_harness.MARK_LSB+:u_harness.MARK_W] = u_harness.allowed_mark;
+      end
       valid[p] = 1'b1;
     end
   endtask
@@ -121,7 +131,8 @@ module alp_router_formal_sim
       for (int o = 0; o < PORTS; o++) if (legal(WATCH % PORTS, o)) outs.push_back(o);
       watch_out = PORT_W'(outs[(WATCH / PORTS) % outs.size()]);
     end
-    watch_vc = VC_W'(WATCH % VCS);
+    for (int c = 0; c < NUM_VCS; c++) if (VC_SET[c]) vcs.push_back(c);
+    watch_vc = VC_W'(vcs[WATCH % vcs.size()]);
     rst_n = 1'b0;
     link_up = LINK_DOWN ? '0 : '1;
     valid = '0;
@@ -135,7 +146,7 @@ module alp_router_formal_sim
         send_pct = $urandom_range(20, 100);
         pop_pct = $urandom_range(10, 100);
       end
-      rst_n = ($urandom_range(0, 1999) != 0);
+      rst_n = ($urandom_range(0, 499) != 0);
       drive();
       @(negedge clk);
     end
@@ -149,6 +160,8 @@ module alp_router_formal_sim
   int unsigned n_down;
   int unsigned n_err_tail;
   int unsigned n_reset;
+  int unsigned n_full_crossed;
+  int unsigned n_second;
 
   always @(posedge clk) begin
     if (u_harness.checking) begin
@@ -160,6 +173,11 @@ module alp_router_formal_sim
         end
       end
       if (u_harness.watched_out != '0) n_watched++;
+      if (u_harness.first_last_credit_r && (u_harness.watched_out != '0)
+          && (u_harness.out_mark == u_harness.MARK_FIRST)) begin
+        n_full_crossed++;
+      end
+      if ((u_harness.watched_out != '0) && (u_harness.out_mark == u_harness.MARK_SECOND)) n_second++;
       if (link_up != '1) n_down++;
     end
     if (!rst_n) n_reset++;
@@ -179,7 +197,11 @@ module alp_router_formal_sim
     need("a_order (watched flits)", n_watched);
     need("reset after start", n_reset);
     ok = (n_flits != 0) && (n_full != 0) && (n_watched != 0) && (n_reset != 0);
-    if (LINK_DOWN) begin
+    if (!LINK_DOWN) begin
+      need("c_full_crossed", n_full_crossed);
+      need("a_order (second mark out)", n_second);
+      ok = ok && (n_full_crossed != 0) && (n_second != 0);
+    end else begin
       need("links down", n_down);
       need("error tails", n_err_tail);
       ok = ok && (n_down != 0) && (n_err_tail != 0);
