@@ -4,6 +4,10 @@ req_reach requests bounded
 req_live requests bounded deep
 rsp responses bounded
 rsp_live responses bounded deep
+rsp_paths responses unbounded
+rsp_src unbounded
+rsp_dst unbounded
+rsp_dst_mesh unbounded
 
 [options]
 unbounded: mode prove
@@ -22,8 +26,15 @@ req_reach: read_slang -G CHECK=1 --top alp_switch_req_formal -f alp_switch_forma
 req_live: read_slang -G CHECK=2 -G STALL=0 -G WAIT=16 -G DELIVER=8 --top alp_switch_req_formal -f alp_switch_formal.f alp_switch_req_formal.sv
 rsp: read_slang --top alp_switch_rsp_formal -f alp_switch_formal.f alp_switch_rsp_formal.sv
 rsp_live: read_slang -G LIVE=1 --top alp_switch_rsp_formal -f alp_switch_formal.f alp_switch_rsp_formal.sv
+rsp_paths: read_slang -G QUEUES=0 --top alp_switch_rsp_formal -f alp_switch_formal.f alp_switch_rsp_formal.sv
+rsp_src: read_slang -G DESTS=9 -G DEPTH=8 --top alp_switch_rsp_src_formal -f alp_switch_formal.f alp_switch_rsp_src_formal.sv
+rsp_dst: read_slang -G SOURCES=10 --top alp_switch_rsp_dst_formal -f alp_switch_formal.f alp_switch_rsp_dst_formal.sv
+rsp_dst_mesh: read_slang -G SOURCES=10 -G OUTPUTS=1 --top alp_switch_rsp_dst_formal -f alp_switch_formal.f alp_switch_rsp_dst_formal.sv
 requests: prep -top alp_switch_req_formal
 responses: prep -top alp_switch_rsp_formal
+rsp_src: prep -top alp_switch_rsp_src_formal
+rsp_dst: prep -top alp_switch_rsp_dst_formal
+rsp_dst_mesh: prep -top alp_switch_rsp_dst_formal
 
 [files]
 alp_switch_formal.f dv/formal/switch/alp_switch_formal.f
@@ -38,3 +49,5 @@ alp_switch_rsp_dst.sv ${ALP_FORMAL_RTL}/switch/alp_switch_rsp_dst.sv
 alp_cache_switch.sv ${ALP_FORMAL_RTL}/switch/alp_cache_switch.sv
 dv/formal/switch/alp_switch_req_formal.sv
 dv/formal/switch/alp_switch_rsp_formal.sv
+dv/formal/switch/alp_switch_rsp_src_formal.sv
+dv/formal/switch/alp_switch_rsp_dst_formal.sv

@@ -2,9 +2,12 @@ module alp_switch_rsp_formal
   import alp_pkg::*, alp_cfg_pkg::*;
 #(
     parameter  bit          LIVE     = 1'b0,
+    parameter  bit          QUEUES   = 1'b1,
     parameter  int unsigned STALL    = 1,
     parameter  int unsigned DELIVER  = 12,
     parameter  int unsigned OWED     = 2,
+    parameter  int unsigned FIX_SRC  = NUM_SLICES + 2,
+    parameter  int unsigned FIX_DST  = NUM_THREADS + 1,
     localparam int unsigned SOURCES  = NUM_SLICES + 2,
     localparam int unsigned SRC_W    = $clog2(SOURCES),
     localparam int unsigned DESTS    = NUM_THREADS + 1,
@@ -19,13 +22,14 @@ module alp_switch_rsp_formal
     input logic               i_min_rsp_ready,
 
     input logic [ SRC_W-1:0] i_watch_src,
-    input logic [DEST_W-1:0] i_watch_dst
+    input logic [DEST_W-1:0] i_watch_dst,
+    input logic              i_mark
 );
 
   localparam int unsigned S_CTRL = NUM_SLICES;
   localparam int unsigned S_MEG = NUM_SLICES + 1;
   localparam int unsigned MESH_DEST = NUM_THREADS;
-  localparam int unsigned TAG_W = 3;
+  localparam int unsigned TAG_W = 2;
   localparam int unsigned QUEUE = OWED + 3;
   localparam int unsigned QCNT_W = $clog2(QUEUE + 1);
 
@@ -33,12 +37,12 @@ module alp_switch_rsp_formal
     return dst.mesh ? DEST_W'(MESH_DEST) : DEST_W'(dst.id);
   endfunction
 
-  // payload: path tag and source index in data
-  function automatic crsp_t make_rsp(src_t dst, logic [SRC_W-1:0] source, logic [TAG_W-1:0] tag);
+  // payload: mark and source index in data
+  function automatic crsp_t make_rsp(src_t dst, logic [SRC_W-1:0] source, logic [TAG_W-1:0] mark);
     crsp_t rsp;
     rsp = '0;
     rsp.dst = dst;
-    rsp.data[TAG_W-1:0] = tag;
+    rsp.data[TAG_W-1:0] = mark;
     rsp.data[TAG_W+:SRC_W] = source;
     return rsp;
   endfunction
@@ -47,7 +51,12 @@ module alp_switch_rsp_formal
     return rsp.data[TAG_W+:SRC_W];
   endfunction
 
-  logic  [  TAG_W-1:0] tag_r;
+  // Two responses of the watched pair are marked, the second one after the first. The
+  // marks can fall on any two, so order and uniqueness hold for every pair.
+  localparam logic [TAG_W-1:0] MARK_FIRST = 2'd1;
+  localparam logic [TAG_W-1:0] MARK_SECOND = 2'd2;
+
+  logic  [  TAG_W-1:0] mark;
   crsp_t [SOURCES-1:0] src_rsp;
   logic  [SOURCES-1:0] src_ready;
   logic  [SOURCES-1:0] src_take;
@@ -58,7 +67,7 @@ module alp_switch_rsp_formal
         i_src_dst[s],
         SRC_W'(s),
         (SRC_W'(s) == i_watch_src && dest_of(
-          i_src_dst[s]) == i_watch_dst) ? tag_r : '0
+          i_src_dst[s]) == i_watch_dst) ? mark : '0
       );
     end
   end
@@ -159,6 +168,8 @@ module alp_switch_rsp_formal
       assume (!i_rst_n);
     end
     inputs_ok = (int'(i_watch_src) < SOURCES) && (int'(i_watch_dst) < DESTS);
+    inputs_ok = inputs_ok && (FIX_SRC >= SOURCES || int'(i_watch_src) == FIX_SRC);
+    inputs_ok = inputs_ok && (FIX_DST >= DESTS || int'(i_watch_dst) == FIX_DST);
     if (reset_seen_r) begin
       inputs_ok = inputs_ok && (i_watch_src == watch_src_r) && (i_watch_dst == watch_dst_r);
     end
@@ -191,35 +202,51 @@ module alp_switch_rsp_formal
 
   assign watch_take = src_take[watch_src_r] && (dest_of(i_src_dst[watch_src_r]) == watch_dst_r);
 
-  // expected tags of the watched pair
-  logic [QUEUE-1:0][TAG_W-1:0] queue_r;
+  // marked responses of the watched pair, and the count of its responses in flight
+  logic first_sent_r;
+  logic second_sent_r;
+  logic first_arrived_r;
+  logic second_arrived_r;
+  logic [TAG_W-1:0] arrive_mark;
   logic [QCNT_W-1:0] size_r;
   logic push;
   logic pop;
   logic [$clog2(DELIVER + 1)-1:0] age_r;
 
+  always_comb begin
+    mark = '0;
+    if (i_mark && !watch_own) begin
+      mark = !first_sent_r ? MARK_FIRST : (!second_sent_r ? MARK_SECOND : '0);
+    end
+  end
+
+  assign arrive_mark = arrive_rsp.data[TAG_W-1:0];
   assign push = watch_take && !watch_own;
   assign pop  = arrive && (size_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_r  <= '0;
+      first_sent_r <= 1'b0;
+      second_sent_r <= 1'b0;
+      first_arrived_r <= 1'b0;
+      second_arrived_r <= 1'b0;
       size_r <= '0;
       age_r  <= '0;
     end else begin
-      if (watch_take) begin
-        tag_r <= tag_r + 1'b1;
+      if (push && mark == MARK_FIRST) begin
+        first_sent_r <= 1'b1;
+      end
+      if (push && mark == MARK_SECOND) begin
+        second_sent_r <= 1'b1;
+      end
+      if (arrive && arrive_mark == MARK_FIRST) begin
+        first_arrived_r <= 1'b1;
+      end
+      if (arrive && arrive_mark == MARK_SECOND) begin
+        second_arrived_r <= 1'b1;
       end
       if (size_r != QCNT_W'(QUEUE) || pop) begin
         size_r <= size_r + QCNT_W'(push) - QCNT_W'(pop);
-      end
-      for (int i = 0; i < QUEUE; i++) begin
-        if (pop) begin
-          queue_r[i] <= (i + 1 < QUEUE) ? queue_r[i+1] : queue_r[i];
-        end
-        if (push && (QCNT_W'(i) == size_r - QCNT_W'(pop))) begin
-          queue_r[i] <= src_rsp[watch_src_r].data[TAG_W-1:0];
-        end
       end
       age_r <= (size_r == '0 || pop || int'(age_r) == DELIVER) ? '0 : age_r + 1'b1;
     end
@@ -263,12 +290,15 @@ module alp_switch_rsp_formal
 
   // other pairs: exactly once and in order
   a_no_phantom :
-  assert property (@(posedge i_clk) !checking || LIVE || watch_own || !arrive || (size_r != '0));
+  assert property (@(posedge i_clk)
+    !checking || LIVE || !QUEUES || watch_own || !arrive ||
+    ((size_r != '0) && (arrive_mark != MARK_FIRST || (first_sent_r && !first_arrived_r)) &&
+     (arrive_mark != MARK_SECOND || (second_sent_r && !second_arrived_r))));
   a_order :
   assert property (@(posedge i_clk)
-    !checking || LIVE || watch_own || !arrive || (arrive_rsp.data[TAG_W-1:0] == queue_r[0]));
+    !checking || LIVE || !QUEUES || watch_own || !arrive || (arrive_mark != MARK_SECOND) || first_arrived_r);
   a_in_flight :
-  assert property (@(posedge i_clk) !checking || LIVE || watch_own || (int'(size_r) < QUEUE));
+  assert property (@(posedge i_clk) !checking || LIVE || !QUEUES || watch_own || (int'(size_r) < QUEUE));
   a_deliver :
   assert property (@(posedge i_clk) !checking || !LIVE || watch_own || (int'(age_r) < DELIVER));
 

@@ -23,6 +23,7 @@ module alp_switch_rsp_formal_sim
   logic               min_rsp_ready;
   logic [  SRC_W-1:0] watch_src;
   logic [ DEST_W-1:0] watch_dst;
+  logic               mark;
 
   alp_switch_rsp_formal #(
       .LIVE   (LIVE),
@@ -35,7 +36,8 @@ module alp_switch_rsp_formal_sim
       .i_src_dst      (src_dst),
       .i_min_rsp_ready(min_rsp_ready),
       .i_watch_src    (watch_src),
-      .i_watch_dst    (watch_dst)
+      .i_watch_dst    (watch_dst),
+      .i_mark         (mark)
   );
 
   initial clk = 1'b0;
@@ -71,6 +73,7 @@ module alp_switch_rsp_formal_sim
     end
     // the stall count is from the last edge, as the assumption reads it
     min_rsp_ready = ($urandom_range(0, 99) < ready_pct);
+    mark = ($urandom_range(0, 99) < 5);
     if (LIVE && int'(u_harness.stall_r) >= STALL) min_rsp_ready = 1'b1;
   endtask
 
@@ -91,13 +94,14 @@ module alp_switch_rsp_formal_sim
     src_valid = '0;
     src_dst = '0;
     min_rsp_ready = 1'b1;
+    mark = 1'b0;
     repeat (3) @(negedge clk);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle % 250 == 0) begin
         send_pct = $urandom_range(10, 100);
         ready_pct = $urandom_range(10, 100);
       end
-      rst_n = ($urandom_range(0, 1999) != 0);
+      rst_n = ($urandom_range(0, 499) != 0);
       drive();
       @(negedge clk);
     end
@@ -110,6 +114,8 @@ module alp_switch_rsp_formal_sim
   int unsigned n_min_rsp;
   int unsigned n_own;
   int unsigned n_arrive;
+  int unsigned n_first;
+  int unsigned n_second;
   int unsigned n_queued;
   int unsigned n_age;
   int unsigned n_stall;
@@ -123,6 +129,8 @@ module alp_switch_rsp_formal_sim
       if (u_harness.o_min_rsp_valid && !min_rsp_ready) n_stall++;
       if (u_harness.watch_own && u_harness.watch_take) n_own++;
       if (!u_harness.watch_own && u_harness.arrive) n_arrive++;
+      if (u_harness.arrive && u_harness.arrive_mark == u_harness.MARK_FIRST) n_first++;
+      if (u_harness.arrive && u_harness.arrive_mark == u_harness.MARK_SECOND) n_second++;
       if (u_harness.size_r > 1) n_queued++;
       if (u_harness.age_r > 1) n_age++;
     end
@@ -152,9 +160,11 @@ module alp_switch_rsp_formal_sim
         need("a_own_same_cycle and a_own_payload", n_own);
         ok = ok && (n_own != 0);
       end else begin
-        need("a_no_phantom and a_order", n_arrive);
+        need("a_no_phantom", n_arrive);
+        need("a_no_phantom (first mark)", n_first);
+        need("a_order (second mark)", n_second);
         need("a_in_flight (two or more queued)", n_queued);
-        ok = ok && (n_arrive != 0) && (n_queued != 0);
+        ok = ok && (n_arrive != 0) && (n_first != 0) && (n_second != 0) && (n_queued != 0);
       end
     end else begin
       need("a_deliver (responses in flight)", n_age);
