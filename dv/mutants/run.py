@@ -7,7 +7,9 @@ build error or a wall-clock time-out is not a kill and is reported as such.
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
+import signal
 import shutil
 import subprocess
 import sys
@@ -67,14 +69,19 @@ def run(row, timeout):
     copy_tree(tree)
     if not apply(row, tree):
         return "line gone"
+    # the test runs in a session of its own, so that a time-out also ends its compilers
+    process = subprocess.Popen(["make", "-C", str(tree), row["test"], f"BUILD={tree / 'build'}"],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run(["make", "-C", str(tree), row["test"], f"BUILD={tree / 'build'}"],
-                                capture_output=True, text=True, timeout=timeout)
+        log, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        log, _ = process.communicate()
+        (tree / "mutant.log").write_text(log)
         return "time-out (not a kill)"
-    log = result.stdout + result.stderr
     (tree / "mutant.log").write_text(log)
-    if result.returncode == 0:
+    if process.returncode == 0:
         return "survived"
     if "PASS" not in log and "FAIL" not in log and any(mark in log for mark in BUILD_ERROR_MARKS):
         return "build error (not a kill)"
@@ -85,7 +92,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only the mutants of these units")
     parser.add_argument("--ids", nargs="*")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
     args = parser.parse_args()

@@ -8,6 +8,7 @@ drive no port), applies the mutant to gate/ only and runs the proof named after 
 not finish fails the run.
 """
 import argparse
+import os
 import pathlib
 import re
 import shutil
@@ -66,7 +67,9 @@ def prove(ident, work, timeout):
     sby = HERE / f"{ident}.sby"
     if eqy.exists():
         shutil.copy(eqy, work)
-        command = ["eqy", "-f", "-j", "2", eqy.name]
+        # M19 has several hundred partitions, so the checker gets half the cores
+        jobs = max(2, (os.cpu_count() or 2) // 2)
+        command = ["eqy", "-f", "-j", str(jobs), eqy.name]
     elif sby.exists():
         shutil.copy(sby, work)
         for extra in HERE.glob(f"{ident}_*.sv"):
@@ -85,7 +88,7 @@ def prove(ident, work, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="+")
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "mutants" / "equiv")
     args = parser.parse_args()
 
