@@ -1,5 +1,6 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_JOBS ?= 4
+# one proof per two cores, at least two at a time
+FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n / 2 > 2 ? n / 2 : 2 )))
 FORMAL_RUN := python3 dv/formal/alp_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS)
 
 .PHONY: formal formal-faults
