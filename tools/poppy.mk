@@ -111,6 +111,10 @@ POPPY_SWITCH_REQ_F := $(POPPY_PKG_reduced) $(SWITCH_RTL) dv/formal/switch/alp_sw
   dv/formal/switch/sim/alp_switch_req_formal_sim.sv
 POPPY_SWITCH_RSP_F := $(POPPY_PKG_reduced) $(SWITCH_RTL) dv/formal/switch/alp_switch_rsp_formal.sv \
   dv/formal/switch/sim/alp_switch_rsp_formal_sim.sv
+POPPY_SWITCH_SRC_F := $(POPPY_PKG_reduced) $(SWITCH_RTL) dv/formal/switch/alp_switch_rsp_src_formal.sv \
+  dv/formal/switch/sim/alp_switch_rsp_src_formal_sim.sv
+POPPY_SWITCH_DST_F := $(POPPY_PKG_reduced) $(SWITCH_RTL) dv/formal/switch/alp_switch_rsp_dst_formal.sv \
+  dv/formal/switch/sim/alp_switch_rsp_dst_formal_sim.sv
 POPPY_MEM_SWITCH_F := $(POPPY_PKG_reduced) rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv rtl/mem/alp_mem_remap.sv \
   rtl/mem/alp_mem_switch.sv dv/formal/mem_switch/alp_mem_switch_formal.sv \
   dv/formal/mem_switch/sim/alp_mem_switch_formal_sim.sv
@@ -121,6 +125,8 @@ POPPY_SWITCH_REQ := switched:-GWATCH_SRC=6+-GWATCH_TGT=0 direct:-GWATCH_SRC=1+-G
   live:-GCHECK=2+-GSTALL=0+-GWAIT=16+-GDELIVER=8+-GWATCH_SRC=4+-GWATCH_TGT=2
 POPPY_SWITCH_RSP := own:-GWATCH_SRC=0+-GWATCH_DST=2 switched:-GWATCH_SRC=1+-GWATCH_DST=1 \
   ctrl:-GWATCH_SRC=2+-GWATCH_DST=8 meg:-GWATCH_SRC=3+-GWATCH_DST=6 live:-GLIVE=1+-GWATCH_SRC=0+-GWATCH_DST=8
+POPPY_SWITCH_SRC := small:-GWATCH=1 full:-GDESTS=9+-GDEPTH=8+-GWATCH=5
+POPPY_SWITCH_DST := quad:-GSOURCES=10+-GWATCH_SRC=7+-GWATCH_OUT=3 mesh:-GSOURCES=10+-GOUTPUTS=1+-GWATCH_SRC=2
 POPPY_MEM_SWITCH := paths0:-GWATCH_REQ=0+-GWATCH_BANK=1 paths2:-GWATCH_REQ=2+-GWATCH_BANK=0 \
   live:-GLIVE=1+-GDELIVER=12+-GWATCH_REQ=1+-GWATCH_BANK=1
 run_name = $(word 1,$(subst :, ,$(1)))
@@ -133,6 +139,8 @@ $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_f
 $(foreach l,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,router_down$(l)_$(s),alp_router_formal_sim,$(s),-GLINK_DOWN=$(l) -GWATCH=$(POPPY_WATCH_$(s)) $(POPPY_PKG_full) $(POPPY_ROUTER_F),^PASS router_formal))))
 $(foreach r,$(POPPY_SWITCH_REQ),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,switch_req_$(call run_name,$(r))_$(s),alp_switch_req_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_SWITCH_REQ_F),^PASS switch_req_formal))))
 $(foreach r,$(POPPY_SWITCH_RSP),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,switch_rsp_$(call run_name,$(r))_$(s),alp_switch_rsp_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_SWITCH_RSP_F),^PASS switch_rsp_formal))))
+$(foreach r,$(POPPY_SWITCH_SRC),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,switch_rsp_src_$(call run_name,$(r))_$(s),alp_switch_rsp_src_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_SWITCH_SRC_F),^PASS switch_rsp_src_formal))))
+$(foreach r,$(POPPY_SWITCH_DST),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,switch_rsp_dst_$(call run_name,$(r))_$(s),alp_switch_rsp_dst_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_SWITCH_DST_F),^PASS switch_rsp_dst_formal))))
 $(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,mem_switch_$(call run_name,$(r))_$(s),alp_mem_switch_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_MEM_SWITCH_F),^PASS mem_switch_formal))))
 
 POPPY_FORMAL_RUNS := $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),fifo_depth$(d)_$(s))) \
@@ -142,6 +150,8 @@ POPPY_FORMAL_RUNS := $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),fifo_de
   $(foreach l,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),router_down$(l)_$(s))) \
   $(foreach r,$(POPPY_SWITCH_REQ),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_req_$(call run_name,$(r))_$(s))) \
   $(foreach r,$(POPPY_SWITCH_RSP),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_rsp_$(call run_name,$(r))_$(s))) \
+  $(foreach r,$(POPPY_SWITCH_SRC),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_rsp_src_$(call run_name,$(r))_$(s))) \
+  $(foreach r,$(POPPY_SWITCH_DST),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_rsp_dst_$(call run_name,$(r))_$(s))) \
   $(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),mem_switch_$(call run_name,$(r))_$(s)))
 
 formal-sim-poppy:
