@@ -36,7 +36,7 @@ UNITS = {
 UNIT_FILES = {
     "router": "mesh/alp_router*.sv",
     "mesh_if": "mesh/alp_mesh_if*.sv",
-    "block": "block/alp_block_engine.sv",
+    "block": "block/alp_block*.sv",
 }
 
 # files whose own unit test is not the one of their folder
@@ -136,7 +136,8 @@ def main():
     data = [key for key, row in keyed.items() if row[3] == "data"]
 
     half = args.count // 2
-    drawn = shuf(control, half * 3, args.seed) + shuf(data, (args.count - half) * 3, args.seed + 1)
+    # every candidate is shuffled, so that lines without an operator never leave a draw short
+    drawn = shuf(control, len(control), args.seed) + shuf(data, len(data), args.seed + 1)
     rows = list(existing)
     next_id = len(existing) + 1
     per_kind = {"control": 0, "data": 0}

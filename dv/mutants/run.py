@@ -19,6 +19,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 BUILD_ERROR_MARKS = ("%Error:", "error: ", "make: *** No rule", "Cannot find file")
 # rows settled without their test: proved equivalent, or waived with a reason
 SETTLED = ("proved equivalent", "waived")
+# relative build and run times of the slowest tests
+LONG_TESTS = {"test-thread": 3, "test-slice": 2, "test-csr": 2, "test-slice-directed": 1, "test-fpu": 1}
 
 
 def load():
@@ -107,7 +109,10 @@ def main():
         return 1
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run(row, args.timeout), selected))
+        # the longest builds start first, so that the last one does not run alone
+        order = sorted(selected, key=lambda row: -LONG_TESTS.get(row["test"], 0))
+        done = dict(zip((row["id"] for row in order), pool.map(lambda row: run(row, args.timeout), order)))
+        outcomes = [done[row["id"]] for row in selected]
     for row, outcome in zip(selected, outcomes):
         print(f"{row['id']} {row['unit']:8} {row['test']:20} {outcome}")
         if outcome != "killed" and not row["status"].startswith(SETTLED):
