@@ -10,6 +10,7 @@ rsp_dst unbounded
 rsp_dst_mesh unbounded
 
 [options]
+timeout 2400
 unbounded: mode prove
 bounded: mode bmc
 req_reach: depth 20
@@ -27,9 +28,9 @@ req_live: read_slang -G CHECK=2 -G STALL=0 -G WAIT=16 -G DELIVER=8 --top alp_swi
 rsp: read_slang --top alp_switch_rsp_formal -f alp_switch_formal.f alp_switch_rsp_formal.sv
 rsp_live: read_slang -G LIVE=1 --top alp_switch_rsp_formal -f alp_switch_formal.f alp_switch_rsp_formal.sv
 rsp_paths: read_slang -G QUEUES=0 --top alp_switch_rsp_formal -f alp_switch_formal.f alp_switch_rsp_formal.sv
-rsp_src: read_slang -G DESTS=9 -G DEPTH=8 --top alp_switch_rsp_src_formal -f alp_switch_formal.f alp_switch_rsp_src_formal.sv
-rsp_dst: read_slang -G SOURCES=10 --top alp_switch_rsp_dst_formal -f alp_switch_formal.f alp_switch_rsp_dst_formal.sv
-rsp_dst_mesh: read_slang -G SOURCES=10 -G OUTPUTS=1 --top alp_switch_rsp_dst_formal -f alp_switch_formal.f alp_switch_rsp_dst_formal.sv
+rsp_src: read_slang --top alp_switch_rsp_src_formal -f alp_switch_formal.f alp_switch_rsp_src_formal.sv
+rsp_dst: read_slang --top alp_switch_rsp_dst_formal -f alp_switch_formal.f alp_switch_rsp_dst_formal.sv
+rsp_dst_mesh: read_slang -G OUTPUTS=1 --top alp_switch_rsp_dst_formal -f alp_switch_formal.f alp_switch_rsp_dst_formal.sv
 requests: prep -top alp_switch_req_formal
 responses: prep -top alp_switch_rsp_formal
 rsp_src: prep -top alp_switch_rsp_src_formal
