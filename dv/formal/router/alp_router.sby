@@ -6,7 +6,7 @@ credits_d1 bounded one
 order_d1 bounded one
 
 [options]
-timeout 2400
+timeout 3600
 bounded: mode bmc
 full: mode cover
 two: depth 9

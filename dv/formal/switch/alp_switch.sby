@@ -10,10 +10,10 @@ rsp_dst unbounded
 rsp_dst_mesh unbounded
 
 [options]
-timeout 2400
+timeout 3600
 unbounded: mode prove
 bounded: mode bmc
-req_reach: depth 20
+req_reach: depth 24
 rsp: depth 11
 deep: depth 24
 
