@@ -3,10 +3,11 @@ Formal proofs
 
 The formal proofs cover the blocks in which an ordering, ownership or progress fault is least
 likely to show in simulation: the common FIFO and round-robin arbiter, the cache switch, the
-memory switch with its bank remap, and the barrier OR tree with its held view. Each proof is a
-small harness module in ``dv/formal/<proof>/`` that instantiates the unit, constrains its
-inputs to the interface rules of the unit's chapter, and holds the reference state that the
-properties compare against. SymbiYosys runs it from the ``.sby`` file beside it.
+memory switch with its bank remap, the barrier OR tree with its held view, and the mesh
+router. Each proof is a small harness module in ``dv/formal/<proof>/`` that instantiates the
+unit, constrains its inputs to the interface rules of the unit's chapter, and holds the
+reference state that the properties compare against. SymbiYosys runs it from the ``.sby``
+file beside it.
 
 Every property is a clocked assertion of one expression, which is the form the proof front end
 accepts. It is also a concurrent assertion, so the harness runs unchanged in a simulator. The
@@ -20,49 +21,104 @@ Harness conventions
 * The harness starts in reset, and the reset may be asserted again at any later cycle. Control
   state comes from reset and storage starts from arbitrary values.
 * Where a property concerns one requester and one target, both are free inputs that are held
-  after reset, so the proof covers every pair. The harness writes a sequence tag and the
-  source into payload fields that the unit carries but does not interpret, and a reference
-  queue of the expected tags checks order, loss and duplication.
+  after reset, so the proof covers every pair. The harness writes the source and a check
+  value into payload fields that the unit carries but does not interpret. In the request
+  path of the cache switch the check value is a sequence tag compared with a reference queue.
+  Elsewhere two items of the watched stream are marked, the second after the first, at
+  cycles that the proof chooses freely. A marked item must arrive once, only after it was
+  sent, and the second never before the first. Because the marks can fall on any two items,
+  this covers order, loss and duplication for every pair, and the reference stays at four
+  bits, small enough for the property-directed engine.
 * Progress is counted either in grants of the target, which needs no assumption on its
   readiness, or in cycles, which needs a bound on how long a target may stall.
+* An input rule that reads harness state is part of one concurrent assumption
+  (``m_inputs``), which holds from the first reset edge on. In simulation it is sampled at
+  the clock edge, so a random driver can change the inputs between edges.
 
 Running the proofs
 ------------------
 
-``make formal`` runs every proof, four at a time, in about ten minutes on eight cores, and
-fails if any proof fails, is undecided or does not build. ``make formal-faults`` plants each fault of ``dv/formal/faults.txt`` in its
-own copy of the RTL under the build folder and requires its proof to fail on the named
-property. For that run every other assertion is removed from the proof, so that another
-failure cannot stand in for it. ``PROOFS`` selects proofs by folder or task name, for example
-``make formal PROOFS="fifo switch_req"``.
+``make formal`` runs every proof, one per two cores (``FORMAL_JOBS``, at least two), and fails
+if any proof fails, is undecided or does not build. A proof of the cache switch or the router
+that runs for more than an hour is stopped and counts as undecided.
+``make formal-faults`` plants each fault of ``dv/formal/faults.txt`` in its own copy of the RTL
+under the build folder and requires its proof to fail on the named property. For that run
+every other assertion is removed from the proof, so that another failure cannot stand in for
+it. ``PROOFS`` selects proofs by folder or task name, for example ``make formal PROOFS="fifo
+switch_req"``.
 
-========================= ======================== ============ ========== ==========
-Proof                     Unit and size            Engine       Depth      Run time
-========================= ======================== ============ ========== ==========
-``fifo_depth1/3/4``       ``alp_fifo``, 4 bits     pdr          unbounded  1 s each
-``rr_arb_n4/n5/n9``       ``alp_rr_arb``           pdr          unbounded  1 s each
-``switch_req``            cache switch, reduced    pdr          unbounded  6 min
-``switch_req_reach``      cache switch, reduced    bmc3         20 cycles  17 s
-``switch_req_live``       cache switch, reduced    bmc3         24 cycles  9 min
-``switch_rsp``            cache switch, reduced    bmc3         11 cycles  2 min
-``switch_rsp_live``       cache switch, reduced    bmc3         24 cycles  3 min
-``mem_remap_full``        bank remap, 8 x 8192     pdr          unbounded  1 s
-``mem_remap_reduced``     bank remap, 2 x 512      pdr          unbounded  1 s
-``mem_switch_paths``      memory switch, 3 x 2 x 8 bmc3         16 cycles  70 s
-``mem_switch_live``       memory switch, 3 x 2 x 8 bmc3         24 cycles  140 s
-``barrier_full``          barrier, 32 threads      pdr          unbounded  15 s
-``barrier_reduced``       barrier, 8 threads       pdr          unbounded  2 s
-========================= ======================== ============ ========== ==========
+========================= ========================= ============ ========== ==========
+Proof                     Unit and size             Engine       Depth      Run time
+========================= ========================= ============ ========== ==========
+``fifo_depth1/3/4``       ``alp_fifo``, 4 bits      pdr          unbounded  4 to 21 s
+``rr_arb_n4/n5/n9``       ``alp_rr_arb``            pdr          unbounded  7 to 14 s
+``switch_req``            cache switch, reduced     pdr          unbounded  no answer
+``switch_req_reach``      cache switch, reduced     bmc3         24 cycles  33 min
+``switch_req_live``       cache switch, reduced     bmc3         24 cycles  no answer
+``switch_rsp``            cache switch, reduced     bmc3         11 cycles  29 min
+``switch_rsp_paths``      cache switch, reduced     pdr          unbounded  173 s
+``switch_rsp_src``        return stage 1, reduced   pdr          unbounded  21 s
+``switch_rsp_dst``        return stage 2, quad      pdr          unbounded  320 s
+``switch_rsp_dst_mesh``   return stage 2, mesh      pdr          unbounded  64 s
+``switch_rsp_live``       cache switch, reduced     bmc3         24 cycles  36 min
+``mem_remap_full``        bank remap, 8 x 8192      pdr          unbounded  26 s
+``mem_remap_reduced``     bank remap, 2 x 512       pdr          unbounded  6 s
+``mem_switch_paths``      memory switch, 3 x 2 x 8  bmc3         16 cycles  18 min
+``mem_switch_live``       memory switch, 3 x 2 x 8  bmc3         24 cycles  55 min
+``barrier_full``          barrier, 32 threads       pdr          unbounded  275 s
+``barrier_reduced``       barrier, 8 threads        pdr          unbounded  19 s
+``router_credits``        router, ``DEPTH`` 2       bmc3         9 cycles   352 s
+``router_order``          router, ``DEPTH`` 2       bmc3         9 cycles   420 s
+``router_full``           router, ``DEPTH`` 2       yices cover  step 6     146 s
+``router_credits_d1``     router, ``DEPTH`` 1       bmc3         13 cycles  32 min
+``router_order_d1``       router, ``DEPTH`` 1       bmc3         13 cycles  21 min
+========================= ========================= ============ ========== ==========
 
-The times were taken with every proof of ``make formal`` started at once on eight cores.
-With the two-entry response buffers the unbounded ``switch_rsp`` gave no result in 75
-minutes, and its bounded form grows about threefold with every cycle of depth (30 s at 10
-cycles, 100 s at 11, more than 5 minutes at 12), so the response path is proved to 11 cycles
-after reset only. Its properties hold on longer runs only as far as the switch testbench shows them.
+The run times come from one ``make formal`` on eight cores shared with the builds of other
+work, at a load average near 35. Proofs that this run shares unchanged with an earlier run on
+a quiet machine were 15 to 25 times slower here (``barrier_full`` 275 s against 15 s,
+``mem_switch_live`` 55 minutes against 140 s), so the column shows proportions rather than CI
+times. ``switch_req`` and ``switch_req_live``, which took 6 and 9 minutes on the quiet
+machine, gave no answer within the 40 minutes that the time-out then allowed, and the time-out
+was raised to an hour. The whole run took 92 minutes with four proofs at a time (the reach
+proof ran on its own). On the quiet machine the whole of ``make formal`` took about ten
+minutes before the router, the response stages and the deeper reach bound were added.
 
 A bounded proof shows that no counterexample exists within the given number of cycles after
-reset. The reduced cache switch has 8 threads, 2 slices and 3 ports per target. The memory
-switch is proved with 3 requesters, 2 banks and 8 rows per bank, through its own parameters.
+reset. The depth of each is chosen so that the shortest trace that could break its
+properties from a full set of buffers fits inside it, as far as the run time allows:
+
+========================= ==================================================================
+Proof                     Why the depth suffices
+========================= ==================================================================
+``switch_req_reach``      Breaking ``a_reach`` takes 18 grants to others after the request
+                          is presented, at most one a cycle. The earliest such trace ends at
+                          step 20, so the bound holds it for a request presented up to four
+                          cycles later. A request presented to a target whose buffers are
+                          already full is not reached (see Findings).
+``switch_req_live``       Breaking ``a_wait`` takes 16 cycles of waiting and ``a_deliver`` 8
+                          cycles without a delivery. The concentrator register and the
+                          two-entry target buffer of a path fill in three cycles, so the wait
+                          can start from full buffers.
+``switch_rsp``            It checks how the two return stages are joined, and their own
+                          properties are proved without a bound. A response crosses both
+                          stages in two cycles when they are free, and the four entries of a
+                          pair fill in four cycles.
+``switch_rsp_live``       Breaking ``a_deliver`` takes 12 cycles without a delivery, after at
+                          most four cycles to fill the four entries of a pair.
+``mem_switch_paths``      A request is answered 5 cycles after its handshake when the switch
+                          is idle, and the sweep may end in the first cycle, so both marked
+                          requests can be taken, issued and answered behind a full input
+                          queue of two entries. Longer waits behind the return queues of
+                          other requesters are not reached.
+``mem_switch_live``       Breaking ``a_deliver`` takes 12 cycles after the handshake, which
+                          leaves 12 cycles to fill the queues.
+``router_*``              A one-flit packet crosses the router from a full buffer within the
+                          bound, as described under Mesh router.
+========================= ==================================================================
+
+The reduced cache switch has 8 threads, 2 slices and 3 ports per target. The memory switch is
+proved with 3 requesters, 2 banks and 8 rows per bank, through its own parameters.
 
 Common cells
 ------------
@@ -165,6 +221,53 @@ Property                 Statement
 ``a_in_flight``          At most ``OWED`` + 2 responses of a pair are in the return stages
 ======================== ==================================================================
 
+``switch_rsp_paths`` proves the first six properties without a bound. For the last three the
+property-directed engine gave no answer on the whole switch, within 40 minutes for a free pair
+and 15 minutes for a fixed one, so they are proved without a bound on each of the two return
+stages, and to 11 cycles on the whole switch (``switch_rsp``), which checks how the stages
+are joined. At the full build's sizes (nine destinations and eight entries, ten sources) the
+stage proofs gave no answer within 7 minutes, and these runs were made on a heavily loaded
+machine.
+
+The first stage (``switch_rsp_src``) is one ``alp_switch_rsp_src`` of the reduced build, with
+three destinations and two entries. Its destinations return a credit only for an entry that
+they hold, and the watched destination gets the two marks.
+
+======================== ==================================================================
+Property                 Statement
+======================== ==================================================================
+``a_src_route``          A response is sent only to the destination it names
+``a_src_room``           and only while that destination has room for it, counting a
+                         credit that returns in the same cycle
+``a_src_no_phantom``     A response to the watched destination is sent once, after it was
+                         taken
+``a_src_order``          in the order taken
+``a_src_in_flight``      At most the queue depth of such responses are waiting
+======================== ==================================================================
+
+The second stage (``switch_rsp_dst`` with the four outputs of a quad, and
+``switch_rsp_dst_mesh`` with the one output of the mesh ingress) is one ``alp_switch_rsp_dst``
+of the reduced build, with four sources. Each source sends only on a credit, and may use a
+credit in the cycle it returns, as ``alp_switch_rsp_src`` does. Outputs have free ready
+inputs. One source and one output are watched.
+
+======================== ==================================================================
+Property                 Statement
+======================== ==================================================================
+``a_dst_route``          A response leaves at the output its thread names
+``a_dst_credit``         A source never holds more credits than the buffer depth
+``a_dst_no_phantom``     A response of the watched source and output leaves once, after
+                         it arrived
+``a_dst_order``          in the order it arrived
+``a_dst_in_flight``      At most the buffer depth of such responses are inside
+======================== ==================================================================
+
+In the switch, the credits of every source and destination pair connect one stage to the
+other. ``a_dst_credit`` gives the first stage's rule on returned credits, and ``a_src_room``
+gives the second stage's rule on sends, so the per-pair order, uniqueness and capacity of
+the two stages add up to ``a_order``, ``a_no_phantom`` and ``a_in_flight`` of the whole
+path, with at most ``OWED`` + 2 responses of a pair in flight.
+
 ``switch_rsp_live`` allows the mesh ingress to hold its ready low for at most one cycle at a
 time and states that a pair with responses in flight delivers one within 12 cycles.
 
@@ -229,14 +332,70 @@ Property                 Statement
 ``a_follow``             A bit that the thread holds at 1 reads the OR of two cycles earlier
 ======================== ==================================================================
 
+Mesh router
+-----------
+
+The router proof drives all five ports. Every port has a sender that keeps a credit counter
+and a receiver that keeps a buffer count per VC, following the link rules of the router
+chapter, and every flit carries its input port in the payload. One input, one output and one
+VC are watched, chosen freely and held after reset. Traffic uses VC 0 of the request network
+and VC 2 of the response network (``VC_SET``), so both networks and every per-VC path of the
+RTL take part. Links go down and up at any cycle in the credit tasks, with two cycles low at
+least, and stay up in the order tasks.
+
+======================= ==============================================================
+Property                Statement
+======================= ==============================================================
+``a_rx_room``           A flit never reaches a receiver whose buffer is full
+``a_send_credit``       A sender's credits never exceed ``DEPTH``, and no credit
+                        returns while it holds ``DEPTH``
+``a_conserve``          With every link up, the sender's credits plus the flits of its
+                        port and VC inside the router equal ``DEPTH``
+``a_order``             The watched stream leaves in order, with no flit lost or
+                        repeated
+``a_no_phantom``        A watched flit leaves only after it was sent, once
+``a_route``             It leaves on the output given by XY routing
+``a_one_output``        It leaves on one output only
+``a_framing``           Every output VC carries head, body and tail in packet order
+``a_flags``             Head and tail bits reach the output unchanged
+======================= ==============================================================
+
+The router proofs are bounded, and the bound is set by the cover ``c_full_crossed``. It
+follows a one-flit packet that took the last credit of its sender, so that ``DEPTH`` flits of
+its port and VC were inside the router when it entered, until it leaves the router. With
+``DEPTH`` 2 the cover is first reached at step 6 after reset (``router_full``), and the proofs
+at that depth run to 9 cycles, which covers a packet crossing the router from a full buffer
+and the two cycles after it. With ``DEPTH`` 1 the proofs run to 13 cycles, which also covers a
+link that goes down while a packet is open, its error tail and the restart from full
+credits.
+
+======================== ======= ============================ ======== =========
+Task                     DEPTH   Links                        Engine   Depth
+======================== ======= ============================ ======== =========
+``router_credits``       2       down and up at any time      bmc3     9 cycles
+``router_order``         2       up                           bmc3     9 cycles
+``router_full``          2       up, cover                    yices    step 6
+``router_credits_d1``    1       down and up at any time      bmc3     13 cycles
+``router_order_d1``      1       up                           bmc3     13 cycles
+======================== ======= ============================ ======== =========
+
+The real depth ``MESH_VC_DEPTH`` (4) is not proved. There the cover is first reached at step
+11, while bounded runs at that depth needed about five minutes for 8 cycles, and each further
+cycle took several times as long as the one before, so a bound of 12 does not fit the CI
+time. The property-directed engine gave no answer at ``DEPTH`` 4 within 15 minutes.
+
 What the proofs leave out
 -------------------------
 
 * The cache switch is proved in the reduced build only. The full build has the same
   generate structure with more ports, and its grant bound scales as 6 x 9. The answer limit
   of a slice is proved at 4 and 2, and the build's 8 is covered by simulation only.
-* The progress bounds of both switches and all memory switch properties are bounded proofs.
-  The unbounded attempts did not converge within ten minutes.
+* The progress bounds of both switches, all memory switch properties and the router are
+  bounded proofs. The unbounded attempts did not converge within ten minutes. The router is
+  proved with two-entry and one-entry buffers, and its real depth of four only in
+  simulation.
+* The order, uniqueness and capacity of the response path are proved without a bound on
+  each return stage of the reduced build, and on the whole switch to 11 cycles only.
 * The memory switch proof uses all banks good and small banks, and leaves the defect map to
   the remap proof. It does not include the RAM or the ECC path of ``alp_bank``.
 * Requests and responses of the cache switch are proved in separate harnesses, so
@@ -244,7 +403,9 @@ What the proofs leave out
   of the payload are checked. Other payload bits are tied to zero.
 * The barrier proof covers barriers with local scope. The global OR input, the mesh tree
   (``alp_barrier_tree``), BAR_PRESET and thread stop are not covered.
-* The block engine, the slices and the mesh are not covered by any proof.
+* The block engine, the slices and the mesh interface are not covered by any proof. The
+  router proof uses VCs 0 and 2, one of each network, and the harness drives VCs 1 and 3
+  only in simulation.
 
 Planted faults
 --------------
@@ -260,6 +421,8 @@ Proof                         Faults   Result
 ``rr_arb``                    5        every proof fails on its property
 ``switch_req`` and bounded    12       every proof fails on its property
 ``switch_rsp`` and bounded    10       every proof fails on its property
+``switch_rsp_src``            5        every proof fails on its property
+``switch_rsp_dst``            5        every proof fails on its property
 ``mem_remap``                 4        every proof fails on its property
 ``mem_switch``                11       every proof fails on its property
 ``barrier``                   3        every proof fails on its property
@@ -276,7 +439,8 @@ requester's quad port, 4 x 9 grants, before a request reaches a saturated target
 request is presented, the two-entry target buffer and the concentrator register can hold three
 requests of other threads, and two more threads can win the concentrator before it, so five
 turns of others can come first, which allows up to 6 x 2 + 5 = 17 grants to others in the
-reduced build. ``switch_req_reach`` holds the bound of 6 x 3 for 20 cycles. It also holds
-5 x 3 for 20 cycles, so that depth does not reach the worst case of the count above, and the
+reduced build. ``switch_req_reach`` holds the bound of 6 x 3 for 24 cycles. It was proved to
+20 cycles before, a depth at which the bound cannot be broken at all: with the target's round
+robin stopped, the earliest trace that gives 18 grants to others ends at step 20. The
 tightness of 6 x 3 is not shown by the proof. The full build scales to 6 x 9 = 54 grants,
 which still meets the 64-cycle fairness target.
