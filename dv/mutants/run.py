@@ -108,11 +108,16 @@ def main():
         print("mutants: no mutant selected")
         return 1
     failed = 0
+    done = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # the longest builds start first, so that the last one does not run alone
         order = sorted(selected, key=lambda row: -LONG_TESTS.get(row["test"], 0))
-        done = dict(zip((row["id"] for row in order), pool.map(lambda row: run(row, args.timeout), order)))
-        outcomes = [done[row["id"]] for row in selected]
+        futures = {pool.submit(run, row, args.timeout): row for row in order}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            done[row["id"]] = future.result()
+            print(f"done {row['id']} {row['test']}: {done[row['id']]}", flush=True)
+    outcomes = [done[row["id"]] for row in selected]
     for row, outcome in zip(selected, outcomes):
         print(f"{row['id']} {row['unit']:8} {row['test']:20} {outcome}")
         if outcome != "killed" and not row["status"].startswith(SETTLED):
