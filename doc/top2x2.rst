@@ -443,6 +443,12 @@ Measured on the reduced build with seed 11, by the ``top2x2-*`` targets.
        beyond ``MEM_SIZE`` failed after 213 cycles with 16 counts in (0,0) only, and the move to
        (1,1) in reset failed after 135 cycles with 16 counts in (0,0) and 32 over the live
        clusters.
+   * - ``top2x2-restart``
+     - 98,052
+     - Pass. (1,0) was reset after 96 thread releases. After the restart all 16 rounds completed
+       in every cluster with every stamp in place, and the release took at most 11 cycles (no
+       less than 7). A copy of the program that stamps after its arrival instead of before
+       failed its stamp check, so the check can see a thread pass before another arrived.
 
 Barrier link-up rose on every inner link 16 cycles after the fabric reset in every run.
 
@@ -473,6 +479,13 @@ reference-model scoreboard.
      - 5,430
      - Pass. 24 requests in flight were answered, no link-up fell, and the load presented in
        the first cycle after the reset was answered.
+   * - ``top-mesh_hol``
+     - 41,278
+     - Fails (``dv/known_failures.txt``). Both VC 1 probes waited until the harness returned the
+       VC 0 credits after 4,000 cycles (held back 3,918 and 3,913 cycles), a slice 1 request
+       beside the busy slice 0 was held back 30 cycles (worst 75 against 45 idle), and the line
+       writes came in at 0.54 flits a cycle. Every load returned its word and every line read
+       back.
 
 Limits
 ------
