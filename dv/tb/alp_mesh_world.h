@@ -130,6 +130,7 @@ class MeshLink {
   unsigned credit_delay_max = 3;
   // credits of a held VC are kept back until released, as from a full receiver
   bool credit_hold[kMeshVcs] = {};
+  unsigned credit_allow[kMeshVcs] = {};
 
  private:
   void link_lost(bool cluster_fell);

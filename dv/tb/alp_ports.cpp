@@ -195,7 +195,8 @@ void MeshLink::drive(Valp_cluster *d) {
   drove_up_ = up;
 
   for (unsigned v = 0; v < kMeshVcs; v++) {
-    drive_credit_[v] = up && !credit_hold[v] && !credit_due_[v].empty() && credit_due_[v].front() <= tb_.cycle;
+    drive_credit_[v] = up && (!credit_hold[v] || credit_allow[v]) && !credit_due_[v].empty() &&
+                       credit_due_[v].front() <= tb_.cycle;
     if (drive_credit_[v]) d->i_mesh_credit |= (uint16_t)(1u << (dir_ * kMeshVcs + v));
   }
 
@@ -269,6 +270,7 @@ void MeshLink::sample(Valp_cluster *d) {
   }
   for (unsigned v = 0; v < kMeshVcs; v++)
     if (drive_credit_[v]) {
+      if (credit_hold[v] && credit_allow[v]) credit_allow[v]--;
       credit_due_[v].pop_front();
       if (occupancy_[v]) occupancy_[v]--;
       drive_credit_[v] = false;

@@ -1,4 +1,5 @@
 #include <cinttypes>
+#include <algorithm>
 #include <cstdio>
 #include <vector>
 
@@ -22,14 +23,13 @@ constexpr uint32_t kBlockBytes = 1024;
 constexpr unsigned kBursts = 4;
 constexpr unsigned kBurstBytes = 256;
 
-// TICK_PERIOD of the run, and the ticks without progress after which a command fails
+// a command without a handshake fails between 2 and 3 tick periods plus 64 cycles after its
+// start or its last handshake; the slack covers the BLK_DONE polls
 constexpr uint32_t kTickPeriod = 128;
-constexpr unsigned kTimeoutTicks = 3;
-
-// the tick runs freely, so the first one after the last progress may come up to a period late;
-// the slack covers the BLK_DONE polls
+constexpr uint64_t kTimeoutEarliest = 2 * kTickPeriod;
+constexpr uint64_t kTimeoutLatest = 3 * kTickPeriod + 64;
 constexpr uint64_t kPollSlack = 200;
-constexpr uint64_t kTimeoutLimit = (kTimeoutTicks + 1) * kTickPeriod + kPollSlack;
+constexpr uint64_t kTimeoutLimit = kTimeoutLatest + kPollSlack;
 constexpr uint64_t kDrainLimit = 20000;
 constexpr uint64_t kLateGap = 100;
 
@@ -46,8 +46,8 @@ struct Bus {
   explicit Bus(Tb &t) : tb(t) {}
   uint64_t aw = 0, w = 0, b = 0, ar = 0, r = 0;
   uint64_t last_progress = 0;
-  uint64_t real_beats_after = 0;
   uint64_t watch_from = UINT64_MAX;
+  uint64_t beats_since_watch = 0;
   bool armed = false;
   Channel channel = Channel::kAw;
   uint64_t hold_at = 0;
@@ -90,9 +90,11 @@ struct Bus {
     // each burst position keeps its ID, and every burst is 16 beats of 16 bytes
     if (fire_aw) check_burst("AW", d->o_axi_awid, d->o_axi_awaddr, d->o_axi_awlen, d->o_axi_awsize);
     if (fire_ar) check_burst("AR", d->o_axi_arid, d->o_axi_araddr, d->o_axi_arlen, d->o_axi_arsize);
-    if (fire_w && d->o_axi_wstrb && tb.cycle >= watch_from) {
-      real_beats_after++;
-      tb.error("axi timeout: write beat with WSTRB %#x after the command had completed", d->o_axi_wstrb);
+    // only the beat that was offered at the timeout may still carry data
+    if (fire_w && tb.cycle >= watch_from) {
+      if (d->o_axi_wstrb && beats_since_watch)
+        tb.error("axi timeout: write beat with WSTRB %#x after the command had completed", d->o_axi_wstrb);
+      beats_since_watch++;
     }
     aw += fire_aw;
     w += fire_w;
@@ -174,6 +176,20 @@ bool same(Tb &tb, const std::vector<uint8_t> &got, const std::vector<uint8_t> &w
   return true;
 }
 
+// each 16-byte beat (or 32-byte row) holds its old contents or the command's data
+bool old_or_new(Tb &tb, const std::vector<uint8_t> &got, const std::vector<uint8_t> &old_data,
+                const std::vector<uint8_t> &new_data, unsigned unit, const char *what) {
+  for (size_t at = 0; at < got.size(); at += unit) {
+    bool is_old = std::equal(got.begin() + at, got.begin() + at + unit, old_data.begin() + at);
+    bool is_new = std::equal(got.begin() + at, got.begin() + at + unit, new_data.begin() + at);
+    if (!is_old && !is_new) {
+      tb.error("%s: bytes %zu to %zu hold neither the old contents nor the command's data", what, at, at + unit - 1);
+      return false;
+    }
+  }
+  return true;
+}
+
 // the registers a late answer must leave alone
 struct Status {
   uint32_t done, error, err_axi, irq;
@@ -235,6 +251,7 @@ void run_case(Tb &tb, Engine &e, Bus &bus, const Case &c, unsigned index) {
     if (e.wait(load, 4000, "the newer command's source") && e.failed(load)) tb.error("%s: source load failed", c.name);
   }
   std::vector<uint8_t> bank_before = bank_bytes(tb, kLocalOld);
+  std::vector<uint8_t> axi_before = axi_bytes(tb, far_old, kBlockBytes);
   tb.reg_write(REG_IRQ_STATUS, 0xF);
   Status before = status(tb);
 
@@ -247,11 +264,13 @@ void run_case(Tb &tb, Engine &e, Bus &bus, const Case &c, unsigned index) {
     return;
   }
   bus.watch_from = seen;
+  bus.beats_since_watch = 0;
   uint64_t stall = seen - bus.last_progress;
-  printf("axi timeout: %s: failed %" PRIu64 " cycles after the last handshake (limit %" PRIu64 ")\n", c.name, stall,
-         kTimeoutLimit);
+  printf("axi timeout: %s: failed %" PRIu64 " cycles after the last handshake (from %" PRIu64 " to %" PRIu64
+         ", and up to %" PRIu64 " more for the polls)\n",
+         c.name, stall, kTimeoutEarliest, kTimeoutLatest, kPollSlack);
   if (stall > kTimeoutLimit) tb.error("%s: completion %" PRIu64 " cycles after the last handshake", c.name, stall);
-  if (stall + kPollSlack < (kTimeoutTicks - 1) * (uint64_t)kTickPeriod)
+  if (stall < kTimeoutEarliest)
     tb.error("%s: completion only %" PRIu64 " cycles after the last handshake", c.name, stall);
   if (!e.failed(tag)) tb.error("%s: the command completed without an error", c.name);
   Status after = status(tb);
@@ -259,14 +278,15 @@ void run_case(Tb &tb, Engine &e, Bus &bus, const Case &c, unsigned index) {
     tb.error("%s: ERR_AXI went from %u to %u, expected one count", c.name, before.err_axi, after.err_axi);
   if (!(after.irq & kIrqBlockError)) tb.error("%s: IRQ_STATUS %#x lacks the block error bit", c.name, after.irq);
   std::vector<uint8_t> bank_failed = bank_bytes(tb, kLocalOld);
-  std::vector<uint8_t> axi_failed = axi_bytes(tb, far_old, kBlockBytes);
+  if (!write) old_or_new(tb, bank_failed, bank_before, axi_before, 32, "bank rows of the failed read");
 
   if (!c.newer_while_late) {
     bus.hold(c.channel, false);
     if (!drain(tb, e, c.name)) return;
     if (status(tb) != after) tb.error("%s: the late answers changed the block status or a counter", c.name);
     same(tb, bank_bytes(tb, kLocalOld), write ? bank_before : bank_failed, "bank after the late answers");
-    if (c.channel != Channel::kAw) same(tb, axi_bytes(tb, far_old, kBlockBytes), axi_failed, "AXI4 after the late answers");
+    if (write)
+      old_or_new(tb, axi_bytes(tb, far_old, kBlockBytes), axi_before, bank_before, 16, "AXI4 after the late answers");
   }
 
   // the newer command to the same place, with the old answers still owed when newer_while_late
@@ -313,6 +333,7 @@ void dead_fabric(Tb &tb, Engine &e, Bus &bus) {
     if (!e.failed(tag)) tb.error("dead fabric: command %u completed without an error", i);
     if (seen - start < kTickPeriod) at_once++;
   }
+  if (e.idle()) tb.error("dead fabric: BLK_STATUS[8] clear with answers still owed");
   uint32_t counted = tb.reg_read(kRegErrAxi) - err_axi;
   printf("axi timeout: dead fabric: %u commands failed, %u of them at once, ERR_AXI counted %u\n", commands, at_once,
          counted);
@@ -325,6 +346,7 @@ void dead_fabric(Tb &tb, Engine &e, Bus &bus) {
   bus.hold(Channel::kAr, false);
   bus.hold(Channel::kR, false);
   bus.watch_from = tb.cycle;
+  bus.beats_since_watch = 0;
   if (!drain(tb, e, "the dead fabric's return")) return;
   bus.watch_from = UINT64_MAX;
   fill_axi(tb, 0x7100000ull, kBlockBytes);

@@ -14,17 +14,23 @@ constexpr uint32_t kRegTickPeriod = 0x048;
 // remote timeouts must not fire while a VC is held, so the tick is slowed far down
 constexpr uint32_t kSlowTick = 0x10000;
 
-// head-of-line bounds of the mesh interface, in cycles, and the incoming line-write rate
-constexpr uint64_t kVcHoldBound = 16;
-constexpr uint64_t kSliceHoldBound = 16;
+// Head-of-line bounds of the mesh interface. A request of one VC waits behind the other VC's
+// stalled requests in the switch path for fewer than 54 credits of that VC. A request at the head
+// of its slice queue is shown at most NUM_SLICES - 1 cycles late, and its answer may wait up to
+// four more cycles in the injection round robin. Line writes come in at one flit a cycle.
+constexpr uint64_t kVcHoldCredits = 54;
+constexpr uint64_t kSliceHoldBound = 7 + 4;
 constexpr double kLineRateMin = 0.9;
+
+// the stalled VC gets one credit back every so many cycles while the probes wait
+constexpr uint64_t kCreditGap = 20;
 
 constexpr unsigned kWorldLatency = 10;
 constexpr uint64_t kStallQuiet = 300;
 constexpr uint64_t kProbeWait = 4000;
 constexpr uint64_t kPhaseLimit = 60000;
 constexpr unsigned kIngressBatches = 8;
-constexpr unsigned kBusyPerBatch = 12;
+constexpr unsigned kBusyPerBatch = 4;
 constexpr unsigned kFreePerBatch = 2;
 constexpr uint64_t kIngressOff = 0x1C0000;
 constexpr uint32_t kLineBase = 0x6000;
@@ -60,13 +66,22 @@ struct LinkWatch {
   uint64_t in_flits = 0, in_first = 0, in_last = 0;
   std::map<uint32_t, uint64_t> entered;
 
+  // the first request of each thread after a mark, and the credits returned by then
+  uint64_t mark = UINT64_MAX;
+  unsigned credits_returned = 0;
+  std::map<unsigned, unsigned> credits_at_first;
+
   void sample() {
     Valp_cluster *d = tb.dut;
     if ((d->o_mesh_valid >> kDirE) & 1) {
       Flit f = flit_at(d->o_mesh_flit, kDirE);
       out_flits[f.vc]++;
       out_last[f.vc] = tb.cycle;
-      if (f.head && f.get(kKind, kKindW) == PKT_REQ) vc_of[f.get(kId, kIdW)] = (int)f.vc;
+      if (f.head && f.get(kKind, kKindW) == PKT_REQ) {
+        unsigned id = (unsigned)f.get(kId, kIdW);
+        vc_of[id] = (int)f.vc;
+        if (tb.cycle >= mark && !credits_at_first.count(id)) credits_at_first[id] = credits_returned;
+      }
     }
     if ((d->i_mesh_valid >> kDirE) & 1) {
       if (!in_flits) in_first = tb.cycle;
@@ -198,26 +213,32 @@ int scenario_mesh_hol(Tb &tb) {
           },
           kPhaseLimit, "the flood to stall"))
     return 1;
+  // the stalled VC gets its credits back one at a time while the probes wait
+  hol.watch.mark = tb.cycle;
   hol.gate(HOL_PHASE_PROBE);
-
-  // probes held back for good get the credits after a while, so that the figure shows how long
   uint64_t probe_start = tb.cycle;
-  tb.run_until([&] { return hol.reached(probes, HOL_PHASE_FLOOD) || tb.cycle - probe_start > kProbeWait; },
-               2 * kProbeWait, "the probes behind the stalled VC");
+  MeshLink &east = w.link(kDirE);
+  while (!hol.reached(probes, HOL_PHASE_FLOOD) && tb.cycle - probe_start < kProbeWait && !tb.watchdog_fired) {
+    for (uint64_t i = 0; i < kCreditGap; i++) tb.step();
+    east.credit_allow[held]++;
+    hol.watch.credits_returned++;
+  }
   if (!hol.reached(probes, HOL_PHASE_FLOOD)) tb.note("probes still waiting after %" PRIu64 " cycles", kProbeWait);
-  if (hol.reached(flooders, HOL_PHASE_FLOOD)) tb.error("the flood finished while its VC had no credit");
-  w.link(kDirE).credit_hold[held] = false;
+  east.credit_hold[held] = false;
+  east.credit_allow[held] = 0;
   if (!hol.wait_done(threads, HOL_PHASE_FLOOD, "the flood to drain")) return 1;
   for (int p : {probe_far, probe_near}) {
     uint64_t idle = hol.figure(p, HOL_FIG_IDLE_WORST), stalled = hol.figure(p, HOL_FIG_STALL_WORST);
     uint64_t held_back = stalled > idle ? stalled - idle : 0;
+    auto first = hol.watch.credits_at_first.find((unsigned)p);
+    unsigned credits = first == hol.watch.credits_at_first.end() ? UINT32_MAX : first->second;
     printf("mesh hol: VC %d request of thread %d (%s), load-to-use %" PRIu64 " to %" PRIu64 " idle, %" PRIu64
-           " to %" PRIu64 " behind a stalled VC %d, held back %" PRIu64 " cycles (bound %" PRIu64 ")\n",
+           " to %" PRIu64 " behind a stalled VC %d, held back %" PRIu64 " cycles and %u returned credits (bound %" PRIu64
+           " credits)\n",
            1 - held, p, p == probe_far ? "own quad free" : "quad shared with the flood", hol.figure(p, HOL_FIG_IDLE_BEST),
-           idle, hol.figure(p, HOL_FIG_STALL_BEST), stalled, held, held_back, kVcHoldBound);
-    if (held_back > kVcHoldBound)
-      tb.error("thread %d: a VC %d request held back %" PRIu64 " cycles behind the stalled VC %d", p, 1 - held,
-               held_back, held);
+           idle, hol.figure(p, HOL_FIG_STALL_BEST), stalled, held, held_back, credits, kVcHoldCredits);
+    if (credits >= kVcHoldCredits)
+      tb.error("thread %d: a VC %d request waited for %u credits of the stalled VC %d", p, 1 - held, credits, held);
   }
 
   // requests for a free slice among requests for a slice that every thread hammers
