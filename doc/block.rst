@@ -217,14 +217,17 @@ Target                     What it checks
 ``top-block_remote_down``  A remote move toward a cluster behind a down link, and ``ERR_MESH`` saturating
 ``top-axi_timeout``        With ``TICK_PERIOD`` 128, the AXI4 memory withholds in turn ``AWREADY`` and
                            ``ARREADY`` after the first address, ``WREADY`` and ``RVALID`` after five
-                           beats, and ``BVALID`` after the first response. The command must fail
-                           within the timeout with one count in ``ERR_AXI``. Once the late answers
-                           arrive, status, counters and the bank stay as they were and every later
-                           write beat has ``WSTRB`` zero. A newer command to the same place, issued
-                           while a response or read data is still owed, must keep its own data. Then
-                           a fabric that never answers fails eight commands, and moves work again
-                           once it answers. Every burst must carry the ID of its position, 16 beats
-                           and ``WLAST`` on the last, and stable addresses until taken
+                           beats, and ``BVALID`` after the first response. The command must fail 256
+                           to 448 cycles after its last handshake with one count in ``ERR_AXI``, each
+                           row of a failed read holding its old contents or its beats. Once the late
+                           answers arrive, status, counters and the bank stay as they were, every
+                           write beat after the one offered at the timeout has ``WSTRB`` zero, and
+                           each AXI4 beat holds its old contents or the command's data. A newer
+                           command to the same place, issued while a response or read data is still
+                           owed, must keep its own data. Then a fabric that never answers fails
+                           eight commands and keeps ``BLK_STATUS[8]`` set, and moves work again once
+                           it answers. Every burst must carry the ID of its position, 16 beats and
+                           ``WLAST`` on the last, and stable addresses until taken
 ========================== ============================================================================
 
 Assertions at the end of the engine check that a command is never pushed into a full queue,
