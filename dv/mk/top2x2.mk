@@ -66,9 +66,9 @@ $(addprefix top2x2-,$(MESH_SCENARIOS)): top2x2-%: $(MESH_TB) \
 
 test-top2x2: $(MESH_TB)
 	@mkdir -p $(MESH_BUILD)
-	@$(MAKE) --no-print-directory -k $(addprefix top2x2-,$(MESH_SCENARIOS)) 2>&1 | tee $(MESH_BUILD)/test.log; \
-	  passed=$$(grep -cE '^PASS top2x2-' $(MESH_BUILD)/test.log); \
-	  echo "test-top2x2: $$passed of $(words $(MESH_SCENARIOS)) scenarios passed"; \
-	  test $$passed -eq $(words $(MESH_SCENARIOS))
+	@{ $(MAKE) --no-print-directory -k $(addprefix top2x2-,$(MESH_SCENARIOS)) 2>&1 || true; } \
+	  | tee $(MESH_BUILD)/test.log; \
+	  python3 $(TOP_SCRIPTS)/alp_summary.py --suite test-top2x2 $(MESH_BUILD)/test.log \
+	    $(addprefix top2x2-,$(MESH_SCENARIOS))
 
 TEST_TARGETS += test-top2x2
