@@ -237,6 +237,13 @@ class MeshWorld {
   // write hook of the remote memory, for the ordering checks of a program
   std::function<void(unsigned cluster, uint64_t offset, unsigned bytes, uint64_t value, unsigned src)> on_write;
 
+  // scratch areas of the scenarios in the upper quarter of local memory, clear of
+  // the program images; they scale with the memory to fit both builds
+  uint64_t traffic_base() const { return mem_size / 4 * 3; }
+  uint64_t traffic_bytes() const { return mem_size / 128; }
+  uint64_t inject_base() const { return traffic_base() + 4 * traffic_bytes(); }
+  uint64_t line_base() const { return mem_size / 8 * 7 / 64; }
+
   unsigned own = 0;
   uint64_t mem_size = 0;
   unsigned latency_min = 2, latency_max = 30;

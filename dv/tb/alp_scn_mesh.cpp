@@ -22,17 +22,14 @@ constexpr uint8_t kPreset = 0x55;
 struct Requester {
   unsigned cluster;
   unsigned dir;
-  uint64_t region;
 };
-const Requester kRequesters[] = {
-    {1, kDirE, 0x180000}, {4, kDirS, 0x184000}, {2, kDirN, 0x188000}, {8, kDirW, 0x18C000}};
-constexpr uint64_t kRegionBytes = 0x4000;
+const Requester kRequesters[] = {{1, kDirE}, {4, kDirS}, {2, kDirN}, {8, kDirW}};
 
-// line numbers of the injected line writes, above everything else in local memory
-constexpr uint32_t kLineGood = 0x7000;
-constexpr uint32_t kLinePoisoned = 0x7001;
-constexpr uint32_t kLineBadHeader = 0x7002;
-constexpr uint32_t kLineCut = 0x7003;
+// injected line writes, in lines counted from the scratch line base
+constexpr unsigned kLineGood = 0;
+constexpr unsigned kLinePoisoned = 1;
+constexpr unsigned kLineBadHeader = 2;
+constexpr unsigned kLineCut = 3;
 
 // a failing thread stops reporting progress, so the mailboxes are read now and then
 bool thread_failed(Tb &tb, uint32_t threads) {
@@ -142,7 +139,7 @@ int scenario_mesh_remote(Tb &tb) {
   for (unsigned t = 0; t < count; t++) {
     for (unsigned k : {MESH_POISON_DEAD, MESH_POISON_CORRUPT, MESH_POISON_DOWN}) {
       uint32_t resp;
-      tb.window_read(MESH_POISON_OFF + 64 * t + 8 * k, &resp);
+      tb.window_read(MESH_POISON_OFF(w.mem_size) + 64 * t + 8 * k, &resp);
       if (resp == kRespSlverr)
         poison_ok++;
       else
@@ -208,12 +205,12 @@ int scenario_mesh_inject(Tb &tb) {
 
   const unsigned south = 4, east = 1, id = 17;
   auto load = [&](unsigned src, unsigned dst, unsigned tag) {
-    Flit f = w.request(src, dst, OP_LOAD, 0, 8, (uint64_t)tag << 21 | 0x190000, 0);
+    Flit f = w.request(src, dst, OP_LOAD, 0, 8, (uint64_t)tag << 21 | w.inject_base(), 0);
     f.set(kId, kIdW, id);
     return f;
   };
   auto store = [&](unsigned src, unsigned tag) {
-    Flit f = w.request(src, w.own, OP_STORE, 0, 8, (uint64_t)tag << 21 | 0x190040, 0x1234);
+    Flit f = w.request(src, w.own, OP_STORE, 0, 8, (uint64_t)tag << 21 | (w.inject_base() + 64), 0x1234);
     f.set(kId, kIdW, id);
     return f;
   };
@@ -270,28 +267,28 @@ int scenario_mesh_inject(Tb &tb) {
   };
   auto data_of = [](const Packet &p) { return Packet(p.begin() + 1, p.end()); };
   Outstanding line_ok = with(Expect::kData, OP_STORE);
-  Packet good = w.line_write(east, w.own, kLineGood, words, 0);
+  Packet good = w.line_write(east, w.own, w.line_base() + kLineGood, words, 0);
   inject(tb, w, "line write", east, kDirW, head_of(good), line_ok, false,
          data_of(good));
-  check_line(tb, "line write", kLineGood, words, 0);
+  check_line(tb, "line write", w.line_base() + kLineGood, words, 0);
 
   const unsigned poisoned_word = 5;
-  Packet poisoned = w.line_write(south, w.own, kLinePoisoned, words, 1u << poisoned_word);
+  Packet poisoned = w.line_write(south, w.own, w.line_base() + kLinePoisoned, words, 1u << poisoned_word);
   inject(tb, w, "line write with a poisoned word", south, kDirN, head_of(poisoned), line_ok,
          false, data_of(poisoned));
-  check_line(tb, "line write with a poisoned word", kLinePoisoned, words, 1u << poisoned_word);
+  check_line(tb, "line write with a poisoned word", w.line_base() + kLinePoisoned, words, 1u << poisoned_word);
 
-  Packet bad = w.line_write(east, w.own, kLineBadHeader, words, 0);
+  Packet bad = w.line_write(east, w.own, w.line_base() + kLineBadHeader, words, 0);
   inject(tb, w, "line write with a bad hdr_par", east, kDirE, head_of(bad),
          with(Expect::kError, OP_STORE), true, data_of(bad), flip_hdr);
-  check_line(tb, "line write with a bad hdr_par", kLineBadHeader, nullptr, 0);
+  check_line(tb, "line write with a bad hdr_par", w.line_base() + kLineBadHeader, nullptr, 0);
 
   // the west neighbor goes down after the head and two data flits; the cut counts itself
-  Packet cut = w.line_write(east, w.own, kLineCut, words, 0);
+  Packet cut = w.line_write(east, w.own, w.line_base() + kLineCut, words, 0);
   w.link(kDirW).go_down(24, 3);
   inject(tb, w, "line write cut by the link going down", east, kDirW, head_of(cut), line_ok, false,
          data_of(cut));
-  check_line(tb, "line write cut by the link going down", kLineCut, nullptr, 0);
+  check_line(tb, "line write cut by the link going down", w.line_base() + kLineCut, nullptr, 0);
   if (!links_up(tb, w)) return 1;
 
   // the VCs are free again: more traffic, in and through, on every link
@@ -344,12 +341,14 @@ bool boot(Tb &tb, MeshWorld &w) {
 }
 
 void start_traffic(MeshWorld &w, unsigned requests, unsigned forward_percent) {
+  uint64_t region = w.traffic_base();
   for (const Requester &r : kRequesters) {
     w.cluster(r.cluster).inject_dir = r.dir;
     RandomTraffic t;
     t.requests = requests;
-    t.region = r.region;
-    t.region_bytes = kRegionBytes;
+    t.region = region;
+    t.region_bytes = w.traffic_bytes();
+    region += w.traffic_bytes();
     t.forward_percent = forward_percent;
     w.start_traffic(r.cluster, t);
   }

@@ -9,12 +9,12 @@ namespace {
 
 constexpr unsigned kResetCycles = 16;
 constexpr unsigned kProbeSrc = 4;
-constexpr uint64_t kProbeOffset = 0x190100;
-constexpr uint32_t kLineCut = 0x7010;
+constexpr uint64_t kProbeOffset = 0x100;
+constexpr unsigned kLineCut = 0x10;
 
 // a load of a word that the reset has cleared, presented as early as the link allows
 uint32_t probe(MeshWorld &w) {
-  Flit f = w.request(kProbeSrc, w.own, OP_LOAD, 0, 8, (uint64_t)kTagAll << 21 | kProbeOffset, 0);
+  Flit f = w.request(kProbeSrc, w.own, OP_LOAD, 0, 8, (uint64_t)kTagAll << 21 | (w.inject_base() + kProbeOffset), 0);
   f.set(kId, kIdW, 9);
   Outstanding o;
   o.op = OP_LOAD;
@@ -47,7 +47,7 @@ int scenario_mesh_reset(Tb &tb, bool cluster) {
     MeshLink &west = w.link(kDirW);
     if (!tb.run_until([&] { return west.idle(); }, 4000, "the west link to empty")) return 1;
     uint64_t words[8] = {1, 2, 3, 4, 5, 6, 7, 8};
-    Packet line = w.line_write(1, w.own, kLineCut, words, 0);
+    Packet line = w.line_write(1, w.own, w.line_base() + kLineCut, words, 0);
     Outstanding o;
     o.op = OP_STORE;
     o.expect = Expect::kDataOrNone;

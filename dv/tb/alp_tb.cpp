@@ -434,6 +434,10 @@ int scenario_run(Tb &tb) {
   return tb.errors ? 1 : 0;
 }
 
+// window words of the reset scenarios, inside the reduced build's 32 KB
+constexpr uint32_t kResetTraffic = 0x4000;
+constexpr uint32_t kResetProbe = 0x5040;
+
 // a mix of register and window traffic, some of it in flight when a reset hits
 std::vector<LiteOpP> traffic(Tb &tb, unsigned count) {
   std::vector<LiteOpP> ops;
@@ -446,10 +450,10 @@ std::vector<LiteOpP> traffic(Tb &tb, unsigned count) {
         ops.push_back(tb.lite.read(REG_ID));
         break;
       case 2:
-        ops.push_back(tb.lite.write(kWindowBit | (0x8000 + 4 * tb.rnd(256)), (uint32_t)tb.rng()));
+        ops.push_back(tb.lite.write(kWindowBit | (kResetTraffic + 4 * tb.rnd(256)), (uint32_t)tb.rng()));
         break;
       default:
-        ops.push_back(tb.lite.read(kWindowBit | (0x8000 + 4 * tb.rnd(256))));
+        ops.push_back(tb.lite.read(kWindowBit | (kResetTraffic + 4 * tb.rnd(256))));
         break;
     }
   }
@@ -541,8 +545,8 @@ int scenario_reset(Tb &tb, bool cluster) {
       if (tb.reg_read(REG_BOOT_PC) != 0x80001000) tb.error("%s: BOOT_PC lost its value", which);
     }
     uint32_t resp;
-    tb.window_write(0x10040, 0xC0FFEE00 + round);
-    uint32_t v = tb.window_read(0x10040, &resp);
+    tb.window_write(kResetProbe, 0xC0FFEE00 + round);
+    uint32_t v = tb.window_read(kResetProbe, &resp);
     if (v != 0xC0FFEE00 + round || resp != kRespOkay)
       tb.error("%s: window round trip after the reset read %#x resp %u", which, v, resp);
   }

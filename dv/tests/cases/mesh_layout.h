@@ -2,7 +2,9 @@
 #define MESH_LAYOUT_H
 
 // shared by the single-cluster mesh program and its harness scenario: offsets in
-// the memories of the harness's clusters, and the local words the harness reads
+// the memories of the harness's clusters, and the local words the harness reads.
+// The harness's clusters have the memory of the build under test, so every fixed
+// offset stays below 24 KB to fit the reduced build's 32 KB.
 
 #define MESH_REMOTE_BASE 0xc0000000UL
 #define MESH_CLUSTER_SHIFT 26
@@ -20,21 +22,22 @@
 #define MESH_LRSC_OFF 0x2040
 
 // 256 bytes per thread in each of these clusters
-#define MESH_OWN_OFF 0x10000
+#define MESH_OWN_OFF 0x3000
 #define MESH_OWN_CLUSTERS 3
 
 // data and flag of the FENCE check, 64 bytes per thread, on clusters reached by different links
 #define MESH_DATA_CLUSTER 5
 #define MESH_FLAG_CLUSTER 8
-#define MESH_FENCE_OFF 0x20000
+#define MESH_FENCE_OFF 0x5000
 
 #define MESH_DEAD_CLUSTER 3
 #define MESH_CORRUPT_CLUSTER 6
 #define MESH_DOWN_LOAD_CLUSTER 1
 #define MESH_DOWN_STORE_CLUSTER 2
 
-// local words that hold a poisoned load result, 64 bytes per thread
-#define MESH_POISON_OFF 0x1f0000
+// local words that hold a poisoned load result, 64 bytes per thread, in the last
+// 32nd of local memory
+#define MESH_POISON_OFF(mem_size) ((mem_size) / 32 * 31)
 #define MESH_POISON_DEAD 0
 #define MESH_POISON_CORRUPT 1
 #define MESH_POISON_DOWN 2

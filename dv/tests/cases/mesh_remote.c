@@ -173,7 +173,8 @@ static int final_check(unsigned tid) {
 static int failed(unsigned phase, int errors) { return (int)(phase << 8 | (errors > 255 ? 255 : errors)); }
 
 int alp_main(unsigned tid) {
-  volatile uint64_t *poison = alp_tag((void *)(uintptr_t)(ALP_LOCAL_BASE + MESH_POISON_OFF + 64 * tid), ALP_TAG_ALL);
+  uint64_t poison_off = MESH_POISON_OFF(alp_mem_size()) + 64 * tid;
+  volatile uint64_t *poison = alp_tag((void *)(uintptr_t)(ALP_LOCAL_BASE + poison_off), ALP_TAG_ALL);
   unsigned report = 0;
   int errors;
 

@@ -1,7 +1,7 @@
 #include "alp_rt.h"
 
 #define PER_THREAD 32
-#define STREAM_N (ALP_MAX_THREADS * PER_THREAD)
+#define STREAM_N (ALP_THREADS * PER_THREAD)
 #define SCALAR 3.0
 
 static double stream_a[STREAM_N] __attribute__((aligned(64)));
