@@ -2,12 +2,14 @@
 # so that the other fragments' source lists and programs are known here.
 .PHONY: coverage-runs coverage-report
 
-# run binary $(2) as run $(1) with plusargs $(3); a run that writes no data fails
+# run binary $(2) as run $(1) with plusargs $(3); a run that writes no data fails, and so
+# does one whose log lacks the pass line $(4) where its testbench ends with exit 0 either way
 define cov_run
 COV_RUNS += $(COV_DAT)/$(1).dat
 $(COV_DAT)/$(1).dat: $(2)
 	@mkdir -p $(COV_DAT) $(COV_LOG)
 	@rm -f $$@; rc=0; $(2) $(3) +verilator+coverage+file+$$@ >$(COV_LOG)/$(1).log 2>&1 || rc=$$$$?; \
+	  $(if $(4),[ $$$$rc -ne 0 ] || grep -q "$(4)" $(COV_LOG)/$(1).log || rc=1;) \
 	  echo $$$$rc >$(COV_LOG)/$(1).rc; echo "coverage run $(1): exit $$$$rc"; test -f $$@
 endef
 
@@ -144,7 +146,18 @@ $(COV_BUILD)/mesh_if_%/Valp_mesh_if_tb: $(MESH_IF_TB) $(MESH_IF_RTL) rtl/pkg/alp
 	  || { tail -30 $(@D)/build.log; exit 1; }
 
 $(foreach c,$(MESH_IF_CONFIGS),$(foreach s,$(MESH_IF_SEEDS),$(eval $(call cov_run,mesh_if_$(c)_$(s),\
-  $(COV_BUILD)/mesh_if_$(c)/Valp_mesh_if_tb,+verilator+seed+$(s)))))
+  $(COV_BUILD)/mesh_if_$(c)/Valp_mesh_if_tb,+verilator+seed+$(s),^mesh_if: PASS))))
+
+# block engine
+COV_BLOCK_TB := $(COV_BUILD)/block/Valp_block_tb
+
+$(COV_BLOCK_TB): $(BLOCK_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(BLOCK_VFLAGS) $(COV_FLAGS) --top-module alp_block_tb --Mdir $(@D) $(BLOCK_SRCS) \
+	  >$(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(foreach s,$(BLOCK_SEEDS),$(eval $(call cov_run,block_$(s),$(COV_BLOCK_TB),\
+  +verilator+seed+$(s) +verilator+rand+reset+2,^PASS block)))
 
 # memory, control and barrier units: name, configuration, top, sources, included files, seed
 define cov_top_unit
@@ -171,25 +184,37 @@ COV_TOP := $(COV_BUILD)/cluster_reduced/V$(TOP)
 COV_TOP_PROG := $(TOP_PROG)/reduced
 COV_TOP_DEFECT := +bank_defect=0x2 +quad_defect=0x2
 
+# The function that declares the coverage points holds one statement per point, which
+# takes the compiler half an hour at -O1 and seconds at -O0. It runs once at start-up.
 $(COV_TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_SV) $(COV_CLUSTER_SV) $(COV_DUMP_CPP)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(COV_FLAGS) -Mdir $(@D) -f $(RTL_REDUCED_F) -f $(MACROS_F) \
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -MAKEFLAGS "OPT_SLOW=-O0" $(COV_FLAGS) -Mdir $(@D) \
+	  -f $(RTL_REDUCED_F) -f $(MACROS_F) \
 	  $(TOP_TB_SV) $(COV_CLUSTER_SV) $(abspath $(TOP_TB_SRCS)) $(COV_DUMP_CPP) >$(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-# program run on the reduced cluster: name, program, harness options, expected-value options
+# With a bank removed the reduced build has 16 KB of memory, which holds a program
+# only with the stacks of the four threads that remain.
+COV_TOP_PROG_HALF := $(COV_BUILD)/prog
+
+$(COV_TOP_PROG_HALF)/%.elf: dv/tests/cases/%.c $(TOP_SW_DEPS)
+	$(TOP_SCRIPTS)/alp_build_prog.sh $(basename $@) 4 $<
+
+# program run on the reduced cluster: name, program, harness options, expected-value
+# options, program folder
 define cov_top_prog
-$(COV_BUILD)/checks/$(1).txt: $(COV_TOP_PROG)/$(2).elf dv/scripts/alp_expect.py
+$(COV_BUILD)/checks/$(1).txt: $(or $(5),$(COV_TOP_PROG))/$(2).elf dv/scripts/alp_expect.py
 	@mkdir -p $$(@D)
-	python3 dv/scripts/alp_expect.py $(2) --sym $(COV_TOP_PROG)/$(2).sym --config reduced $(4) --out $$@
+	python3 dv/scripts/alp_expect.py $(2) --sym $(or $(5),$(COV_TOP_PROG))/$(2).sym --config reduced $(4) --out $$@
 
 $$(eval $$(call cov_run,top_$(1),$(COV_TOP),$(TOP_SIM_FLAGS) +name=cov-$(1) +config=reduced \
-  +image=$(COV_TOP_PROG)/$(2).bin +checks=$(COV_BUILD)/checks/$(1).txt $(3)))
+  +image=$(or $(5),$(COV_TOP_PROG))/$(2).bin +checks=$(COV_BUILD)/checks/$(1).txt $(3)))
 $(COV_DAT)/top_$(1).dat: $(COV_BUILD)/checks/$(1).txt
 endef
 
 $(eval $(call cov_top_prog,e2e,e2e,+max_cycles=300000,))
-$(eval $(call cov_top_prog,e2e_defect,e2e,+max_cycles=300000 $(COV_TOP_DEFECT),$(COV_TOP_DEFECT)))
+$(eval $(call cov_top_prog,e2e_defect,e2e,+max_cycles=300000 $(COV_TOP_DEFECT),$(COV_TOP_DEFECT),\
+  $(COV_TOP_PROG_HALF)))
 $(eval $(call cov_top_prog,stream,stream,+max_cycles=400000,))
 $(eval $(call cov_top_prog,atomics,atomics,+max_cycles=400000,))
 $(eval $(call cov_top_prog,barrier,barrier,+max_cycles=300000,))
@@ -205,18 +230,22 @@ $(eval $(call cov_top_prog,corner_cbo,corner_cbo,+max_cycles=300000,))
 $(eval $(call cov_top_prog,corner_remote,corner_remote,+max_cycles=300000,))
 $(eval $(call cov_top_prog,corner_icache,corner_subword,+max_cycles=300000 +scenario=corner_icache,))
 
-$(eval $(call cov_run,top_reset_cluster,$(COV_TOP),+verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
-  +seed=$(TOP_SEED) +name=cov-reset_cluster +config=reduced +scenario=reset_cluster +max_cycles=600000))
-$(eval $(call cov_run,top_reset_fabric,$(COV_TOP),+verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 \
-  +seed=$(TOP_SEED) +name=cov-reset_fabric +config=reduced +scenario=reset_fabric +max_cycles=600000))
+$(eval $(call cov_top_prog,mesh_remote,mesh_remote,+max_cycles=600000 +scenario=mesh_remote,))
+
+# scenarios that run no program
+COV_TOP_SCENARIOS := reset_cluster reset_fabric mesh_inject mesh_reset_cluster mesh_reset_fabric
+
+$(foreach n,$(COV_TOP_SCENARIOS),$(eval $(call cov_run,top_$(n),$(COV_TOP),+verilator+seed+$(TOP_SEED) \
+  +verilator+rand+reset+2 +seed=$(TOP_SEED) +name=cov-$(n) +config=reduced +scenario=$(n) +max_cycles=600000)))
 
 # The 2 x 2 top is not measured: its instrumented model compiled for over half an hour in
 # one compiler process, beyond the time a CI run allows. The barrier tree that it adds over
 # the reduced cluster is measured by the tree testbench of test-barrier.
 
 # every run, then the merged report; failing figures, missing data or unhit
-# cover points fail the target
-coverage-runs: $(COV_RUNS)
+# cover points fail the target. The cluster model takes longest to build, so it
+# is named first and started first.
+coverage-runs: $(COV_TOP) $(COV_RUNS)
 
 coverage-report:
 	@python3 $(COV_DIR)/alp_cov_report.py --min $(COV_MIN) --exclusions $(COV_DIR)/exclusions.txt \

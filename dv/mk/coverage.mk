@@ -5,7 +5,7 @@
 COV_BUILD := $(BUILD)/coverage
 COV_DAT := $(COV_BUILD)/dat
 COV_LOG := $(COV_BUILD)/log
-COV_JOBS ?= 4
+COV_JOBS ?= $(shell nproc)
 COV_MIN ?= 90
 COV_FLAGS := --coverage-line --coverage-user
 COV_DIR := dv/coverage
