@@ -154,7 +154,7 @@ def main():
         if dat not in present:
             failures.append(f"no coverage data from run {os.path.basename(dat)[:-4]}")
     # a run that failed its own checks is left out unless asked for, because what it
-    # exercised was not shown to work
+    # exercised was not shown to work, and it fails the target either way
     passing = []
     for dat in present:
         name = os.path.basename(dat)[:-4]
@@ -162,8 +162,10 @@ def main():
         rc = open(rc_file).read().strip() if os.path.isfile(rc_file) else "?"
         if rc == "0" or args.count_failing:
             passing.append(dat)
-        print(f"note: run {name} failed (exit {rc}), "
-              f"{'counted' if args.count_failing else 'not counted'}") if rc != "0" else None
+        if rc != "0":
+            print(f"note: run {name} failed (exit {rc}), "
+                  f"{'counted' if args.count_failing else 'not counted'}")
+            failures.append(f"run {name} failed its own checks (exit {rc})")
     present = passing
     if not present:
         print("coverage: FAIL, no data")

@@ -185,10 +185,14 @@ COV_TOP_PROG := $(TOP_PROG)/reduced
 COV_TOP_DEFECT := +bank_defect=0x2 +quad_defect=0x2
 
 # The function that declares the coverage points holds one statement per point, which
-# takes the compiler half an hour at -O1 and seconds at -O0. It runs once at start-up.
+# takes the compiler half an hour at -O1 and seconds at -O0. It runs once at start-up, so
+# the start-up code is built at -O0, and the -O1 of the harness's flags is dropped because
+# it would override that.
+COV_TOP_FLAGS = $(filter-out -O1,$(TOP_VERILATOR_FLAGS)) -MAKEFLAGS "OPT_SLOW=-O0"
+
 $(COV_TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_SV) $(COV_CLUSTER_SV) $(COV_DUMP_CPP)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -MAKEFLAGS "OPT_SLOW=-O0" $(COV_FLAGS) -Mdir $(@D) \
+	$(VERILATOR) $(COV_TOP_FLAGS) $(COV_FLAGS) -Mdir $(@D) \
 	  -f $(RTL_REDUCED_F) -f $(MACROS_F) \
 	  $(TOP_TB_SV) $(COV_CLUSTER_SV) $(abspath $(TOP_TB_SRCS)) $(COV_DUMP_CPP) >$(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
@@ -203,12 +207,12 @@ $(COV_TOP_PROG_HALF)/%.elf: dv/tests/cases/%.c $(TOP_SW_DEPS)
 # program run on the reduced cluster: name, program, harness options, expected-value
 # options, program folder
 define cov_top_prog
-$(COV_BUILD)/checks/$(1).txt: $(or $(5),$(COV_TOP_PROG))/$(2).elf dv/scripts/alp_expect.py
+$(COV_BUILD)/checks/$(1).txt: $(or $(strip $(5)),$(COV_TOP_PROG))/$(2).elf dv/scripts/alp_expect.py
 	@mkdir -p $$(@D)
-	python3 dv/scripts/alp_expect.py $(2) --sym $(or $(5),$(COV_TOP_PROG))/$(2).sym --config reduced $(4) --out $$@
+	python3 dv/scripts/alp_expect.py $(2) --sym $(or $(strip $(5)),$(COV_TOP_PROG))/$(2).sym --config reduced $(4) --out $$@
 
 $$(eval $$(call cov_run,top_$(1),$(COV_TOP),$(TOP_SIM_FLAGS) +name=cov-$(1) +config=reduced \
-  +image=$(or $(5),$(COV_TOP_PROG))/$(2).bin +checks=$(COV_BUILD)/checks/$(1).txt $(3)))
+  +image=$(or $(strip $(5)),$(COV_TOP_PROG))/$(2).bin +checks=$(COV_BUILD)/checks/$(1).txt $(3)))
 $(COV_DAT)/top_$(1).dat: $(COV_BUILD)/checks/$(1).txt
 endef
 
