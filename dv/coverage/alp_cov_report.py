@@ -28,6 +28,9 @@ def unit_of(path):
     return path.split("/")[1]
 
 
+NAMES = {}
+
+
 def read_points(dat):
     """Points of a merged file, keyed by source position; instances of one module are merged."""
     points = collections.defaultdict(int)
@@ -46,10 +49,13 @@ def read_points(dat):
             if kind not in KINDS:
                 continue
             path = relative(fields.get("f", ""))
-            # a line point holds the span of source lines it stands for
-            name = fields.get("h", "") if kind == "user" else fields.get("S", "") if kind == "line" else ""
+            # a line point holds the span of source lines it stands for; a cover point is
+            # folded over its instances like the other points, and named by the first one
+            name = fields.get("S", "") if kind == "line" else ""
             key = (path, int(fields.get("l", "0")), int(fields.get("n", "0")), kind,
                    fields.get("o", ""), name)
+            if kind == "user":
+                NAMES.setdefault(key, fields.get("h", ""))
             points[key] += int(match.group(2))
     return points
 
@@ -123,7 +129,7 @@ def excluded(key, rules):
             hit = in_range(path, line, *rule["range"])
         else:
             # a source pattern sees the point's line and the line after it
-            text = (f"{name} {comment}" if kind == "user" else
+            text = (f"{NAMES.get(key, '')} {comment}" if kind == "user" else
                     source_line(path, line) + "\n" + source_line(path, line + 1))
             hit = rule["pattern"].search(text)
         if hit:
@@ -266,8 +272,9 @@ def main():
     emit(f"cover points: {hit} of {total} hit")
     for key in uncovered:
         if key[3] == "user":
-            emit(f"  MISSED cover point {key[5] or key[4]} ({key[0]}:{key[1]})")
-            failures.append(f"cover point {key[5] or key[4]}")
+            name = NAMES.get(key) or key[4]
+            emit(f"  MISSED cover point {name} ({key[0]}:{key[1]})")
+            failures.append(f"cover point {name}")
 
     emit("")
     emit(f"excluded points: {excluded_count['line']} line, {excluded_count['branch']} branch, "
@@ -279,7 +286,8 @@ def main():
     with open(os.path.join(args.out, "uncovered.txt"), "w") as f:
         for path, line, column, kind, comment, name in uncovered:
             text = source_line(path, line).strip()
-            f.write(f"{path}:{line} {kind} {comment if kind != 'user' else name}  {text}\n")
+            label = NAMES.get((path, line, column, kind, comment, name), "") if kind == "user" else comment
+            f.write(f"{path}:{line} {kind} {label}  {text}\n")
     with open(os.path.join(args.out, "coverage.txt"), "w") as f:
         f.write("\n".join(report) + "\n")
 

@@ -1,11 +1,12 @@
 # Coverage builds and runs. The Makefile reads this file after every fragment,
 # so that the other fragments' source lists and programs are known here.
-.PHONY: coverage-runs coverage-report
+.PHONY: coverage-builds coverage-runs coverage-report
 
 # run binary $(2) as run $(1) with plusargs $(3); a run that writes no data fails, and so
 # does one whose log lacks the pass line $(4) where its testbench ends with exit 0 either way
 define cov_run
 COV_RUNS += $(COV_DAT)/$(1).dat
+COV_BINS += $(2)
 $(COV_DAT)/$(1).dat: $(2)
 	@mkdir -p $(COV_DAT) $(COV_LOG)
 	@rm -f $$@; rc=0; $(2) $(3) +verilator+coverage+file+$$@ >$(COV_LOG)/$(1).log 2>&1 || rc=$$$$?; \
@@ -16,6 +17,7 @@ endef
 # same, for a testbench that writes coverage.dat into its working directory
 define cov_run_cwd
 COV_RUNS += $(COV_DAT)/$(1).dat
+COV_BINS += $(2)
 $(COV_DAT)/$(1).dat: $(2)
 	@mkdir -p $(COV_DAT) $(COV_LOG) $(COV_BUILD)/cwd/$(1)
 	@rm -f $$@ $(COV_BUILD)/cwd/$(1)/coverage.dat; rc=0; \
@@ -25,6 +27,7 @@ $(COV_DAT)/$(1).dat: $(2)
 endef
 
 COV_RUNS :=
+COV_BINS :=
 
 # thread unit and quad
 COV_THREAD_TB := $(COV_BUILD)/thread/tb
@@ -109,6 +112,7 @@ $(COV_SLICE_DIR_TB): $(SLICE_DIR_RTL) $(SLICE_DIR_CPP) $(SLICE_DIR_SRC)/slice_tb
 
 # the random testbench names its own data file
 COV_RUNS += $(COV_DAT)/slice.dat
+COV_BINS += $(COV_SLICE_TB)
 $(COV_DAT)/slice.dat: $(COV_SLICE_TB)
 	@mkdir -p $(COV_DAT) $(COV_LOG)
 	@rm -f $@; rc=0; $< +verilator+seed+7 +verilator+rand+reset+2 +cycles=$(SLICE_TB_CYCLES) \
@@ -147,6 +151,16 @@ $(COV_BUILD)/mesh_if_%/Valp_mesh_if_tb: $(MESH_IF_TB) $(MESH_IF_RTL) rtl/pkg/alp
 
 $(foreach c,$(MESH_IF_CONFIGS),$(foreach s,$(MESH_IF_SEEDS),$(eval $(call cov_run,mesh_if_$(c)_$(s),\
   $(COV_BUILD)/mesh_if_$(c)/Valp_mesh_if_tb,+verilator+seed+$(s),^mesh_if: PASS))))
+
+# router, alone and in a mesh of routers
+$(foreach b,$(ROUTER_BENCHES),$(eval $(COV_BUILD)/$(b)/V$(b): dv/units/router/$(b).sv $(ROUTER_RTL)))
+$(addprefix $(COV_BUILD)/,$(foreach b,$(ROUTER_BENCHES),$(b)/V$(b))): $(COV_BUILD)/%:
+	@mkdir -p $(@D)
+	$(VERILATOR) $(ROUTER_VFLAGS) $(COV_FLAGS) --top-module $(notdir $(@D)) --Mdir $(@D) $(ROUTER_RTL) \
+	  dv/units/router/$(notdir $(@D)).sv >$(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+$(foreach b,$(ROUTER_BENCHES),$(foreach s,$(ROUTER_SEEDS),$(eval $(call cov_run,$(b)_$(s),\
+  $(COV_BUILD)/$(b)/V$(b),+verilator+seed+$(s),router: PASS))))
 
 # block engine
 COV_BLOCK_TB := $(COV_BUILD)/block/Valp_block_tb
@@ -187,8 +201,10 @@ COV_TOP_DEFECT := +bank_defect=0x2 +quad_defect=0x2
 # The function that declares the coverage points holds one statement per point, which
 # takes the compiler half an hour at -O1 and seconds at -O0. It runs once at start-up, so
 # the start-up code is built at -O0, and the -O1 of the harness's flags is dropped because
-# it would override that.
-COV_TOP_FLAGS = $(filter-out -O1,$(TOP_VERILATOR_FLAGS)) -MAKEFLAGS "OPT_SLOW=-O0"
+# it would override that. The package functions are measured here: Verilator removes a
+# package whose functions are all inlined, and their points with it, unless its
+# parameters are public.
+COV_TOP_FLAGS = $(filter-out -O1,$(TOP_VERILATOR_FLAGS)) -MAKEFLAGS "OPT_SLOW=-O0" --public-params
 
 $(COV_TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_SV) $(COV_CLUSTER_SV) $(COV_DUMP_CPP)
 	@mkdir -p $(@D)
@@ -246,10 +262,12 @@ $(foreach n,$(COV_TOP_SCENARIOS),$(eval $(call cov_run,top_$(n),$(COV_TOP),+veri
 # one compiler process, beyond the time a CI run allows. The barrier tree that it adds over
 # the reduced cluster is measured by the tree testbench of test-barrier.
 
-# every run, then the merged report; failing figures, missing data or unhit
-# cover points fail the target. The cluster model takes longest to build, so it
+# every model, every run, then the merged report; failing figures, missing data or
+# unhit cover points fail the target. The cluster model takes longest to build, so it
 # is named first and started first.
-coverage-runs: $(COV_TOP) $(COV_RUNS)
+coverage-builds: $(COV_TOP) $(sort $(COV_BINS)) $(THREAD_PROGS)
+
+coverage-runs: $(COV_RUNS)
 
 coverage-report:
 	@python3 $(COV_DIR)/alp_cov_report.py --min $(COV_MIN) --exclusions $(COV_DIR)/exclusions.txt \

@@ -20,9 +20,9 @@ COV_CLUSTER_SV := $(COV_DUMP_SV) $(COV_DIR)/alp_cov_cluster.sv $(COV_DIR)/alp_co
 COV_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f $(COV_DIR)/alp_coverage.mk
 
 # A failed run shows up in the report as missing data, so the report always runs.
-# The thread programs are built first, because in one parallel make the generated
-# ones were seen waiting behind the builds for over half an hour.
+# Every model is built before the first run starts, because in one parallel make the
+# runs of finished models were seen waiting behind the other builds for half an hour.
 coverage:
-	@$(COV_MAKE) -j$(COV_JOBS) thread-progs || true
+	@$(COV_MAKE) -k -j$(COV_JOBS) coverage-builds || true
 	@$(COV_MAKE) -k -j$(COV_JOBS) coverage-runs || true
 	@$(COV_MAKE) coverage-report
