@@ -14,7 +14,9 @@ The goal is 90% of the lines and 90% of the branches, for every unit and in
 total, and every cover point hit. A figure below the goal is printed as MISSED
 with its value and the target then exits non-zero. So does a run that wrote no
 data. A run that fails its own checks is named and left out of the merge,
-because what it exercised was not shown to work.
+because what it exercised was not shown to work, and the target fails. A
+testbench that exits with 0 whatever its result (the mesh interface's and the
+block engine's) must also print its pass line.
 
 What is counted
 ---------------
@@ -24,10 +26,20 @@ on each arm of every ``if`` and conditional operator. The line figure counts
 source lines, each covered when a point spanning it was hit. The branch figure
 counts branch points. Case arms are counted as lines, not as branches.
 
-Cover points are concurrent ``cover property`` statements in
-``dv/coverage/alp_cov_cluster.sv``, bound into the cluster top, so no RTL file
-changes for them. Each cover statement stands alone, because the simulator
-merges the points of one statement in a generate loop into a single point.
+Cover points are concurrent ``cover property`` statements. The cluster's points
+are in ``dv/coverage/alp_cov_cluster.sv``, bound into the cluster top, so no RTL
+file changes for them. The mesh interface and the router declare their own
+points in their RTL. The simulator merges the points of one statement in a
+generate loop into a single point, so each cluster cover statement stands
+alone, and a mesh interface point is hit when any of its VCs hits it. Like the
+line and branch points, a cover point is folded over every instance of its
+module, in the cluster and in a unit testbench.
+
+Package functions are measured in the cluster build only. Verilator removes a
+package whose functions are all inlined, together with the points of those
+functions, so that build keeps the package parameters public
+(``--public-params``), which keeps the package. The directed slice testbench,
+built with every signal public, also reports them.
 
 Builds and runs
 ---------------
@@ -54,6 +66,15 @@ Builds and runs
    * - cache switch and instruction cache (``test-switch``, ``test-icache``)
      - full and reduced switch, 8- and 4-port cache
      - seeds 7 and 21
+   * - mesh interface (``test-meshif``)
+     - full and reduced package
+     - seeds 3 and 11
+   * - router alone and in a mesh of routers (``test-router``)
+     - full package
+     - seeds 3, 11 and 29
+   * - block engine (``test-block``)
+     - full package
+     - seeds 3 and 11
    * - memory, control and barrier units (``test-mem``, ``test-ctrl``,
        ``test-barrier``)
      - as in their fragment
@@ -61,19 +82,44 @@ Builds and runs
    * - cluster with the top-level harness
      - reduced build
      - ``e2e`` plain and with a bank and a quad removed, ``stream``,
-       ``atomics``, ``barrier``, ``latency``, cluster and fabric reset, and
-       the corner programs ``hitmiss``, ``repart``, ``lrsc``, ``barscope``,
-       ``poison``, ``pmp``, ``subword``, ``cbo``, ``remote`` and ``icache``
+       ``atomics``, ``barrier``, ``latency``, cluster and fabric reset, the
+       corner programs ``hitmiss``, ``repart``, ``lrsc``, ``barscope``,
+       ``poison``, ``pmp``, ``subword``, ``cbo``, ``remote`` and ``icache``,
+       and the mesh scenarios ``mesh_remote``, ``mesh_inject``,
+       ``mesh_reset_cluster`` and ``mesh_reset_fabric``
 
-The full cluster and the 2 x 2 top are not built for coverage. The full
-cluster's build alone takes longer than the whole reduced run, and the
-instrumented 2 x 2 model compiled for over half an hour in one compiler process.
-The barrier tree, which is all that the 2 x 2 top adds, is measured through the
-tree testbench of ``test-barrier``. Logic that only exists at full size (eight
-quads, eight slices, eight banks) is measured by the unit testbenches, which
-are built at full size. Data files, logs, the merged file, an annotated copy of
-every source (``annotated/``) and the list of every missed point
+Every cluster run uses the reduced build, whose memory is 32 KB. The mesh
+scenarios place their scratch areas (incoming traffic, injected packets and
+line writes, poisoned load results) in the upper quarter of local memory and
+scale them with ``MEM_SIZE``, and the words that the mesh program keeps in the
+neighbor clusters lie below 24 KB, so the same scenarios run on both builds.
+With a bank removed the reduced build has 16 KB, and the defect run of ``e2e``
+uses a build of the program with the four stacks of the quad that remains.
+
+The mesh scenarios inject packets with a bad header parity, a bad return
+parity, an unknown kind, the undeliverable bit set, a destination behind a down
+link, and line writes that are poisoned, bad or cut by a link going down. Each
+checks the outcome: the packet is dropped and counted in ``ERR_MESH``, an error
+response is sent where the return parity is good, and the memory is left
+unwritten. The package's parity functions are reached through these runs.
+
+The full cluster and the 2 x 2 top are not built for coverage. The barrier
+tree, which is all that the 2 x 2 top adds to a cluster, is measured through
+the tree testbench of ``test-barrier``. Logic that only exists at full size
+(eight quads, eight slices, eight banks) is measured by the unit testbenches,
+which are built at full size. Data files, logs, the merged file, an annotated
+copy of every source (``annotated/``) and the list of every missed point
 (``uncovered.txt``) are written to ``build/coverage/``.
+
+Run time
+--------
+
+Runs are started ``COV_JOBS`` at a time, by default as many as the machine
+has cores. The cluster model takes longest to build and is started first. Its
+start-up code is compiled at ``-O0``, because the function that declares the
+coverage points holds one statement per point. The compiler had not finished
+it after twelve minutes of processor time at ``-O1``, and took 20 seconds at
+``-O0``.
 
 Exclusions
 ----------
@@ -150,13 +196,30 @@ Cover points
    * - ``tick``
      - a remote-timeout tick
 
+.. list-table:: Mesh cover points
+   :header-rows: 1
+
+   * - module
+     - cover points
+   * - ``alp_mesh_if_rx_req``
+     - a request dropped for its header parity, its return parity, its
+       destination, its kind, the undeliverable bit, an error tail of a line
+       write, and a stray data flit, a request refused with an error
+       response, and a request held because the remote request table is full
+   * - ``alp_mesh_if_rx_rsp``
+     - a response dropped for its header parity, its return parity, its
+       destination, its kind, the undeliverable bit, a missing tail, and a
+       stray data flit
+   * - ``alp_router_input``
+     - a flit that arrives on a link port while its link-up is low, which is
+       dropped
+
 Measured figures
 ----------------
 
-The line and branch figures below are from the last complete ``make coverage``, taken before
-the mesh interface, router and block engine were added to the RTL, so those units are not in
-the table. Runs that failed their own checks were left out of the merge, and adding them with
-``--count-failing`` changed no figure. The 2 x 2 top is not part of the measurement.
+The figures below are from ``make coverage`` on the RTL of this release, with the
+coverage build of the cluster made before its package parameters were public and without
+the router testbenches, whose runs had not finished. Every run passed its own checks.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
@@ -165,51 +228,45 @@ the table. Runs that failed their own checks were left out of the merge, and add
      - lines
      - branches
    * - barrier
-     - 40 of 40 (100.0%)
-     - 40 of 40 (100.0%)
+     - 32 of 32 (100.0%)
+     - 36 of 36 (100.0%)
+   * - block
+     - 96 of 96 (100.0%)
+     - 108 of 108 (100.0%)
    * - common
      - 30 of 30 (100.0%)
      - 34 of 34 (100.0%)
    * - ctrl
-     - 237 of 237 (100.0%)
-     - 182 of 186 (97.8%)
+     - 245 of 245 (100.0%)
+     - 192 of 196 (98.0%)
    * - fpu
-     - 516 of 516 (100.0%)
-     - 190 of 190 (100.0%)
+     - 482 of 482 (100.0%)
+     - 182 of 182 (100.0%)
    * - icache
-     - 81 of 81 (100.0%)
-     - 66 of 66 (100.0%)
+     - 92 of 92 (100.0%)
+     - 78 of 78 (100.0%)
    * - mem
      - 38 of 38 (100.0%)
      - 32 of 32 (100.0%)
+   * - mesh
+     - 271 of 271 (100.0%)
+     - 94 of 98 (95.9%)
    * - pkg
-     - 4 of 4 (100.0%)
+     - 0 of 10 (0.0%)
      - none
    * - slice
-     - 504 of 507 (99.4%)
-     - 328 of 328 (100.0%)
-   * - switch
-     - 95 of 95 (100.0%)
-     - 51 of 54 (94.4%)
-   * - thread
-     - 994 of 994 (100.0%)
+     - 507 of 510 (99.4%)
      - 332 of 332 (100.0%)
+   * - switch
+     - 100 of 100 (100.0%)
+     - 49 of 52 (94.2%)
+   * - thread
+     - 1,035 of 1,035 (100.0%)
+     - 353 of 354 (99.7%)
    * - total
-     - 2,539 of 2,542 (99.9%)
-     - 1,255 of 1,262 (99.4%)
+     - 2,928 of 2,941 (99.6%)
+     - 1,490 of 1,502 (99.2%)
 
-The cover points were measured again after the corner programs and the new points were
-added, on the reduced cluster alone: its coverage build, the 16 cluster runs of the table
-Coverage builds (``e2e`` with a bank and a quad removed and ``stream`` failed their own checks
-and were left out), merged by ``alp_cov_report.py``. Every one of the 103 cluster cover points
-was hit. The report missed 14 further points, which the mesh interface declares in its own RTL
-and which only the mesh scenarios reach, and these scenarios are not among the coverage runs. A
-complete ``make coverage`` with the unit testbenches was not run after these changes, because
-it could not finish on the shared build machine in the time available. The line and branch
-targets are therefore unconfirmed for the new RTL, and so is whether a unit testbench reaches
-the 14 mesh interface points.
-
-Note that Verilator's points are coarse. A block that was entered counts all
-its lines, continuous assignments carry no points, and expression and toggle
-coverage are not measured, so these figures are not comparable with statement
-coverage from other simulators.
+Of the 120 cover points, 119 were hit. No run of the cluster hit the router's late-flit
+point. The package functions show no hit lines in this measurement, because only the
+directed slice testbench kept their points and it calls none of them.

@@ -199,11 +199,11 @@ COV_TOP_PROG := $(TOP_PROG)/reduced
 COV_TOP_DEFECT := +bank_defect=0x2 +quad_defect=0x2
 
 # The function that declares the coverage points holds one statement per point, which
-# takes the compiler half an hour at -O1 and seconds at -O0. It runs once at start-up, so
-# the start-up code is built at -O0, and the -O1 of the harness's flags is dropped because
-# it would override that. The package functions are measured here: Verilator removes a
-# package whose functions are all inlined, and their points with it, unless its
-# parameters are public.
+# the compiler had not finished after twelve minutes at -O1 and took 20 seconds for at
+# -O0. It runs once at start-up, so the start-up code is built at -O0, and the -O1 of the
+# harness's flags is dropped because it would override that. The package functions are
+# measured here: Verilator removes a package whose functions are all inlined, and their
+# points with it, unless its parameters are public.
 COV_TOP_FLAGS = $(filter-out -O1,$(TOP_VERILATOR_FLAGS)) -MAKEFLAGS "OPT_SLOW=-O0" --public-params
 
 $(COV_TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_SV) $(COV_CLUSTER_SV) $(COV_DUMP_CPP)
