@@ -6,4 +6,5 @@ rtl/mesh/alp_mesh_if_inject.sv
 rtl/mesh/alp_mesh_if_line.sv
 rtl/mesh/alp_mesh_if_rx_req.sv
 rtl/mesh/alp_mesh_if_rx_rsp.sv
+rtl/mesh/alp_mesh_if_table.sv
 rtl/mesh/alp_mesh_if.sv

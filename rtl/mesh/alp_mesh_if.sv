@@ -56,30 +56,45 @@ module alp_mesh_if
 
   localparam logic [CLUSTER_W-1:0] CLUSTER_ID = CLUSTER_W'(MESH_Y * 4 + MESH_X);
   localparam int unsigned TABLE_ENTRIES = 8;
+  localparam int unsigned SLICE_CAP = 4;
+  localparam int unsigned ENTRY_W = $clog2(TABLE_ENTRIES);
   localparam int unsigned EGRESS_DEPTH = 2;
   localparam int unsigned LINE_ACKS = 4;
+  localparam int unsigned REQ_VCS = 2;
+  localparam int unsigned SLICE_SPAN = 1 << SLICE_W;
 
-  // injection sources, in arbitration order
+  // injection sources, in arbitration order, with one request source per VC
   localparam int unsigned SRC_REQ = 0;
-  localparam int unsigned SRC_LINE = 1;
-  localparam int unsigned SRC_RSP = 2;
-  localparam int unsigned SRC_ANS = 3;
-  localparam int unsigned SRC_ACK = 4;
-  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SRC_LINE = 2;
+  localparam int unsigned SRC_RSP = 3;
+  localparam int unsigned SRC_ANS = 4;
+  localparam int unsigned SRC_ACK = 5;
+  localparam int unsigned SOURCES = 6;
 
   logic [NUM_VCS-1:0] ej_valid;
   flit_t [NUM_VCS-1:0] ej_flit;
+  slice_id_t [REQ_VCS-1:0] ej_slice;
   logic [NUM_VCS-1:0] ej_pop;
   logic [NUM_VCS-1:0] ej_room;
   logic [NUM_VCS-1:0] ej_credit_r;
+  slice_id_t arriving_slice;
 
   logic [SOURCES-1:0] src_valid;
   flit_t [SOURCES-1:0] src_flit;
   logic [SOURCES-1:0] src_take;
 
-  logic egress_room;
+  logic [REQ_VCS-1:0] egress_room;
+  logic egress_vc;
   logic rsp_room;
   crsp_t rsp_head;
+  logic [ENTRY_W-1:0] rsp_entry;
+
+  logic [SLICE_SPAN-1:0] table_room;
+  logic table_push;
+  creq_t table_push_req;
+  slice_id_t table_push_slice;
+  crsp_t answer;
+  logic [ENTRY_W-1:0] answer_entry;
 
   logic line_store;
   logic line_commit;
@@ -152,24 +167,52 @@ module alp_mesh_if
     return o;
   endfunction
 
+  // Only a request reads its home slice, and then only its tag and line.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic slice_id_t request_slice(flit_t f, subst_t subst);
+    pkt_req_t p;
+    p = f.data;
+    return subst[home_slice(p.addr[OFFSET_W+:PTAG_W], p.addr[OFFSET_W-1-:LINE_W], '0)];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The home slice is looked up as a request enters its buffer, to keep the substitution
+  // table off the path from the buffer head to the table. SLICE_SUBST changes only with a
+  // defect map, which moves every offset anyway.
+  assign arriving_slice = request_slice(i_ej_flit, i_slice_subst);
+
   // ejection buffers, one credit back per flit that leaves
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_eject
+    localparam int unsigned SIDE_W = (v < REQ_VCS) ? SLICE_W : 0;
+
+    logic [SIDE_W+$bits(flit_t)-1:0] entry_in;
+    logic [SIDE_W+$bits(flit_t)-1:0] entry_out;
+
+    if (v < REQ_VCS) begin : g_request
+      assign entry_in = {arriving_slice, i_ej_flit};
+      assign ej_slice[v] = entry_out[$bits(flit_t)+:SLICE_W];
+    end else begin : g_response
+      assign entry_in = i_ej_flit;
+    end
+
     // verilator lint_off PINCONNECTEMPTY
     alp_fifo #(
-      .WIDTH($bits(flit_t)),
+      .WIDTH(SIDE_W + $bits(flit_t)),
       .DEPTH(MESH_VC_DEPTH)
     ) u_buffer (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_ej_valid && (i_ej_flit.vc == VC_W'(v))),
       .o_ready(ej_room[v]),
-      .i_data(i_ej_flit),
+      .i_data(entry_in),
       .o_valid(ej_valid[v]),
       .i_ready(ej_pop[v]),
-      .o_data(ej_flit[v]),
+      .o_data(entry_out),
       .o_count()
     );
     // verilator lint_on PINCONNECTEMPTY
+
+    assign ej_flit[v] = entry_out[$bits(flit_t)-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -184,21 +227,19 @@ module alp_mesh_if
 
   // request network: requests to this cluster and incoming line writes
   alp_mesh_if_rx_req #(
-    .CLUSTER_ID(CLUSTER_ID),
-    .TABLE_ENTRIES(TABLE_ENTRIES)
+    .CLUSTER_ID(CLUSTER_ID)
   ) u_rx_req (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_mem_size(i_mem_size),
-    .i_slice_subst(i_slice_subst),
     .i_valid(ej_valid[1:0]),
     .i_flit(ej_flit[1:0]),
+    .i_slice(ej_slice),
     .o_pop(ej_pop[1:0]),
-    .o_min_req_valid(o_min_req_valid),
-    .o_min_req(o_min_req),
-    .o_min_req_tgt(o_min_req_tgt),
-    .i_min_req_ready(i_min_req_ready),
-    .i_table_free(src_take[SRC_RSP]),
+    .i_room(table_room),
+    .o_push(table_push),
+    .o_push_req(table_push_req),
+    .o_push_slice(table_push_slice),
     .o_ans_valid(src_valid[SRC_ANS]),
     .o_ans_flit(src_flit[SRC_ANS]),
     .i_ans_take(src_take[SRC_ANS]),
@@ -262,41 +303,67 @@ module alp_mesh_if
 
   assign o_err_drop = err_drop_r;
 
-  // egress requests
-  // verilator lint_off PINCONNECTEMPTY
-  alp_fifo #(
-    .WIDTH($bits(flit_t)),
-    .DEPTH(EGRESS_DEPTH)
-  ) u_egress (
+  // remote request table and the slice queues behind it
+  alp_mesh_if_table #(
+    .TABLE_ENTRIES(TABLE_ENTRIES),
+    .SLICE_CAP(SLICE_CAP)
+  ) u_table (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_valid(i_meg_req_valid && o_meg_req_ready),
-    .o_ready(egress_room),
-    .i_data(request_flit(i_meg_req)),
-    .o_valid(src_valid[SRC_REQ]),
-    .i_ready(src_take[SRC_REQ]),
-    .o_data(src_flit[SRC_REQ]),
-    .o_count()
+    .o_room(table_room),
+    .i_push(table_push),
+    .i_push_req(table_push_req),
+    .i_push_slice(table_push_slice),
+    .o_min_req_valid(o_min_req_valid),
+    .o_min_req(o_min_req),
+    .o_min_req_tgt(o_min_req_tgt),
+    .i_min_req_ready(i_min_req_ready),
+    .i_answer(i_min_rsp),
+    .o_answer(answer),
+    .o_answer_entry(answer_entry),
+    .i_free(src_take[SRC_RSP]),
+    .i_free_entry(rsp_entry)
   );
+
+  // egress requests, one queue per VC
+  assign egress_vc = i_meg_req.src.id[0];
+
+  // verilator lint_off PINCONNECTEMPTY
+  for (genvar v = 0; v < REQ_VCS; v++) begin : g_egress
+    alp_fifo #(
+      .WIDTH($bits(flit_t)),
+      .DEPTH(EGRESS_DEPTH)
+    ) u_queue (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_meg_req_valid && o_meg_req_ready && (egress_vc == 1'(v))),
+      .o_ready(egress_room[v]),
+      .i_data(request_flit(i_meg_req)),
+      .o_valid(src_valid[SRC_REQ+v]),
+      .i_ready(src_take[SRC_REQ+v]),
+      .o_data(src_flit[SRC_REQ+v]),
+      .o_count()
+    );
+  end
 
   // The table bounds the slice responses, so this queue never refuses one.
   alp_fifo #(
-    .WIDTH($bits(crsp_t)),
+    .WIDTH(ENTRY_W + $bits(crsp_t)),
     .DEPTH(TABLE_ENTRIES)
   ) u_response (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_min_rsp_valid && o_min_rsp_ready),
     .o_ready(rsp_room),
-    .i_data(i_min_rsp),
+    .i_data({answer_entry, answer}),
     .o_valid(src_valid[SRC_RSP]),
     .i_ready(src_take[SRC_RSP]),
-    .o_data(rsp_head),
+    .o_data({rsp_entry, rsp_head}),
     .o_count()
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign o_meg_req_ready = egress_room && i_rst_n;
+  assign o_meg_req_ready = egress_room[egress_vc] && i_rst_n;
   assign o_min_rsp_ready = rsp_room && i_rst_n;
   assign src_flit[SRC_RSP] = response_flit(rsp_head);
 

@@ -1,9 +1,9 @@
 module alp_mesh_if_inject
   import alp_pkg::*;
 #(
-  parameter int unsigned SOURCES = 5,
+  parameter int unsigned SOURCES = 6,
   // the source whose packets span several flits on VC 0, and the one that shares that VC
-  parameter int unsigned LINE_SOURCE = 1,
+  parameter int unsigned LINE_SOURCE = 2,
   parameter int unsigned SHARE_SOURCE = 0
 ) (
   input logic i_clk,

@@ -29,6 +29,7 @@ module alp_mesh_if_line
   localparam int unsigned LINE_FLITS = LINE_DATA_FLITS + 1;
   localparam int unsigned INDEX_W = $clog2(LINE_FLITS);
   localparam int unsigned ACK_COUNT_W = $clog2(ACK_DEPTH + 1);
+  localparam int unsigned BUFFERS = 2;
 
   typedef struct packed {
     logic [CLUSTER_W-1:0] src;
@@ -38,10 +39,13 @@ module alp_mesh_if_line
     logic [EPOCH_W-1:0] epoch;
   } ret_t;
 
-  flit_t [LINE_FLITS-1:0] flit_r;
+  // two packet buffers, filled and handed over in turn
+  flit_t [BUFFERS-1:0][LINE_FLITS-1:0] flit_r;
+  logic [BUFFERS-1:0] full_r;
+  logic fill_buf_r;
   logic [INDEX_W-1:0] fill_r;
+  logic read_buf_r;
   logic [INDEX_W-1:0] read_r;
-  logic full_r;
 
   logic hand;
   logic hand_head;
@@ -61,29 +65,32 @@ module alp_mesh_if_line
   logic [ACK_COUNT_W-1:0] done_count;
   pkt_rsp_t ack;
 
-  assign o_free = (fill_r == '0) && !full_r;
+  assign o_free = (fill_r == '0) && !full_r[fill_buf_r];
 
   // packet store
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      full_r <= '0;
+      fill_buf_r <= 1'b0;
       fill_r <= '0;
+      read_buf_r <= 1'b0;
       read_r <= '0;
-      full_r <= 1'b0;
     end else begin
-      if (i_abort) begin
+      if (i_abort || i_commit) begin
         fill_r <= '0;
       end else if (i_store) begin
         fill_r <= fill_r + 1'b1;
       end
       if (i_commit) begin
-        full_r <= 1'b1;
+        full_r[fill_buf_r] <= 1'b1;
+        fill_buf_r <= !fill_buf_r;
       end
 
       if (hand) begin
         if (hand_last) begin
           read_r <= '0;
-          full_r <= 1'b0;
-          fill_r <= '0;
+          full_r[read_buf_r] <= 1'b0;
+          read_buf_r <= !read_buf_r;
         end else begin
           read_r <= read_r + 1'b1;
         end
@@ -93,12 +100,12 @@ module alp_mesh_if_line
 
   always_ff @(posedge i_clk) begin
     if (i_store) begin
-      flit_r[fill_r] <= i_flit;
+      flit_r[fill_buf_r][fill_r] <= i_flit;
     end
   end
 
   // handover, the head only once its acknowledgment has a place
-  assign line_head = flit_r[0].data[FLIT_W-1-:PKT_HEAD_W];
+  assign line_head = flit_r[read_buf_r][0].data[FLIT_W-1-:PKT_HEAD_W];
   assign line_ret = '{
       src: line_head.src,
       id: line_head.id,
@@ -109,8 +116,8 @@ module alp_mesh_if_line
 
   assign hand_head = (read_r == '0);
   assign hand_last = (read_r == INDEX_W'(LINE_FLITS - 1));
-  assign o_be_rx_valid = full_r && (!hand_head || info_room);
-  assign o_be_rx_flit = flit_r[read_r];
+  assign o_be_rx_valid = full_r[read_buf_r] && (!hand_head || info_room);
+  assign o_be_rx_flit = flit_r[read_buf_r][read_r];
   assign hand = o_be_rx_valid && i_be_rx_ready;
 
   // return fields of every handed head, and the engine's results in the same order
@@ -168,7 +175,7 @@ module alp_mesh_if_line
 
   a_store_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_store |-> !full_r && (fill_r < INDEX_W'(LINE_FLITS)));
+    i_store |-> !full_r[fill_buf_r] && (fill_r < INDEX_W'(LINE_FLITS)));
   a_commit_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit |-> i_store && (fill_r == INDEX_W'(LINE_FLITS - 1)));

@@ -2,26 +2,25 @@ module alp_mesh_if_rx_req
   import alp_pkg::*;
 #(
   parameter logic [CLUSTER_W-1:0] CLUSTER_ID = '0,
-  parameter int unsigned TABLE_ENTRIES = 8,
-  localparam int unsigned REQ_VCS = 2
+  localparam int unsigned REQ_VCS = 2,
+  localparam int unsigned SLICE_SPAN = 1 << SLICE_W
 ) (
   input logic i_clk,
   input logic i_rst_n,
 
   input mem_size_t i_mem_size,
-  input subst_t    i_slice_subst,
 
-  // heads of the request VC buffers
-  input  logic  [REQ_VCS-1:0] i_valid,
-  input  flit_t [REQ_VCS-1:0] i_flit,
-  output logic  [REQ_VCS-1:0] o_pop,
+  // heads of the request VC buffers, with the home slice of a request
+  input  logic      [REQ_VCS-1:0] i_valid,
+  input  flit_t     [REQ_VCS-1:0] i_flit,
+  input  slice_id_t [REQ_VCS-1:0] i_slice,
+  output logic      [REQ_VCS-1:0] o_pop,
 
-  // home slice, and table entries freed by injected responses
-  output logic  o_min_req_valid,
-  output creq_t o_min_req,
-  output tgt_t  o_min_req_tgt,
-  input  logic  i_min_req_ready,
-  input  logic  i_table_free,
+  // remote request table
+  input  logic  [SLICE_SPAN-1:0] i_room,
+  output logic                   o_push,
+  output creq_t                  o_push_req,
+  output slice_id_t              o_push_slice,
 
   // answers given without an access
   output logic  o_ans_valid,
@@ -39,9 +38,7 @@ module alp_mesh_if_rx_req
   output logic o_drop
 );
 
-  localparam int unsigned TABLE_W = $clog2(TABLE_ENTRIES + 1);
   localparam int unsigned DATA_W = $clog2(LINE_DATA_FLITS);
-  localparam int unsigned ING_W = $bits(creq_t) + TGT_W;
 
   typedef enum logic [1:0] {
     RX_IDLE,
@@ -59,11 +56,8 @@ module alp_mesh_if_rx_req
   rx_state_e [REQ_VCS-1:0] state_r;
   saved_t [REQ_VCS-1:0] saved_r;
   logic [REQ_VCS-1:0][DATA_W-1:0] data_r;
-  logic [TABLE_W-1:0] table_r;
   mem_size_t mem_size_r;
 
-  logic table_room;
-  logic ing_room;
   logic ans_room;
 
   logic [REQ_VCS-1:0] go;
@@ -75,7 +69,6 @@ module alp_mesh_if_rx_req
   logic [REQ_VCS-1:0] act_abort;
   flit_t [REQ_VCS-1:0] ans_flit;
   creq_t [REQ_VCS-1:0] ing_req;
-  tgt_t [REQ_VCS-1:0] ing_tgt;
   rx_state_e [REQ_VCS-1:0] state_nxt;
   saved_t [REQ_VCS-1:0] saved_nxt;
 
@@ -91,8 +84,6 @@ module alp_mesh_if_rx_req
   logic [$clog2(REQ_VCS)-1:0] gnt_idx;
   logic gnt_valid;
 
-  logic ing_push;
-  logic [ING_W-1:0] ing_out;
 
   // An answer reads only the kind and the return fields of a head, and a request pad is zero.
   // verilator lint_off UNUSEDSIGNAL
@@ -141,8 +132,6 @@ module alp_mesh_if_rx_req
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  assign table_room = (table_r < TABLE_W'(TABLE_ENTRIES));
-
   // decision per VC
   for (genvar v = 0; v < REQ_VCS; v++) begin : g_vc
     // the VC is known from the buffer the flit came from
@@ -189,7 +178,6 @@ module alp_mesh_if_rx_req
     assign last_data = (data_r[v] == DATA_W'(LINE_DATA_FLITS - 1));
 
     assign ing_req[v] = ingress_req(req);
-    assign ing_tgt[v] = TGT_W'(i_slice_subst[home_slice(tag, offset[OFFSET_W-1-:LINE_W], '0)]);
 
     always_comb begin
       go[v] = 1'b0;
@@ -215,7 +203,7 @@ module alp_mesh_if_rx_req
             state_nxt[v] = flit.tail ? RX_IDLE : RX_DROP;
           end else if (head_ok && shape_ok && is_req) begin
             if (op_ok && place_ok) begin
-              go[v] = table_room && ing_room;
+              go[v] = i_room[i_slice[v]];
               act_ing[v] = 1'b1;
             end else begin
               go[v] = ans_room;
@@ -301,21 +289,14 @@ module alp_mesh_if_rx_req
   );
 
   assign o_pop = gnt;
-  assign ing_push = |(gnt & act_ing);
+  assign o_push = |(gnt & act_ing);
+  assign o_push_req = ing_req[gnt_idx];
+  assign o_push_slice = i_slice[gnt_idx];
   assign o_drop = |(gnt & act_drop);
   assign o_line_store = |(gnt & act_store);
   assign o_line_commit = |(gnt & act_commit);
   assign o_line_abort = |(gnt & act_abort);
   assign o_line_flit = i_flit[gnt_idx];
-
-  // remote request table, kept as a count because the slice response carries every return field
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      table_r <= '0;
-    end else begin
-      table_r <= table_r + TABLE_W'(ing_push) - TABLE_W'(i_table_free);
-    end
-  end
 
   // A copy one cycle late is harmless, because MEM_SIZE changes only with a defect map that
   // moves every offset anyway.
@@ -328,21 +309,6 @@ module alp_mesh_if_rx_req
   end
 
   // verilator lint_off PINCONNECTEMPTY
-  alp_fifo #(
-    .WIDTH(ING_W),
-    .DEPTH(2)
-  ) u_ingress (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(ing_push),
-    .o_ready(ing_room),
-    .i_data({ing_tgt[gnt_idx], ing_req[gnt_idx]}),
-    .o_valid(o_min_req_valid),
-    .i_ready(i_min_req_ready),
-    .o_data(ing_out),
-    .o_count()
-  );
-
   alp_fifo #(
     .WIDTH($bits(flit_t)),
     .DEPTH(2)
@@ -359,25 +325,11 @@ module alp_mesh_if_rx_req
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign o_min_req_tgt = ing_out[ING_W-1-:TGT_W];
-  assign o_min_req = ing_out[$bits(creq_t)-1:0];
-
-  a_table_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) table_r <= TABLE_W'(TABLE_ENTRIES));
-  a_table_free_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_table_free |-> table_r != '0);
-  a_table_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ing_push |-> table_room);
-  a_min_req_stable :
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> i_room[o_push_slice]);
+  a_push_mesh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_min_req_valid && !i_min_req_ready |=> o_min_req_valid && $stable(
-      o_min_req
-  ) && $stable(
-      o_min_req_tgt
-  ));
-  a_min_req_mesh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_min_req_valid |-> o_min_req.src.mesh && (o_min_req.space == SPACE_MEM));
+    o_push |-> o_push_req.src.mesh && (o_push_req.space == SPACE_MEM));
   a_pop_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pop & ~i_valid) == '0);
   a_ans_take :
@@ -412,7 +364,10 @@ module alp_mesh_if_rx_req
     cover property (@(posedge i_clk) disable iff (!i_rst_n) start && act_ans[v] && !act_drop[v]);
     c_table_full :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid[v] && !table_room && (state_r[v] == RX_IDLE));
+      i_valid[v] && (i_room == '0) && (state_r[v] == RX_IDLE));
+    c_slice_full :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid[v] && !i_room[i_slice[v]] && (i_room != '0) && (state_r[v] == RX_IDLE));
   end
 
 endmodule

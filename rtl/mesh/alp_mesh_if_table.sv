@@ -1,0 +1,218 @@
+module alp_mesh_if_table
+  import alp_pkg::*, alp_cfg_pkg::*;
+#(
+  parameter int unsigned TABLE_ENTRIES = 8,
+  parameter int unsigned SLICE_CAP = 4,
+  localparam int unsigned ENTRY_W = $clog2(TABLE_ENTRIES),
+  localparam int unsigned SLICE_SPAN = 1 << SLICE_W
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // requests from the request network checks
+  output logic [SLICE_SPAN-1:0] o_room,
+  input  logic                  i_push,
+  input  creq_t                 i_push_req,
+  input  slice_id_t             i_push_slice,
+
+  // cache switch mesh ingress
+  output logic  o_min_req_valid,
+  output creq_t o_min_req,
+  output tgt_t  o_min_req_tgt,
+  input  logic  i_min_req_ready,
+
+  // slice answers, with their return fields put back
+  input  crsp_t              i_answer,
+  output crsp_t              o_answer,
+  output logic [ENTRY_W-1:0] o_answer_entry,
+
+  // entries freed as their answers are injected
+  input logic               i_free,
+  input logic [ENTRY_W-1:0] i_free_entry
+);
+
+  localparam int unsigned CAP_W = $clog2(SLICE_CAP + 1);
+  localparam int unsigned RET_W = SLOT_W + GEN_W + EPOCH_W;
+
+  typedef logic [RET_W-1:0] ret_t;
+
+  // entries
+  logic [TABLE_ENTRIES-1:0] used_r;
+  slice_id_t [TABLE_ENTRIES-1:0] slice_r;
+  ret_t [TABLE_ENTRIES-1:0] ret_r;
+  creq_t [TABLE_ENTRIES-1:0] req_r;
+
+  // per slice: entries held and the queue of entries not yet taken by the switch
+  logic [NUM_SLICES-1:0][CAP_W-1:0] held_r;
+  logic [NUM_SLICES-1:0][SLICE_CAP-1:0][ENTRY_W-1:0] queue_r;
+  logic [NUM_SLICES-1:0][CAP_W-1:0] queued_r;
+  logic [NUM_SLICES-1:0] room_r;
+
+  // presented request
+  logic show_r;
+  logic [NUM_SLICES-1:0] pick_r;
+  logic [ENTRY_W-1:0] entry_r;
+  logic [TABLE_ENTRIES-1:0] entry_sel_r;
+  tgt_t tgt_r;
+
+  logic [ENTRY_W-1:0] alloc;
+  logic take;
+  logic [TABLE_ENTRIES-1:0] used_nxt;
+  logic [NUM_SLICES-1:0][CAP_W-1:0] held_nxt;
+  logic [NUM_SLICES-1:0][SLICE_CAP-1:0][ENTRY_W-1:0] queue_nxt;
+  logic [NUM_SLICES-1:0][CAP_W-1:0] queued_nxt;
+  logic [NUM_SLICES-1:0] waiting;
+  logic [NUM_SLICES-1:0] gnt;
+  logic [$clog2(NUM_SLICES)-1:0] gnt_idx;
+  logic gnt_valid;
+  logic [ENTRY_W-1:0] entry_nxt;
+  slice_id_t free_slice;
+  creq_t shown;
+
+  // lowest free entry
+  always_comb begin
+    alloc = '0;
+    for (int e = TABLE_ENTRIES - 1; e >= 0; e--) begin
+      if (!used_r[e]) begin
+        alloc = ENTRY_W'(e);
+      end
+    end
+  end
+
+  assign take = show_r && i_min_req_ready;
+  assign free_slice = slice_r[i_free_entry];
+
+  // next state of the entries and the queues
+  always_comb begin
+    used_nxt = used_r;
+    if (i_free) begin
+      used_nxt[i_free_entry] = 1'b0;
+    end
+    if (i_push) begin
+      used_nxt[alloc] = 1'b1;
+    end
+
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      logic push;
+      logic pop;
+      logic [CAP_W-1:0] kept;
+      push = i_push && (i_push_slice == SLICE_W'(s));
+      pop = take && pick_r[s];
+      held_nxt[s] = held_r[s] + CAP_W'(push) - CAP_W'(i_free && (free_slice == SLICE_W'(s)));
+
+      // the queue shifts toward its head
+      queue_nxt[s] = queue_r[s];
+      if (pop) begin
+        for (int k = 0; k < SLICE_CAP - 1; k++) begin
+          queue_nxt[s][k] = queue_r[s][k+1];
+        end
+      end
+      kept = queued_r[s] - CAP_W'(pop);
+      if (push) begin
+        queue_nxt[s][kept] = alloc;
+      end
+      queued_nxt[s] = kept + CAP_W'(push);
+      waiting[s] = (queued_nxt[s] != '0);
+    end
+  end
+
+  // The slices take turns at the port every cycle, so a slice that refuses its request
+  // costs the others one cycle and no more.
+  alp_rr_arb #(
+    .N(NUM_SLICES)
+  ) u_turn (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req(waiting),
+    .i_advance(1'b1),
+    .o_gnt(gnt),
+    .o_gnt_idx(gnt_idx),
+    .o_valid(gnt_valid)
+  );
+
+  assign entry_nxt = queue_nxt[gnt_idx][0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+      held_r <= '0;
+      queued_r <= '0;
+      room_r <= '0;
+      show_r <= 1'b0;
+      pick_r <= '0;
+      entry_sel_r <= '0;
+    end else begin
+      used_r <= used_nxt;
+      held_r <= held_nxt;
+      queued_r <= queued_nxt;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        room_r[s] <= (used_nxt != '1) && (held_nxt[s] < CAP_W'(SLICE_CAP));
+      end
+      show_r <= gnt_valid;
+      pick_r <= gnt;
+      entry_sel_r <= '0;
+      entry_sel_r[entry_nxt] <= gnt_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
+    entry_r <= entry_nxt;
+    tgt_r <= TGT_W'(gnt_idx);
+    if (i_push) begin
+      slice_r[alloc] <= i_push_slice;
+      ret_r[alloc] <= {i_push_req.slot, i_push_req.gen, i_push_req.epoch};
+      req_r[alloc] <= i_push_req;
+    end
+  end
+
+  always_comb begin
+    shown = '0;
+    for (int e = 0; e < TABLE_ENTRIES; e++) begin
+      shown = shown | (entry_sel_r[e] ? req_r[e] : '0);
+    end
+  end
+
+  // The slice only echoes slot, gen and epoch, so they carry the entry number to the slice
+  // and back. The requester's values wait in the table.
+  always_comb begin
+    o_min_req = shown;
+    {o_min_req.slot, o_min_req.gen, o_min_req.epoch} = RET_W'(entry_r);
+  end
+
+  assign o_min_req_valid = show_r;
+  assign o_min_req_tgt = tgt_r;
+
+  assign o_answer_entry = ENTRY_W'({i_answer.slot, i_answer.gen, i_answer.epoch});
+
+  always_comb begin
+    o_answer = i_answer;
+    {o_answer.slot, o_answer.gen, o_answer.epoch} = ret_r[o_answer_entry];
+  end
+
+  always_comb begin
+    o_room = '0;
+    o_room[NUM_SLICES-1:0] = room_r;
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_checks
+    a_held_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[s] <= CAP_W'(SLICE_CAP));
+    a_queued_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r[s] <= held_r[s]);
+    a_shown_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      show_r && pick_r[s] |-> (queued_r[s] != '0) && (queue_r[s][0] == entry_r));
+  end
+
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push |-> (int'(i_push_slice) < NUM_SLICES) && o_room[i_push_slice]);
+  a_free_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> used_r[i_free_entry]);
+  a_shown_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) show_r |-> used_r[entry_r]);
+  a_shown_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) show_r |-> $onehot(entry_sel_r));
+
+endmodule
