@@ -5,6 +5,8 @@ module alp_mesh_if_tb;
   localparam int MESH_Y = 2;
   localparam int OWN = MESH_Y * 4 + MESH_X;
   localparam int TABLE = 8;
+  localparam int SLICE_CAP = 4;
+  localparam int EGRESS_DEPTH = 2;
   localparam int MAX_CYCLES = 200000;
   localparam int DRAIN_CYCLES = 4000;
 
@@ -112,6 +114,12 @@ module alp_mesh_if_tb;
   int be_tx_rate = 80;
   bit hold_inject = 1'b0;
   bit slice_hold = 1'b0;
+  bit hold_inject_vc[NUM_VCS];
+  bit busy_req[MAX_SLICES];
+  bit busy_rsp[MAX_SLICES];
+  bit min_ready_rand;
+  int done_min = 6;
+  int done_max = 20;
 
   int errors = 0;
   int cycle = 0;
@@ -121,11 +129,12 @@ module alp_mesh_if_tb;
   creq_t meg_q[$];
   flit_t be_tx_q[$];
 
-  // expected outcomes
-  flit_t exp_req[$];
+  // expected outcomes; requests in order per VC, ingress requests by contents without
+  // the slot, gen and epoch fields, which the interface uses for its own tag
+  flit_t exp_req[2][$];
   flit_t exp_line[$];
   flit_t exp_be_rx[$];
-  int exp_min[string];
+  creq_t exp_min[string][$];
   int exp_slice[string];
   int exp_answer[string];
   int exp_ack[string];
@@ -142,6 +151,8 @@ module alp_mesh_if_tb;
   int inj_count[NUM_VCS];
   typedef struct {
     crsp_t rsp;
+    creq_t orig;
+    int tgt;
     int due;
   } pend_t;
   pend_t slice_pend[$];
@@ -154,6 +165,11 @@ module alp_mesh_if_tb;
   int slice_accepted = 0;
   int slice_injected = 0;
   int table_peak = 0;
+  int at_slice[MAX_SLICES];
+  int slice_peak[MAX_SLICES];
+  int min_taken[$];
+  int be_rx_flits = 0;
+  int be_rx_last = 0;
 
   // outcome counts by case
   int cases[string];
@@ -256,7 +272,21 @@ module alp_mesh_if_tb;
   endfunction
 
   function automatic string min_key(creq_t r, tgt_t t);
+    r.slot = '0;
+    r.gen = '0;
+    r.epoch = '0;
     return $sformatf("%0h_%0h", t, r);
+  endfunction
+
+  function automatic void expect_min(creq_t r, tgt_t t);
+    exp_min[min_key(r, t)].push_back(r);
+  endfunction
+
+  function automatic int exp_min_count();
+    int n;
+    n = 0;
+    foreach (exp_min[k]) n += exp_min[k].size();
+    return n;
   endfunction
 
   // random contents
@@ -333,10 +363,22 @@ module alp_mesh_if_tb;
     tag = rnd(1, 15);
     offset = good_offset();
     d = request_bits(rnd(0, 15), rnd(0, 15) * 2 + vc, good_op(), tag, offset);
-    bag_add(exp_min, min_key(ingress_model(d),
-                             tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)])));
+    expect_min(ingress_model(d), tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)]));
     eject(vc, '{one_flit(vc, d)});
     count_case("request performed");
+  endtask
+
+  // tags 8 to 15 place by tag alone, and the directed phases run with each slice serving
+  // itself
+  task automatic send_slice_request(int vc, int slice);
+    logic [127:0] d;
+    int tag;
+    int offset;
+    tag = 8 + slice;
+    offset = good_offset();
+    d = request_bits(rnd(0, 15), rnd(0, 15) * 2 + vc, good_op(), tag, offset);
+    expect_min(ingress_model(d), tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)]));
+    eject(vc, '{one_flit(vc, d)});
   endtask
 
   task automatic send_refused_request(int vc);
@@ -555,7 +597,7 @@ module alp_mesh_if_tb;
     d[92:67] = r.addr[25:0];
     d[66] = r.wpoison;
     d[65:2] = r.wdata;
-    exp_req.push_back(one_flit(int'(r.src.id[0]), seal(d)));
+    exp_req[r.src.id[0]].push_back(one_flit(int'(r.src.id[0]), seal(d)));
     count_case("egress request");
   endtask
 
@@ -638,7 +680,7 @@ module alp_mesh_if_tb;
       logic [NUM_VCS-1:0] credit;
       credit = '0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (inj_fill[v] > 0 && !hold_inject && rnd(0, 99) < drain_rate) begin
+        if (inj_fill[v] > 0 && !hold_inject && !hold_inject_vc[v] && rnd(0, 99) < drain_rate) begin
           inj_fill[v]--;
           credit[v] = 1'b1;
         end
@@ -667,10 +709,10 @@ module alp_mesh_if_tb;
         if (f !== e) fail($sformatf("line flit %s, expected %s", flit_key(f), flit_key(e)));
       end
     end else if (kind == K_REQ) begin
-      if (exp_req.size() == 0) fail($sformatf("unexpected request %s", flit_key(f)));
+      if (v > 1 || exp_req[v%2].size() == 0) fail($sformatf("unexpected request %s", flit_key(f)));
       else begin
         flit_t e;
-        e = exp_req.pop_front();
+        e = exp_req[v].pop_front();
         lat_egress = cycle - t_meg;
         if (f !== e) fail($sformatf("request %s, expected %s", flit_key(f), flit_key(e)));
       end
@@ -706,14 +748,25 @@ module alp_mesh_if_tb;
   // cache switch and home slice: ingress requests, answered later in any order
   always @(posedge clk) begin
     if (!rst_n) begin
-      min_req_ready <= 1'b0;
+      min_ready_rand <= 1'b0;
       min_rsp_valid <= 1'b0;
     end else begin
       if (min_req_valid && min_req_ready) begin
         pend_t p;
-        if (!bag_take(exp_min, min_key(min_req, min_req_tgt)))
-          fail($sformatf("unexpected ingress request %s", min_key(min_req, min_req_tgt)));
+        string key;
+        key = min_key(min_req, min_req_tgt);
+        if (!exp_min.exists(key)) begin
+          fail($sformatf("unexpected ingress request %s", key));
+          p.orig = min_req;
+        end else begin
+          p.orig = exp_min[key].pop_front();
+          if (exp_min[key].size() == 0) exp_min.delete(key);
+        end
         lat_ingress = cycle - t_ej;
+        p.tgt = int'(min_req_tgt);
+        at_slice[p.tgt]++;
+        if (at_slice[p.tgt] > slice_peak[p.tgt]) slice_peak[p.tgt] = at_slice[p.tgt];
+        min_taken.push_back(int'(min_req_tgt));
         p.rsp.dst = min_req.src;
         p.rsp.ack = (min_req.op == MOP_STORE);
         p.rsp.slot = min_req.slot;
@@ -726,23 +779,26 @@ module alp_mesh_if_tb;
         slice_pend.push_back(p);
         slice_accepted++;
       end
-      min_req_ready <= rnd(0, 99) < min_req_rate;
+      min_ready_rand <= rnd(0, 99) < min_req_rate;
 
       if (min_rsp_valid && !min_rsp_ready) fail("slice response refused");
       min_rsp_valid <= 1'b0;
       if (!slice_hold && slice_pend.size() > 0) begin
         int k;
         k = rnd(0, slice_pend.size() - 1);
-        if (slice_pend[k].due <= cycle) begin
+        if (slice_pend[k].due <= cycle && !busy_rsp[slice_pend[k].tgt]) begin
           logic [127:0] d;
           crsp_t r;
+          creq_t o;
           r = slice_pend[k].rsp;
+          o = slice_pend[k].orig;
+          at_slice[slice_pend[k].tgt]--;
           slice_pend.delete(k);
           min_rsp_valid <= 1'b1;
           min_rsp <= r;
           t_min_rsp = cycle + 1;
           d = head_bits(K_RSP, int'(r.dst.cluster), int'(r.dst.cluster), int'(r.dst.id),
-                        int'(r.slot), int'(r.gen), int'(r.epoch));
+                        int'(o.slot), int'(o.gen), int'(o.epoch));
           d[102] = r.ack;
           d[101] = r.poison;
           d[100] = r.err;
@@ -754,6 +810,11 @@ module alp_mesh_if_tb;
       if (slice_accepted - slice_injected > TABLE)
         fail($sformatf("%0d requests at the slices", slice_accepted - slice_injected));
     end
+  end
+
+  // each slice target of the switch is ready on its own
+  always_comb begin
+    min_req_ready = min_ready_rand && !(int'(min_req_tgt) < MAX_SLICES && busy_req[min_req_tgt]);
   end
 
   // block engine
@@ -774,6 +835,8 @@ module alp_mesh_if_tb;
       end
 
       if (be_rx_valid && be_rx_ready) begin
+        be_rx_flits++;
+        be_rx_last = cycle;
         if (exp_be_rx.size() == 0) fail($sformatf("unexpected line flit to the engine %s", flit_key(be_rx_flit)));
         else begin
           flit_t e;
@@ -784,7 +847,7 @@ module alp_mesh_if_tb;
           done_t dn;
           dn.head = be_rx_flit.data;
           dn.err = 1'(rnd(0, 3) == 0);
-          dn.due = cycle + rnd(6, 20);
+          dn.due = cycle + rnd(done_min, done_max);
           done_q.push_back(dn);
         end
       end
@@ -839,8 +902,9 @@ module alp_mesh_if_tb;
     int queued;
     queued = 0;
     for (int v = 0; v < NUM_VCS; v++) queued += ej_q[v].size();
-    return queued == 0 && meg_q.size() == 0 && be_tx_q.size() == 0 && exp_req.size() == 0 &&
-           exp_line.size() == 0 && exp_be_rx.size() == 0 && exp_min.num() == 0 &&
+    return queued == 0 && meg_q.size() == 0 && be_tx_q.size() == 0 && exp_req[0].size() == 0 &&
+           exp_req[1].size() == 0 && exp_line.size() == 0 && exp_be_rx.size() == 0 &&
+           exp_min.num() == 0 &&
            exp_slice.num() == 0 && exp_answer.num() == 0 && exp_ack.num() == 0 &&
            exp_meg_rsp.num() == 0 && exp_be_ack.num() == 0 && slice_pend.size() == 0 &&
            done_q.size() == 0;
@@ -859,7 +923,7 @@ module alp_mesh_if_tb;
       $display("  queued %0d %0d %0d %0d, meg %0d, engine %0d", ej_q[0].size(), ej_q[1].size(),
                ej_q[2].size(), ej_q[3].size(), meg_q.size(), be_tx_q.size());
       $display("  expected: req %0d line %0d be_rx %0d min %0d slice %0d answer %0d ack %0d meg_rsp %0d be_ack %0d",
-               exp_req.size(), exp_line.size(), exp_be_rx.size(), exp_min.num(),
+               exp_req[0].size() + exp_req[1].size(), exp_line.size(), exp_be_rx.size(), exp_min_count(),
                exp_slice.num(), exp_answer.num(), exp_ack.num(), exp_meg_rsp.num(),
                exp_be_ack.num());
     end
@@ -871,7 +935,8 @@ module alp_mesh_if_tb;
     for (int v = 0; v < NUM_VCS; v++) ej_q[v].delete();
     meg_q.delete();
     be_tx_q.delete();
-    exp_req.delete();
+    exp_req[0].delete();
+    exp_req[1].delete();
     exp_line.delete();
     exp_be_rx.delete();
     exp_min.delete();
@@ -886,6 +951,7 @@ module alp_mesh_if_tb;
     seen_drops = 0;
     slice_accepted = 0;
     slice_injected = 0;
+    for (int t = 0; t < MAX_SLICES; t++) at_slice[t] = 0;
   endtask
 
   // with no credit returned, exactly MESH_VC_DEPTH flits leave per VC
@@ -918,7 +984,7 @@ module alp_mesh_if_tb;
     base = slice_accepted;
     table_peak = 0;
     slice_hold = 1'b1;
-    for (int i = 0; i < TABLE + 6; i++) send_good_request(i % 2);
+    for (int i = 0; i < TABLE + 6; i++) send_slice_request(i % 2, i % NUM_SLICES);
     for (int i = 0; i < 6; i++) send_good_response(2 + i % 2);
     send_good_ack();
     send_good_ack();
@@ -929,6 +995,138 @@ module alp_mesh_if_tb;
     count_case("table full");
     slice_hold = 1'b0;
     drain("full table");
+  endtask
+
+  task automatic wait_cycles_until_empty_router();
+    while (inj_fill[0] != 0 || inj_fill[1] != 0) @(posedge clk);
+  endtask
+
+  // VC 0 gets no credit back: MESH_VC_DEPTH requests leave, EGRESS_DEPTH wait inside,
+  // and a VC 1 request still leaves. One more VC 0 request then holds the port.
+  task automatic check_vc_pass();
+    int base[2];
+    int offered;
+    int waited;
+    wait_cycles_until_empty_router();
+    hold_inject_vc[0] = 1'b1;
+    base[0] = inj_count[0];
+    base[1] = inj_count[1];
+    for (int i = 0; i < MESH_VC_DEPTH + EGRESS_DEPTH; i++) send_egress(0);
+    repeat (40) @(posedge clk);
+    if (inj_count[0] - base[0] != MESH_VC_DEPTH)
+      fail($sformatf("%0d VC 0 requests left without credits returned", inj_count[0] - base[0]));
+    if (meg_q.size() != 0) fail("VC 0 requests refused before the VC 0 queue was full");
+
+    send_egress(1);
+    offered = cycle;
+    waited = 0;
+    while (inj_count[1] == base[1] && waited < 40) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (inj_count[1] - base[1] != 1 || inj_count[0] - base[0] != MESH_VC_DEPTH)
+      fail("VC 1 request held behind VC 0 requests that wait for a credit");
+    else count_case("VC 1 passes a stalled VC 0");
+    $display("vc pass: VC 1 request injected %0d cycles after it was offered, %0d VC 0 requests waiting",
+             cycle - offered, EGRESS_DEPTH);
+
+    send_egress(0);
+    send_egress(1);
+    repeat (40) @(posedge clk);
+    if (inj_count[1] - base[1] != 1) fail("a request passed a full VC 0 queue at the egress port");
+    else count_case("full VC 0 queue holds the port");
+
+    hold_inject_vc[0] = 1'b0;
+    drain("vc pass");
+  endtask
+
+  // a request for a free slice overtakes one for a busy slice that arrived before it on
+  // the same VC, with the busy slice below and above the free one
+  task automatic check_slice_pass();
+    for (int order = 0; order < 2; order++) begin
+      int busy;
+      int free;
+      int waited;
+      busy = (order == 0) ? 0 : NUM_SLICES - 1;
+      free = NUM_SLICES - 1 - busy;
+      busy_req[busy] <= 1'b1;
+      min_taken.delete();
+      send_slice_request(0, busy);
+      send_slice_request(0, free);
+      waited = 0;
+      while (min_taken.size() == 0 && waited < 60) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (20) @(posedge clk);
+      if (min_taken.size() != 1 || min_taken[0] != free)
+        fail($sformatf("request for free slice %0d not passed to it (%0d taken)", free, min_taken.size()));
+      else count_case("free slice passes a busy slice");
+      $display("slice pass: request for free slice %0d taken %0d cycles after both were ejected",
+               free, waited);
+      busy_req[busy] <= 1'b0;
+      drain("slice pass");
+      if (min_taken.size() != 2 || min_taken[1] != busy) fail("busy slice request lost");
+    end
+  endtask
+
+  // Slice 0 takes requests but holds its answers. It gets SLICE_CAP table entries, and
+  // requests for the other slices go on through the remaining entries.
+  task automatic check_busy_slice_table();
+    int others;
+    int other_taken;
+    int start;
+    for (int t = 0; t < MAX_SLICES; t++) slice_peak[t] = at_slice[t];
+    busy_rsp[0] <= 1'b1;
+    min_taken.delete();
+    for (int i = 0; i < 2 * SLICE_CAP; i++) send_slice_request(0, 0);
+    others = 4 * TABLE;
+    start = cycle;
+    for (int i = 0; i < others; i++) send_slice_request(1, 1 + i % (NUM_SLICES - 1));
+    for (int i = 0; i < 2000; i++) begin
+      @(posedge clk);
+      other_taken = 0;
+      foreach (min_taken[k]) other_taken += (min_taken[k] != 0);
+      if (other_taken == others && exp_slice.num() == 0 && slice_pend.size() == SLICE_CAP) break;
+    end
+    other_taken = 0;
+    foreach (min_taken[k]) other_taken += (min_taken[k] != 0);
+    if (other_taken != others) fail($sformatf("%0d of %0d requests for free slices performed", other_taken, others));
+    if (slice_peak[0] != SLICE_CAP)
+      fail($sformatf("busy slice held %0d table entries, expected %0d", slice_peak[0], SLICE_CAP));
+    else count_case("table serves others while a slice is busy");
+    $display("busy slice: slice 0 holds %0d entries, %0d requests for other slices done in %0d cycles",
+             slice_peak[0], other_taken, cycle - start);
+    busy_rsp[0] <= 1'b0;
+    drain("busy slice");
+  endtask
+
+  // line writes back to back, ejected as fast as credits allow into an engine that is
+  // always ready and reports each line 8 cycles after its head
+  task automatic measure_line_rate();
+    int lines;
+    int start;
+    int first;
+    lines = 12;
+    ej_rate = 100;
+    drain_rate = 100;
+    be_rx_rate = 100;
+    done_min = 8;
+    done_max = 8;
+    repeat (4) @(posedge clk);
+    first = be_rx_flits;
+    start = cycle;
+    for (int i = 0; i < lines; i++) send_good_line();
+    drain("line rate");
+    if (be_rx_flits - first != lines * (LINE_DATA_FLITS + 1)) fail("line flits missing");
+    $display("line rate: %0d line writes back to back in %0d cycles, %0d flits",
+             lines, be_rx_last - start, be_rx_flits - first);
+    if (be_rx_last - start > lines * (LINE_DATA_FLITS + 1) + 12)
+      fail($sformatf("%0d line writes took %0d cycles", lines, be_rx_last - start));
+    else count_case("line writes at the link rate");
+    done_min = 6;
+    done_max = 20;
+    fast_ports();
   endtask
 
   // every fault of the table on each network, one at a time
@@ -1003,7 +1201,16 @@ module alp_mesh_if_tb;
     check_full_credits();
     random_traffic("random", 600);
     check_each_fault();
+
+    // directed phases, each slice serving itself
+    for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'(s % NUM_SLICES);
     check_full_table();
+    check_vc_pass();
+    check_slice_pass();
+    check_busy_slice_table();
+    measure_line_rate();
+    for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'(rnd(0, NUM_SLICES - 1));
+
     slow_ports();
     random_traffic("backpressure", 400);
     fast_ports();
