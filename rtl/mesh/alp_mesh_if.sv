@@ -2,7 +2,10 @@ module alp_mesh_if
   import alp_pkg::*, alp_cfg_pkg::*;
 #(
   parameter int unsigned MESH_X = 0,
-  parameter int unsigned MESH_Y = 0
+  parameter int unsigned MESH_Y = 0,
+  // remote request table, and the entries that one home slice may hold
+  parameter int unsigned TABLE_ENTRIES = 8,
+  parameter int unsigned SLICE_CAP = 4
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -55,8 +58,6 @@ module alp_mesh_if
 );
 
   localparam logic [CLUSTER_W-1:0] CLUSTER_ID = CLUSTER_W'(MESH_Y * 4 + MESH_X);
-  localparam int unsigned TABLE_ENTRIES = 8;
-  localparam int unsigned SLICE_CAP = 4;
   localparam int unsigned ENTRY_W = $clog2(TABLE_ENTRIES);
   localparam int unsigned EGRESS_DEPTH = 2;
   localparam int unsigned LINE_ACKS = 4;
