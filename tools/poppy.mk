@@ -106,6 +106,8 @@ POPPY_BARRIER_F := rtl/barrier/alp_barrier.sv dv/formal/barrier/alp_barrier_form
   dv/formal/barrier/sim/alp_barrier_formal_sim.sv
 POPPY_ROUTER_F := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(filter rtl/mesh/alp_router%,$(shell cat rtl/mesh/alp_mesh.f)) \
   dv/formal/router/alp_router_formal.sv dv/formal/router/sim/alp_router_formal_sim.sv
+POPPY_MESH_IF_F := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(filter rtl/mesh/alp_mesh_if%,$(shell cat rtl/mesh/alp_mesh.f)) \
+  dv/formal/mesh_if/alp_mesh_if_formal.sv dv/formal/mesh_if/sim/alp_mesh_if_formal_sim.sv
 
 POPPY_SWITCH_REQ_F := $(POPPY_PKG_reduced) $(SWITCH_RTL) dv/formal/switch/alp_switch_req_formal.sv \
   dv/formal/switch/sim/alp_switch_req_formal_sim.sv
@@ -142,6 +144,7 @@ $(foreach r,$(POPPY_SWITCH_RSP),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call 
 $(foreach r,$(POPPY_SWITCH_SRC),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,switch_rsp_src_$(call run_name,$(r))_$(s),alp_switch_rsp_src_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_SWITCH_SRC_F),^PASS switch_rsp_src_formal))))
 $(foreach r,$(POPPY_SWITCH_DST),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,switch_rsp_dst_$(call run_name,$(r))_$(s),alp_switch_rsp_dst_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_SWITCH_DST_F),^PASS switch_rsp_dst_formal))))
 $(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,mem_switch_$(call run_name,$(r))_$(s),alp_mem_switch_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_MEM_SWITCH_F),^PASS mem_switch_formal))))
+$(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,mesh_if_$(c)_$(s),alp_mesh_if_formal_sim,$(s),-GWATCH=$(POPPY_WATCH_$(s)) $(POPPY_PKG_$(c)) $(POPPY_MESH_IF_F),^PASS mesh_if_formal))))
 
 POPPY_FORMAL_RUNS := $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),fifo_depth$(d)_$(s))) \
   $(foreach n,4 5 9,$(foreach s,$(POPPY_FORMAL_SEEDS),rr_arb_n$(n)_$(s))) \
@@ -152,7 +155,8 @@ POPPY_FORMAL_RUNS := $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),fifo_de
   $(foreach r,$(POPPY_SWITCH_RSP),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_rsp_$(call run_name,$(r))_$(s))) \
   $(foreach r,$(POPPY_SWITCH_SRC),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_rsp_src_$(call run_name,$(r))_$(s))) \
   $(foreach r,$(POPPY_SWITCH_DST),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_rsp_dst_$(call run_name,$(r))_$(s))) \
-  $(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),mem_switch_$(call run_name,$(r))_$(s)))
+  $(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),mem_switch_$(call run_name,$(r))_$(s))) \
+  $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),mesh_if_$(c)_$(s)))
 
 formal-sim-poppy:
 	@mkdir -p $(POPPY_BUILD)
