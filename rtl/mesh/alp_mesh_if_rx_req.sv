@@ -84,7 +84,6 @@ module alp_mesh_if_rx_req
   logic [$clog2(REQ_VCS)-1:0] gnt_idx;
   logic gnt_valid;
 
-
   // An answer reads only the kind and the return fields of a head, and a request pad is zero.
   // verilator lint_off UNUSEDSIGNAL
   function automatic flit_t answer_flit(pkt_head_t h, logic store);
