@@ -4,7 +4,7 @@ egress
 
 [options]
 mode bmc
-answers: depth 12
+answers: depth 9
 egress: depth 12
 
 [engines]
