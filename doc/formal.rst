@@ -72,6 +72,8 @@ Proof                     Unit and size             Engine       Depth      Run 
 ``router_full``           router, ``DEPTH`` 2       yices cover  step 6     146 s
 ``router_credits_d1``     router, ``DEPTH`` 1       bmc3         13 cycles  32 min
 ``router_order_d1``       router, ``DEPTH`` 1       bmc3         13 cycles  21 min
+``mesh_if_answers``       mesh interface, reduced   bmc3         9 cycles   5 min
+``mesh_if_egress``        mesh interface, reduced   bmc3         12 cycles  4 min
 ========================= ========================= ============ ========== ==========
 
 The run times come from one ``make formal`` on eight cores shared with the builds of other
@@ -115,6 +117,8 @@ Proof                     Why the depth suffices
                           leaves 12 cycles to fill the queues.
 ``router_*``              A one-flit packet crosses the router from a full buffer within the
                           bound, as described under Mesh router.
+``mesh_if_*``             A request crosses the interface and its answer could be injected
+                          twice within the bound, as described under Mesh interface.
 ========================= ==================================================================
 
 The reduced cache switch has 8 threads, 2 slices and 3 ports per target. The memory switch is
@@ -384,6 +388,59 @@ The real depth ``MESH_VC_DEPTH`` (4) is not proved. There the cover is first rea
 cycle took several times as long as the one before, so a bound of 12 does not fit the CI
 time. The property-directed engine gave no answer at ``DEPTH`` 4 within 15 minutes.
 
+Mesh interface
+--------------
+
+The mesh interface proof instantiates ``alp_mesh_if`` in the reduced build, with a router
+model that ejects on credits and takes injected flits into buffers that return credits at
+random, a cache switch whose egress requests are held until taken, home slices that hold
+every request they take and answer any of them at any later cycle, and a block engine that
+sends framed line writes and reports one done per head it was given. Three things are
+watched, each chosen by a free input held after reset: one set of return fields, which at
+most one request-network packet with good return parity carries, one local thread, whose
+egress requests carry a sequence number in their store data, and one remote thread with one
+address, whose requests carry a sequence number the same way and arrive on the VC of the
+thread. Payload bits that no property reads are tied to zero, and body flits are all zeros
+or all ones so that error tails occur.
+
+The proof runs as two tasks. ``mesh_if_answers`` sends only single-flit packets on the
+request network, with every fault of the packet table and every refused operation, and
+uses a table of four entries with two per slice (``TABLE_ENTRIES`` and ``SLICE_CAP``), so
+that the table fills and a slice reaches its cap within the bound. ``mesh_if_egress`` sends
+only local requests and outgoing line writes, with the build's queues.
+
+===================== ===================================================================
+Property              Statement
+===================== ===================================================================
+``a_answer_once``     The watched packet is answered at most once, by a response or an
+                      acknowledgment, and no answer carries its return fields before it
+                      arrives
+``a_table``           The slices never hold more than ``TABLE_ENTRIES`` requests, nor one
+                      slice more than ``SLICE_CAP``
+``a_answer_room``     Every slice answer finds room
+``a_vc``              Every injected head leaves on the VC of its kind and thread (request
+                      ``id[0]``, response ``2 + id[0]``, line write 0, acknowledgment 2),
+                      and every body flit on VC 0
+``a_egress_order``    Requests of the watched local thread leave in the order they were
+                      taken
+``a_egress_phantom``  and never more of them than were taken
+``a_remote_order``    Requests of the watched remote thread reach the slice in the order
+                      they arrived, none twice
+===================== ===================================================================
+
+Both tasks are bounded. In ``mesh_if_answers`` a request ejected in the first cycle after
+reset is shown to its slice in the third, answered in the fourth and injected in the sixth,
+and a second injection of that answer would show in the eighth. Nine cycles therefore cover
+a request's whole path through the interface, a repeated answer, and a slice filled past its
+cap of two. Each cycle of depth took four to six times as long as the one before, so a
+deeper bound was not run. ``mesh_if_egress`` is proved to 12 cycles, which covers both egress
+queues full with the VC credits spent and line writes interleaved with requests on VC 0.
+Longer runs are covered by the unit testbench and the random driver only.
+
+The sim folder holds a random driver for the same harness, with the build's table of eight
+entries and all traffic of both tasks at once. It repeats every property as a concurrent
+assertion with an implication, and counts the cycles in which each antecedent holds.
+
 What the proofs leave out
 -------------------------
 
@@ -403,9 +460,11 @@ What the proofs leave out
   of the payload are checked. Other payload bits are tied to zero.
 * The barrier proof covers barriers with local scope. The global OR input, the mesh tree
   (``alp_barrier_tree``), BAR_PRESET and thread stop are not covered.
-* The block engine, the slices and the mesh interface are not covered by any proof. The
-  router proof uses VCs 0 and 2, one of each network, and the harness drives VCs 1 and 3
-  only in simulation.
+* The block engine and the slices are not covered by any proof. The router proof uses VCs 0
+  and 2, one of each network, and the harness drives VCs 1 and 3 only in simulation. The
+  mesh interface is proved only to a bound, in the reduced build, with line writes to the
+  interface left to simulation, and that every accepted packet is answered at least once is
+  shown by the unit testbench, not by the proof.
 
 Planted faults
 --------------
@@ -426,6 +485,7 @@ Proof                         Faults   Result
 ``mem_remap``                 4        every proof fails on its property
 ``mem_switch``                11       every proof fails on its property
 ``barrier``                   3        every proof fails on its property
+``mesh_if``                   9        every proof fails on its property
 ============================= ======== =========================================
 
 Two runs share the copy of the RTL in the build folder, so only one ``make formal`` or

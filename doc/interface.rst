@@ -154,8 +154,17 @@ does not allow
 
 A response whose slot, generation or epoch no longer matches the thread's state is dropped
 by the thread and counted in ``ERR_MESH``. The target accepts at most eight requests from the
-mesh at a time, and a request that finds no room waits in the router. Responses never wait
-on requests, because every requester has set aside room for every answer it can receive.
+mesh at a time, at most four of them for one home slice, and a request that finds no room
+waits in the router. Responses never wait on requests, because every requester has set aside
+room for every answer it can receive.
+
+Requests are queued per VC at the sender and per home slice at the target. A request that
+waits for a credit on one VC holds back a request on the other VC only once two requests of
+its VC wait in the sender's interface, and then only in the cache switch path from a quad to
+the mesh port, which both VCs share. A request for a busy slice holds back a request for
+another slice only when it stands ahead of it on the same request VC and its slice already
+holds four table entries. Incoming line writes are taken back to back at one flit a cycle.
+The mesh interface chapter gives the bounds and the measured figures.
 
 A router follows these rules when a link goes down, so that a reset in the middle of a
 packet can neither hold a virtual channel nor overflow a buffer.

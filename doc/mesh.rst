@@ -11,13 +11,13 @@ outcome of each faulty packet are given in the interface specification (section 
 =========================== ======================================================================
 Module                      Contents
 =========================== ======================================================================
-``alp_mesh_if``             Ejection buffers and credit return, egress request queue, slice
+``alp_mesh_if``             Ejection buffers and credit return, egress request queues, slice
                             response queue, drop pulse
 ``alp_mesh_if_inject``      Injection credits, round robin over the packet sources, output register
-``alp_mesh_if_rx_req``      Checks of the request network, remote request table, ingress queue,
-                            answers given without an access
-``alp_mesh_if_line``        Buffer of an incoming line write, handover to the block engine, line
-                            write acknowledgments
+``alp_mesh_if_rx_req``      Checks of the request network, answers given without an access
+``alp_mesh_if_table``       Remote request table, slice queues, the port to the cache switch
+``alp_mesh_if_line``        Two buffers of incoming line writes, handover to the block engine,
+                            line write acknowledgments
 ``alp_mesh_if_rx_rsp``      Checks of the response network, delivery to the threads and the block
                             engine
 =========================== ======================================================================
@@ -45,8 +45,9 @@ Port                       Dir   Description
 Sending
 -------
 
-A request from the egress port of the cache switch becomes one request flit. It enters a
-two-entry queue, and ``o_meg_req_ready`` is high while the queue has room. The space field of
+A request from the egress port of the cache switch becomes one request flit. It enters the
+two-entry queue of its VC, and ``o_meg_req_ready`` is high while the queue of the offered
+request's VC has room, so the ready depends on ``i_meg_req.src.id[0]``. The space field of
 the request is always ``SPACE_REMOTE`` and is not sent.
 
 ============================= =====================================================================
@@ -65,15 +66,16 @@ VC                            ``id[0]``
 The block engine builds its line write head with ``dst``, ``id`` (its line slot) and the line
 number. The interface fills ``src`` and both parities, clears ``undeliv`` and sets VC 0 on
 every flit of the packet. ``o_be_tx_ready`` is the injection grant and is raised in the same
-cycle as ``i_be_tx_valid``. While a line write is open on VC 0, no request from the egress
-queue is injected on VC 0, so the flits of two packets never interleave on one VC.
+cycle as ``i_be_tx_valid``. While a line write is open on VC 0, no request from the VC 0
+egress queue is injected, so the flits of two packets never interleave on one VC.
 
-Five sources share the injection port:
+Six sources share the injection port:
 
 ===================== ===================================================
 Source                VC
 ===================== ===================================================
-Egress requests       ``id[0]``
+VC 0 egress requests  0
+VC 1 egress requests  1
 Line writes           0
 Slice responses       ``2 + id[0]``
 Answers               ``2 + id[0]``, or 2 for a line write acknowledgment
@@ -83,8 +85,9 @@ Line acknowledgments  2
 A source may send when the interface holds a credit for its VC. A round robin over those
 sources grants one flit a cycle, which leaves on ``o_inj_flit`` one cycle later. The interface
 starts from ``MESH_VC_DEPTH`` credits per VC after reset, spends one per flit and regains one
-per ``i_inj_credit`` pulse. Note that a request that waits for a VC 0 credit holds the egress
-queue, so a later request for VC 1 waits behind it.
+per ``i_inj_credit`` pulse. A thread's requests all use one VC and each VC queue is first
+in, first out, so every thread's requests leave in order. A request that waits for a credit
+holds back only the requests of its own VC inside the interface.
 
 Receiving
 ---------
@@ -151,12 +154,29 @@ any operation that a remote address does not allow.
 Remote request table
 --------------------
 
-A good request takes one of eight table entries when it leaves its ejection buffer, and then
-waits in a two-entry ingress queue for the cache switch. The entry is freed when the slice's
-answer is injected. The slice's answer carries every return field, so the table is kept as a
-count of entries in use. When the table is full, the request stays at the head of its
-ejection buffer and its credit is not returned, so it waits in the router. The other request
-VC keeps moving. The ingress request is formed as follows:
+A good request takes one of eight table entries when it leaves its ejection buffer. The entry
+holds the request until the cache switch takes it, and the requester's ``slot``, ``gen`` and
+``epoch`` until the slice's answer is injected, when the entry is freed. The home slice of a
+request is looked up through ``i_slice_subst`` as the flit enters its ejection buffer.
+
+One slice may hold at most four entries (``SLICE_CAP``). A request finds no room when its
+slice holds four entries or all eight are in use. It then stays at the head of its ejection
+buffer and its credit is not returned, so it waits in the router. The other request VC keeps
+moving.
+
+Each slice has a queue of the entries that wait for the switch, in arrival order. The
+queues that hold an entry take turns at the port, one queue a cycle, and ``o_min_req_valid``
+shows the oldest entry of the queue whose turn it is. The switch's mesh ingress is ready per
+target, and a request that is not taken gives the port to the next queue in the following
+cycle. ``o_min_req_valid`` can therefore fall, and ``o_min_req`` change, without a handshake.
+The switch allows this because its mesh ingress registers keep no state for a request they
+have not taken. Requests of one remote thread to one address have one home slice, so they
+reach it in the order they arrived.
+
+The ingress request carries the entry number in its ``slot``, ``gen`` and ``epoch`` fields
+(zero-extended), which the slice returns unchanged in its answer. The interface puts the
+requester's values back from the entry as the answer enters the response queue. The ingress
+request is formed as follows:
 
 ========================== ====================================================================
 Field                      Value
@@ -166,7 +186,7 @@ Field                      Value
 ``space``                  ``SPACE_MEM``
 ``addr``                   ``0x8000_0000`` plus tag and offset, the local form
 ``src``                    ``mesh`` 1, ``cluster`` the requester's cluster, ``id`` its thread
-``slot``, ``gen``,         Copied
+``slot``, ``gen``,         Entry number
 ``epoch``
 ``o_min_req_tgt``          ``i_slice_subst`` of ``home_slice()``
 ========================== ====================================================================
@@ -174,18 +194,47 @@ Field                      Value
 An SC from the mesh therefore uses the slice's mesh reservation entries, keyed on the
 requester's cluster and thread. Slice answers enter an eight-entry queue, which the table
 bounds, so ``o_min_rsp_ready`` is high whenever the cluster is out of reset. The response packet
-takes ``dst``, ``src`` and ``id`` from the answer's ``dst``, copies ``slot``, ``gen``, ``epoch``,
-``ack``, ``poison``, ``err`` and ``data``, and leaves on VC ``2 + id[0]``.
+takes ``dst``, ``src`` and ``id`` from the answer's ``dst`` and ``slot``, ``gen`` and ``epoch``
+from the table entry, copies ``ack``, ``poison``, ``err`` and ``data``, and leaves on VC
+``2 + id[0]``.
 
 Line writes
 -----------
 
-An incoming line write is held in a five-flit buffer until its tail has been checked, so the
-block engine never sees a packet that ends in an error tail. The buffer then hands the head
-and the four data flits over in order. With the head, the return fields enter a four-entry
-queue, and the head is held back while that queue is full. Each ``i_be_rx_done_valid`` pairs
-with the oldest entry and sends one ``PKT_LINE_ACK`` whose ``err`` is ``i_be_rx_done_err``. The
-buffer accepts the next line write only after the last flit has been handed over.
+An incoming line write is held in one of two five-flit buffers until its tail has been
+checked, so the block engine never sees a packet that ends in an error tail. The buffer then
+hands the head and the four data flits over in order while the other buffer takes the next
+line write, so line writes arrive back to back at one flit a cycle. With the head, the return
+fields enter a four-entry queue, and the head is held back while that queue is full. Each
+``i_be_rx_done_valid`` pairs with the oldest entry and sends one ``PKT_LINE_ACK`` whose
+``err`` is ``i_be_rx_done_err``.
+
+Head-of-line bounds
+-------------------
+
+Inside the interface, a request that waits for a credit holds back only requests of its own
+VC, and a request for a busy slice holds back requests for other slices only as stated below.
+Three shared paths remain, and each has a bound:
+
+* The switch path from a quad to the mesh port is shared by both VCs. A VC can hold back the
+  other VC there only once its own egress queue is full, that is, with two of its requests
+  waiting for a credit inside the interface. The next request for that VC then finds
+  ``o_meg_req_ready`` low, the switch holds its grant at the mesh target, and every request
+  behind it in the switch waits until a credit of the stalled VC returns. By the switch's
+  fairness bound a request waits behind fewer than 54 grants at the mesh target, so it waits
+  for at most that many such credits.
+* The ejection buffer of a VC is shared by all slices. A request whose slice holds its four
+  entries, or that finds all eight entries in use, waits at the head of its VC, and the
+  requests behind it on that VC wait with it. The other VC keeps moving. A busy slice
+  therefore holds back requests for other slices on a VC only after four of its own requests
+  have entered the table.
+* The port to the switch is shared by the slice queues. A request at the head of its slice
+  queue is shown at most ``NUM_SLICES - 1`` cycles (7 in the full build, 1 in the reduced)
+  later than with the other slices idle, whatever they do, and is taken when shown if its
+  slice is free.
+
+The table is shared by all slices. One busy slice holds at most four of its eight entries, so
+at least four remain for the other slices. Two busy slices can hold all eight.
 
 Responses at the requester
 --------------------------
@@ -252,10 +301,12 @@ Assertions
 
 Concurrent assertions check that the router never overruns an ejection buffer, that no flit
 is injected without a credit and no credit exceeds ``MESH_VC_DEPTH``, that only the line write
-source sends on VC 0 while its packet is open, that the table never exceeds eight entries nor
-frees an entry it does not hold, that every slice answer finds room, that held outputs stay
-stable, and that the block engine never reports more dones than heads it was given. Each
-checker has a cover point for every drop reason, for refused requests and for a full table.
+source sends on VC 0 while its packet is open, that a request enters the table only with room
+for its slice, that no slice holds more than ``SLICE_CAP`` entries, that the request shown to
+the switch is the head of its slice queue, that no entry is freed or shown unless it is in
+use, that every slice answer finds room, that held outputs stay stable, and that the block
+engine never reports more dones than heads it was given. Each checker has a cover point for
+every drop reason, for refused requests, for a full table and for a slice at its cap.
 
 Verification
 ------------
@@ -280,21 +331,45 @@ Each fault          Every fault on both networks, flits without a head, wrong le
                     every refused request
 Full table          Slices hold their answers: exactly eight requests reach them, and
                     responses and acknowledgments are still delivered
+VC pass             No VC 0 credit returns: four VC 0 requests leave, two wait, a VC 1
+                    request still leaves, and a third waiting VC 0 request holds the port
+Slice pass          A request for a busy slice (ready low for its target) is followed on
+                    the same VC by one for a free slice, which reaches its slice first,
+                    with the busy slice below and above the free one
+Busy slice          Slice 0 takes requests but holds its answers: it gets exactly four,
+                    and 32 requests for the other slices are performed meanwhile
+Line rate           12 line writes ejected back to back into an always-ready engine that
+                    reports each line 8 cycles after its head
 Backpressure        Slow ready on every port and slow credit return
 Reset in traffic    Three resets in the middle of random traffic, the reset outputs, then
                     full credits again
 =================== =========================================================================
 
+The directed phases run with every slice serving itself, so that tags 8 to 15 name the home
+slice. Each checks its outcome, and planting the old single-queue behavior in a copy (one
+egress queue, one ingress queue, no cap, one line buffer, no turns at the port) fails it.
+
+Measured by ``make test-meshif`` on the full build, seed 3:
+
+======================================= ============================================
+Case                                    Result
+======================================= ============================================
+VC 1 request with two VC 0 requests     Injected 4 cycles after the model offered
+waiting for a credit                    it, the idle path plus the model's register
+Request for a free slice behind one     Taken by its slice 8 cycles after both were
+for a busy slice                        ejected, at the model's ejection rate
+Requests for other slices while slice   32 performed in 225 cycles, with slice 0
+0 holds its answers                     holding four entries
+Back-to-back line writes                12 in 66 cycles (60 flits), 5.5 cycles a line
+======================================= ============================================
+
 The testbench counts every case itself and fails unless each one was reached. Its four runs
-are also part of ``make coverage``. Built that way and reported on their own, they reach every
-line and branch of the five files and all 16 cover points. The whole ``make coverage`` target
-has not been run with them. No formal proof of the interface has been run.
+are also part of ``make coverage``, which has not been repeated with these phases.
 
 Known limitations
 -----------------
 
-- A request that waits for a VC 0 credit blocks a later request for VC 1 in the egress queue.
-- A request at the head of the ingress queue whose slice is busy holds back requests to other
-  slices.
-- One line write buffer serves the interface, so back-to-back incoming line writes arrive at
-  about half the link rate.
+- One VC can still hold back the other in the switch path to the mesh port, and a busy slice
+  can still hold back one request VC, within the bounds of the section Head-of-line bounds.
+- The table entry number replaces the requester's ``slot``, ``gen`` and ``epoch`` on the way
+  to the slice, so a probe at the switch port sees entry numbers in those fields.
