@@ -356,9 +356,10 @@ Case                                    Result
 ======================================= ============================================
 VC 1 request with two VC 0 requests     Injected 4 cycles after the model offered
 waiting for a credit                    it, the idle path plus the model's register
-Request for a free slice behind one     Taken by its slice 8 cycles after both were
-for a busy slice                        ejected, at the model's ejection rate
-Requests for other slices while slice   32 performed in 225 cycles, with slice 0
+Request for a free slice behind one     Taken by its slice 8 and 6 cycles after both
+for a busy slice                        were ejected (busy slice 0, then 7), at the
+                                        model's ejection rate
+Requests for other slices while slice   32 performed in 232 cycles, with slice 0
 0 holds its answers                     holding four entries
 Back-to-back line writes                12 in 66 cycles (60 flits), 5.5 cycles a line
 ======================================= ============================================
