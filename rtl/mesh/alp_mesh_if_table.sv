@@ -32,14 +32,14 @@ module alp_mesh_if_table
 );
 
   localparam int unsigned CAP_W = $clog2(SLICE_CAP + 1);
-  localparam int unsigned RET_W = SLOT_W + GEN_W + EPOCH_W;
+  localparam int unsigned TAG_W = SLOT_W + GEN_W;
 
-  typedef logic [RET_W-1:0] ret_t;
+  typedef logic [TAG_W-1:0] tag_t;
 
   // entries
   logic [TABLE_ENTRIES-1:0] used_r;
   slice_id_t [TABLE_ENTRIES-1:0] slice_r;
-  ret_t [TABLE_ENTRIES-1:0] ret_r;
+  tag_t [TABLE_ENTRIES-1:0] tag_r;
   creq_t [TABLE_ENTRIES-1:0] req_r;
 
   // per slice: entries held and the queue of entries not yet taken by the switch
@@ -161,7 +161,7 @@ module alp_mesh_if_table
     tgt_r <= TGT_W'(gnt_idx);
     if (i_push) begin
       slice_r[alloc] <= i_push_slice;
-      ret_r[alloc] <= {i_push_req.slot, i_push_req.gen, i_push_req.epoch};
+      tag_r[alloc] <= {i_push_req.slot, i_push_req.gen};
       req_r[alloc] <= i_push_req;
     end
   end
@@ -173,26 +173,31 @@ module alp_mesh_if_table
     end
   end
 
-  // The slice only echoes slot, gen and epoch, so they carry the entry number to the slice
-  // and back. The requester's values wait in the table.
+  // The slice only echoes slot and gen, so they carry the entry number to the slice and back,
+  // and the requester's values wait in the table. Entry numbers are unique among open requests,
+  // as a thread's slot and generation are.
   always_comb begin
     o_min_req = shown;
-    {o_min_req.slot, o_min_req.gen, o_min_req.epoch} = RET_W'(entry_r);
+    {o_min_req.slot, o_min_req.gen} = TAG_W'(entry_r);
   end
 
   assign o_min_req_valid = show_r;
   assign o_min_req_tgt = tgt_r;
 
-  assign o_answer_entry = ENTRY_W'({i_answer.slot, i_answer.gen, i_answer.epoch});
+  assign o_answer_entry = ENTRY_W'({i_answer.slot, i_answer.gen});
 
   always_comb begin
     o_answer = i_answer;
-    {o_answer.slot, o_answer.gen, o_answer.epoch} = ret_r[o_answer_entry];
+    {o_answer.slot, o_answer.gen} = tag_r[o_answer_entry];
   end
 
   always_comb begin
     o_room = '0;
     o_room[NUM_SLICES-1:0] = room_r;
+  end
+
+  if (ENTRY_W > TAG_W) begin : g_size
+    $error("the table has more entries than slot and gen can number");
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_checks
