@@ -157,7 +157,7 @@ out of that work.
    * - R7
      - Remote requests reach the home slice with the index of their remote request table entry as the source. An LR of one remote thread and an SC of another that later gets the same entry match one reservation, so the SC succeeds although a store came between.
      - high
-     - A mesh requester is named by its cluster and thread (``src_t`` carries the cluster). The slices' mesh reservations and the response to a mesh request use that name. The number of the remote request table entry travels only in the ``slot``, ``gen`` and ``epoch`` fields, which no reservation reads.
+     - A mesh requester is named by its cluster and thread (``src_t`` carries the cluster). The slices' mesh reservations and the response to a mesh request use that name. The number of the remote request table entry travels only in the ``slot`` and ``gen`` fields, which no reservation reads.
      - ``make test-top2x2``: ``traffic``, an LR/SC counter that the threads of all four clusters update, whose thread numbers repeat in every cluster, and ``make test-top``: ``top-mesh_remote``.
    * - R8
      - A router comes out of a short reset and still sees its neighbor's link-up high from before the reset, while the neighbor's buffer holds flits sent before the reset. It takes full credits and overflows that buffer.

@@ -155,8 +155,8 @@ Remote request table
 --------------------
 
 A good request takes one of eight table entries when it leaves its ejection buffer. The entry
-holds the request until the cache switch takes it, and the requester's ``slot``, ``gen`` and
-``epoch`` until the slice's answer is injected, when the entry is freed. The home slice of a
+holds the request until the cache switch takes it, and the requester's ``slot`` and ``gen``
+until the slice's answer is injected, when the entry is freed. The home slice of a
 request is looked up through ``i_slice_subst`` as the flit enters its ejection buffer.
 
 One slice may hold at most four entries (``SLICE_CAP``). A request finds no room when its
@@ -173,10 +173,12 @@ The switch allows this because its mesh ingress registers keep no state for a re
 have not taken. Requests of one remote thread to one address have one home slice, so they
 reach it in the order they arrived.
 
-The ingress request carries the entry number in its ``slot``, ``gen`` and ``epoch`` fields
-(zero-extended), which the slice returns unchanged in its answer. The interface puts the
-requester's values back from the entry as the answer enters the response queue. The ingress
-request is formed as follows:
+The ingress request carries the entry number in its ``slot`` and ``gen`` fields
+(``{slot, gen}``, zero-extended), which the slice returns unchanged in its answer. Open
+entries have distinct numbers, so the open requests of one requester at a slice keep distinct
+slot and generation values, as a thread's own requests do. The interface puts the requester's
+values back from the entry as the answer enters the response queue. The ingress request is
+formed as follows:
 
 ========================== ====================================================================
 Field                      Value
@@ -186,16 +188,16 @@ Field                      Value
 ``space``                  ``SPACE_MEM``
 ``addr``                   ``0x8000_0000`` plus tag and offset, the local form
 ``src``                    ``mesh`` 1, ``cluster`` the requester's cluster, ``id`` its thread
-``slot``, ``gen``,         Entry number
-``epoch``
+``slot``, ``gen``           Entry number
+``epoch``                  Copied
 ``o_min_req_tgt``          ``i_slice_subst`` of ``home_slice()``
 ========================== ====================================================================
 
 An SC from the mesh therefore uses the slice's mesh reservation entries, keyed on the
 requester's cluster and thread. Slice answers enter an eight-entry queue, which the table
 bounds, so ``o_min_rsp_ready`` is high whenever the cluster is out of reset. The response packet
-takes ``dst``, ``src`` and ``id`` from the answer's ``dst`` and ``slot``, ``gen`` and ``epoch``
-from the table entry, copies ``ack``, ``poison``, ``err`` and ``data``, and leaves on VC
+takes ``dst``, ``src`` and ``id`` from the answer's ``dst`` and ``slot`` and ``gen`` from the
+table entry, copies ``epoch``, ``ack``, ``poison``, ``err`` and ``data``, and leaves on VC
 ``2 + id[0]``.
 
 Line writes
@@ -372,5 +374,5 @@ Known limitations
 
 - One VC can still hold back the other in the switch path to the mesh port, and a busy slice
   can still hold back one request VC, within the bounds of the section Head-of-line bounds.
-- The table entry number replaces the requester's ``slot``, ``gen`` and ``epoch`` on the way
-  to the slice, so a probe at the switch port sees entry numbers in those fields.
+- The table entry number replaces the requester's ``slot`` and ``gen`` on the way to the
+  slice, so a probe at the switch port sees entry numbers in those fields.
