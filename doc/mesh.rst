@@ -282,16 +282,17 @@ Synthesis
 ---------
 
 ``make synth-unit UNIT=alp_mesh_if`` synthesizes the interface on its own with the full
-configuration and meets the 2.5 ns clock:
+configuration and meets the 2.5 ns clock. The latest path runs from the head of a request
+ejection buffer through the checks and the table's choice of the next shown entry:
 
 ==================================== ==========
 Result                               Value
 ==================================== ==========
-Cells                                17,258
-Registers                            4,412
-Area                                 2,504.6 um²
-Worst slack, unbuffered wide nets    139 ps
-Spare time by the layout estimate    15 ps
+Cells                                23,674
+Registers                            6,268
+Area                                 3,489.4 um²
+Worst slack, unbuffered wide nets    22 ps
+Spare time by the layout estimate    40 ps
 ==================================== ==========
 
 The copy of ``i_mem_size`` is registered inside the interface to keep the offset check off the
