@@ -76,6 +76,9 @@ synth-reduced:
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 4
 PNR_TARGET ?= finish
+# creating the file route.stop in the layout folder ends detailed routing early, with the
+# violations that are left, so that a long run still reaches the final reports
+PNR_ROUTE_ARGS ?= -verbose 1 -drc_report_iter_step 5 -droute_stop_file $(abspath $(PNR_DIR))/route.stop
 pnr_work := $(abspath $(PNR_DIR))
 pnr_results := $(pnr_work)/results/asap7/alp_cluster_reduced/base
 pnr_reports := $(pnr_work)/reports/asap7/alp_cluster_reduced/base
@@ -86,11 +89,13 @@ $(pnr_netlist):
 
 pnr: $(pnr_netlist)
 	@mkdir -p $(pnr_results)
+	@rm -f $(pnr_work)/route.stop
 	cp $(pnr_netlist) $(pnr_results)/1_2_yosys.v
 	cp $(SDC) $(pnr_results)/1_2_yosys.sdc
 	MAKEFLAGS= make -C $(pnr_work) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(pnr_work) \
 	  SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	  DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)' \
 	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc $(PNR_TARGET) \
 	  2>&1 | tee $(pnr_work)/pnr_$(PNR_TARGET).log
 	@if [ "$(PNR_TARGET)" = finish ]; then \
@@ -137,6 +142,7 @@ equiv-unit:
 # another, proved whole against its RTL with the stages of its synthesis as hints
 EQ_NETLIST ?= $(pnr_results)/6_final.v
 EQ_BUDGET ?= 5400
+EQ_RSS_GB ?= 8
 eq_reduced_dir := $(BUILD)/equiv/reduced
 
 equiv-reduced:
@@ -161,6 +167,7 @@ equiv-reduced:
 	  echo "hints: [in/stages]"; \
 	  echo "threads: 2"; \
 	  echo "budget_wall_s: $(EQ_BUDGET)"; \
+	  echo "budget_rss_gb: $(EQ_RSS_GB)"; \
 	  echo "report_json: report.json"; } > $(eq_reduced_dir)/job.yaml
 	@echo "equiv-reduced: $(EQ_NETLIST)" > $(eq_reduced_dir)/netlist.txt
 	cd $(eq_reduced_dir) && { $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; }; \
