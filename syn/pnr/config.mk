@@ -38,9 +38,6 @@ export MACRO_ROWS_HALO_Y = 4
 # I-cache macros at the foot of the right edge
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:0-160
 
-# hold is repaired to 20 ps above zero to leave room for the change from estimated to
-# extracted parasitics
-export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100
 
 export POST_FINAL_REPORT_TCL = $(repo_root)/syn/pnr/signoff_report.tcl
