@@ -20,12 +20,15 @@ Target                    Step
                           (``UNIT=alp_slice``); ``make synth-units`` runs all of them
 ``make synth``            Synthesis of the full cluster
 ``make synth-reduced``    Synthesis of the reduced cluster, the netlist for layout
-``make pnr``              Floorplan, placement, clock tree, routing and final reports of
-                          the reduced cluster
+``make pnr``              Floorplan, placement, clock tree, routing, final reports and the
+                          check of the figures of the reduced cluster
 ``make equiv-unit``       Equivalence of one unit's netlist with its RTL
                           (``EQ_UNIT``, default ``alp_ctrl``)
-``make gls``              The netlist of the control block simulated from an unknown state
-                          through reset
+``make equiv-reduced``    Equivalence of the whole reduced cluster's routed netlist with
+                          its RTL (``EQ_NETLIST`` names another netlist)
+``make gls``              The netlists of the control block and of the reduced cluster
+                          simulated from an unknown state through reset, the cluster also
+                          through a program on all of its threads
 ========================= ================================================================
 
 None of these targets is part of ``make test``. Results are written below
@@ -92,10 +95,27 @@ Corners                              ``WC`` (setup, 0.63 V, 100 C) and ``BC`` (h
 Macros                               ``fakeram7_256x256`` (banks), ``fakeram7_128x64``
                                      (instruction cache), ``fakeregfile_128x64`` (slice
                                      data ways)
-Core utilization, placement density  45%, 0.55
-Macro halo                           10 um by 2 um
+Core utilization, placement density  40%, 0.55
+Core margin                          4 um
+Macro halo                           12 um by 4 um, with the cell rows cut back to it
+Port pins                            none on the left edge or on the lowest 160 um of the
+                                     right edge
 Macros without GDS                   ``fake.*``
 ==================================== ======================================================
+
+Every macro of the reduced build has all of its signal pins on its left edge in the R0
+orientation, on M4 at a pitch of 0.144 um. The macro placer gives each macro the 12 um
+halo on its pin side and keeps the others narrow, and the cell rows are cut back to the
+halo, so that the channel beside the pins holds wires only.
+Setup and hold are both checked at both corners.
+
+After the final step a hook (``syn/pnr/signoff_report.tcl``) writes the worst setup and
+hold slack of each corner, the count of signal nets with and without wire, a design-rule
+check of the final layout, the die, the cell and macro areas and the core utilization.
+``make pnr`` ends with ``syn/check_pnr.py``, which reads that report and the router's own
+violation report, prints the figures and fails if one misses its goal or if a figure is
+missing or a line is not understood. The goals are every signal net routed, no violation
+in either report, and no negative setup or hold slack at either corner.
 
 Results
 -------
@@ -105,8 +125,9 @@ integer divider became non-restoring, its divide and square-root unit began to p
 operands of each step, the float-to-integer increment moved into a stage of its own and the
 thread's register for a passed-through load answer began to load in every cycle. The table of
 latest paths further below names the run behind each row, and some rows are from the release
-before. The equivalence results, the gate-level run and the layout attempts further below were
-taken on earlier RTL and were not repeated.
+before. The unit equivalence results and the gate-level run of the control block further
+below were taken on earlier RTL and were not repeated. The layout, the whole-cluster proof and
+the gate-level runs of the reduced cluster name the RTL they were taken on.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    current RTL)
@@ -307,51 +328,123 @@ whatever it holds. Macros are compared at their pins.
 
 Run times include the synthesis of the unit.
 
-``make gls`` simulates the netlist of ``alp_ctrl`` with the ASAP7 cell models and no
-timing. Every flip-flop starts unknown, every input is held at its idle value, and reset
-is held for 16 clocks. For 64 clocks after reset every control output (ready, valid, the
-thread start and stop lines, the barrier controls, the defect map, the memory size and
-the interrupt) must be known. The netlist passes. With reset never asserted the same
-testbench fails, because the control registers stay unknown.
+``make equiv-reduced`` proves the whole reduced cluster in one job, with the settings of
+``make equiv-unit``, the stages of ``make synth-reduced`` as hints and a budget of 5,400 s
+of wall time and 8 GB of memory. A job that ends without an answer fails. The job takes
+the routed netlist of ``make pnr`` unless ``EQ_NETLIST`` names another. The layout has not
+finished, so the job was run on the synthesized netlist alone.
+
+.. list-table:: Equivalence of the reduced cluster (``make equiv-reduced``, RTL of commit 780949e)
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+     - Run time
+   * - Synthesized (``make synth-reduced``), ``EQ_RSS_GB=6``
+     - no answer, a failure
+     - 5,400 s
+   * - Routed
+     - not run, the layout has not finished
+     -
+
+The proof ran out of its wall-time budget. The check did not use the stages of the
+synthesis as hints, because it found them too large, so the search had to pair the whole
+cluster on its own. The next step is to prove the cluster unit by unit, with each unit's
+stages as hints, on a netlist that keeps the hierarchy of the units.
+
+``make gls`` runs two synthesized netlists in the simulator with the ASAP7 cell models and
+no timing, every flip-flop starting unknown.
+
+``make gls-ctrl`` holds every input of ``alp_ctrl`` at its idle value and holds reset for
+16 clocks. For 64 clocks after reset every control output (ready, valid, the thread start
+and stop lines, the barrier controls, the defect map, the memory size and the interrupt)
+must be known. The netlist passes. With reset never asserted the same testbench fails,
+because the control registers stay unknown.
+
+``make gls-cluster`` runs the netlist of ``make synth-reduced`` in
+``syn/gls/alp_cluster_gls_tb.sv``. Both resets are held for 16 clocks, and the AXI4 master
+port and the mesh and barrier links are held idle throughout. Over AXI4-Lite the testbench
+then reads ``ID`` and ``CONFIG``, waits for ``MEM_STATUS`` and checks ``MEM_SIZE``, writes
+the program image through the memory window and reads both ends of it back, sets
+``BOOT_PC`` and ``BAR_PRESET`` and starts all eight threads. It polls the mailboxes until
+every thread has passed, stops the threads and compares the words that
+``dv/scripts/alp_expect.py --config reduced`` expects of the program with what the memory
+window returns. The program is ``dv/tests/cases/atomics.c``, in which every thread waits
+at a barrier and then applies eight rounds of each AMO and an LR/SC increment to shared
+counters. From the first clock after reset to the end of the run, every control output
+must be known: the valid and ready signals of both AXI ports, mesh valid, credit and
+link-up, barrier link-up and ``o_irq``. A request on the AXI4 master port fails the run,
+because the program does not use it. ``make gls-cluster-rtl`` runs the same testbench on
+the RTL.
+
+.. list-table:: Gate-level runs of the reduced cluster (RTL of commit 780949e)
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Cycles
+   * - ``make gls-cluster``, synthesized netlist
+     - pass, 8 threads, 31 words compared, control outputs known in every cycle after
+       reset
+     - 28,815 after reset, of which 8,380 from the start of the threads to the last pass
+   * - ``make gls-cluster-rtl``
+     - pass
+     - the same
+
+The netlist run took 13 minutes on a loaded machine. A run with one expected word changed
+fails on that word, and a run of the RTL with both resets never asserted reports unknown
+control outputs from the first cycle on.
 
 Layout of the reduced cluster
 -----------------------------
 
-The macro placer sets the 80 register-file macros of the slice data ways in rows. Each
-has its 212 pins on one 34 um side, and with a 2 um halo the pin side of each macro faced
-its neighbour across a 2 um channel. The detailed router then left 13,188 violations,
-nearly all on M4 in those channels and along the die edges, and stopped with unrouted
-nets. The horizontal halo was raised to 10 um. The second run also took a later netlist,
-so the instance counts differ.
+The first two layout runs, on the RTL of the release before, left 13,188 and then 4,634
+router violations with unrouted nets, first with a 2 um and then with a 10 um horizontal
+halo. The violations lay along the register-file macros and at the left die edge. The
+placement of the run on this release shows two causes. The macro placer sets the 80
+register-file macros in columns along the left die edge, each with its pin side facing
+the back of its neighbour, and the I-cache macros along the foot of the die. The pin
+placer then put 1,292 of the 1,832 port pins on the left edge, where they sit on M4
+behind the macro columns, and M4 is the layer that every macro blocks. In the current
+settings no port pin is placed on the left edge or on the lowest 160 um of the right
+edge, the cell rows are cut back to the 12 um halo so that the channel on each pin side
+holds wires only, and the core utilization is 40%. With these settings the placer's
+routing estimate put the fullest 1% of the die at 1.01 times its capacity and the fullest
+5% at 0.86 (horizontal) and 0.81 (vertical).
 
-.. list-table:: Reduced cluster layout (``make pnr``)
+.. list-table:: Reduced cluster layout (``make pnr``, RTL of commit 780949e)
    :header-rows: 1
 
    * - Figure
-     - 2 um halo
-     - 10 um halo
+     - Value
    * - Die
-     - 605 um by 605 um
-     - 616 um by 616 um
+     - 689 um by 689 um
    * - Instances at floorplan
-     - 730,465
-     - 774,780
-   * - Worst setup slack at WC after global routing
-     - 138 ps
-     - 130 ps
-   * - Hold violations after global routing
-     - 0
-     - 0
-   * - Global routing overflow
-     - 1,145 gcell edges
-     - 1,148 gcell edges
-   * - Detailed routing
-     - 13,188 violations, unrouted nets
-     - 4,634 violations, unrouted nets
+     - 878,194
+   * - Core utilization after placement
+     - 41.9%
+   * - Worst setup slack after placement
+     - -164 ps
+   * - Worst setup slack after the clock tree and its repair
+     - +55 ps, 7,693 buffers inserted
+   * - Endpoints under the hold margin after the clock tree
+     - 156,272 with a 20 ps margin, worst -526 ps
 
-With the wider halo the violations fell to a third and moved to the corners of the
-register-file rows and to the left die edge, where the router reports more nets than
-tracks. The router stops once the count no longer falls, and the flow then ends at
-detailed routing because nets are left unrouted. The reduced layout therefore does not
-yet meet its goals, and no routed timing or hold figure is given for either corner. The
-figures after global routing above are estimates from the placed design.
+The run did not reach global routing. It was started three times, because the first two
+starts were ended at floorplan by a shortage of memory on the shared machine, and it was
+stopped during the hold repair after the clock tree. No routed figure is given, and the
+design-rule count of the new placement, the fast-corner hold slack and the routed
+equivalence check are still open. ``make pnr`` fails its check until a run finishes
+clean. The slacks above are those of the stage's own report, the worst over both corners.
+
+The run brought out two faults of the settings that the next run must avoid. A hold
+margin of 20 ps put 156,272 endpoints under the margin once the clock tree was built, by
+12.5 ps on average, and the repair had inserted 27,714 buffers and was still running when
+the run was stopped. The margin is now 0, as in the flow's default. The worst hold paths
+start at input ports, such as ``i_bar_up`` into ``u_barrier_tree.up_last_r``, a register
+that takes the port directly. The port delays of the SDC are given
+against ``core_clk`` at the port, while the registers see the clock after the tree, so
+every input path to a register misses hold by about the tree's insertion delay less the
+minimum input delay. Such paths are padded by the hold repair. Giving the port delays
+against a virtual clock whose latency follows the tree would avoid the padding, and is
+left for the next run.
