@@ -217,9 +217,11 @@ Cover points
 Measured figures
 ----------------
 
-The figures below are from ``make coverage`` on the RTL of this release, with the
-coverage build of the cluster made before its package parameters were public and without
-the router testbenches, whose runs had not finished. Every run passed its own checks.
+The figures below are from ``make coverage`` on the RTL before the mesh interface's
+per-VC egress and per-slice ingress queues, the FPU's split iteration paths and the
+thread's pass-through answer register were added, so they do not show those changes. The
+coverage build of the cluster was made before its package parameters were public, and
+the router testbenches were not among the runs. Every run passed its own checks.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
