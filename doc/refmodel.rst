@@ -32,9 +32,11 @@ Full-cluster harness (``dv/tb``)            Scoreboard at every slice entry and 
                                             both builds: every ``top-*`` target of ``make test-top``, the
                                             reset scenarios, and the reduced-cluster runs of
                                             ``make coverage``
+2 x 2 top (``dv/top2x2``)                   The same scoreboard in each of the four clusters, in every
+                                            ``top2x2-*`` target
 =========================================== ===============================================================
 
-The 2 x 2 top and the unit testbenches other than the slice's do not use it.
+The unit testbenches other than the slice's do not use it.
 
 Memory system
 -------------
@@ -342,4 +344,5 @@ Attaching the scoreboard to another top means compiling every ``alp_scoreboard*.
 ``-DALP_SCOREBOARD_OWN_HARNESS``, and calling ``scoreboard::set_error_sink`` before the first
 clock and ``scoreboard::finish`` and ``scoreboard::summary`` at the end from that top's own
 harness. The define leaves out the part that attaches to the single-cluster harness. Each cluster instance then gets its own model, keyed by
-``MESH_Y * 4 + MESH_X``. Mesh requesters are told apart by cluster and thread id.
+``MESH_Y * 4 + MESH_X``. Mesh requesters are told apart by cluster and thread id. The 2 x 2
+top does this in ``dv/top2x2/alp_top2x2_scoreboard.cpp``.

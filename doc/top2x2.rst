@@ -70,6 +70,13 @@ assertions on. Flops and RAMs start from random values (``--x-initial unique`` a
    * - watchdog
      - Every run has a budget of 600,000 cycles, and every wait in the testbench has its own
        limit. Running out of either is a failure.
+   * - scoreboard
+     - The reference model of every cluster at its slice entries and responses, its control
+       block's thread port and its AXI4-Lite port, as in the single-cluster harness (reference
+       model chapter, section Top-level scoreboard). Requests that arrive over the mesh are
+       applied at their home slice under the requester's cluster and thread. Remote block moves
+       let the destination block go in the destination cluster's model. Every run ends with
+       every applied request answered, and prints one summary line per cluster.
 
 The retire monitor counts a thread's arrivals per barrier. An arrival is an ``mbar`` write that
 clears the current-phase bit. When a read shows the current-phase bit of phase ``k`` at 0, the
@@ -453,6 +460,11 @@ Measured on the reduced build with seed 11, by the ``top2x2-*`` targets.
 
 Barrier link-up rose on every inner link 16 cycles after the fabric reset in every run.
 
+With the scoreboard attached, ``top2x2-traffic`` applied and checked between 3,152 and 3,705
+slice requests per cluster, 1,438 to 1,891 of them from the mesh, with every request answered.
+In ``top2x2-block_remote`` the scoreboard let go of the destination block of every remote move,
+in (1,1) and in (0,0), once for the command and once for its line writes.
+
 The single-cluster mesh tests ran on the full build with seed 7, in a model without the
 reference-model scoreboard.
 
@@ -506,6 +518,5 @@ From (0,0) a flit that enters from the north or the south may not turn east or w
 north and west neighbors of the single-cluster testbench send only to the cluster itself and,
 from the west, through it to the east.
 
-Not covered here: the reference-model scoreboard in the 2 x 2 top, a reset of the root cluster,
-AXI4-Lite traffic cut by a cluster reset inside the mesh, the full build in the 2 x 2 top, and
-barriers 2 and 3.
+Not covered here: a reset of the root cluster, AXI4-Lite traffic cut by a cluster reset inside
+the mesh, the full build in the 2 x 2 top, and barriers 2 and 3.

@@ -7,6 +7,10 @@ MESH_MODEL := $(MESH_MODEL_DIR)/Valp_top2x2__ALL.a
 MESH_TB := $(TOP_MODEL_BUILD)/top2x2/alp_top2x2_tb
 MESH_TB_SRCS := $(wildcard $(MESH_SRC)/*.cpp)
 MESH_SV := $(MESH_SRC)/alp_top2x2_axi_mem.sv $(MESH_SRC)/alp_top2x2.sv
+# the reference-model scoreboard of the single-cluster harness, bound into every cluster
+MESH_SB_SV := $(wildcard dv/tb/alp_scoreboard*.sv)
+MESH_SB_SRCS := dv/tb/alp_scoreboard.cpp
+MESH_SB_DEPS := dv/tb/alp_scoreboard.h $(wildcard dv/model/*.h dv/model/alp_model_*.cpp)
 MESH_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 MESH_SW_DEPS := $(wildcard dv/sw/*) $(MESH_SRC)/alp_mesh.h dv/scripts/alp_build_prog.sh
 MESH_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
@@ -35,18 +39,19 @@ MESH_PROGS := $(sort $(foreach s,$(MESH_SCENARIOS),$(mesh_prog_$(s))))
 
 # the model is built as a library, so that a change of the harness recompiles
 # only the harness
-$(MESH_MODEL): $(MESH_RTL_DEPS) $(MESH_SV)
+$(MESH_MODEL): $(MESH_RTL_DEPS) $(MESH_SV) $(MESH_SB_SV)
 	@mkdir -p $(MESH_MODEL_DIR)
 	$(VERILATOR) --cc --build --top-module alp_top2x2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --build-jobs $(MODEL_JOBS) \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --Mdir $(MESH_MODEL_DIR) \
-	  -f $(RTL_REDUCED_F) -f $(MACROS_F) $(MESH_SV) \
+	  -f $(RTL_REDUCED_F) -f $(MACROS_F) $(MESH_SV) $(MESH_SB_SV) \
 	  >$(MESH_MODEL_DIR)/build.log 2>&1 || { tail -40 $(MESH_MODEL_DIR)/build.log; exit 1; }
 
-$(MESH_TB): $(MESH_MODEL) $(MESH_TB_SRCS) $(MESH_SRC)/alp_top2x2_tb.h
+$(MESH_TB): $(MESH_MODEL) $(MESH_TB_SRCS) $(MESH_SRC)/alp_top2x2_tb.h $(MESH_SB_SRCS) $(MESH_SB_DEPS)
 	@mkdir -p $(@D)
-	$(CXX) -std=c++17 -O1 -I$(MESH_MODEL_DIR) -I$(MESH_VROOT)/include -I$(MESH_VROOT)/include/vltstd \
-	  $(MESH_TB_SRCS) $(MESH_MODEL) $(MESH_MODEL_DIR)/libverilated.a -pthread -latomic -o $@
+	$(CXX) -std=c++20 -O1 -DALP_SCOREBOARD_OWN_HARNESS -I$(MESH_MODEL_DIR) -I$(MESH_VROOT)/include \
+	  -I$(MESH_VROOT)/include/vltstd -Idv/tb $(MESH_TB_SRCS) $(MESH_SB_SRCS) $(MESH_MODEL) \
+	  $(MESH_MODEL_DIR)/libverilated.a -pthread -latomic -o $@
 
 $(MESH_BUILD)/prog/%.elf: $(MESH_SRC)/%.c $(MESH_SW_DEPS)
 	dv/scripts/alp_build_prog.sh $(basename $@) 8 $< -I$(MESH_SRC)

@@ -605,6 +605,7 @@ int main(int argc, char **argv) {
   tb.dut->i_clk = 0;
   tb.dut->eval();
   tb.monitor.attach();
+  scoreboard_attach(tb);
   for (unsigned c = 0; c < kClusters; c++)
     if (tb.monitor.harts_in(c) != kThreads)
       tb.error("trace: %u thread scopes in cluster %u, expected %u", tb.monitor.harts_in(c), c, kThreads);
@@ -628,6 +629,7 @@ int main(int argc, char **argv) {
     rc = scenarios()[scenario](tb, image);
   else
     tb.error("unknown scenario %s", scenario.c_str());
+  scoreboard_finish(tb);
   if (tb.errors) rc = 1;
   printf("%s top2x2-%s after %" PRIu64 " cycles (%d errors)\n", rc ? "FAIL" : "PASS", scenario.c_str(), tb.cycle,
          tb.errors);

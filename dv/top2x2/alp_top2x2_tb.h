@@ -224,6 +224,10 @@ bool wait_pass(Tb &tb, uint32_t clusters, uint64_t limit);
 void stop(Tb &tb, uint32_t clusters);
 void reset_cluster(Tb &tb, unsigned c, unsigned cycles);
 
+// the reference model at the slices and the control block of every cluster
+void scoreboard_attach(Tb &tb);
+void scoreboard_finish(Tb &tb);
+
 }  // namespace mesh
 
 #endif
