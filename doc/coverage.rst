@@ -271,4 +271,6 @@ the router testbenches were not among the runs. Every run passed its own checks.
 
 Of the 120 cover points, 119 were hit. No run of the cluster hit the router's late-flit
 point. The package functions show no hit lines in this measurement, because only the
-directed slice testbench kept their points and it calls none of them.
+directed slice testbench kept their points and it calls none of them. The ``e2e``,
+``mesh_inject`` and ``mesh_remote`` runs on a cluster build with public package
+parameters hit all 10 of their lines.
