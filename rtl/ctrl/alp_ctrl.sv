@@ -67,7 +67,7 @@ module alp_ctrl
   input  logic [ERR_SOURCES-1:0] i_err_corrected,
   input  logic [ERR_SOURCES-1:0] i_err_uncorrected,
   input  logic [ERR_SOURCES-1:0] i_err_tag,
-  input  logic [MESH_ERR_SOURCES-1:0] i_err_mesh,
+  input  logic [MESH_ERR_W-1:0] i_err_mesh,
   input  logic                   i_err_axi,
   input  logic [ NUM_SLICES-1:0] i_err_stale,
   output logic                   o_irq,

@@ -43,7 +43,7 @@ module alp_ctrl_regs
   input  logic [ERR_SOURCES-1:0] i_err_corrected,
   input  logic [ERR_SOURCES-1:0] i_err_uncorrected,
   input  logic [ERR_SOURCES-1:0] i_err_tag,
-  input  logic [MESH_ERR_SOURCES-1:0] i_err_mesh,
+  input  logic [MESH_ERR_W-1:0] i_err_mesh,
   input  logic                   i_err_axi,
   input  logic [            2:0] i_err_access,
   input  logic [ NUM_SLICES-1:0] i_err_stale,
@@ -63,7 +63,7 @@ module alp_ctrl_regs
   localparam int unsigned CNT_MESH = 3;
   localparam int unsigned CNT_AXI = 4;
   localparam int unsigned CNT_ACCESS = 5;
-  localparam int unsigned INC_W = $clog2(ERR_SOURCES + NUM_SLICES + 6);
+  localparam int unsigned INC_W = $clog2(ERR_SOURCES + NUM_SLICES + NUM_THREADS + 6);
   localparam int unsigned NUM_MAILBOXES = 32;
   localparam int unsigned IRQ_BITS = 4;
   localparam int unsigned IRQ_UNCORRECTED = 0;
@@ -303,7 +303,7 @@ module alp_ctrl_regs
   assign increment[CNT_CORRECTED] = INC_W'($countones(i_err_corrected));
   assign increment[CNT_UNCORRECTED] = INC_W'($countones(i_err_uncorrected));
   assign increment[CNT_TAG] = INC_W'($countones(i_err_tag));
-  assign increment[CNT_MESH] = INC_W'($countones(i_err_mesh));
+  assign increment[CNT_MESH] = INC_W'(i_err_mesh);
   assign increment[CNT_AXI] = INC_W'(i_err_axi);
   assign increment[CNT_ACCESS] = INC_W'($countones({i_err_stale, i_err_access, defect_refused,
                                                      tick_refused, blk_refused}));
@@ -335,7 +335,7 @@ module alp_ctrl_regs
   logic [IRQ_BITS-1:0] irq_set;
 
   assign irq_set[IRQ_UNCORRECTED] = (increment[CNT_UNCORRECTED] != '0);
-  assign irq_set[IRQ_MESH] = |i_err_mesh;
+  assign irq_set[IRQ_MESH] = (i_err_mesh != '0);
   assign irq_set[IRQ_BLOCK_DONE] = i_block_done;
   assign irq_set[IRQ_BLOCK_ERR] = i_block_err;
 

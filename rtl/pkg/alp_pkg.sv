@@ -450,6 +450,8 @@ package alp_pkg;
   localparam int unsigned BLK_TAG_W = 4;
   localparam int unsigned BLK_TIMEOUT_TICKS = 3;
   localparam int unsigned BLK_QUARANTINE_TICKS = 7;
+  localparam int unsigned BLK_AXI_TIMEOUT_TICKS = 3;
+  localparam int unsigned BLK_AXI_OWED_MAX = 3;
 
   typedef enum logic [1:0] {
     BLK_BANK_TO_AXI = 2'd0,
@@ -467,9 +469,9 @@ package alp_pkg;
     logic [BLK_FAR_W-1:0] far_addr;
   } blk_cmd_t;
 
-  // mesh drops counted in ERR_MESH: a stale response at a thread, a packet dropped by the
-  // mesh interface, a failed line write of the block engine
-  localparam int unsigned MESH_ERR_SOURCES = 3;
+  // mesh drops counted in ERR_MESH in one cycle: a stale response at every thread, a packet
+  // dropped by the mesh interface, a failed line write of the block engine
+  localparam int unsigned MESH_ERR_W = $clog2(NUM_THREADS + 3);
 
   // AXI4-Lite slave: bit 21 selects the memory window
   localparam int unsigned LITE_ADDR_W = 22;

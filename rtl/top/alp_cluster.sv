@@ -641,6 +641,12 @@ module alp_cluster
   assign o_axi_arprot  = 3'b000;
 
   // control block
+  logic [MESH_ERR_W-1:0] mesh_err_count;
+
+  assign mesh_err_count = MESH_ERR_W'($countones(
+      rsp_stale
+  )) + MESH_ERR_W'(mesh_err_drop) + MESH_ERR_W'(blk_err_mesh);
+
   alp_ctrl #(
     .ERR_SOURCES(ERR_SOURCES)
   ) u_ctrl (
@@ -693,7 +699,7 @@ module alp_cluster
     .i_err_corrected(err_corrected),
     .i_err_uncorrected(err_uncorrected),
     .i_err_tag(err_tag),
-    .i_err_mesh({blk_err_mesh, mesh_err_drop, |rsp_stale}),
+    .i_err_mesh(mesh_err_count),
     .i_err_axi(blk_err_axi),
     .i_err_stale(err_stale),
     .o_irq(o_irq),

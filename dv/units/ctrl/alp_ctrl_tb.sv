@@ -126,7 +126,7 @@ module alp_ctrl_tb
   logic [ERR_SOURCES-1:0] err_corrected;
   logic [ERR_SOURCES-1:0] err_uncorrected;
   logic [ERR_SOURCES-1:0] err_tag;
-  logic [MESH_ERR_SOURCES-1:0] err_mesh;
+  logic [MESH_ERR_W-1:0] err_mesh;
   logic err_axi;
   logic block_done;
   logic block_err;

@@ -236,12 +236,13 @@ task automatic case_counters();
   // interrupt status, enables and the output
   wr(22'(REG_IRQ_STATUS), 32'hF);
   @(negedge clk);
-  err_mesh = 1'b1;
+  // stale answers of every thread, a dropped packet and a failed line write in one cycle
+  err_mesh = MESH_ERR_W'(NUM_THREADS + 2);
   err_axi  = 1'b1;
   @(negedge clk);
-  err_mesh = 1'b0;
+  err_mesh = '0;
   err_axi  = 1'b0;
-  rd(22'(REG_ERR_MESH), 32'd1);
+  rd(22'(REG_ERR_MESH), 32'(NUM_THREADS + 2));
   rd(22'(REG_ERR_AXI), 32'd1);
   wr(22'(REG_IRQ_ENABLE), 32'h4);
   check(!irq, "irq without status");
