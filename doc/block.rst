@@ -45,9 +45,11 @@ block through the memory switch, 32 bytes a request. Reads go into a buffer of e
 are decoded there. Up to eight row reads, or eight row writes, of the command are in flight,
 and the incoming line writes have their own ids.
 
-Toward AXI4 the block is four INCR bursts of 16 beats of 16 bytes (``AxSIZE`` 4), with IDs 0 to
-3 and addresses ``far_addr + 256 * id``. A 1 KB-aligned block never crosses a 4 KB boundary. All
-four addresses are issued as soon as the isolation stage takes them. Write data follows each
+Toward AXI4 the block is four INCR bursts of 16 beats of 16 bytes (``AxSIZE`` 4). Burst ``i``
+has address ``far_addr + 256 * i`` and ID ``i`` in every command. A 1 KB-aligned block never
+crosses a 4 KB boundary. The AW, AR and W channels are driven from registers of their own, which
+keep an offered address or beat unchanged until it is taken, also after the command has ended.
+All four addresses are issued as soon as the isolation stage takes them. Write data follows each
 burst's rows in address order. Read data may arrive in any order across IDs and may interleave,
 and each pair of beats becomes one row write. A move completes when every write response has
 arrived (bank to AXI4) or when every burst has ended and every row write has been acknowledged
@@ -83,6 +85,36 @@ configuration, slow corner) gives 20,275 cells, 4,664 of them registers, and mee
 clock by the estimate of the layout with 41 ps to spare. The latest path runs from the memory
 switch response through a decoder and the command's error to ``o_done_err``. Neither the
 router nor the equivalence check has been run on the engine.
+
+AXI4 timeout
+------------
+
+The timeout rule, its limits and the state of memory after a timed-out command are given in
+the interface chapter (section AXI4 timeout). A counter of ``o_tick`` pulses runs while the
+active command is of kind 0 or 1 and is cleared at the start of every command and by every
+handshake on the engine's AXI4 ports. At the third tick without a handshake the command is
+marked timed out. From then on it issues no address, bank read or write beat of its own, and it
+completes once its bank reads and row writes in flight have been answered, so no row of the
+block changes after the completion.
+
+At the timeout the engine records what the fabric is still owed and still owes:
+
+* Every burst whose address has been loaded into the address register and whose write response
+  (or read beat with ``RLAST``) has not arrived adds one to the owed count of its ID and
+  direction. A count never exceeds three.
+* Every write beat of a loaded burst that has not been loaded into the W register is added to a
+  count of empty beats. These go out with ``WSTRB`` 0 and data 0 ahead of any later write data,
+  and ``WLAST`` marks every sixteenth.
+
+A write response or read beat whose ID has a non-zero owed count is dropped, and the count falls
+by one at the response or at ``RLAST``. Read beats are sorted at the head of the beat queue, so a
+beat that was queued before the timeout is dropped as well. Because a later command uses the same
+IDs and the fabric keeps their order, the answers of a new burst always come after the owed ones.
+A command of kind 0 or 1 that starts with an owed count of its direction at three completes in
+its first cycle with an error and touches neither the banks nor the port.
+
+The isolation stage allows three open bursts per ID and direction, which is the most the owed
+counts let the engine open, and matches each response to the oldest open burst of its ID.
 
 Line writes and their acknowledgments
 -------------------------------------
@@ -144,6 +176,9 @@ Poisoned source word                            Error         None              
 ``SLVERR`` or ``DECERR`` on a read beat         Error         ``ERR_AXI`` + 1     The two words of that beat are written
                                                               for the burst       as poison code words
 ``SLVERR`` or ``DECERR`` write response         Error         ``ERR_AXI`` + 1     The burst's data was sent as usual
+AXI4 timeout                                    Error         ``ERR_AXI`` + 1     See the interface chapter
+An owed count at three at the start             Error         ``ERR_AXI`` + 1     Nothing
+A late answer to a timed-out burst              None          None                Nothing
 Failed line write                               Error         ``ERR_MESH`` + 1    Whatever the destination wrote
 =============================================== ============= =================== ========================================
 
@@ -168,8 +203,8 @@ The engine is idle when no command is queued and no incoming line write is in fl
 control block sees it, together with the isolation stage, on ``i_block_idle`` and in
 ``BLK_STATUS[8]``, and refuses ``BANK_DEFECT`` and ``QUAD_DEFECT`` writes while it is busy.
 
-An AXI4 burst that the fabric never answers holds its command until a fabric reset, because
-the protocol has no way to abandon a burst.
+A cluster reset or a fabric reset clears the owed counts and the empty beats still to be sent,
+because the isolation stage then finishes or answers every open burst itself.
 
 Verification
 ------------
@@ -193,7 +228,21 @@ drives the memory switch port and the mesh interface side with models.
 Random commands of every kind run first clean, then with single-bit, double-bit and poison
 faults in the source, AXI4 errors and error acknowledgments, then with lost and late
 acknowledgments, with a mesh interface that takes no flit, and with heavy backpressure and a
-full queue. Cluster resets and fabric resets are applied while a read burst and a write burst
+full queue.
+
+The AXI4 slave model then withholds, in turn, ``AWREADY`` after two addresses, ``WREADY`` after
+21 beats, ``BVALID`` after one response, ``ARREADY`` after two addresses and ``RVALID`` after 20
+beats. The command must fail no sooner than two ticks and no later than 3 ticks + 64 cycles after
+the last handshake at the fabric, and count once in ``ERR_AXI``. Each row of an AXI4-to-bank
+block must then hold its old contents or the new data. The model changes the AXI4 data, releases
+the channel and answers the owed bursts 60 cycles later with ``SLVERR``, while a new command to
+the same block is issued at once. Its bursts queue behind the late ones on the same IDs. The late
+answers must change no row, no status and no counter, every beat that the timed-out command
+still sends must have ``WSTRB`` 0, and the new command must leave its own data. The model writes
+memory when it gives the write response and keeps AXI4's order per ID, so a late write that
+overtook would be seen. Last, a fabric that never answers on B, on R, on AW or on W must end
+every command in error within the same limit, the commands after three timeouts at once, and a
+fabric reset must bring the engine and the isolation stage back to idle. Cluster resets and fabric resets are applied while a read burst and a write burst
 are open, each followed by a command in the first cycle after the reset. Every completion is
 checked against the expected error, and the data of every move against the models. The error
 events are counted against the faults that the models injected.

@@ -74,7 +74,9 @@ Errors and interrupts
 ---------------------
 
 Each cycle the error counters add the number of pulses on their inputs, so simultaneous events
-from several slices are all counted.
+from several slices are all counted. ``i_err_mesh`` is already a count, the sum of the stale
+responses that the threads drop in that cycle, the mesh interface's drop and the block engine's
+failed line write.
 
 ================  ===========================================================================
 Counter           Sources
@@ -82,9 +84,11 @@ Counter           Sources
 ERR_CORRECTED     Slices, I-caches, the memory window and the block engine's decoders
 ERR_UNCORRECTED   The same (poison read back is not counted)
 ERR_TAG           Slice tag parity and I-cache parity
-ERR_MESH          Packets dropped by the mesh interface, stale responses dropped by threads,
-                  and failed line writes of the block engine
-ERR_AXI           Block engine bursts answered with SLVERR or DECERR, one per burst
+ERR_MESH          Packets dropped by the mesh interface, stale responses dropped by threads
+                  (every one, also several in a cycle), and failed line writes of the block
+                  engine
+ERR_AXI           Block engine bursts answered with SLVERR or DECERR, one per burst, and
+                  block commands failed by the AXI4 timeout, one per command
 ERR_ACCESS        Error responses of the control block itself, including refused block
                   commands and TICK_PERIOD writes of 0, and stale scratchpad accesses that a
                   slice answers with an error (``i_err_stale``, one pulse per access)
@@ -138,8 +142,9 @@ Fabric reset              The stage returns to idle and drops any pending respon
 addresses and write data pass through one register each in the fabric's reset domain, so a
 valid address or data beat stays valid and stable until the fabric takes it, even when the
 cluster resets. Write data may be sent as soon as its address is held, before the fabric has
-accepted the address. The stage allows at most four open bursts per direction and one per ID,
-and records every open burst on both sides.
+accepted the address. The stage allows at most twelve open bursts per direction, records every
+open burst on both sides, and matches each response to the oldest open burst of its ID. Bursts
+of one ID come from the block engine only after a timeout (block engine chapter).
 
 ========================  ======================================================================
 Event                     Behavior of the AXI4 master stage

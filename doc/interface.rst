@@ -48,15 +48,58 @@ AXI4 master
 
 The master has the AXI4 signals ``ID``, ``ADDR``, ``LEN``, ``SIZE``, ``BURST``, ``CACHE``,
 ``PROT``, ``DATA``, ``STRB``, ``LAST``, ``RESP`` with a 4-bit ID, a 48-bit address and
-128-bit data. It serves the block engine, which issues INCR bursts of 16 beats of 16 bytes
-(``AxSIZE`` 4) with IDs 0 to 3, up to four per direction at a time and one per ID. No burst
-crosses a 4 KB boundary. ``AxCACHE`` is ``0b0011`` and ``AxPROT`` 0. Read data may be returned
-in any order across IDs and interleaved, and ``BREADY`` is always high. ``SLVERR`` and ``DECERR``
-fail the block command and are counted in ``ERR_AXI``, once per burst, and ``EXOKAY`` is taken
-as ``OKAY``. Write data of a source word that is uncorrectable or poisoned is sent with ``WSTRB``
-0 for its 8 bytes, so the memory keeps its old contents there. A read beat answered with an
-error is written to the banks as two poison code words. The block engine chapter gives the
-command rules.
+128-bit data. It serves the block engine, which moves a block as four INCR bursts of 16 beats
+of 16 bytes (``AxSIZE`` 4). Burst ``i`` of a block has address ``far_addr + 256 * i`` and always
+ID ``i``, in every command. No burst crosses a 4 KB boundary. ``AxCACHE`` is ``0b0011`` and
+``AxPROT`` 0. Read data may be returned in any order across IDs and interleaved, and
+``BREADY`` is always high. The fabric must keep AXI4's order among bursts of one ID. At most
+three bursts of one ID and direction are open at a time (see AXI4 timeout below).
+``SLVERR`` and ``DECERR`` fail the block command and are counted in ``ERR_AXI``, once per
+burst, and ``EXOKAY`` is taken as ``OKAY``. Write data of a source word that is uncorrectable
+or poisoned is sent with ``WSTRB`` 0 for its 8 bytes, so the memory keeps its old contents
+there. A read beat answered with an error is written to the banks as two poison code words.
+The block engine chapter gives the command rules.
+
+AXI4 timeout
+~~~~~~~~~~~~
+
+A block command of kind 0 or 1 that sees no handshake on the AXI4 master port (an address
+taken, a write beat taken, a write response or a read beat) fails at the third tick
+(``TICK_PERIOD``) after its start or its last handshake, whichever is later. A command starts
+when the one before it completes, or when it is accepted into an empty queue. The failed
+command completes with ``BLK_ERROR`` set no earlier than 2 × ``TICK_PERIOD`` cycles and no
+later than 3 × ``TICK_PERIOD`` + 64 cycles after that point, and ``ERR_AXI`` counts one for
+it.
+
+The bursts that a timed-out command leaves open are finished in AXI4 order:
+
+* An address that is offered stays valid and unchanged until the fabric takes it.
+* The remaining beats of every write burst whose address was offered or taken are sent with
+  ``WSTRB`` 0, data 0 and the right ``WLAST``, ahead of the next command's write data.
+* For each ID and direction the engine counts the bursts that it still owes an answer (a write
+  response, or read beats up to ``RLAST``). The next answers with that ID are taken for the
+  owed bursts and dropped, so a late answer changes no bank, no status bit and no counter.
+
+A later command uses the same IDs, so AXI4's order among bursts of one ID keeps a late write
+ahead of a newer write to the same address. An owed count can reach three. A command of kind
+0 or 1 that finds any owed count of its direction at three completes at once with
+``BLK_ERROR`` set, counts one in ``ERR_AXI``, and issues nothing. Owed counts are cleared by a
+cluster reset or a fabric reset, after which the isolation stage finishes or answers the open
+bursts as for any reset (block engine chapter, section Reset).
+
+=================================== =========================================================
+Timed-out command                   Memory after the command completes
+=================================== =========================================================
+Bank to AXI4                        Each 16-byte beat at the AXI4 side holds its old contents
+                                    or the command's data
+AXI4 to bank                        Each 32-byte row of the local block holds its old
+                                    contents or the data of its two beats. Every row write of
+                                    the command is done before the completion
+=================================== =========================================================
+
+While a burst is owed, or a write beat or address of a timed-out command is still to be
+sent, ``BLK_STATUS[8]`` stays set. A fabric that never answers therefore keeps it set until
+a fabric reset, and the defect maps cannot be written until then.
 
 Mesh links
 ~~~~~~~~~~
@@ -340,7 +383,7 @@ Offset    Name                Access    Reset           Description
 ``0x084`` ``ERR_UNCORRECTED`` RO, W clr 0               Uncorrectable words found (poison read back is not counted)
 ``0x088`` ``ERR_TAG``         RO, W clr 0               Slice tag and I-cache parity errors
 ``0x08C`` ``ERR_MESH``        RO, W clr 0               Mesh packets dropped
-``0x090`` ``ERR_AXI``         RO, W clr 0               AXI error responses
+``0x090`` ``ERR_AXI``         RO, W clr 0               AXI error responses and block commands failed by the AXI4 timeout
 ``0x094`` ``ERR_ACCESS``      RO, W clr 0               Error responses of the control block and stale scratchpad accesses
 ``0x0A0`` ``BLK_CMD_LO``      RW        0               Bits 31:0 of the next block command
 ``0x0A4`` ``BLK_CMD_HI``      RW        0               Bits 63:32 of the last accepted command. A write queues a command
@@ -368,8 +411,8 @@ a remote address (cluster in bits 29:26, offset in bits 20:0). Bits 9:0 of the a
 advances by one, modulo 16. Acceptance clears the command's ``BLK_DONE`` and ``BLK_ERROR`` bits.
 Commands complete in order, and a completion sets the bits of its tag, ``IRQ_STATUS`` bit 2 and,
 for an error, bit 3. ``BLK_STATUS[8]`` is set while the block engine has a command or an
-incoming line write, or the AXI4 master has an open burst. Outcomes are given in the block
-engine chapter.
+incoming line write, or the AXI4 master has an open burst, including one owed by a timed-out
+command. Outcomes are given in the block engine chapter.
 
 Access rules
 ~~~~~~~~~~~~
@@ -398,7 +441,9 @@ because the writer is running, so only the host changes the maps. The bits of ab
 quads stay 1 whatever is written. A changed map moves every local offset, so software writes
 back the slices (``FLUSH``) before it changes a map after boot.
 
-Error counters saturate at ``0xFFFF_FFFF``, and a write of any value clears a counter.
+Error counters saturate at ``0xFFFF_FFFF``, and a write of any value clears a counter. Every
+event is counted, also when several sources report one in the same cycle (for example stale
+responses dropped by several threads at once).
 ``o_irq`` follows ``IRQ_STATUS`` and ``IRQ_ENABLE`` one cycle later.
 
 Slice registers and scratchpad

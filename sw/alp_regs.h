@@ -124,6 +124,10 @@
 #define ALP_BLK_STATUS_QUEUED(s) (((s) >> 4) & 0x7)
 #define ALP_BLK_STATUS_BUSY     0x100
 #define ALP_BLK_TAG_BIT(tag)    (1 << ((tag) & 0xF))
+/* an AXI4 move without a handshake fails at this tick; answers owed per ID and direction */
+#define ALP_BLK_AXI_TIMEOUT_TICKS 3
+#define ALP_BLK_AXI_OWED_MAX    3
+#define ALP_BLK_AXI_TIMEOUT_SLACK 64
 
 #define ALP_IRQ_UNCORRECTED     0x1
 #define ALP_IRQ_MESH_DROP       0x2

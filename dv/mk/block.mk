@@ -17,7 +17,7 @@ test-block: $(BLOCK_BUILD)/Valp_block_tb
 	@for s in $(BLOCK_SEEDS); do \
 	  $(BLOCK_BUILD)/Valp_block_tb +verilator+seed+$$s +verilator+rand+reset+2 \
 	    > $(BLOCK_BUILD)/run_$$s.log 2>&1 || true; \
-	  grep -E '^(FAIL|PASS|clean|faults|timeouts|backpressure|after|block)' $(BLOCK_BUILD)/run_$$s.log \
+	  grep -E '^(FAIL|PASS|clean|faults|timeouts|backpressure|after|held|silent|block)' $(BLOCK_BUILD)/run_$$s.log \
 	    | head -40; \
 	  grep -q '^PASS block' $(BLOCK_BUILD)/run_$$s.log || exit 1; \
 	done

@@ -98,6 +98,11 @@ module alp_block_engine
   localparam logic [7:0] BURST_LEN = 8'd15;
   localparam logic [2:0] BEAT_SIZE = 3'd4;
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam int unsigned BURST_BEATS = 16;
+  localparam int unsigned OWED_W = $clog2(BLK_AXI_OWED_MAX + 1);
+  localparam int unsigned ZERO_W = $clog2(BURSTS * BLK_AXI_OWED_MAX * BURST_BEATS + 1);
+  localparam int unsigned TICKS_W = $clog2(BLK_AXI_TIMEOUT_TICKS);
+  localparam int unsigned BASE_W = AXI_ADDR_W - BLK_BYTES_LOG2;
 
   // one bit of the memory switch id tells the command path from incoming line writes
   localparam int unsigned ID_RX_BIT = MREQ_ID_W - 1;
@@ -197,6 +202,7 @@ module alp_block_engine
   assign rsp_rx_ack = i_mrsp_valid && i_mrsp.id[ID_RX_BIT] && i_mrsp.ack;
 
   // bank reads into the row buffer
+  logic axi_stop;
   logic [ROW_IDX_W:0] rd_next_r;
   logic [BUF_ROWS-1:0] buf_busy_r;
   logic [BUF_ROWS-1:0] buf_full_r;
@@ -208,7 +214,7 @@ module alp_block_engine
   logic rd_issue;
 
   assign rd_slot = rd_next_r[BUF_W-1:0];
-  assign rd_offer = bank_source && (rd_next_r < (ROW_IDX_W + 1)'(BLOCK_ROWS)) && !buf_busy_r[rd_slot];
+  assign rd_offer = bank_source && !(kind_to_axi && axi_stop) && (rd_next_r < (ROW_IDX_W + 1)'(BLOCK_ROWS)) && !buf_busy_r[rd_slot];
   assign rd_issue = rd_offer && cmd_grant;
 
   // read data decode
@@ -254,41 +260,112 @@ module alp_block_engine
   logic [ROW_IDX_W:0] w_row_r;
   logic w_half_r;
   logic [BUF_W-1:0] w_slot;
+  logic w_live;
+  logic w_load;
+  logic w_live_load;
   logic w_fire;
-  logic [BURST_W:0] aw_count_r;
+  logic [ZERO_W-1:0] zero_beats_r;
+  logic zero_pending;
+  logic [BURST_W:0] aw_next_r;
   logic [BURST_W:0] b_count_r;
+  logic [BURSTS-1:0] b_seen_r;
+  logic aw_load;
   logic aw_fire;
   logic b_fire;
+  logic b_owed;
+  logic b_live;
   logic b_err;
 
   assign w_slot = w_row_r[BUF_W-1:0];
-  assign o_wvalid = kind_to_axi && (w_row_r < (ROW_IDX_W + 1)'(BLOCK_ROWS)) && buf_full_r[w_slot];
-  assign w_fire = o_wvalid && i_wready;
+  assign zero_pending = (zero_beats_r != '0);
+  assign w_live = kind_to_axi && !axi_stop && (w_row_r < (ROW_IDX_W + 1)'(BLOCK_ROWS))
+                  && buf_full_r[w_slot];
 
-  always_comb begin
-    logic [1:0] pick;
-    o_wdata = '0;
-    o_wstrb = '0;
-    for (int h = 0; h < 2; h++) begin
-      pick = {w_half_r, 1'(h)};
-      o_wdata[h*64+:64] = buf_data_r[w_slot][pick];
-      o_wstrb[h*WORD_BYTES+:WORD_BYTES] = buf_bad_r[w_slot][pick] ? '0 : '1;
+  // Write beats are offered from a register of their own for the same reason as addresses.
+  // The rest of a burst left by a timed-out command goes out with no byte enabled.
+  logic w_valid_r;
+  logic [AXI_DATA_W-1:0] w_data_r;
+  logic [AXI_DATA_W/8-1:0] w_strb_r;
+  logic w_last_r;
+
+  assign w_fire = w_valid_r && i_wready;
+  assign w_load = (zero_pending || w_live) && (!w_valid_r || i_wready);
+  assign w_live_load = w_load && !zero_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+    end else if (w_load) begin
+      w_valid_r <= 1'b1;
+    end else if (w_fire) begin
+      w_valid_r <= 1'b0;
     end
   end
 
-  assign o_wlast = w_half_r && (w_row_r[BUF_W-1:0] == '1);
+  always_ff @(posedge i_clk) begin
+    logic [1:0] pick;
+    if (w_load) begin
+      w_data_r <= '0;
+      w_strb_r <= '0;
+      w_last_r <= (zero_beats_r[BEAT_IDX_W-1:0] == BEAT_IDX_W'(1));
+      if (!zero_pending) begin
+        w_last_r <= w_half_r && (w_row_r[BUF_W-1:0] == '1);
+        for (int h = 0; h < 2; h++) begin
+          pick = {w_half_r, 1'(h)};
+          w_data_r[h*64+:64] <= buf_data_r[w_slot][pick];
+          w_strb_r[h*WORD_BYTES+:WORD_BYTES] <= buf_bad_r[w_slot][pick] ? '0 : '1;
+        end
+      end
+    end
+  end
 
-  assign o_awvalid = kind_to_axi && (aw_count_r < (BURST_W + 1)'(BURSTS));
-  assign o_awid = AXI_ID_W'(aw_count_r[BURST_W-1:0]);
-  assign o_awaddr = {cmd.far_addr[AXI_ADDR_W-1:BLK_BYTES_LOG2], aw_count_r[BURST_W-1:0], 8'd0};
+  assign o_wvalid = w_valid_r;
+  assign o_wdata  = w_data_r;
+  assign o_wstrb  = w_strb_r;
+  assign o_wlast  = w_last_r;
+
+  // Addresses are offered from their own registers, which outlive the command, so an address
+  // that a timed-out command offered stays valid until it is taken.
+  logic aw_valid_r;
+  logic [BURST_W-1:0] aw_pos_r;
+  logic [BASE_W-1:0] aw_base_r;
+
+  assign aw_fire = aw_valid_r && i_awready;
+  assign aw_load = kind_to_axi && !axi_stop && (aw_next_r < (BURST_W + 1)'(BURSTS))
+                   && (!aw_valid_r || i_awready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_r <= 1'b1;
+    end else if (aw_fire) begin
+      aw_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_load) begin
+      aw_pos_r  <= aw_next_r[BURST_W-1:0];
+      aw_base_r <= cmd.far_addr[AXI_ADDR_W-1:BLK_BYTES_LOG2];
+    end
+  end
+
+  assign o_awvalid = aw_valid_r;
+  assign o_awid = AXI_ID_W'(aw_pos_r);
+  assign o_awaddr = {aw_base_r, aw_pos_r, 8'd0};
   assign o_awlen = BURST_LEN;
   assign o_awsize = BEAT_SIZE;
   assign o_awburst = BURST_INCR;
-  assign aw_fire = o_awvalid && i_awready;
+
+  // responses owed to timed-out bursts come first on their ID
+  logic [BURSTS-1:0][OWED_W-1:0] owed_b_r;
 
   assign o_bready = 1'b1;
   assign b_fire = i_bvalid;
-  assign b_err = b_fire && i_bresp[1];
+  assign b_owed = b_fire && (owed_b_r[i_bid[BURST_W-1:0]] != '0);
+  assign b_live = b_fire && !b_owed;
+  assign b_err = b_live && i_bresp[1];
 
   // outgoing line writes of a bank-to-remote move
   typedef enum logic [1:0] {
@@ -432,7 +509,7 @@ module alp_block_engine
 
   // buffer slots: taken at the read, filled by the response, freed by W or the packet tail
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || cmd_done) begin
       buf_busy_r <= '0;
       buf_full_r <= '0;
     end else begin
@@ -453,7 +530,7 @@ module alp_block_engine
 
   always_comb begin
     buf_free = '0;
-    if (w_fire && w_half_r) begin
+    if (w_live_load && w_half_r) begin
       buf_free[w_slot] = 1'b1;
     end
     if ((tx_fire && tx_tail) || tx_drop) begin
@@ -463,16 +540,40 @@ module alp_block_engine
   end
 
   // AXI4-to-bank: bursts, read beats and row writes
-  logic [BURST_W:0] ar_count_r;
+  logic [BURST_W:0] ar_next_r;
+  logic ar_load;
   logic ar_fire;
+  logic ar_valid_r;
+  logic [BURST_W-1:0] ar_pos_r;
+  logic [BASE_W-1:0] ar_base_r;
 
-  assign o_arvalid = kind_from_axi && (ar_count_r < (BURST_W + 1)'(BURSTS));
-  assign o_arid = AXI_ID_W'(ar_count_r[BURST_W-1:0]);
-  assign o_araddr = {cmd.far_addr[AXI_ADDR_W-1:BLK_BYTES_LOG2], ar_count_r[BURST_W-1:0], 8'd0};
+  assign ar_fire = ar_valid_r && i_arready;
+  assign ar_load = kind_from_axi && !axi_stop && (ar_next_r < (BURST_W + 1)'(BURSTS))
+                   && (!ar_valid_r || i_arready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_r <= 1'b1;
+    end else if (ar_fire) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_pos_r  <= ar_next_r[BURST_W-1:0];
+      ar_base_r <= cmd.far_addr[AXI_ADDR_W-1:BLK_BYTES_LOG2];
+    end
+  end
+
+  assign o_arvalid = ar_valid_r;
+  assign o_arid = AXI_ID_W'(ar_pos_r);
+  assign o_araddr = {ar_base_r, ar_pos_r, 8'd0};
   assign o_arlen = BURST_LEN;
   assign o_arsize = BEAT_SIZE;
   assign o_arburst = BURST_INCR;
-  assign ar_fire = o_arvalid && i_arready;
 
   typedef struct packed {
     logic [BURST_W-1:0] burst;
@@ -513,6 +614,11 @@ module alp_block_engine
   logic [BURSTS-1:0] r_low_bad_r;
   logic [BURSTS-1:0] r_burst_err_r;
   logic [BURST_W:0] r_bursts_r;
+  logic [BURSTS-1:0] r_done_r;
+  logic [BURSTS-1:0][OWED_W-1:0] owed_r_r;
+  logic r_owed;
+  logic r_live;
+  logic r_live_pop;
   logic [BEAT_IDX_W-1:0] r_beat;
   logic r_odd;
   logic wr_room;
@@ -538,10 +644,14 @@ module alp_block_engine
       end
     end
   end
-  assign wr_offer = kind_from_axi && r_valid && r_odd && wr_room;
+  // beats of bursts owed by a timed-out command are dropped
+  assign r_owed = r_valid && (owed_r_r[r_head.burst] != '0);
+  assign r_live = r_valid && !r_owed;
+  assign wr_offer = kind_from_axi && r_live && r_odd && wr_room;
   assign wr_issue = wr_offer && cmd_grant;
-  assign r_pop = r_valid && (!r_odd || wr_issue);
-  assign r_burst_end = r_pop && r_head.last;
+  assign r_live_pop = r_live && (!r_odd || wr_issue);
+  assign r_pop = r_owed || r_live_pop;
+  assign r_burst_end = r_live_pop && r_head.last;
   assign r_burst_failed = r_burst_end && (r_burst_err_r[r_head.burst] || r_head.bad
                                           || r_beat != BEAT_IDX_W'(BURST_LEN));
 
@@ -559,11 +669,11 @@ module alp_block_engine
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || cmd_done) begin
       r_beat_r <= '0;
       r_low_bad_r <= '0;
       r_burst_err_r <= '0;
-    end else if (r_pop) begin
+    end else if (r_live_pop) begin
       r_beat_r[r_head.burst] <= r_head.last ? '0 : r_beat + 1'b1;
       if (!r_odd) begin
         r_low_bad_r[r_head.burst] <= r_head.bad;
@@ -577,7 +687,7 @@ module alp_block_engine
   end
 
   always_ff @(posedge i_clk) begin
-    if (r_pop && !r_odd) begin
+    if (r_live_pop && !r_odd) begin
       r_low_r[r_head.burst] <= r_head.data;
     end
   end
@@ -596,15 +706,98 @@ module alp_block_engine
     end
   end
 
+  // AXI4 timeout and the bursts it leaves owed
+  logic axi_kind;
+  logic axi_progress;
+  logic [TICKS_W-1:0] axi_ticks_r;
+  logic timed_out_r;
+  logic timeout;
+  logic owed_full;
+  logic [BURSTS-1:0] b_full;
+  logic [BURSTS-1:0] r_full;
+  logic [BURSTS-1:0] b_add;
+  logic [BURSTS-1:0] b_sub;
+  logic [BURSTS-1:0] r_add;
+  logic [BURSTS-1:0] r_sub;
+  logic [ZERO_W-1:0] zero_add;
+  logic rd_pending;
+  logic [BURSTS-1:0] b_owed_any;
+  logic [BURSTS-1:0] r_owed_any;
+
+  assign axi_kind = kind_to_axi || kind_from_axi;
+  assign axi_progress = aw_fire || w_fire || b_fire || ar_fire || (i_rvalid && o_rready);
+  assign owed_full = !timed_out_r
+                     && ((kind_to_axi && (b_full != '0)) || (kind_from_axi && (r_full != '0)));
+  assign timeout = axi_kind && !timed_out_r && !owed_full && i_tick && !axi_progress
+                   && (axi_ticks_r == TICKS_W'(BLK_AXI_TIMEOUT_TICKS - 1));
+  assign axi_stop = timed_out_r || owed_full || timeout;
+  assign rd_pending = ((buf_busy_r & ~buf_full_r) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cmd_done || axi_progress) begin
+      axi_ticks_r <= '0;
+    end else if (axi_kind && !timed_out_r && i_tick) begin
+      axi_ticks_r <= axi_ticks_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cmd_done) begin
+      timed_out_r <= 1'b0;
+    end else if (timeout) begin
+      timed_out_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BURSTS; b++) begin
+      b_full[b] = (owed_b_r[b] == OWED_W'(BLK_AXI_OWED_MAX));
+      b_owed_any[b] = (owed_b_r[b] != '0);
+      r_owed_any[b] = (owed_r_r[b] != '0);
+      r_full[b] = (owed_r_r[b] == OWED_W'(BLK_AXI_OWED_MAX));
+      b_add[b] = timeout && kind_to_axi && ((BURST_W + 1)'(b) < aw_next_r) && !b_seen_r[b];
+      b_sub[b] = b_owed && (i_bid[BURST_W-1:0] == BURST_W'(b));
+      r_add[b] = timeout && kind_from_axi && ((BURST_W + 1)'(b) < ar_next_r) && !r_done_r[b]
+                 && !(r_burst_end && (r_head.burst == BURST_W'(b)));
+      r_sub[b] = r_owed && r_head.last && (r_head.burst == BURST_W'(b));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_b_r <= '0;
+      owed_r_r <= '0;
+    end else begin
+      for (int b = 0; b < BURSTS; b++) begin
+        owed_b_r[b] <= owed_b_r[b] + OWED_W'(b_add[b]) - OWED_W'(b_sub[b]);
+        owed_r_r[b] <= owed_r_r[b] + OWED_W'(r_add[b]) - OWED_W'(r_sub[b]);
+      end
+    end
+  end
+
+  // every beat of a burst whose address was loaded is still owed to the W channel
+  assign zero_add = (timeout && kind_to_axi) ?
+      ZERO_W'({aw_next_r, 4'd0}) - ZERO_W'({w_row_r, w_half_r}) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_beats_r <= '0;
+    end else begin
+      zero_beats_r <= zero_beats_r + zero_add - ZERO_W'(w_load && zero_pending);
+    end
+  end
+
   // completion
   logic cmd_fail;
 
   always_comb begin
     cmd_done = 1'b0;
     if (kind_to_axi) begin
-      cmd_done = (b_count_r == (BURST_W + 1)'(BURSTS));
+      cmd_done = owed_full || (timed_out_r ? !rd_pending : (b_count_r == (BURST_W + 1)'(BURSTS)));
     end else if (kind_from_axi) begin
-      cmd_done = (r_bursts_r == (BURST_W + 1)'(BURSTS)) && (wr_busy_r == '0) && !wr_issue;
+      cmd_done = owed_full
+                 || ((timed_out_r || (r_bursts_r == (BURST_W + 1)'(BURSTS)))
+                     && (wr_busy_r == '0) && !wr_issue);
     end else if (kind_remote) begin
       cmd_done = (tx_line_r == (LINE_IDX_W + 1)'(LINES)) && (slot_busy == '0);
     end else if (kind_bad) begin
@@ -614,17 +807,19 @@ module alp_block_engine
 
   assign cmd_fail = (rsp_cmd_read && (rsp_unc != '0))
                     || b_err || r_burst_failed || ack_fail || (slot_timeout != '0) || tx_drop
-                    || kind_bad;
+                    || kind_bad || timeout || owed_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || cmd_done) begin
       rd_next_r <= '0;
       w_row_r <= '0;
       w_half_r <= 1'b0;
-      aw_count_r <= '0;
+      aw_next_r <= '0;
       b_count_r <= '0;
-      ar_count_r <= '0;
+      b_seen_r <= '0;
+      ar_next_r <= '0;
       r_bursts_r <= '0;
+      r_done_r <= '0;
       tx_line_r <= '0;
       tx_flit_r <= '0;
       cmd_err_r <= 1'b0;
@@ -632,23 +827,25 @@ module alp_block_engine
       if (rd_issue) begin
         rd_next_r <= rd_next_r + 1'b1;
       end
-      if (w_fire) begin
+      if (w_live_load) begin
         w_half_r <= !w_half_r;
         if (w_half_r) begin
           w_row_r <= w_row_r + 1'b1;
         end
       end
-      if (aw_fire) begin
-        aw_count_r <= aw_count_r + 1'b1;
+      if (aw_load) begin
+        aw_next_r <= aw_next_r + 1'b1;
       end
-      if (b_fire) begin
+      if (b_live) begin
         b_count_r <= b_count_r + 1'b1;
+        b_seen_r[i_bid[BURST_W-1:0]] <= 1'b1;
       end
-      if (ar_fire) begin
-        ar_count_r <= ar_count_r + 1'b1;
+      if (ar_load) begin
+        ar_next_r <= ar_next_r + 1'b1;
       end
       if (r_burst_end) begin
         r_bursts_r <= r_bursts_r + 1'b1;
+        r_done_r[r_head.burst] <= 1'b1;
       end
       if (tx_fire) begin
         tx_flit_r <= tx_tail ? '0 : tx_flit_r + 1'b1;
@@ -685,7 +882,8 @@ module alp_block_engine
     if (!i_rst_n) begin
       err_axi_r <= 1'b0;
     end else begin
-      err_axi_r <= b_err || (r_burst_end && (r_burst_err_r[r_head.burst] || r_head.bad));
+      err_axi_r <= b_err || (r_burst_end && (r_burst_err_r[r_head.burst] || r_head.bad)) || timeout
+                   || (owed_full && cmd_done);
     end
   end
 
@@ -713,13 +911,14 @@ module alp_block_engine
     .o_idle(rx_idle)
   );
 
-  assign o_idle = !cmd_valid && rx_idle && (out_count == '0);
+  assign o_idle = !cmd_valid && rx_idle && (out_count == '0) && !aw_valid_r && !ar_valid_r
+                  && !w_valid_r && !zero_pending && (owed_b_r == '0) && (owed_r_r == '0);
 
-  // OKAY and EXOKAY are treated alike, and the ids of responses are checked only by assertions
+  // OKAY and EXOKAY are treated alike, and the upper ID bits are checked only by assertions
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = ^{cmd_count, r_count, i_bid, i_bresp[0], i_rresp[0], cmd.zero,
-                    cmd.far_addr[BLK_BYTES_LOG2-1:0]};
+  assign unused = ^{cmd_count, r_count, i_bid[AXI_ID_W-1:BURST_W], i_rid[AXI_ID_W-1:BURST_W],
+                    i_bresp[0], i_rresp[0], cmd.zero, cmd.far_addr[BLK_BYTES_LOG2-1:0]};
   // verilator lint_on UNUSEDSIGNAL
 
   // command queue
@@ -740,21 +939,39 @@ module alp_block_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_cmd_read |-> bank_source);
   a_buffer_empty_at_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done_valid && !kind_bad |-> (buf_busy_r & ~buf_free) == '0);
+    o_done_valid && !kind_bad && !timed_out_r && !owed_full |-> (buf_busy_r & ~buf_free) == '0);
+  a_no_read_lost_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> !rd_pending);
 
   // burst bookkeeping
   a_b_after_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> (b_count_r < aw_count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_live |-> (b_count_r < aw_next_r));
   a_b_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_fire |-> kind_to_axi && (i_bid < AXI_ID_W'(aw_count_r)));
+    b_fire |-> (i_bid[AXI_ID_W-1:BURST_W] == '0)
+    && (b_owed || (kind_to_axi && !timed_out_r && (i_bid < AXI_ID_W'(aw_next_r))
+                   && !b_seen_r[i_bid[BURST_W-1:0]])));
   a_r_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rvalid && o_rready |-> kind_from_axi && (i_rid < AXI_ID_W'(ar_count_r)));
+    i_rvalid && o_rready |-> (i_rid[AXI_ID_W-1:BURST_W] == '0));
+  a_r_live_of_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_live |-> kind_from_axi && !timed_out_r && ((BURST_W + 1)'(r_head.burst) < ar_next_r)
+    && !r_done_r[r_head.burst]);
   a_bursts_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (aw_count_r <= (BURST_W + 1)'(BURSTS)) && (ar_count_r <= (BURST_W + 1)'(BURSTS))
-    && (r_bursts_r <= ar_count_r));
+    (aw_next_r <= (BURST_W + 1)'(BURSTS)) && (ar_next_r <= (BURST_W + 1)'(BURSTS))
+    && (r_bursts_r <= ar_next_r));
+  a_owed_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((b_add & b_full) == '0) && ((r_add & r_full) == '0) && ((b_sub & ~b_owed_any) == '0)
+    && ((r_sub & ~r_owed_any) == '0));
+  a_zero_beats_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    timeout && kind_to_axi |-> ({w_row_r, w_half_r} <= {aw_next_r, 4'd0})
+    && (32'(zero_beats_r) + 32'(zero_add) <= BURSTS * BLK_AXI_OWED_MAX * BURST_BEATS));
+  a_timeout_only_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) timeout |-> !axi_progress && axi_kind);
   a_ack_of_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rsp_cmd_ack |-> kind_from_axi && wr_busy_r[i_mrsp.id[$bits(

@@ -1,7 +1,7 @@
 module alp_axi_iso_master
   import alp_pkg::*;
 #(
-  parameter int unsigned MAX_BURSTS = 4
+  parameter int unsigned MAX_BURSTS = 12
 ) (
   input logic i_clk,
   input logic i_axi_rst_n,
@@ -123,7 +123,7 @@ module alp_axi_iso_master
   logic r_fire;
   logic open_pop;
   logic w_load;
-  logic [ENTRY_W:0] open_count;
+  logic [COUNT_W-1:0] open_count;
 
   assign aw_fire  = o_axi_awvalid && i_axi_awready;
   assign w_fire   = o_axi_wvalid && i_axi_wready;
@@ -205,42 +205,34 @@ module alp_axi_iso_master
     end
   end
 
-  // cluster-side tracking, one open burst per ID and direction
+  // cluster-side tracking, several open bursts per ID kept in age order
   logic [MAX_BURSTS-1:0] wr_valid_r;
   logic [MAX_BURSTS-1:0][AXI_ID_W-1:0] wr_id_r;
   logic [MAX_BURSTS-1:0][BEATS_W-1:0] wr_beats_r;
+  logic [MAX_BURSTS-1:0][MAX_BURSTS-1:0] wr_older_r;
   logic [MAX_BURSTS-1:0] rd_valid_r;
   logic [MAX_BURSTS-1:0][AXI_ID_W-1:0] rd_id_r;
   logic [MAX_BURSTS-1:0][BEATS_W-1:0] rd_beats_r;
+  logic [MAX_BURSTS-1:0][MAX_BURSTS-1:0] rd_older_r;
 
   logic [ENTRY_W-1:0] wr_free_idx;
   logic wr_free;
-  logic wr_id_busy;
   logic [ENTRY_W-1:0] rd_free_idx;
   logic rd_free;
-  logic rd_id_busy;
 
   always_comb begin
     wr_free = 1'b0;
     wr_free_idx = '0;
-    wr_id_busy = 1'b0;
     rd_free = 1'b0;
     rd_free_idx = '0;
-    rd_id_busy = 1'b0;
     for (int e = MAX_BURSTS - 1; e >= 0; e--) begin
       if (!wr_valid_r[e]) begin
         wr_free = 1'b1;
         wr_free_idx = ENTRY_W'(e);
       end
-      if (wr_valid_r[e] && wr_id_r[e] == i_be_awid) begin
-        wr_id_busy = 1'b1;
-      end
       if (!rd_valid_r[e]) begin
         rd_free = 1'b1;
         rd_free_idx = ENTRY_W'(e);
-      end
-      if (rd_valid_r[e] && rd_id_r[e] == i_be_arid) begin
-        rd_id_busy = 1'b1;
       end
     end
   end
@@ -251,7 +243,7 @@ module alp_axi_iso_master
   logic wq_ready;
   logic be_w_fire;
   logic wq_pop;
-  logic [ENTRY_W:0] wq_count;
+  logic [COUNT_W-1:0] wq_count;
   assign wq_pop = be_w_fire && (wr_beats_r[wq_head] == BEATS_W'(1));
 
   alp_fifo #(
@@ -273,9 +265,8 @@ module alp_axi_iso_master
   logic aw_allowed;
   logic ar_allowed;
 
-  assign aw_allowed = normal && wr_free && !wr_id_busy && open_ready && wq_ready
-                      && (!aw_held_r || i_axi_awready);
-  assign ar_allowed = normal && rd_free && !rd_id_busy && (!ar_held_r || i_axi_arready);
+  assign aw_allowed = normal && wr_free && open_ready && wq_ready && (!aw_held_r || i_axi_awready);
+  assign ar_allowed = normal && rd_free && (!ar_held_r || i_axi_arready);
 
   assign o_be_awready = aw_allowed;
   assign o_axi_awvalid = aw_held_r;
@@ -331,13 +322,22 @@ module alp_axi_iso_master
   assign o_axi_wstrb  = w_strb_r;
   assign o_axi_wlast  = w_last_r;
 
-  // responses
+  // responses match the oldest open burst of their ID
+  logic [MAX_BURSTS-1:0] b_same;
+  logic [MAX_BURSTS-1:0] r_same;
   logic [ENTRY_W-1:0] b_match;
   logic [ENTRY_W-1:0] r_match;
   logic [ENTRY_W-1:0] b_err_idx;
   logic b_err_valid;
   logic [ENTRY_W-1:0] r_err_idx;
   logic r_err_valid;
+
+  always_comb begin
+    for (int e = 0; e < MAX_BURSTS; e++) begin
+      b_same[e] = wr_valid_r[e] && (wr_id_r[e] == i_axi_bid);
+      r_same[e] = rd_valid_r[e] && (rd_id_r[e] == i_axi_rid);
+    end
+  end
 
   always_comb begin
     b_match = '0;
@@ -347,10 +347,10 @@ module alp_axi_iso_master
     r_err_idx = '0;
     r_err_valid = 1'b0;
     for (int e = MAX_BURSTS - 1; e >= 0; e--) begin
-      if (wr_valid_r[e] && wr_id_r[e] == i_axi_bid) begin
+      if (b_same[e] && ((b_same & wr_older_r[e]) == '0)) begin
         b_match = ENTRY_W'(e);
       end
-      if (rd_valid_r[e] && rd_id_r[e] == i_axi_rid) begin
+      if (r_same[e] && ((r_same & rd_older_r[e]) == '0)) begin
         r_match = ENTRY_W'(e);
       end
       if (wr_valid_r[e] && wr_beats_r[e] == '0) begin
@@ -427,6 +427,24 @@ module alp_axi_iso_master
     end
   end
 
+  // row e lists the entries that were open when e was filled
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < MAX_BURSTS; e++) begin
+      if (be_aw_fire) begin
+        wr_older_r[e][wr_free_idx] <= 1'b0;
+      end
+      if (be_ar_fire) begin
+        rd_older_r[e][rd_free_idx] <= 1'b0;
+      end
+    end
+    if (be_aw_fire) begin
+      wr_older_r[wr_free_idx] <= wr_valid_r;
+    end
+    if (be_ar_fire) begin
+      rd_older_r[rd_free_idx] <= rd_valid_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (be_aw_fire) begin
       wr_id_r[wr_free_idx] <= i_be_awid;
@@ -477,6 +495,6 @@ module alp_axi_iso_master
     cluster_w && w_load |=> (o_axi_wstrb == '0));
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_axi_rst_n)
-    (open_count <= (ENTRY_W + 1)'(MAX_BURSTS)) && (wq_count <= (ENTRY_W + 1)'(MAX_BURSTS)));
+    (open_count <= COUNT_W'(MAX_BURSTS)) && (wq_count <= COUNT_W'(MAX_BURSTS)));
 
 endmodule

@@ -322,7 +322,13 @@ module alp_block_tb
     int dest_block;
     bit exp_err;
     bit data_unknown;
+    bit timed;
+    longint issued_at;
   } cmd_rec_t;
+
+  localparam longint TIMEOUT_LIMIT = longint'(BLK_AXI_TIMEOUT_TICKS * TICK_CYCLES + 64);
+  longint last_done = 0;
+  int timeouts_seen = 0;
 
   cmd_rec_t cmds[$];
   logic [63:0] exp_words[MAX_CMDS][BLOCK_WORDS];
@@ -433,7 +439,43 @@ module alp_block_tb
     logic [1:0] resp;
     int bad_from;
     longint due;
+    int owner;
+    logic [BURST_BEATS-1:0][AXI_DATA_W-1:0] data;
+    logic [BURST_BEATS-1:0][AXI_DATA_W/8-1:0] strb;
   } burst_t;
+
+  // A channel can be held part-way through a burst: AWREADY, WREADY or ARREADY low, or no new
+  // BVALID or RVALID, once hold_after handshakes of it have been seen since the hold was armed.
+  typedef enum int {
+    HOLD_NONE,
+    HOLD_AW,
+    HOLD_W,
+    HOLD_B,
+    HOLD_AR,
+    HOLD_R
+  } hold_e;
+
+  hold_e hold_ch = HOLD_NONE;
+  int zero_owner = -1;
+  int zero_beats = 0;
+  int hold_after = 0;
+  int hold_seen = 0;
+  bit hold_on = 1'b0;
+  longint last_handshake = 0;
+
+  function automatic bit held(hold_e ch);
+    return hold_on && hold_ch == ch;
+  endfunction
+
+  // AXI4 keeps the order of bursts with one ID
+  function automatic bit first_of_id(burst_t list[$], int index);
+    for (int i = 0; i < index; i++) begin
+      if (list[i].id == list[index].id) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   burst_t aw_q[$];
   burst_t b_list[$];
@@ -456,6 +498,21 @@ module alp_block_tb
     check(((addr & 64'hFFF) + 64'((len + 1) * 16)) <= 64'h1000, $sformatf("%s crosses 4 KB", ch));
   endtask
 
+  // a write takes effect when its response is given
+  task automatic commit_write(burst_t b);
+    for (int beat = 0; beat <= b.len; beat++) begin
+      for (int k = 0; k < 16; k++) begin
+        if (b.strb[beat][k]) begin
+          axi_mem[b.addr+longint'(beat*16+k)] = b.data[beat][k*8+:8];
+        end
+      end
+    end
+  endtask
+
+  function automatic int active_index();
+    return (cmds.size() != 0) ? cmds[0].index : -1;
+  endfunction
+
   always @(posedge clk) begin
     if (!axi_rst_n) begin
       aw_q.delete();
@@ -470,6 +527,8 @@ module alp_block_tb
       wready <= 1'b0;
       arready <= 1'b0;
     end else begin
+      int hs;
+      hs = 0;
       if (awvalid && awready) begin
         burst_t b;
         check_burst("AW", longint'(awaddr), int'(awlen), int'(awsize), int'(awburst));
@@ -480,25 +539,31 @@ module alp_block_tb
         b.resp = ($urandom_range(0, 99) < b_err_pct) ? pick_error() : OKAY;
         b.bad_from = BURST_BEATS;
         b.due = 0;
+        b.owner = active_index();
+        b.strb = '0;
         if (b.resp != OKAY && cmds.size() != 0) begin
           cmds[0].exp_err = 1'b1;
           exp_axi++;
         end
         aw_q.push_back(b);
+        hs++;
+        if (hold_ch == HOLD_AW) hold_seen++;
       end
       if (wvalid && wready) begin
         w_early.push_back({wlast, wstrb, wdata});
+        hs++;
+        if (hold_ch == HOLD_W) hold_seen++;
       end
       while (aw_q.size() != 0 && w_early.size() != 0) begin
         logic [AXI_DATA_W+AXI_DATA_W/8:0] beat;
-        longint base;
         beat = w_early.pop_front();
-        base = aw_q[0].addr + longint'(aw_q[0].beats * 16);
-        for (int k = 0; k < 16; k++) begin
-          if (beat[AXI_DATA_W+k]) begin
-            axi_mem[base+k] = beat[k*8+:8];
-          end
+        // what a timed-out command still sends must enable no byte
+        if (aw_q[0].owner == zero_owner) begin
+          check(beat[AXI_DATA_W+:AXI_DATA_W/8] == '0, "a beat after the timeout enables bytes");
+          zero_beats++;
         end
+        aw_q[0].data[aw_q[0].beats] = beat[AXI_DATA_W-1:0];
+        aw_q[0].strb[aw_q[0].beats] = beat[AXI_DATA_W+:AXI_DATA_W/8];
         check(beat[AXI_DATA_W+AXI_DATA_W/8] == (aw_q[0].beats == aw_q[0].len),
               "WLAST on the wrong beat");
         aw_q[0].beats++;
@@ -511,15 +576,18 @@ module alp_block_tb
         end
       end
       if (bvalid && bready) begin
+        commit_write(b_list[b_cur]);
         b_list.delete(b_cur);
         b_cur = -1;
         bvalid <= 1'b0;
-      end else if (!bvalid || b_cur < 0) begin
+        hs++;
+        if (hold_ch == HOLD_B) hold_seen++;
+      end else if ((!bvalid || b_cur < 0) && !held(HOLD_B)) begin
         int eligible;
         eligible = 0;
         b_cur = -1;
         foreach (b_list[i]) begin
-          if (b_list[i].due <= cycle) begin
+          if (b_list[i].due <= cycle && first_of_id(b_list, i)) begin
             eligible++;
             if ($urandom_range(0, eligible - 1) == 0) begin
               b_cur = i;
@@ -543,11 +611,14 @@ module alp_block_tb
         b.resp = ($urandom_range(0, 99) < r_err_pct) ? pick_error() : OKAY;
         b.bad_from = (b.resp != OKAY) ? $urandom_range(0, BURST_BEATS - 1) : BURST_BEATS;
         b.due = cycle + 1 + longint'($urandom_range(0, axi_delay_max));
+        b.owner = active_index();
         if (b.resp != OKAY && cmds.size() != 0) begin
           cmds[0].exp_err = 1'b1;
           exp_axi++;
         end
         r_list.push_back(b);
+        hs++;
+        if (hold_ch == HOLD_AR) hold_seen++;
       end
       if (rvalid && rready) begin
         r_list[r_cur].beats++;
@@ -559,12 +630,14 @@ module alp_block_tb
         end
         r_cur = -1;
         rvalid <= 1'b0;
-      end else if (!rvalid) begin
+        hs++;
+        if (hold_ch == HOLD_R) hold_seen++;
+      end else if (!rvalid && !held(HOLD_R)) begin
         int eligible;
         eligible = 0;
         r_cur = -1;
         foreach (r_list[i]) begin
-          if (r_list[i].due <= cycle) begin
+          if (r_list[i].due <= cycle && first_of_id(r_list, i)) begin
             eligible++;
             if ($urandom_range(0, eligible - 1) == 0) begin
               r_cur = i;
@@ -585,9 +658,15 @@ module alp_block_tb
           rlast <= (r_list[r_cur].beats == r_list[r_cur].len);
         end
       end
-      awready <= ($urandom_range(0, 99) < axi_ready_pct);
-      wready <= ($urandom_range(0, 99) < axi_ready_pct);
-      arready <= ($urandom_range(0, 99) < axi_ready_pct);
+      if (hs != 0) begin
+        last_handshake = cycle;
+      end
+      if (hold_ch != HOLD_NONE && hold_seen >= hold_after) begin
+        hold_on = 1'b1;
+      end
+      awready <= ($urandom_range(0, 99) < axi_ready_pct) && !held(HOLD_AW);
+      wready <= ($urandom_range(0, 99) < axi_ready_pct) && !held(HOLD_W);
+      arready <= ($urandom_range(0, 99) < axi_ready_pct) && !held(HOLD_AR);
     end
   end
 
@@ -852,13 +931,15 @@ module alp_block_tb
     end
   endtask
 
-  task automatic issue(blk_kind_e kind, int faults, bit now = 1'b0);
+  task automatic issue(blk_kind_e kind, int faults, bit now = 1'b0, int local_block = -1,
+                       longint far_addr = -1);
     cmd_rec_t c;
     blk_cmd_t bits;
     c.index = issued;
     c.kind = kind;
     c.exp_err = 1'b0;
     c.data_unknown = 1'b0;
+    c.timed = 1'b0;
     c.dest_block = 0;
     bits = '0;
     bits.kind = kind;
@@ -866,9 +947,12 @@ module alp_block_tb
       c.local_block = DST_BASE + dst_cursor;
       dst_cursor = (dst_cursor + 1) % DST_BLOCKS;
       c.far_addr = {16'h0001, 22'($urandom()), 10'h000};
+      if (local_block >= 0) c.local_block = local_block;
+      if (far_addr >= 0) c.far_addr = far_addr;
     end else begin
       c.local_block = src_cursor;
       src_cursor = (src_cursor + 1) % SRC_BLOCKS;
+      if (local_block >= 0) c.local_block = local_block;
       make_source(issued, c.local_block, faults);
       for (int w = 0; w < BLOCK_WORDS; w++) begin
         if (exp_bad[issued%MAX_CMDS][w]) begin
@@ -876,7 +960,7 @@ module alp_block_tb
         end
       end
       if (kind == BLK_BANK_TO_AXI) begin
-        c.far_addr = {16'h0002, 22'($urandom()), 10'h000};
+        c.far_addr = (far_addr >= 0) ? far_addr : {16'h0002, 22'($urandom()), 10'h000};
       end else begin
         c.dest_block = $urandom_range(0, 2047);
         c.far_addr = 64'(REMOTE_BASE) | (64'(PEER) << CLUSTER_LSB) | (64'(c.dest_block) << 10);
@@ -884,6 +968,7 @@ module alp_block_tb
     end
     bits.local_block = BLK_LOCAL_W'(c.local_block);
     bits.far_addr = BLK_FAR_W'(c.far_addr);
+    c.issued_at = cycle;
     cmds.push_back(c);
     issued++;
     if (!now) begin
@@ -958,6 +1043,18 @@ module alp_block_tb
         end
         check(done_err == c.exp_err, $sformatf("command %0d kind %0d ended err %0b, expected %0b",
                                                c.index, c.kind, done_err, c.exp_err));
+        // a command that waits on the fabric ends within the timeout of its last handshake
+        if (c.timed) begin
+          longint since;
+          since = c.issued_at;
+          if (last_done > since) since = last_done;
+          if (last_handshake > since) since = last_handshake;
+          check(cycle - since <= TIMEOUT_LIMIT,
+                $sformatf("command %0d ended %0d cycles after its last handshake", c.index,
+                          cycle - since));
+          timeouts_seen++;
+        end
+        last_done = cycle;
         if (!c.data_unknown) begin
           if (c.kind == BLK_BANK_TO_AXI) begin
             check(check_to_axi(c), $sformatf("command %0d: AXI4 memory differs", c.index));
@@ -1038,6 +1135,148 @@ module alp_block_tb
     queued = cmds.size();
     check(queued == 4, $sformatf("%0d commands open", queued));
     axi_ready_pct = 70;
+  endtask
+
+  task automatic expect_timeout();
+    cmds[cmds.size()-1].exp_err = 1'b1;
+    cmds[cmds.size()-1].data_unknown = 1'b1;
+    cmds[cmds.size()-1].timed = 1'b1;
+    exp_axi++;
+  endtask
+
+  task automatic wait_done(longint limit, string what);
+    longint n;
+    n = 0;
+    while (cmds.size() != 0 && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    check(cmds.size() == 0, $sformatf("%s: %0d commands still open", what, cmds.size()));
+  endtask
+
+  // answers to the bursts of a timed-out command come late, and those that can carry an error do
+  task automatic release_late(int owner);
+    foreach (b_list[i]) begin
+      if (b_list[i].owner == owner) begin
+        b_list[i].resp = SLVERR;
+        b_list[i].due = cycle + 60;
+      end
+    end
+    foreach (aw_q[i]) begin
+      if (aw_q[i].owner == owner) aw_q[i].resp = SLVERR;
+    end
+    foreach (r_list[i]) begin
+      if (r_list[i].owner == owner) begin
+        r_list[i].resp = SLVERR;
+        r_list[i].bad_from = r_list[i].beats;
+        r_list[i].due = cycle + 60;
+      end
+    end
+    hold_ch = HOLD_NONE;
+    hold_on = 1'b0;
+  endtask
+
+  function automatic beat_t axi_row(longint far_addr, int r);
+    beat_t row;
+    for (int w = 0; w < 4; w++) begin
+      logic [63:0] d;
+      for (int k = 0; k < 8; k++) begin
+        d[k*8+:8] = axi_byte(far_addr + longint'(r * 32 + w * 8 + k));
+      end
+      row[w*CW_W+:CW_W] = encode(d, 1'b0);
+    end
+    return row;
+  endfunction
+
+  // One channel is held part-way through a burst. The command must fail within the timeout,
+  // the late answers must change no bank and no status, and a new command to the same block,
+  // whose bursts queue behind the late ones on the same IDs, must leave its own data.
+  task automatic timeout_case(hold_e ch, int after);
+    blk_kind_e kind;
+    cmd_rec_t old_cmd;
+    cmd_rec_t new_cmd;
+    beat_t old_rows[32];
+    beat_t at_done[32];
+    longint since;
+    int errors_before;
+    kind = (ch == HOLD_AR || ch == HOLD_R) ? BLK_AXI_TO_BANK : BLK_BANK_TO_AXI;
+    wait_quiet(400000, "moves before a held channel");
+    errors_before = seen_axi;
+    hold_seen = 0;
+    hold_after = after;
+    hold_ch = ch;
+    issue(kind, 0);
+    expect_timeout();
+    old_cmd = cmds[cmds.size()-1];
+    for (int r = 0; r < 32; r++) begin
+      old_rows[r] = bank_row(old_cmd.local_block * 32 + r);
+    end
+    wait_done(4 * TIMEOUT_LIMIT + 4000, $sformatf("held channel %0d", ch));
+    zero_owner = old_cmd.index;
+    check(hold_on, $sformatf("channel %0d was never held", ch));
+    since = (last_handshake > old_cmd.issued_at) ? last_handshake : old_cmd.issued_at;
+    check(last_done - since >= longint'((BLK_AXI_TIMEOUT_TICKS - 1) * TICK_CYCLES),
+          $sformatf("held channel %0d: timed out %0d cycles after the last handshake", ch,
+                    last_done - since));
+
+    // rows are old or new, and stay so while the late beats arrive with other data
+    for (int r = 0; r < 32; r++) begin
+      at_done[r] = bank_row(old_cmd.local_block * 32 + r);
+      if (kind == BLK_AXI_TO_BANK) begin
+        check(at_done[r] == old_rows[r] || at_done[r] == axi_row(old_cmd.far_addr, r),
+              $sformatf("held channel %0d: row %0d is neither old nor new", ch, r));
+      end
+    end
+    if (kind == BLK_AXI_TO_BANK) begin
+      for (int b = 0; b < 1024; b++) begin
+        axi_mem[old_cmd.far_addr+longint'(b)] = 8'($urandom());
+      end
+    end
+    release_late(old_cmd.index);
+
+    issue(kind, 0, 1'b0, old_cmd.local_block, old_cmd.far_addr);
+    new_cmd = cmds[cmds.size()-1];
+    wait_quiet(40000, $sformatf("the command after held channel %0d", ch));
+    check(iso_idle, "isolation stage still holds bursts after the late answers");
+    if (kind == BLK_BANK_TO_AXI) begin
+      check(check_to_axi(new_cmd), $sformatf("held channel %0d: a late write overtook", ch));
+    end else begin
+      int poisoned;
+      check(check_from_axi(new_cmd, poisoned) && poisoned == 0,
+            $sformatf("held channel %0d: a late read beat reached the banks", ch));
+    end
+    check_counts($sformatf("held channel %0d", ch));
+    check(seen_axi == errors_before + 1, "late answers were counted");
+    if (ch == HOLD_W) begin
+      check(zero_beats != 0, "no beat was left to send after the held write data");
+    end
+    zero_owner = -1;
+  endtask
+
+  // a fabric that stops answering: every command ends in error, then a fabric reset clears it
+  task automatic never_answers(hold_e ch, int count);
+    blk_kind_e kind;
+    kind = (ch == HOLD_AR || ch == HOLD_R) ? BLK_AXI_TO_BANK : BLK_BANK_TO_AXI;
+    wait_quiet(400000, "moves before a silent fabric");
+    hold_seen = 0;
+    hold_after = 0;
+    hold_ch = ch;
+    for (int i = 0; i < count; i++) begin
+      issue(kind, 0);
+      expect_timeout();
+    end
+    wait_done(longint'(count) * TIMEOUT_LIMIT + 4000, $sformatf("silent channel %0d", ch));
+    check_counts($sformatf("silent channel %0d", ch));
+    hold_ch = HOLD_NONE;
+    hold_on = 1'b0;
+    axi_rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    axi_rst_n = 1'b1;
+    wait_quiet(40000, "the fabric reset after a silent fabric");
+    check(iso_idle, "isolation stage still holds bursts after the fabric reset");
+    issue(kind, 0);
+    wait_quiet(40000, "a command after a silent fabric");
+    check_counts($sformatf("after silent channel %0d", ch));
   endtask
 
   // a reset while bursts are open: cluster reset of the engine, or fabric reset alone
@@ -1132,6 +1371,18 @@ module alp_block_tb
     tx_ready_pct = 70;
     axi_ready_pct = 70;
     axi_delay_max = 24;
+
+    // each channel held part-way through a burst, then a fabric that never answers
+    timeout_case(HOLD_AW, 2);
+    timeout_case(HOLD_W, 21);
+    timeout_case(HOLD_B, 1);
+    timeout_case(HOLD_AR, 2);
+    timeout_case(HOLD_R, 20);
+    never_answers(HOLD_B, 6);
+    never_answers(HOLD_R, 6);
+    never_answers(HOLD_AW, 3);
+    never_answers(HOLD_W, 3);
+    $display("timeouts of the fabric: %0d commands", timeouts_seen);
 
     // resets in the middle of read and write bursts
     reset_during(BLK_AXI_TO_BANK, 1'b1, 5);
