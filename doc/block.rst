@@ -237,8 +237,9 @@ the last handshake at the fabric, and count once in ``ERR_AXI``. Each row of an 
 block must then hold its old contents or the new data. The model changes the AXI4 data, releases
 the channel and answers the owed bursts 60 cycles later with ``SLVERR``, while a new command to
 the same block is issued at once. Its bursts queue behind the late ones on the same IDs. The late
-answers must change no row, no status and no counter, every beat that the timed-out command
-still sends must have ``WSTRB`` 0, and the new command must leave its own data. The model writes
+answers must change no row, no status and no counter, and the new command must leave its own
+data. Every beat that the timed-out command still sends must have ``WSTRB`` 0, apart from the
+beats that were offered at the timeout (one in the engine and one in the isolation stage). The model writes
 memory when it gives the write response and keeps AXI4's order per ID, so a late write that
 overtook would be seen. Last, a fabric that never answers on B, on R, on AW or on W must end
 every command in error within the same limit, the commands after three timeouts at once, and a

@@ -458,6 +458,7 @@ module alp_block_tb
   hold_e hold_ch = HOLD_NONE;
   int zero_owner = -1;
   int zero_beats = 0;
+  int offered_beats = 0;
   int hold_after = 0;
   int hold_seen = 0;
   bit hold_on = 1'b0;
@@ -557,10 +558,15 @@ module alp_block_tb
       while (aw_q.size() != 0 && w_early.size() != 0) begin
         logic [AXI_DATA_W+AXI_DATA_W/8:0] beat;
         beat = w_early.pop_front();
-        // what a timed-out command still sends must enable no byte
-        if (aw_q[0].owner == zero_owner) begin
-          check(beat[AXI_DATA_W+:AXI_DATA_W/8] == '0, "a beat after the timeout enables bytes");
-          zero_beats++;
+        // A timed-out command sends the rest of its bursts with no byte enabled, except the beats
+        // that were already offered, one in the engine and one in the isolation stage.
+        if (zero_owner >= 0 && aw_q[0].owner == zero_owner) begin
+          if (beat[AXI_DATA_W+:AXI_DATA_W/8] == '0) begin
+            zero_beats++;
+          end else begin
+            offered_beats++;
+            check(zero_beats == 0 && offered_beats <= 2, "a beat after the timeout enables bytes");
+          end
         end
         aw_q[0].data[aw_q[0].beats] = beat[AXI_DATA_W-1:0];
         aw_q[0].strb[aw_q[0].beats] = beat[AXI_DATA_W+:AXI_DATA_W/8];
@@ -1213,6 +1219,8 @@ module alp_block_tb
     end
     wait_done(4 * TIMEOUT_LIMIT + 4000, $sformatf("held channel %0d", ch));
     zero_owner = old_cmd.index;
+    zero_beats = 0;
+    offered_beats = 0;
     check(hold_on, $sformatf("channel %0d was never held", ch));
     since = (last_handshake > old_cmd.issued_at) ? last_handshake : old_cmd.issued_at;
     check(last_done - since >= longint'((BLK_AXI_TIMEOUT_TICKS - 1) * TICK_CYCLES),
