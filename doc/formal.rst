@@ -74,6 +74,8 @@ Proof                     Unit and size             Engine       Depth      Run 
 ``router_order_d1``       router, ``DEPTH`` 1       bmc3         13 cycles  21 min
 ``mesh_if_answers``       mesh interface, reduced   bmc3         9 cycles   5 min
 ``mesh_if_egress``        mesh interface, reduced   bmc3         12 cycles  4 min
+``block_timeout``         block engine, reduced     bmc3         20 cycles  1 min
+``block_data``            block engine, reduced     bmc3         20 cycles  2 min
 ========================= ========================= ============ ========== ==========
 
 The run times come from one ``make formal`` on eight cores shared with the builds of other
@@ -441,6 +443,43 @@ The sim folder holds a random driver for the same harness, with the build's tabl
 entries and all traffic of both tasks at once. It repeats every property as a concurrent
 assertion with an implication, and counts the cycles in which each antecedent holds.
 
+Block engine
+------------
+
+The block engine proof reads ``alp_block_engine`` in the reduced build with the incoming line
+writes tied off. The harness models the memory switch, which answers every request once within
+three cycles and holds off a request for at most two, and an AXI4 fabric that answers only open
+bursts, in AXI4 order per ID, with ``RLAST`` on the sixteenth beat. Commands arrive only while
+the queue has room. In ``block_timeout`` the tick is a free input and every command kind runs.
+In ``block_data`` there is no tick and only bank-to-AXI4 moves run, so that every write beat
+carries a row of the block. The decoder's ``alp_secded_fix`` is read from the harness folder,
+where ``$onehot`` is written as a count of ones, because the front end has no ``$onehot``.
+
+======================== ==================================================================
+Property                 Statement
+======================== ==================================================================
+``a_done_once``          A completion comes only while a command is open
+``a_open_bounded``       At most four commands are open
+``a_aw_hold``            An offered AW address and ID stay until taken, also across the end
+                         of a timed-out command
+``a_w_hold``             An offered write beat, its strobes and ``WLAST`` stay until taken
+``a_ar_hold``            An offered AR address and ID stay until taken
+``a_slot_free``          A bank read goes to a buffer slot only after the first beat of the
+                         slot's previous row has been taken (``block_data``)
+``a_timeout_ends``       A command of kind 0 or 1 that has seen three ticks without an AXI4
+                         handshake completes within 12 cycles of the third
+======================== ==================================================================
+
+Both proofs are bounded at 20 cycles. Ticks may come in every cycle, so a command reaches its
+third quiet tick three cycles after its start or its last handshake, and the 12 cycles that
+follow cover the longest wait of a timed-out command for its bank reads and row writes under
+the memory assumptions. Twenty cycles thus reach the timeout of a command that starts in the
+first five cycles after reset, with up to four addresses issued, reads in flight and a write
+beat waiting in its register, and the completion that follows it. The first reuse of a buffer
+slot comes with the ninth row read, about eleven cycles after the first, so ``block_data``
+covers the first reuse of every slot. Owed counts that earlier timeouts raised to three, and
+later reuses of a slot, lie beyond the depth and are covered by the unit testbench only.
+
 What the proofs leave out
 -------------------------
 
@@ -460,8 +499,10 @@ What the proofs leave out
   of the payload are checked. Other payload bits are tied to zero.
 * The barrier proof covers barriers with local scope. The global OR input, the mesh tree
   (``alp_barrier_tree``), BAR_PRESET and thread stop are not covered.
-* The block engine and the slices are not covered by any proof. The router proof uses VCs 0
-  and 2, one of each network, and the harness drives VCs 1 and 3 only in simulation. The
+* The block engine proof covers the handshakes, the row buffer's slot order, completions and
+  the timeout, but not the data of a move, the owed counts at three, remote moves in detail or
+  the incoming line writes. The slices are not covered by any proof. The router proof uses VCs
+  0 and 2, one of each network, and the harness drives VCs 1 and 3 only in simulation. The
   mesh interface is proved only to a bound, in the reduced build, with line writes to the
   interface left to simulation, and that every accepted packet is answered at least once is
   shown by the unit testbench, not by the proof.
@@ -486,6 +527,7 @@ Proof                         Faults   Result
 ``mem_switch``                11       every proof fails on its property
 ``barrier``                   3        every proof fails on its property
 ``mesh_if``                   9        every proof fails on its property
+``block`` (both tasks)        7        every proof fails on its property
 ============================= ======== =========================================
 
 Two runs share the copy of the RTL in the build folder, so only one ``make formal`` or

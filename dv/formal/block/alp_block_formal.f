@@ -1,0 +1,10 @@
+alp_cfg_pkg.sv
+alp_pkg.sv
+alp_fifo.sv
+alp_rr_arb.sv
+alp_secded_enc.sv
+alp_secded_syn.sv
+alp_secded_fix.sv
+alp_secded_dec.sv
+alp_block_rx.sv
+alp_block_engine.sv

@@ -1,0 +1,32 @@
+// the common cell as the proof front end can read it, which has no $onehot
+module alp_secded_fix
+  import alp_pkg::*;
+(
+  // the check bits have done their work in the syndrome
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic [CW_W-1:0]  i_cw,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic [CHK_W-1:0] i_syndrome,
+  output logic [63:0]      o_data,
+  output logic             o_corrected,
+  output logic             o_uncorrectable,
+  output logic             o_poison
+);
+
+  logic [63:0] flip;
+  logic check_bit_error;
+
+  always_comb begin
+    flip = '0;
+    for (int i = 0; i < 64; i++) begin
+      flip[i] = (i_syndrome == SECDED_COLS[i]);
+    end
+  end
+
+  assign check_bit_error = ($countones(i_syndrome) == 1);
+  assign o_data = i_cw[63:0] ^ flip;
+  assign o_corrected = (flip != '0) || check_bit_error;
+  assign o_uncorrectable = (i_syndrome != '0) && !o_corrected;
+  assign o_poison = (i_syndrome == POISON_CHK);
+
+endmodule
