@@ -103,7 +103,7 @@ At the timeout the engine records what the fabric is still owed and still owes:
   (or read beat with ``RLAST``) has not arrived adds one to the owed count of its ID and
   direction. A count never exceeds three.
 * Every write beat of a loaded burst that has not been loaded into the W register is added to a
-  count of empty beats. These go out with ``WSTRB`` 0 and data 0 ahead of any later write data,
+  count of empty beats, and a beat that waits in the W register loses its strobes. These go out with ``WSTRB`` 0 and data 0 ahead of any later write data,
   and ``WLAST`` marks every sixteenth.
 
 A write response or read beat whose ID has a non-zero owed count is dropped, and the count falls
@@ -239,7 +239,7 @@ the channel and answers the owed bursts 60 cycles later with ``SLVERR``, while a
 the same block is issued at once. Its bursts queue behind the late ones on the same IDs. The late
 answers must change no row, no status and no counter, and the new command must leave its own
 data. Every beat that the timed-out command still sends must have ``WSTRB`` 0, apart from the
-beats that were offered at the timeout (one in the engine and one in the isolation stage). The model writes
+one that the isolation stage had already offered to the fabric. The model writes
 memory when it gives the write response and keeps AXI4's order per ID, so a late write that
 overtook would be seen. Last, a fabric that never answers on B, on R, on AW or on W must end
 every command in error within the same limit, the commands after three timeouts at once, and a

@@ -462,7 +462,8 @@ Property                 Statement
 ``a_open_bounded``       At most four commands are open
 ``a_aw_hold``            An offered AW address and ID stay until taken, also across the end
                          of a timed-out command
-``a_w_hold``             An offered write beat, its strobes and ``WLAST`` stay until taken
+``a_w_hold``             An offered write beat and its ``WLAST`` stay until taken, and its
+                         strobes too, unless a timeout clears them
 ``a_ar_hold``            An offered AR address and ID stay until taken
 ``a_slot_free``          A bank read goes to a buffer slot only after the first beat of the
                          slot's previous row has been taken (``block_data``)

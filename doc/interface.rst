@@ -75,7 +75,9 @@ The bursts that a timed-out command leaves open are finished in AXI4 order:
 
 * An address that is offered stays valid and unchanged until the fabric takes it.
 * The remaining beats of every write burst whose address was offered or taken are sent with
-  ``WSTRB`` 0, data 0 and the right ``WLAST``, ahead of the next command's write data.
+  ``WSTRB`` 0 and the right ``WLAST``, ahead of the next command's write data. The one exception
+  is a write beat that is offered on the port at the timeout, which stays valid and unchanged
+  until taken.
 * For each ID and direction the engine counts the bursts that it still owes an answer (a write
   response, or read beats up to ``RLAST``). The next answers with that ID are taken for the
   owed bursts and dropped, so a late answer changes no bank, no status bit and no counter.

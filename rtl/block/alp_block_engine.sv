@@ -203,6 +203,7 @@ module alp_block_engine
 
   // bank reads into the row buffer
   logic axi_stop;
+  logic timeout;
   logic [ROW_IDX_W:0] rd_next_r;
   logic [BUF_ROWS-1:0] buf_busy_r;
   logic [BUF_ROWS-1:0] buf_full_r;
@@ -316,6 +317,10 @@ module alp_block_engine
           w_strb_r[h*WORD_BYTES+:WORD_BYTES] <= buf_bad_r[w_slot][pick] ? '0 : '1;
         end
       end
+    end else if (timeout) begin
+      // The beat waiting here at a timeout belongs to the rest of the burst, so it loses its
+      // strobes. Only a beat already offered by the isolation stage reaches memory late.
+      w_strb_r <= '0;
     end
   end
 
@@ -711,7 +716,6 @@ module alp_block_engine
   logic axi_progress;
   logic [TICKS_W-1:0] axi_ticks_r;
   logic timed_out_r;
-  logic timeout;
   logic owed_full;
   logic [BURSTS-1:0] b_full;
   logic [BURSTS-1:0] r_full;

@@ -382,7 +382,8 @@ module alp_block_formal
     !checking || !aw_wait_r || (awvalid && {awaddr, awid} == aw_held_r));
   a_w_hold :
   assert property (@(posedge i_clk)
-    !checking || !w_wait_r || (wvalid && {wlast, wstrb, wdata} == w_held_r));
+    !checking || !w_wait_r || (wvalid && {wlast, wdata} == {w_held_r[AXI_DATA_W+AXI_DATA_W/8], w_held_r[AXI_DATA_W-1:0]}
+                               && (wstrb == w_held_r[AXI_DATA_W+:AXI_DATA_W/8] || wstrb == '0)));
   a_ar_hold :
   assert property (@(posedge i_clk)
     !checking || !ar_wait_r || (arvalid && {araddr, arid} == ar_held_r));

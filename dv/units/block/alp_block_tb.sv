@@ -558,14 +558,14 @@ module alp_block_tb
       while (aw_q.size() != 0 && w_early.size() != 0) begin
         logic [AXI_DATA_W+AXI_DATA_W/8:0] beat;
         beat = w_early.pop_front();
-        // A timed-out command sends the rest of its bursts with no byte enabled, except the beats
-        // that were already offered, one in the engine and one in the isolation stage.
+        // A timed-out command sends the rest of its bursts with no byte enabled, except the beat
+        // that the isolation stage had already offered.
         if (zero_owner >= 0 && aw_q[0].owner == zero_owner) begin
           if (beat[AXI_DATA_W+:AXI_DATA_W/8] == '0) begin
             zero_beats++;
           end else begin
             offered_beats++;
-            check(zero_beats == 0 && offered_beats <= 2, "a beat after the timeout enables bytes");
+            check(zero_beats == 0 && offered_beats <= 1, "a beat after the timeout enables bytes");
           end
         end
         aw_q[0].data[aw_q[0].beats] = beat[AXI_DATA_W-1:0];
