@@ -203,8 +203,11 @@ The engine is idle when no command is queued and no incoming line write is in fl
 control block sees it, together with the isolation stage, on ``i_block_idle`` and in
 ``BLK_STATUS[8]``, and refuses ``BANK_DEFECT`` and ``QUAD_DEFECT`` writes while it is busy.
 
-A cluster reset or a fabric reset clears the owed counts and the empty beats still to be sent,
-because the isolation stage then finishes or answers every open burst itself.
+A cluster reset clears the owed counts and the empty beats still to be sent, because the
+isolation stage then finishes every open burst itself. After a fabric reset the stage answers
+every open burst with ``SLVERR``, which the engine takes for the owed bursts, so the counts
+empty without an ``ERR_AXI`` count. An address that the engine still holds is issued to the
+fabric after the reset and answered as usual.
 
 Verification
 ------------

@@ -85,9 +85,9 @@ The bursts that a timed-out command leaves open are finished in AXI4 order:
 A later command uses the same IDs, so AXI4's order among bursts of one ID keeps a late write
 ahead of a newer write to the same address. An owed count can reach three. A command of kind
 0 or 1 that finds any owed count of its direction at three completes at once with
-``BLK_ERROR`` set, counts one in ``ERR_AXI``, and issues nothing. Owed counts are cleared by a
-cluster reset or a fabric reset, after which the isolation stage finishes or answers the open
-bursts as for any reset (block engine chapter, section Reset).
+``BLK_ERROR`` set, counts one in ``ERR_AXI``, and issues nothing. A cluster reset clears the
+owed counts. After a fabric reset the isolation stage answers every open burst itself, which
+empties them (block engine chapter, section Reset).
 
 =================================== =========================================================
 Timed-out command                   Memory after the command completes
