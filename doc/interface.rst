@@ -78,7 +78,7 @@ The bursts that a timed-out command leaves open are finished in AXI4 order:
   ``WSTRB`` 0 and the right ``WLAST``, ahead of the next command's write data. The one exception
   is a write beat that is offered on the port at the timeout, which stays valid and unchanged
   until taken.
-* For each ID and direction the engine counts the bursts that it still owes an answer (a write
+* For each ID and direction the engine counts the bursts whose answer is still owed (a write
   response, or read beats up to ``RLAST``). The next answers with that ID are taken for the
   owed bursts and dropped, so a late answer changes no bank, no status bit and no counter.
 
