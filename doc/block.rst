@@ -245,8 +245,9 @@ data. Every beat that the timed-out command still sends must have ``WSTRB`` 0, a
 one that the isolation stage had already offered to the fabric. The model writes
 memory when it gives the write response and keeps AXI4's order per ID, so a late write that
 overtook would be seen. Last, a fabric that never answers on B, on R, on AW or on W must end
-every command in error within the same limit, the commands after three timeouts at once, and a
-fabric reset must bring the engine and the isolation stage back to idle. Cluster resets and fabric resets are applied while a read burst and a write burst
+every command in error within the same limit. On B and R, where the owed counts fill, the
+commands after the third timeout end at once. A fabric reset must then bring the engine and
+the isolation stage back to idle. Cluster resets and fabric resets are applied while a read burst and a write burst
 are open, each followed by a command in the first cycle after the reset. Every completion is
 checked against the expected error, and the data of every move against the models. The error
 events are counted against the faults that the models injected.
@@ -296,8 +297,12 @@ Results
 ================================= ====================================================================
 Run                               Result
 ================================= ====================================================================
-``make test-block``               Passes on seeds 3 and 11, 129 commands each, every completion,
-                                  word and error event as expected
+``make test-block``               Passes on seeds 3 and 11, 161 commands each, every completion,
+                                  word and error event as expected, 23 of them failed by the
+                                  AXI4 timeout, each within the limit
+``make formal``, ``block``        ``block_timeout`` and ``block_data`` pass to 20 cycles, and each
+                                  of the seven planted faults fails its property
+                                  (``make formal-faults``)
 ``make test-ctrl``                Passes, including the block registers and the tick rule
 Mutants M33 to M35                Each killed by ``test-block``
 ``top-block_remote_down``         Passes: 32 counts in ``ERR_MESH`` for 16 undeliverable line writes,
