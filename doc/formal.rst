@@ -452,8 +452,7 @@ three cycles and holds off a request for at most two, and an AXI4 fabric that an
 bursts, in AXI4 order per ID, with ``RLAST`` on the sixteenth beat. Commands arrive only while
 the queue has room. In ``block_timeout`` the tick is a free input and every command kind runs.
 In ``block_data`` there is no tick and only bank-to-AXI4 moves run, so that every write beat
-carries a row of the block. The decoder's ``alp_secded_fix`` is read from the harness folder,
-where ``$onehot`` is written as a count of ones, because the front end has no ``$onehot``.
+carries a row of the block.
 
 ======================== ==================================================================
 Property                 Statement

@@ -22,7 +22,7 @@ module alp_secded_fix
     end
   end
 
-  assign check_bit_error = $onehot(i_syndrome);
+  assign check_bit_error = ($countones(i_syndrome) == 1);
   assign o_data = i_cw[63:0] ^ flip;
   assign o_corrected = (flip != '0) || check_bit_error;
   assign o_uncorrectable = (i_syndrome != '0) && !o_corrected;

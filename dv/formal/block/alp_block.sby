@@ -23,7 +23,7 @@ alp_fifo.sv ${ALP_FORMAL_RTL}/common/alp_fifo.sv
 alp_rr_arb.sv ${ALP_FORMAL_RTL}/common/alp_rr_arb.sv
 alp_secded_enc.sv ${ALP_FORMAL_RTL}/common/alp_secded_enc.sv
 alp_secded_syn.sv ${ALP_FORMAL_RTL}/common/alp_secded_syn.sv
-alp_secded_fix.sv dv/formal/block/alp_secded_fix.sv
+alp_secded_fix.sv ${ALP_FORMAL_RTL}/common/alp_secded_fix.sv
 alp_secded_dec.sv ${ALP_FORMAL_RTL}/common/alp_secded_dec.sv
 alp_block_rx.sv ${ALP_FORMAL_RTL}/block/alp_block_rx.sv
 alp_block_engine.sv ${ALP_FORMAL_RTL}/block/alp_block_engine.sv
