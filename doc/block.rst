@@ -65,24 +65,29 @@ read and its id is free.
 Throughput
 ~~~~~~~~~~
 
-The figures below are measured by ``make top-block_moves`` on the full cluster with the AXI4
-memory model taking each transfer with probability 0.7 and answering after up to 24 cycles.
-Eight 1 KB moves are kept queued, and the time runs from the first command write to the
-register poll that sees the last completion, so it includes the AXI4-Lite accesses.
+The figures below are measured by ``make top-block_moves`` on the full cluster, first with the
+AXI4 memory model taking each transfer with probability 0.7 and answering after up to 24
+cycles, then with a model that takes every transfer and answers at once. Eight 1 KB moves are
+kept queued, and the time runs from the first command write to the register poll that sees the
+last completion, so it includes the AXI4-Lite accesses.
 
-================= =========================== ====================================
-Direction         Bytes a cycle               Cycles for 8 KB
-================= =========================== ====================================
-AXI4 to bank      10.98                       746
-Bank to AXI4      8.57                        956
-================= =========================== ====================================
+================= ========================= ========================= ====================
+Direction         Random backpressure       Fabric keeping up         Port
+================= ========================= ========================= ====================
+AXI4 to bank      11.04 (742 cycles)        12.92 (634 cycles)        16
+Bank to AXI4      9.20 (890 cycles)         13.07 (627 cycles)        16
+================= ========================= ========================= ====================
+
+Figures are bytes a cycle. A move keeps at most eight row reads or eight row writes in flight,
+one burst's worth, because the memory switch id of a command has three bits, so a move stays
+below the port's rate even when the fabric keeps up.
 
 Timing
 ~~~~~~
 
 Synthesis of the engine on its own (``make synth-unit UNIT=alp_block_engine``, full
-configuration, slow corner) gives 20,275 cells, 4,664 of them registers, and meets the 2.5 ns
-clock by the estimate of the layout with 41 ps to spare. The latest path runs from the memory
+configuration, slow corner) gives 21,038 cells, 4,913 of them registers, and meets the 2.5 ns
+clock by the estimate of the layout with 20 ps to spare. The latest path runs from the memory
 switch response through a decoder and the command's error to ``o_done_err``. Neither the
 router nor the equivalence check has been run on the engine.
 
@@ -307,12 +312,12 @@ Run                               Result
 Mutants M33 to M35                Each killed by ``test-block``
 ``top-block_remote_down``         Passes: 32 counts in ``ERR_MESH`` for 16 undeliverable line writes,
                                   and the counter saturates
-``top-block_moves``               Passes (51,771 cycles). ``ERR_TAG`` has no event source in this
+``top-block_moves``               Passes (82,264 cycles). ``ERR_TAG`` has no event source in this
                                   scenario, so its count and saturation are not driven here
 ``top-block_reset``               Passes, all four resets
 ``top-block_boot``                Passes: five blocks loaded, 32 threads report success, memory
                                   checks of the program pass
 ================================= ====================================================================
 
-The top-level runs used a model built before the last change to the engine, which only
-restructured the head-wait counter, and were started directly rather than through make.
+The top-level runs used the AXI4 timeout RTL before its rebase onto changes of the FPU and the
+thread and before the last change to the ECC fix cell, which keeps its function.

@@ -22,7 +22,14 @@ module alp_secded_fix
     end
   end
 
-  assign check_bit_error = ($countones(i_syndrome) == 1);
+  // a syndrome of one bit names a check bit
+  always_comb begin
+    check_bit_error = 1'b0;
+    for (int j = 0; j < CHK_W; j++) begin
+      check_bit_error = check_bit_error || (i_syndrome == CHK_W'(1 << j));
+    end
+  end
+
   assign o_data = i_cw[63:0] ^ flip;
   assign o_corrected = (flip != '0) || check_bit_error;
   assign o_uncorrectable = (i_syndrome != '0) && !o_corrected;
