@@ -85,7 +85,9 @@ def run(row, timeout):
     (tree / "mutant.log").write_text(log)
     if process.returncode == 0:
         return "survived"
-    if "PASS" not in log and "FAIL" not in log and any(mark in log for mark in BUILD_ERROR_MARKS):
+    # a failed assertion comes from a test that built and ran
+    if ("PASS" not in log and "FAIL" not in log and "Assertion failed" not in log
+            and any(mark in log for mark in BUILD_ERROR_MARKS)):
         return "build error (not a kill)"
     return "killed"
 
