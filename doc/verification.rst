@@ -645,9 +645,10 @@ row is applied to a copy of the tree under the build folder, never to the produc
 ``dv/mutants/draw.py`` draws the lines with ``shuf`` from a seeded random source, half from
 control and half from datapath logic, and takes each line's fault from a fixed list of
 operators. The first draw took 30 rows across the units. The router, the mesh interface and
-the block engine came later with 8 rows, drawn with the same script. Each of these units now
-holds at least the share of rows that its share of the RTL lines calls for, after rounding, so
-no further rows were drawn for them. A draw is committed before any of its rows is run. Rows are
+the block engine came later with 8 rows, drawn with the same script. When the mesh interface
+grew by its remote request table, one more row was drawn for it, so that each of these units
+holds at least the share of rows that its share of the RTL lines calls for, after rounding. The
+block engine's larger timeout logic still needs no more than its three rows. A draw is committed before any of its rows is run. Rows are
 only added, and a row leaves the table only if its line no longer exists or no longer builds.
 
 A row is killed when its test fails. A row that cannot change the behaviour at the ports of
@@ -667,12 +668,12 @@ slice       2810      6      6      0                  0
 switch      918       0      0      0                  0
 icache      683       2      2      0                  0
 mem         460       2      2      0                  0
-ctrl        1616      0      0      0                  0
+ctrl        1631      0      0      0                  0
 barrier     225       1      1      0                  0
 router      560       3      2      1                  0
-mesh_if     1046      2      2      0                  0
-block       836       3      3      0                  0
-all         16301     38     35     3                  0
+mesh_if     1242      3      3      0                  0
+block       1028      3      3      0                  0
+all         16715     39     36     3                  0
 =========== ========= ====== ====== ================== ======
 
 ``make mutants-ci`` runs every row that is neither proved equivalent nor waived against its
