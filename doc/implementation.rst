@@ -377,21 +377,24 @@ link-up, barrier link-up and ``o_irq``. A request on the AXI4 master port fails 
 because the program does not use it. ``make gls-cluster-rtl`` runs the same testbench on
 the RTL.
 
-.. list-table:: Gate-level runs of the reduced cluster (RTL of commit 780949e)
+.. list-table:: Gate-level runs of the reduced cluster
    :header-rows: 1
 
    * - Run
      - Result
      - Cycles
-   * - ``make gls-cluster``, synthesized netlist
+   * - ``make gls-cluster``, synthesized netlist, RTL of commit 2fce603
      - pass, 8 threads, 31 words compared, control outputs known in every cycle after
        reset
      - 28,815 after reset, of which 8,380 from the start of the threads to the last pass
-   * - ``make gls-cluster-rtl``
+   * - ``make gls-cluster``, synthesized netlist, RTL of commit 780949e
+     - pass
+     - the same
+   * - ``make gls-cluster-rtl``, RTL of commit 780949e
      - pass
      - the same
 
-The netlist run took 13 minutes on a loaded machine. A run with one expected word changed
+A netlist run took 8 to 13 minutes on a loaded machine. A run with one expected word changed
 fails on that word, and a run of the RTL with both resets never asserted reports unknown
 control outputs from the first cycle on.
 
