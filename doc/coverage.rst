@@ -269,8 +269,8 @@ the router testbenches were not among the runs. Every run passed its own checks.
      - 2,928 of 2,941 (99.6%)
      - 1,490 of 1,502 (99.2%)
 
-Of the 120 cover points, 119 were hit. No run of the cluster hit the router's late-flit
-point. The package functions show no hit lines in this measurement, because only the
+Of the 120 cover points, 119 were hit. The router's late-flit point was not, and the
+router testbenches, run since on six seeds, do not hit it either. The package functions show no hit lines in this measurement, because only the
 directed slice testbench kept their points and it calls none of them. The ``e2e``,
 ``mesh_inject`` and ``mesh_remote`` runs on a cluster build with public package
 parameters hit all 10 of their lines.
