@@ -683,4 +683,5 @@ every row is killed. A run that does not build or passes its 30-minute limit is 
 On eight cores shared with other work (load average near 35), ``make test-mutants`` proved
 M28 and M38, and the equivalence check of M19 (766 partitions of ``alp_thread``) did not
 finish within its 40-minute limit, so that target failed there. Under the same load ``make
-mutants-ci`` with three jobs killed every row that it reached.
+mutants-ci`` took 44 minutes with three jobs. It killed every row, M35 in a second run because
+the first shared its build folder with another run of the same row.
