@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through the plan and reported only faults that they could show. A second
-review of the plan added cases R1 to R6. The table keeps each case, its severity, the fix or
-the reason for none, and the test or run that covers it. Where no test exists yet, the table
+review of the plan added cases R1 to R6, and reviews of later changes to the architecture
+added R7 to R9 and 16 to 20. The table keeps each case, its severity, the fix or the reason
+for none, and the test or run that covers it. Where no test exists yet, the table
 says so.
 
 First review
@@ -169,3 +170,44 @@ out of that work.
      - high
      - After its own reset a router holds its link-up low for 16 cycles and drops every flit that arrives while its link-up is low.
      - ``make model``: the mesh link model, and its run without the rule, which finds the stray flit. ``make test-router``: link flaps and router resets in mid-packet.
+
+Fourth review
+-------------
+
+The block engine's AXI4 timeout, the mesh interface's queues and the restart of global
+barriers after a cluster reset were reviewed in the same way before their RTL was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - A write burst times out after its address and some beats were taken. The beats of a newer burst then follow on the W channel, which carries no ID, and the slave writes them at the old burst's destination.
+     - high
+     - What is on the bus is finished in AXI4 order. An offered address stays valid until taken, and the rest of an accepted write burst goes out with ``WSTRB`` zero.
+     - ``make test-block``: ``WREADY`` withheld after 21 beats, with the check that every later beat of the timed-out command has ``WSTRB`` zero apart from the one already offered. ``make test-top``: ``top-axi_timeout``. ``make formal``: the block engine proof (handshakes hold until taken).
+   * - 17
+     - A write's B response is late past the timeout. A newer command writes the same block under another ID, the fabric performs it first, and the late old write then overwrites it after the newer command reported success.
+     - high
+     - Each burst position uses one fixed ID in every command, and per-ID counts of owed responses are absorbed first, so same-ID order keeps the late write ahead.
+     - ``make test-block``: each channel withheld in turn, the owed bursts answered late while a new command to the same block runs on the same IDs, and the check that the late answers change nothing and the new command leaves its own data. ``make test-top``: ``top-axi_timeout``, which also checks the ID of every burst position.
+   * - 18
+     - A fabric that never answers holds back IDs until new commands wait forever for a free ID.
+     - medium
+     - A full owed count completes a new command at once with its own error status.
+     - ``make test-block``: a fabric that never answers again, after which every new command ends in error. ``make test-top``: ``top-axi_timeout``. ``make formal``: the block engine proof (the timeout ends every command).
+   * - 19
+     - A cluster rejoins the mesh by reading a global phase and presetting. The phase read is stale once another cluster arrives, so clusters wait on opposite bits and every global barrier hangs.
+     - high
+     - No phase register. After a cluster reset inside a running mesh, the host stops and presets every cluster before starting any thread.
+     - ``make test-top2x2``: ``restart``, in which one cluster resets in the middle of a run of global barriers and the host restarts all four clusters by the rule, with per-thread arrival stamps that catch an early release.
+   * - 20
+     - Per-VC queues at the mesh interface still leave a VC 1 request behind VC 0 requests in the shared switch path to the mesh port, and one busy slice can fill the shared remote request table.
+     - medium
+     - The specification states a bound for each shared path (mesh chapter, section Head-of-line bounds). One slice holds at most four of the eight table entries.
+     - ``make test-meshif``: the VC pass, slice pass, busy slice and line rate phases. ``make test-top``: ``top-mesh_hol``. ``make formal``: the mesh interface proof (the table never exceeds its entries).
