@@ -647,9 +647,11 @@ control and half from datapath logic, and takes each line's fault from a fixed l
 operators. The first draw took 30 rows across the units. The router, the mesh interface and
 the block engine came later with 8 rows, drawn with the same script. When the mesh interface
 grew by its remote request table, one more row was drawn for it, so that each of these units
-holds at least the share of rows that its share of the RTL lines calls for, after rounding. The
-block engine's larger timeout logic still needs no more than its three rows. A draw is committed before any of its rows is run. Rows are
-only added, and a row leaves the table only if its line no longer exists or no longer builds.
+holds at least the share of rows that its share of the RTL lines calls for, after rounding.
+The block engine's AXI4 timeout removed the line of M33, so M33 left the table and M40 was
+drawn for the block engine by the same script. Row names are never reused. A draw is
+committed before any of its rows is run. Rows are only added, and a row leaves the table only
+if its line no longer exists or no longer builds.
 
 A row is killed when its test fails. A row that cannot change the behaviour at the ports of
 its unit is proved equivalent instead, and ``make test-mutants`` runs those proofs. At most two

@@ -139,7 +139,8 @@ def main():
     # every candidate is shuffled, so that lines without an operator never leave a draw short
     drawn = shuf(control, len(control), args.seed) + shuf(data, len(data), args.seed + 1)
     rows = list(existing)
-    next_id = len(existing) + 1
+    # ids are never reused, also after a row has left the table
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     per_kind = {"control": 0, "data": 0}
     limit = {"control": half, "data": args.count - half}
     for key in drawn:
