@@ -110,6 +110,7 @@ $(eval $(call top_reset,reset_fabric,reset_fabric,$(TOP_SEED)))
 $(eval $(call top_reset,reset_cluster-s2,reset_cluster,23))
 $(eval $(call top_reset,reset_fabric-s2,reset_fabric,23))
 $(eval $(call top_run,mesh_remote,full,mesh_remote,+scenario=mesh_remote +max_cycles=600000,))
+$(eval $(call top_run,mesh_remote-reduced,reduced,mesh_remote,+scenario=mesh_remote +max_cycles=600000,))
 $(eval $(call top_reset,mesh_inject,mesh_inject,$(TOP_SEED)))
 $(eval $(call top_reset,mesh_reset_cluster,mesh_reset_cluster,$(TOP_SEED)))
 $(eval $(call top_reset,mesh_reset_fabric,mesh_reset_fabric,$(TOP_SEED)))
@@ -123,7 +124,7 @@ TOP_TESTS := top-e2e top-e2e-reduced top-e2e-defect top-stream top-atomics top-l
   top-reset_fabric-s2
 TOP_TESTS += top-fft top-bfs
 TOP_TESTS += top-remote_stream
-TOP_TESTS += top-mesh_remote top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric
+TOP_TESTS += top-mesh_remote top-mesh_remote-reduced top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric
 TOP_TESTS += top-block_moves top-block_reset top-block_remote_down top-block_boot
 
 # a scenario that prints its own figures: $(1) scenario, $(2) program or nothing, $(3) harness
