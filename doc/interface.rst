@@ -361,7 +361,7 @@ with cluster id 0 in ``CONFIG``. The reduced build reads ``0x0000_0222`` in ``CO
 ========= =================== ========= =============== =======================================================================
 Offset    Name                Access    Reset           Description
 ========= =================== ========= =============== =======================================================================
-``0x000`` ``ID``              RO        ``0x414C_5031``
+``0x000`` ``ID``              RO        ``0x414C_0100`` [31:16] ``0x414C``, [15:8] major release 1, [7:0] minor release 0
 ``0x004`` ``CONFIG``          RO        ``0x0000_0888`` [3:0] quads, [7:4] slices, [11:8] banks, [15:12] cluster id
 ``0x008`` ``BOOT_PC``         RW        ``0x8000_0000`` Start PC of every thread
 ``0x00C`` ``MEM_STATUS``      RO        0               [0] every bank has finished its power-up sweep

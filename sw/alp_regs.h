@@ -87,7 +87,10 @@
 #define ALP_CTRL_REG(offset)    (ALP_CTRL_BASE + (offset))
 
 /* register fields */
-#define ALP_ID_VALUE            0x414C5031
+#define ALP_ID_VALUE            0x414C0100
+#define ALP_ID_MAGIC_SHIFT      16
+#define ALP_ID_MAJOR_SHIFT      8
+#define ALP_ID_MINOR_SHIFT      0
 
 #define ALP_CONFIG_QUADS_SHIFT   0
 #define ALP_CONFIG_SLICES_SHIFT  4

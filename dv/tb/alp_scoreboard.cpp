@@ -288,7 +288,7 @@ constexpr uint32_t kRegBlkDone = 0x0AC;
 constexpr uint32_t kRegBlkError = 0x0B0;
 constexpr uint32_t kRegMailbox = 0x100;
 constexpr uint32_t kMailboxes = 32;
-constexpr uint32_t kClusterMagic = 0x414C5031;
+constexpr uint32_t kClusterMagic = 0x414C0100;
 constexpr size_t kRegHistory = 64;
 constexpr uint32_t kBlockBytes = 1024;
 

@@ -15,7 +15,7 @@
 
 namespace alp {
 
-constexpr uint32_t kClusterMagic = 0x414C5031;
+constexpr uint32_t kClusterMagic = 0x414C0100;
 constexpr uint32_t kWindowBit = 1u << 21;
 constexpr uint32_t kRespOkay = 0;
 constexpr uint32_t kRespSlverr = 2;

@@ -482,7 +482,7 @@ package alp_pkg;
   localparam int unsigned AXI_DATA_W = 128;
   localparam int unsigned AXI_ID_W = 4;
 
-  localparam logic [31:0] CLUSTER_MAGIC = 32'h414C_5031;
+  localparam logic [31:0] CLUSTER_MAGIC = 32'h414C_0100;
 
   // custom CSRs
   localparam logic [11:0] CSR_MBAR = 12'h7C0;

@@ -644,7 +644,7 @@ void Bench::perform(const Request& r) {
       respond(r, 0, false, false, true);
     } else {
       uint64_t v = 0;
-      if (off == 0) v = 0x414C5031;
+      if (off == 0) v = 0x414C0100;
       else if (off == kMsip) v = msip_;
       else if (off >= kMailbox && off < kMailbox + 128) v = mailbox_[(off - kMailbox) / 4];
       respond(r, v, false, false, false);

@@ -160,7 +160,7 @@
   CHECK a1, 0x12345678
   li s5, CTRL_BASE
   lw a1, 0(s5)
-  CHECK a1, 0x414C5031
+  CHECK a1, 0x414C0100
 
   /* slice register window answers */
   li s6, 0x40080000 + (1 << 12) + 0x10

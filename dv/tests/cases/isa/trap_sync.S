@@ -88,7 +88,7 @@ load_ctrl_double:
   EXPECT_TRAP_AT CAUSE_LOAD_ACCESS, load_ctrl_double, 17
   lw a0, 0(a1)
   EXPECT_NO_TRAP 18
-  CHECK_EQ a0, 0x414C5031, 19
+  CHECK_EQ a0, 0x414C0100, 19
   li a1, UNMAPPED
 store_unmapped:
   sw a0, 0(a1)
