@@ -224,6 +224,9 @@ Probe                               A five-flit packet on every VC from every po
                                     output after the link-down phase, all intact
 Router reset                        Reset for 1 to 10 cycles in mid-traffic, a local injection in
                                     the first cycle after it, then random traffic and a probe
+Late senders                        40 router resets of 1 to 3 cycles in mid-traffic, then 10 000
+                                    cycles with neighbor resets and a probe, with neighbors that
+                                    see the router's link-up two cycles late
 =================================== ==============================================================
 
 In the link-down phase a packet must be delivered whole on its XY output unless a reset
@@ -231,7 +234,19 @@ explains it. A packet cut at its source must end in an error tail right after th
 were sent. A packet marked ``undeliv`` must arrive whole on the local port, and only if its
 output link was down after it was sent. A packet whose output link went down may lose its
 remaining flits, and no packet may be delivered twice. A flit may reach a neighbor in reset only in the
-cycle after the reset began, and no credit may be returned while ``o_link_up`` is low.
+cycle after the reset began, and no credit may be returned while ``o_link_up`` is low. After
+every drain each sender must hold ``DEPTH`` credits on every VC of a link that is up.
+
+In the late-sender phase a neighbor follows the router's ``o_link_up`` through two registers,
+as a router does through its link-up register and output register, so it sends in the cycle
+in which the link-up falls and in the next one. After a one-cycle reset the second of these
+flits arrives while the router is out of reset with its link-up low, which is the cover point
+``c_late_flit_dropped``. Every flit sent while ``o_link_up`` is low must never leave the
+router, and the credit check after the drain shows that none of them returned a credit. The
+phase fails if no flit arrives between a reset and the rise of link-up. The router lowers its
+link-up for recovery only while the neighbor is in reset, so no late flit can arrive during
+recovery. The testbench prints how many flits arrived late in reset, after a reset and during
+recovery.
 
 ``alp_router_mesh_tb`` builds a 3 x 3 mesh of routers with a mesh interface model at every
 node. Edge links never come up. It checks that every packet follows the XY path hop by hop,
@@ -251,7 +266,9 @@ Figure                        Result
 Per-hop latency               2 cycles, link to link, injection to link and link to ejection
 Mesh latency                  ``2 * (h + 1)`` cycles, 10 cycles for 4 hops
 Throughput                    1 flit a cycle on each of the 5 outputs at once
-Packets per run               about 28 000 (single router) and 30 000 (mesh)
+Packets per run               about 44 000 (single router) and 30 000 (mesh)
+Late flits dropped            59, 75 and 102 after a reset (seeds 3, 11 and 29), none
+                              during recovery
 ============================= ==============================================================
 
 Formal proof

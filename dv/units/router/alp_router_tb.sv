@@ -71,6 +71,8 @@ module alp_router_tb;
   int  send_credit[PORTS][NUM_VCS];
   int  send_seq[PORTS][NUM_VCS];
   bit  send_seen_up[PORTS];
+  bit  send_view_up[PORTS];
+  bit  up_hist[NUM_DIRS][2];
   int  rx_count[PORTS][NUM_VCS];
   bit  rx_credit_next[PORTS][NUM_VCS];
   int  rx_open[PORTS][NUM_VCS];
@@ -81,6 +83,14 @@ module alp_router_tb;
   bit  nb_recover[NUM_DIRS];
   int  nb_flap_left[NUM_DIRS];
   bit  flap_on;
+  // late senders see the router's link-up two cycles late, as a router does through its
+  // link-up register and output register, so a flit can still leave in the cycle of the
+  // fall and the next one
+  bit  late_on;
+  bit  late_flit[longint];
+  longint late_in_reset;
+  longint late_dropped;
+  longint late_recovery;
   longint last_down[PORTS];
 
   // traffic settings
@@ -232,6 +242,10 @@ module alp_router_tb;
     return id;
   endfunction
 
+  function automatic longint flit_key(flit_t f);
+    return {f.data[31:0], f.data[35:32]};
+  endfunction
+
   function automatic bit is_err_tail(flit_t f);
     return f.tail && !f.head && (f.poison == ERR_TAIL_POISON) && (f.data == ERR_TAIL_DATA);
   endfunction
@@ -244,6 +258,10 @@ module alp_router_tb;
     flit_t want;
     v = int'(f.vc);
     out_flits[p]++;
+    if (!is_err_tail(f) && late_flit.exists(flit_key(f))) begin
+      fail($sformatf("port %0d: flit %0d of packet %0d left the router after arriving while link-up was low", p,
+                     int'(f.data[35:32]), int'(f.data[31:0])));
+    end
     if (rx_count[p][v] >= DEPTH) fail($sformatf("port %0d vc %0d: flit without credit", p, v));
     rx_count[p][v]++;
     if (p < NUM_DIRS && nb_recover[p]) fail($sformatf("port %0d: flit sent to a recovering neighbor", p));
@@ -329,6 +347,7 @@ module alp_router_tb;
     nb_down_start[d] = now ? cycle : cycle + 1;
     nb_recover[d] = 1'b0;
     send_seen_up[d] = 1'b0;
+    send_view_up[d] = 1'b0;
     for (int v = 0; v < NUM_VCS; v++) begin
       if (send_cur[d][v] >= 0) pkt_cut[send_cur[d][v]] = 1'b1;
       send_cur[d][v] = -1;
@@ -340,16 +359,22 @@ module alp_router_tb;
     end
   endtask
 
-  // neighbor d sees the router's link-up fall: it drops what it was sending, and
-  // its receive side recovers until its buffers are empty
+  // neighbor d sees the router's link-up fall: its receive side recovers until its
+  // buffers are empty
   task automatic neighbor_link_fall(int d);
     nb_recover[d] = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (rx_open[d][v] >= 0) pkt_rx_drop[rx_open[d][v]] = 1'b1;
+      rx_open[d][v] = -1;
+    end
+  endtask
+
+  // the send side of neighbor d sees the fall: it drops what it was sending
+  task automatic sender_link_fall(int d);
     for (int v = 0; v < NUM_VCS; v++) begin
       if (send_cur[d][v] >= 0) pkt_reset[send_cur[d][v]] = 1'b1;
       send_cur[d][v] = -1;
       send_credit[d][v] = 0;
-      if (rx_open[d][v] >= 0) pkt_rx_drop[rx_open[d][v]] = 1'b1;
-      rx_open[d][v] = -1;
     end
   endtask
 
@@ -401,6 +426,7 @@ module alp_router_tb;
         end
       end else if (send_seen_up[d] && !dut_up[d]) begin
         neighbor_link_fall(d);
+        if (!late_on) sender_link_fall(d);
       end
     end
 
@@ -451,12 +477,18 @@ module alp_router_tb;
         end
       end
       if (p < NUM_DIRS) begin
-        if (nb_reset[p] || !dut_up[p]) begin
+        bit view;
+        view = late_on ? up_hist[p][1] : dut_up[p];
+        if (send_view_up[p] && !view && !nb_reset[p]) sender_link_fall(p);
+        if (nb_reset[p] || !view) begin
           for (int v = 0; v < NUM_VCS; v++) send_credit[p][v] = 0;
-        end else if (!send_seen_up[p]) begin
+        end else if (!send_view_up[p]) begin
           for (int v = 0; v < NUM_VCS; v++) send_credit[p][v] = DEPTH;
         end
+        send_view_up[p] = !nb_reset[p] && view;
         send_seen_up[p] = !nb_reset[p] && dut_up[p];
+        up_hist[p][1] = up_hist[p][0];
+        up_hist[p][0] = dut_up[p];
       end
     end
 
@@ -466,7 +498,7 @@ module alp_router_tb;
       int cand[$];
       int v;
       int id;
-      if (!rst_n || (p < NUM_DIRS && nb_reset[p])) continue;
+      if (p < NUM_DIRS ? nb_reset[p] || (!rst_n && !late_on) : !rst_n) continue;
       for (int c = 0; c < NUM_VCS; c++) begin
         if (send_credit[p][c] > 0 && (send_cur[p][c] >= 0 || (generate_on && (!flows_on || (flow_out[p] >= 0 && flow_vc[p] == c))))) begin
           cand.push_back(c);
@@ -487,6 +519,13 @@ module alp_router_tb;
       id = send_cur[p][v];
       in_valid[p] = 1'b1;
       in_flit[p] = pkt_flit[id][send_idx[p][v]];
+      if (p < NUM_DIRS && !dut_up[p]) begin
+        late_flit[flit_key(in_flit[p])] = 1'b1;
+        pkt_reset[id] = 1'b1;
+        if (!rst_n) late_in_reset++;
+        else if (wake_count <= WAKE_CYCLES + 1) late_dropped++;
+        else late_recovery++;
+      end
       if (send_idx[p][v] == 0) flit_t_in[id] = cycle;
       send_idx[p][v]++;
       pkt_sent[id]++;
@@ -519,6 +558,15 @@ module alp_router_tb;
     while (idle < 200) begin
       step();
       idle = (senders_idle() && out_valid == '0) ? idle + 1 : 0;
+    end
+    // every credit is back, so a dropped flit has returned none
+    for (int p = 0; p < PORTS; p++) begin
+      if (p < NUM_DIRS && !send_view_up[p]) continue;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (send_credit[p][v] != DEPTH) begin
+          fail($sformatf("%s: port %0d vc %0d holds %0d credits after the drain", phase, p, v, send_credit[p][v]));
+        end
+      end
     end
     for (int id = 0; id < num_pkts; id++) begin
       if (!explained(id)) begin
@@ -658,6 +706,7 @@ module alp_router_tb;
     for (int p = 0; p < PORTS; p++) begin
       last_down[p] = -1000;
       send_seen_up[p] = 1'b0;
+      send_view_up[p] = 1'b0;
       out_flits[p] = 0;
       flow_out[p] = -1;
       flow_vc[p] = 0;
@@ -677,6 +726,14 @@ module alp_router_tb;
       nb_flap_left[d] = 0;
     end
     flap_on = 1'b0;
+    late_on = 1'b0;
+    late_in_reset = 0;
+    late_dropped = 0;
+    late_recovery = 0;
+    for (int d = 0; d < NUM_DIRS; d++) begin
+      up_hist[d][0] = 1'b0;
+      up_hist[d][1] = 1'b0;
+    end
     in_valid = '0;
     in_flit = '0;
     out_credit = '0;
@@ -724,6 +781,21 @@ module alp_router_tb;
     random_phase("after reset", 5000, 0);
     require_clean(first, "after reset");
     probe("probe after reset");
+
+    $display("late senders and short router resets");
+    late_on = 1'b1;
+    generate_on = 1'b1;
+    for (int r = 0; r < 40; r++) begin
+      repeat ($urandom_range(30, 300)) step();
+      router_reset($urandom_range(0, 2));
+      repeat (WAKE_CYCLES + 2) step();
+    end
+    random_phase("late senders", 10000, 40);
+    probe("probe after late senders");
+    late_on = 1'b0;
+    $display("  late flits: %0d dropped after a reset, %0d in reset, %0d during recovery", late_dropped,
+             late_in_reset, late_recovery);
+    if (late_dropped == 0) fail("no flit arrived between a reset and the rise of link-up");
 
     $display("  %0d packets, %0d delivered, %0d undeliverable, %0d error tails, %0d flits ignored in reset",
              num_pkts, delivered, undelivered, err_tails, ignored);
