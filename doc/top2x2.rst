@@ -305,16 +305,20 @@ link-up low for 2 to 7 cycles and raises it again. A flit from the cluster is an
 neighbor's link-up is low, except in the first two cycles (see Limits).
 
 Behind the links the testbench holds the other 15 clusters of a 4 x 4 mesh, with the cluster
-under test at (0,0). Each has a memory that answers the cluster's remote requests after 2 to 30
-cycles, in any order except that one requester's accesses to one word keep their order, with
-LR/SC reservations and poison per word. Each packet that leaves the cluster is checked for its
-parities, ``src``, VC, length and XY output link. Requester clusters 1, 4, 2 and 8 send random
-loads, stores, AMOs and LR/SC pairs into a 16 KB region of the cluster's memory each, on the
-east, south, north and west links. A quarter of the requests of cluster 8 go through the
-cluster under test to a cluster to the east, the only case in which both the request (west to
-east) and its answer (east to south) take turns that XY routing allows. The testbench keeps a
-copy of every region and checks every answer, and a packet sent through the cluster must leave
-it unchanged on its XY link.
+under test at (0,0). Each has a memory that answers the remote requests it receives, from the
+cluster or sent through it by another cluster of the testbench, after 2 to 30 cycles. The
+answers come in any order except that one requester's accesses to one word are performed in
+their order of arrival. The memory keeps LR/SC reservations and poison per word. Each packet
+that leaves the cluster is checked for its parities, ``src``, VC, length and XY output link.
+Requester clusters 1, 4, 2 and 8 send random loads, stores, AMOs and LR/SC pairs into a region
+of the cluster's memory each (16 KB in the full build, 256 bytes in the reduced one), on the
+east, south, north and west links. A quarter of the requests of cluster 8 go through the cluster
+under test to a cluster to the east, the only case in which both the request (west to east) and
+its answer (east to south) take turns that XY routing allows. The testbench keeps a copy of
+every region and checks every answer, and a packet sent through the cluster must leave it
+unchanged on its XY link. The plusarg ``+mesh_watch`` takes a cluster id in bits 35:32 and an
+offset below it (``+mesh_watch=0x900006320`` for offset 0x6320 of cluster 9), and the testbench
+then prints a line for every packet that touches that word, from its issue to its answer.
 
 .. list-table:: Mesh scenarios of the single-cluster testbench
    :header-rows: 1

@@ -135,6 +135,30 @@ MeshWorld::MeshWorld(Tb &tb) : tb_(tb) {
     clusters_[c].id = c;
     clusters_[c].inject_dir = route(c);
   }
+  uint64_t word = plusarg_u64("mesh_watch", ~0ull);
+  watching_ = word != ~0ull;
+  watch_word_ = word & ~7ull;
+}
+
+// a trace line for every packet that touches the watched word
+void MeshWorld::watch(const char *what, unsigned cluster, const Flit &f, uint64_t extra) {
+  if (!watching_) return;
+  unsigned kind = (unsigned)f.get(kKind, kKindW);
+  uint64_t first = 0, bytes = 8;
+  if (kind == PKT_REQ) {
+    first = f.get(kAddr, kAddrW) & kOffsetMask;
+    bytes = 1ull << f.get(kSize, kSizeW);
+  } else if (kind == PKT_LINE) {
+    first = f.get(kLine, kLineW) * kLineBytes;
+    bytes = kLineBytes;
+  }
+  uint64_t word = watch_word_ & kOffsetMask;
+  if (cluster != (watch_word_ >> 32) || first + bytes <= word || first >= word + 8) return;
+  tb_.note("watch: %s %#" PRIx64 ": %s src %u id %u slot %u gen %u epoch %u op %u amo %u offset %#" PRIx64
+           " bytes %u wdata %#" PRIx64,
+           what, extra, kind_name(kind), (unsigned)f.get(kSrc, kClusterW), (unsigned)f.get(kId, kIdW),
+           (unsigned)f.get(kSlot, kSlotW), (unsigned)f.get(kGen, kGenW), (unsigned)f.get(kEpoch, kEpochW),
+           (unsigned)f.get(kOp, kOpW), (unsigned)f.get(kAmo, kAmoW), first, (unsigned)bytes, f.get(kWdata, 64));
 }
 
 // XY routing from the cluster under test: columns first, then rows
@@ -177,6 +201,23 @@ void MeshWorld::check_route(unsigned dir, const Flit &f, const char *what) {
   if (route(dst) != dir) tb_.error("mesh %u: %s for cluster %u left on the wrong link (XY gives %u)", dir, what, dst, route(dst));
 }
 
+// a request is performed after a random latency, but one requester's accesses to one word,
+// its own or sent through the cluster, keep their order of arrival, which the requester's
+// expected values assume
+void MeshWorld::schedule(unsigned dir, const Packet &p, const char *what) {
+  const Flit &h = p[0];
+  unsigned dst = (unsigned)h.get(kDst, kClusterW);
+  Pending q{tb_.cycle + latency_min + tb_.rnd(latency_max - latency_min + 1), seq_++, dst, dir, p};
+  uint64_t word = (uint64_t)dst << 32 | (h.get(kAddr, kAddrW) & kOffsetMask & ~7ull);
+  uint64_t who = h.get(kSrc, kClusterW) << 8 | h.get(kId, kIdW);
+  uint64_t &last = word_ready_[{word, who}];
+  q.ready = std::max(q.ready, last + 1);
+  last = q.ready;
+  watch(what, dst, h, q.ready);
+  heap_.push_back(q);
+  std::push_heap(heap_.begin(), heap_.end());
+}
+
 void MeshWorld::receive(unsigned dir, const Packet &p) {
   packets_in++;
   const Flit &h = p[0];
@@ -190,9 +231,7 @@ void MeshWorld::receive(unsigned dir, const Packet &p) {
     forwarded++;
     check_route(dir, h, "forwarded packet");
     if (kind == PKT_REQ) {
-      Pending q{tb_.cycle + latency_min + tb_.rnd(latency_max - latency_min + 1), seq_++, dst, dir, p};
-      heap_.push_back(q);
-      std::push_heap(heap_.begin(), heap_.end());
+      schedule(dir, p, "forwarded request arrived, due at cycle");
     } else if (kind == PKT_LINE) {
       answer_line_write(dir, p);
     } else {
@@ -212,15 +251,7 @@ void MeshWorld::receive(unsigned dir, const Packet &p) {
       if (h.vc != (id & 1)) tb_.error("mesh %u: request of thread %u on VC %u", dir, id, h.vc);
       if (h.get(kSrc, kClusterW) != own) tb_.error("mesh %u: request src %u, not the cluster id", dir, (unsigned)h.get(kSrc, kClusterW));
       if (dst == own) tb_.error("mesh %u: request for the own cluster left it", dir);
-      Pending q{tb_.cycle + latency_min + tb_.rnd(latency_max - latency_min + 1), seq_++, dst, dir, p};
-      // one requester's accesses to one word are performed in their order of arrival
-      uint64_t word = (uint64_t)dst << 32 | (h.get(kAddr, kAddrW) & kOffsetMask & ~7ull);
-      uint64_t who = (uint64_t)h.get(kSrc, kClusterW) << 8 | id;
-      uint64_t &last = word_ready_[{word, who}];
-      q.ready = std::max(q.ready, last + 1);
-      last = q.ready;
-      heap_.push_back(q);
-      std::push_heap(heap_.begin(), heap_.end());
+      schedule(dir, p, "request of the cluster arrived, due at cycle");
       break;
     }
     case PKT_RSP:
@@ -310,6 +341,7 @@ void MeshWorld::perform(const Pending &p) {
   };
   bool poisoned = c.poisoned.count(word) != 0;
   uint64_t old = c.read(offset, bytes);
+  watch("performed, old value", p.cluster, req, old);
   switch (op) {
     case OP_LOAD:
       send_toward(p.dir, respond(p.cluster, req, false, poisoned, false, poisoned ? 0 : old));
@@ -354,6 +386,8 @@ void MeshWorld::answer_line_write(unsigned dir, const Packet &p) {
   }
   WorldCluster &c = clusters_[dst];
   uint64_t base = h.get(kLine, kLineW) * kLineBytes;
+  const Flit &watched = p[1 + (watch_word_ & (kLineBytes - 1)) / 16];
+  watch("line write performed, word", dst, h, (watch_word_ >> 3) & 1 ? watched.hi : watched.lo);
   for (unsigned k = 0; k < kLineDataFlits; k++) {
     const Flit &f = p[1 + k];
     for (unsigned w = 0; w < 2; w++) {
@@ -386,6 +420,7 @@ void MeshWorld::answer_response(unsigned dir, const Flit &rsp) {
   unsigned want_kind = o.kind == PKT_LINE ? PKT_LINE_ACK : PKT_RSP;
   bool store_like = o.op == OP_STORE || o.kind == PKT_LINE;
   std::string what = describe(o.request);
+  watch("answered with data", (unsigned)o.request.get(kDst, kClusterW), o.request, data);
   if (kind != want_kind) tb_.error("mesh: %s answered by a %s", what.c_str(), kind_name(kind));
   switch (o.expect) {
     case Expect::kNone:
@@ -511,6 +546,7 @@ uint32_t MeshWorld::issue(unsigned src, unsigned dir, Flit head, Outstanding o, 
   o.kind = kind;
   o.issue_cycle = tb_.cycle;
   c.outstanding[tag.key()] = o;
+  watch("issued, expecting", (unsigned)head.get(kDst, kClusterW), head, o.value);
   if ((unsigned)head.get(kDst, kClusterW) != own) in_transit_.insert(p);
   send_toward(dir, p);
   return tag.key();

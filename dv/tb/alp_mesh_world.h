@@ -272,6 +272,7 @@ class MeshWorld {
     std::set<uint64_t> uncertain;
     std::set<unsigned> lr_open;
   };
+  void schedule(unsigned dir, const Packet &p, const char *what);
   void perform(const Pending &p);
   void answer_thread_request(unsigned dir, const Flit &req);
   void answer_response(unsigned dir, const Flit &rsp);
@@ -280,6 +281,7 @@ class MeshWorld {
   void check_route(unsigned dir, const Flit &f, const char *what);
   Packet respond(unsigned cluster, const Flit &req, bool ack, bool poison, bool err, uint64_t data);
   void send_toward(unsigned dir, const Packet &p);
+  void watch(const char *what, unsigned cluster, const Flit &f, uint64_t extra = 0);
   Tb &tb_;
   std::vector<std::unique_ptr<MeshLink>> links_;
   WorldCluster clusters_[kMeshClusters];
@@ -290,6 +292,10 @@ class MeshWorld {
   std::map<unsigned, Traffic> traffic_;
   uint64_t lost_ok_ = 0;
   bool reset_seen_ = false;
+
+  // one word of one cluster whose packets are traced, from +mesh_watch=<cluster << 32 | offset>
+  bool watching_ = false;
+  uint64_t watch_word_ = 0;
 };
 
 // shared steps of the mesh scenarios
