@@ -211,6 +211,17 @@ fields enter a four-entry queue, and the head is held back while that queue is f
 ``i_be_rx_done_valid`` pairs with the oldest entry and sends one ``PKT_LINE_ACK`` whose
 ``err`` is ``i_be_rx_done_err``.
 
+A line write whose head has been taken stays open until its tail arrives, and the interface
+sets no time limit on it. A source sends every packet it has started whole, and a router that
+sees a neighbor's link-up fall ends every packet open on that link with an error tail
+(interface specification, section Mesh links). A line write cut by a reset or a link going
+down on its path therefore always ends in an error tail, and is dropped and answered as in the
+table of section Receiving. While the line is open, only VC 0 waits. VC 1 and the
+response network keep moving, and the other buffer still hands its line to the block engine.
+A neighbor that stopped sending in the middle of a packet with its link-up still high would
+hold VC 0 of the router's local port as well, which no limit in the interface could release,
+and the link rules exclude it.
+
 Head-of-line bounds
 -------------------
 
@@ -343,6 +354,9 @@ Busy slice          Slice 0 takes requests but holds its answers: it gets exactl
                     and 32 requests for the other slices are performed meanwhile
 Line rate           12 line writes ejected back to back into an always-ready engine that
                     reports each line 8 cycles after its head
+Open line           A line write stops after its head and two data flits. Meanwhile 16 VC 1
+                    requests, four responses and two acknowledgments are delivered. An error
+                    tail then drops the line, and the next line write is delivered
 Backpressure        Slow ready on every port and slow credit return
 Reset in traffic    Three resets in the middle of random traffic, the reset outputs, then
                     full credits again

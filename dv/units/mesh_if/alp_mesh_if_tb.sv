@@ -1129,6 +1129,54 @@ module alp_mesh_if_tb;
     fast_ports();
   endtask
 
+  // A line write stops after its head and two data flits. Requests on VC 1, responses and
+  // acknowledgments go on meanwhile, and the error tail that a router appends when the link
+  // falls ends the line as a drop, after which the next line write is delivered.
+  task automatic check_open_line();
+    flit_t flits[$];
+    flit_t tail;
+    int engine_flits;
+    int drops;
+    int waited;
+    line_packet(flits, rnd(0, 15));
+    while (flits.size() > 3) void'(flits.pop_back());
+    eject(0, flits);
+    while (ej_q[0].size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    engine_flits = be_rx_flits;
+    drops = seen_drops;
+
+    for (int i = 0; i < 2 * TABLE; i++) send_slice_request(1, i % NUM_SLICES);
+    for (int i = 0; i < 4; i++) send_good_response(2 + i % 2);
+    send_good_ack();
+    send_good_ack();
+    waited = 0;
+    while (waited < 1000 && (exp_min_count() != 0 || exp_slice.num() != 0 ||
+                             exp_meg_rsp.num() != 0 || exp_be_ack.num() != 0)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (exp_min_count() != 0 || exp_slice.num() != 0 || exp_meg_rsp.num() != 0 ||
+        exp_be_ack.num() != 0)
+      fail("requests on VC 1 or responses wait behind an open line write");
+    if (be_rx_flits != engine_flits) fail("part of an open line write reached the engine");
+    if (seen_drops != drops) fail("an open line write was dropped before its tail");
+    $display("open line: %0d VC 1 requests and 6 responses done in %0d cycles with a line write open",
+             2 * TABLE, waited);
+
+    tail.head = 1'b0;
+    tail.tail = 1'b1;
+    tail.vc = '0;
+    tail.poison = ERR_TAIL_POISON;
+    tail.data = ERR_TAIL_DATA;
+    bag_add(exp_answer, flit_key(error_answer(flits[0].data)));
+    exp_drops++;
+    eject(0, '{tail});
+    send_good_line();
+    drain("open line");
+    count_case("open line write ended by its error tail");
+  endtask
+
   // every fault of the table on each network, one at a time
   task automatic check_each_fault();
     for (int f = 0; f < 5; f++) begin
@@ -1209,6 +1257,7 @@ module alp_mesh_if_tb;
     check_slice_pass();
     check_busy_slice_table();
     measure_line_rate();
+    check_open_line();
     for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'(rnd(0, NUM_SLICES - 1));
 
     slow_ports();
