@@ -88,9 +88,14 @@
 
 /* register fields */
 #define ALP_ID_VALUE            0x414C0100
+#define ALP_ID_MAGIC            0x414C
+#define ALP_ID_MAJOR            1
+#define ALP_ID_MINOR            0
 #define ALP_ID_MAGIC_SHIFT      16
 #define ALP_ID_MAJOR_SHIFT      8
 #define ALP_ID_MINOR_SHIFT      0
+#define ALP_ID_MAGIC_MASK       0xFFFF
+#define ALP_ID_RELEASE_MASK     0xFF
 
 #define ALP_CONFIG_QUADS_SHIFT   0
 #define ALP_CONFIG_SLICES_SHIFT  4
@@ -105,6 +110,7 @@
 #define ALP_SLICE_SUBST_MASK    0x7
 #define ALP_SLICE_SUBST(value, s) (((value) >> (ALP_SLICE_SUBST_BITS * (s))) & ALP_SLICE_SUBST_MASK)
 
+#define ALP_BAR_SCOPE_BIT(k)    (1 << ((k) & 0x3))
 #define ALP_BAR_PRESET_MASK     0xFF
 #define ALP_TICK_PERIOD_RESET   4096
 
@@ -136,6 +142,10 @@
 #define ALP_IRQ_MESH_DROP       0x2
 #define ALP_IRQ_BLOCK_DONE      0x4
 #define ALP_IRQ_BLOCK_ERROR     0x8
+#define ALP_IRQ_MASK            0xF
+
+/* error counters saturate here; a write of any value clears one */
+#define ALP_ERR_COUNTER_MAX     0xFFFFFFFF
 
 /* AXI4-Lite view: bit 21 selects the memory window */
 #define ALP_LITE_WINDOW         0x200000
@@ -147,6 +157,7 @@
 #define ALP_CSR_MSTERR          0x7C1
 #define ALP_NUM_BARRIERS        4
 #define ALP_MBAR_BIT(k, phase)  (1 << (2 * (k) + (phase)))
+#define ALP_MSTERR_STORE        0x1
 
 /* test convention */
 #define ALP_MAILBOX_PASS        0x600D
