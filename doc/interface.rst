@@ -24,9 +24,52 @@ Port            Dir   Description
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
 
-The slave has the standard AXI4-Lite signals with the prefix ``i_lite_``/``o_lite_``, a
-22-bit address and 32-bit data. ``AxPROT`` is ignored. Address bit 21 selects the
-memory window.
+The slave has a 22-bit address and 32-bit data, and no ``AxSIZE``. ``AxPROT`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 52
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_lite_awvalid``, ``i_lite_awaddr[21:0]``, ``i_lite_awprot[2:0]``
+     - in
+     - Write address
+   * - ``o_lite_awready``
+     - out
+     - Write address taken
+   * - ``i_lite_wvalid``, ``i_lite_wdata[31:0]``, ``i_lite_wstrb[3:0]``
+     - in
+     - Write data
+   * - ``o_lite_wready``
+     - out
+     - Write data taken
+   * - ``o_lite_bvalid``, ``o_lite_bresp[1:0]``
+     - out
+     - Write response, ``OKAY`` or ``SLVERR``
+   * - ``i_lite_bready``
+     - in
+     - Write response taken
+   * - ``i_lite_arvalid``, ``i_lite_araddr[21:0]``, ``i_lite_arprot[2:0]``
+     - in
+     - Read address
+   * - ``o_lite_arready``
+     - out
+     - Read address taken
+   * - ``o_lite_rvalid``, ``o_lite_rdata[31:0]``, ``o_lite_rresp[1:0]``
+     - out
+     - Read data and response
+   * - ``i_lite_rready``
+     - in
+     - Read data taken
+
+The slave holds one write and one read at a time, and the two directions are independent.
+``o_lite_awready`` and ``o_lite_wready`` are raised together, only in a cycle in which
+``i_lite_awvalid`` and ``i_lite_wvalid`` are both high, so a write address is never taken
+without its data. Both ready outputs stay low from the acceptance of a write until its
+response has been taken, and ``o_lite_arready`` likewise for reads. Read data is 0 whenever
+``RRESP`` is ``SLVERR``. Address bit 21 selects the memory window.
 
 =================== ===================================================================
 Address             Target
@@ -37,22 +80,62 @@ bit 21 = 1          Memory window, local-memory offset ``AxADDR[20:0]``
 
 Every access is 32 bits and 4-byte aligned. An unaligned address, a register write with a
 partial ``WSTRB``, a window offset at or above ``MEM_SIZE`` and a window read of an
-uncorrectable word are answered with ``SLVERR``. A window write merges the bytes enabled by
-``WSTRB`` into the 72-bit code word by read-modify-write, correcting a single-bit error in
-the old word. Window accesses wait until ``MEM_STATUS[0]`` is set. The window reaches the
+uncorrectable or poisoned word are answered with ``SLVERR``. A window write merges the bytes
+enabled by ``WSTRB`` into the 72-bit code word by read-modify-write, correcting a single-bit
+error in the old word. A window write into an uncorrectable or poisoned word merges its bytes,
+writes the word back as poison and is answered with ``SLVERR``. Window accesses wait until
+``MEM_STATUS[0]`` is set. The window reaches the
 banks directly and bypasses the slices, so software must write back or invalidate lines that
 a window access overlaps.
 
 AXI4 master
 ~~~~~~~~~~~
 
-The master has the AXI4 signals ``ID``, ``ADDR``, ``LEN``, ``SIZE``, ``BURST``, ``CACHE``,
-``PROT``, ``DATA``, ``STRB``, ``LAST``, ``RESP`` with a 4-bit ID, a 48-bit address and
-128-bit data. It serves the block engine, which moves a block as four INCR bursts of 16 beats
+The master has a 4-bit ID, a 48-bit address and 128-bit data. It has no ``LOCK``, ``QOS``,
+``REGION`` or ``USER`` signals, and no ``WID``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 8 42
+
+   * - Port
+     - Dir
+     - Description
+   * - ``o_axi_awvalid``, ``o_axi_awid[3:0]``, ``o_axi_awaddr[47:0]``, ``o_axi_awlen[7:0]``, ``o_axi_awsize[2:0]``, ``o_axi_awburst[1:0]``, ``o_axi_awcache[3:0]``, ``o_axi_awprot[2:0]``
+     - out
+     - Write address
+   * - ``i_axi_awready``
+     - in
+     - Write address taken
+   * - ``o_axi_wvalid``, ``o_axi_wdata[127:0]``, ``o_axi_wstrb[15:0]``, ``o_axi_wlast``
+     - out
+     - Write data
+   * - ``i_axi_wready``
+     - in
+     - Write data taken
+   * - ``i_axi_bvalid``, ``i_axi_bid[3:0]``, ``i_axi_bresp[1:0]``
+     - in
+     - Write response
+   * - ``o_axi_bready``
+     - out
+     - Write response taken
+   * - ``o_axi_arvalid``, ``o_axi_arid[3:0]``, ``o_axi_araddr[47:0]``, ``o_axi_arlen[7:0]``, ``o_axi_arsize[2:0]``, ``o_axi_arburst[1:0]``, ``o_axi_arcache[3:0]``, ``o_axi_arprot[2:0]``
+     - out
+     - Read address
+   * - ``i_axi_arready``
+     - in
+     - Read address taken
+   * - ``i_axi_rvalid``, ``i_axi_rid[3:0]``, ``i_axi_rdata[127:0]``, ``i_axi_rresp[1:0]``, ``i_axi_rlast``
+     - in
+     - Read data
+   * - ``o_axi_rready``
+     - out
+     - Read data taken
+
+The master serves the block engine, which moves a block as four INCR bursts of 16 beats
 of 16 bytes (``AxSIZE`` 4). Burst ``i`` of a block has address ``far_addr + 256 * i`` and always
 ID ``i``, in every command. No burst crosses a 4 KB boundary. ``AxCACHE`` is ``0b0011`` and
-``AxPROT`` 0. Read data may be returned in any order across IDs and interleaved, and
-``BREADY`` is always high. The fabric must keep AXI4's order among bursts of one ID. At most
+``AxPROT`` 0. Read data may be returned in any order across IDs and interleaved, and ``BREADY`` is high except during a fabric reset. The fabric must keep AXI4's order among bursts of one ID. At most
 three bursts of one ID and direction are open at a time (see AXI4 timeout below).
 ``SLVERR`` and ``DECERR`` fail the block command and are counted in ``ERR_AXI``, once per
 burst, and ``EXOKAY`` is taken as ``OKAY``. Write data of a source word that is uncorrectable
@@ -290,7 +373,8 @@ Range                                                Contents
 ``0x4010_0000``                                      Cluster control registers (32-bit accesses)
 ==================================================== ===========================================
 
-Any other address raises an access fault. A remote address whose cluster field is the own
+Any other address raises an access fault. A cbo to a remote address of another cluster is
+acknowledged by the thread and does nothing. A remote address whose cluster field is the own
 cluster id is served exactly like local memory, and the private tag is a fault in a remote
 address of another cluster. Instruction fetch is allowed from local memory only, and the tag
 is ignored for fetch. Scratchpad and register windows of a slice that is disabled or absent
@@ -419,10 +503,11 @@ command. Outcomes are given in the block engine chapter.
 Access rules
 ~~~~~~~~~~~~
 
-A thread reaches the control block with ``lw`` and ``sw`` only. Any other load, store, AMO,
-LR or SC to ``0x4010_0000`` to ``0x4010_0FFF`` raises a precise access fault in the thread (a
-load access fault for a load or LR, a store/AMO access fault otherwise) and never reaches the
-block. A cbo to that range is acknowledged and does nothing. An AXI4-Lite register write with a
+A thread reaches the control block with 32-bit loads and stores (``lw``, ``lwu`` and ``sw``)
+only. Any other load, store, AMO, LR or SC to ``0x4010_0000`` to ``0x4010_0FFF`` raises a
+precise access fault in the thread (a load access fault for a load or LR, a store/AMO access
+fault otherwise) and never reaches the block. A misaligned access anywhere raises the
+misaligned exception instead (cause 4 for a load or LR, 6 otherwise). A cbo to that range is acknowledged and does nothing. An AXI4-Lite register write with a
 ``WSTRB`` other than ``0xF`` and an unaligned AXI4-Lite address are answered with ``SLVERR`` and
 change no register. A ``TICK_PERIOD`` write of 0 is refused with ``SLVERR`` and changes nothing,
 so the tick never stops. A ``BLK_CMD_HI`` write is refused while four commands are open, for
@@ -461,43 +546,69 @@ Offset     Name          Access Reset Description
 ``0x010``  ``STATUS``    RO     0     [0] walker busy, [6:4] k of the last completed partition
 ========== ============= ====== ===== ==================================================================
 
-Only ``lw``, ``ld``, ``sw`` and ``sd`` are accepted. An AMO, LR or SC raises a precise access
-fault in the thread, and a cbo is acknowledged and does nothing. Other sizes, other offsets,
-reads of ``FLUSH`` and writes of ``STATUS`` are answered with an error (poison for a load, an
-error acknowledgment for a store). A ``PARTITION`` write that raises
-k and every ``FLUSH`` write are acknowledged after the walker has finished and the bank has
-acknowledged every write-back that it caused. A write that lowers k is acknowledged at once. A flush covers every store that was acknowledged before the ``FLUSH`` write was accepted,
-so software executes FENCE before it writes ``FLUSH``.
+Only 32-bit and 64-bit loads and stores (``lw``, ``lwu``, ``ld``, ``sw`` and ``sd``) are
+accepted. An AMO, LR or SC raises a precise access fault in the thread, and a cbo is
+acknowledged and does nothing. Other sizes, other offsets, reads of ``FLUSH`` and writes of
+``STATUS`` are answered with an error (poison for a load, an error acknowledgment for a store).
+These errors are not counted in ``ERR_ACCESS``. A ``PARTITION`` write that raises k and every
+``FLUSH`` write are acknowledged after the walker has finished and the bank has acknowledged
+every write-back that it caused. A ``PARTITION`` write that lowers k or leaves it unchanged is
+acknowledged at once. A ``PARTITION`` or ``FLUSH`` write that reaches the slice while its walker
+is busy waits until the walker has finished. A flush covers every store that was acknowledged
+before the ``FLUSH`` write was accepted, so software executes FENCE before it writes ``FLUSH``.
 
 Newly taken ways read as zero. An access to a way that is currently set aside behaves like a
-cache hit, with the same ECC, AMO and LR/SC rules, and a cbo on it is acknowledged and does
-nothing. An access to a way that is not set aside writes nothing and changes no reservation. It
-is answered with poison if it is a load, LR, SC or AMO, and with an error acknowledgment
-otherwise (a store or a cbo).
+cache hit, with the same ECC, AMO and LR/SC rules. An access to a way that is not set aside
+writes nothing and changes no reservation. It is answered with poison if it is a load, LR, SC
+or AMO, and with an error acknowledgment if it is a store. A cbo on either scratchpad window is
+acknowledged by the thread and does nothing, whatever k is.
 
 Conflicts and ordering
 ----------------------
 
-============================================================== =============================================================================================================
+============================================================== ======================================================================
 Case                                                           Outcome
-============================================================== =============================================================================================================
+============================================================== ======================================================================
 One thread, two accesses to one address                        Performed in program order
 Two threads, one address with a shared tag                     Performed in the order the home slice accepts them, which is free
-Two threads, private tag                                       Each quad's slice holds its own copy, and the copies are not kept coherent
-Store and a later load of another thread                       The load sees the store only after the store is acknowledged and a FENCE or release orders them
+Two threads, private tag                                       Each quad's slice holds its own copy, and the copies are not kept
+                                                               coherent
+Store and a later load of another thread                       The load sees the store only after the store is acknowledged and a
+                                                               FENCE or release orders them
 AMO, LR or SC from two threads on one line                     Serialized at the home slice in acceptance order
+Remote and local requests, one line with a shared tag          Serialized at the home slice in acceptance order, which is free. A
+                                                               remote LR gets one of the slice's four mesh reservations only if one
+                                                               is free, and the reservation expires 1024 cycles after the LR, so a
+                                                               remote SC can fail without a conflicting store
 Store, AMO or successful SC on a reserved line                 Clears every reservation of that line
 Remote store and FENCE                                         FENCE waits for every acknowledgment or timeout
 ``cbo.clean`` or ``cbo.flush`` and FENCE                       The acknowledgment follows the bank's acknowledgment of the write-back
-Store and ``FLUSH`` of its slice                               Covered if the store was acknowledged before the ``FLUSH`` write was accepted, order free otherwise
+Store and ``FLUSH`` of its slice                               Covered if the store was acknowledged before the ``FLUSH`` write was
+                                                               accepted, order free otherwise
+Two ``PARTITION`` or ``FLUSH`` writes, one slice               Performed one at a time in acceptance order, which is free
+Scratchpad access and a ``PARTITION`` write of its slice       The access is checked against the k in force when the slice performs
+                                                               it, which is free while the write is open
 Thread access and memory window, one line                      Order free. The window bypasses the slices
-Two window accesses, one word                                  Performed one at a time in the order the window takes them, alternating between read and write when both wait
-Thread, AXI4-Lite write and read, one register                 One access a cycle in round-robin order, which is free. A read sees every write granted before it
+Block engine or line write and a thread, one line              Order free. Both bypass the slices, so a slice can keep, return or
+                                                               later write back an older copy of the line
+Slices, I-caches, block engine and window, one bank row        Performed one at a time in the order of the bank's round robin, which
+                                                               is free. A write is acknowledged after the bank has performed it
+Two window accesses, one word                                  Performed one at a time in the order the window takes them,
+                                                               alternating between read and write when both wait
+Window write and another write, one 32-byte row                The window reads and then rewrites the whole row, so a write to the
+                                                               other words of the row that the bank performs between the two is lost
+Thread, AXI4-Lite write and read, one register                 One access a cycle in round-robin order, which is free. A read sees
+                                                               every write granted before it
+Block commands from the host and a thread                      Only one master at a time may write block commands. Otherwise a
+                                                               command can combine ``BLK_CMD_LO`` of one master with ``BLK_CMD_HI``
+                                                               of the other
 Defect-map write and a read of ``MEM_SIZE`` or ``SLICE_SUBST`` A read granted in the cycle after the write may return the old value
-``RUN_START`` and ``RUN_STOP`` for one thread                  Performed in grant order. A start of a thread that is not stopped and a stop of a stopped thread are ignored
-``BAR_PRESET`` and ``RUN_START`` for one thread                Performed in grant order. The preset reaches only threads that are stopped when it is granted
+``RUN_START`` and ``RUN_STOP`` for one thread                  Performed in grant order. A start of a thread that is not stopped and
+                                                               a stop of a stopped thread are ignored
+``BAR_PRESET`` and ``RUN_START`` for one thread                Performed in grant order. The preset reaches only threads that are
+                                                               stopped when it is granted
 ``MSIP_SET`` and ``MSIP_CLEAR``, one bit                       Performed in grant order, the later one wins
 Counter event and a write to that counter                      The event is counted after the clear
 ``IRQ_STATUS`` event and a write of 1 to that bit              The bit stays set
 ``mbar`` writes of several threads                             Combined by the OR, order free
-============================================================== =============================================================================================================
+============================================================== ======================================================================
