@@ -200,8 +200,8 @@ Random slice testbench
 ``make test-slice`` runs the random testbench of ``alp_slice`` in ``dv/units/slice`` under the
 simulator, with assertions on and flops and RAMs starting from random values. A thin wrapper
 flattens the packed structures of the ports. Every seed picks its own slice id, request rate,
-kill rate, response and memory backpressure and bank delay, so the sixteen seeds of the
-suite cover different corners. Each seed runs 40,000 cycles of traffic, then drains.
+kill rate, response and memory backpressure and bank delay, so the seeds of the suite (1 to
+16 and 1012) cover different corners. Each seed runs 40,000 cycles of traffic, then drains.
 ``+seed=N`` (repeatable) and ``+cycles=N`` choose the runs, and ``+trace_line=L`` and
 ``+trace_regs`` print every request, answer, bank access and injected error of one line or of
 the slice registers.
@@ -252,10 +252,14 @@ Code words are placed in a 288-bit row with the word of bytes 0 to 7 in bits 71:
 testbench holds tag parity errors out of scope because they cannot be injected from the
 ports, and it does not measure latency or fairness.
 
-The model expects poison for a refused register load. The slice answers such loads with
-``err`` set and no poison, so every seed of ``make test-slice`` fails on them (271 answers in
-the last run, and no other kind of failure). This is a known issue of the slice, also shown by
-``top-corner-slicereg``.
+A second run (``+cbo_order``) is directed. It makes lines A and C dirty, slows down the bank
+writes of A's bank, and sends ``cbo.flush`` of A, then ``cbo.flush`` of C and ``cbo.clean`` of
+a third line B that the slice does not hold, each in another bank. The flush of A must not be
+answered before its slowed write-back, and the answers for C and B must not wait for it,
+because a cbo waits only for the write-backs of its own line and for victim entries still
+reserved.
+
+On the RTL of this release ``make test-slice`` passed every seed and the directed run.
 
 Top-level scoreboard
 --------------------
