@@ -34,7 +34,7 @@ First review
      - ``sd data`` then ``amoswap.rl flag`` to another slice performs the flag first. ``amoswap.aq`` then a load performs the load first.
      - high
      - ``.rl`` waits at MEM for earlier loads and stores. ``.aq`` holds later memory operations until its response.
-     - ``make test-thread``: ``amo.S`` with the testbench's checks that no request leaves while an acquire is outstanding and that a release waits for earlier accesses.
+     - ``make test-thread``: ``amo.S`` with the testbench's checks that no request leaves while an acquire is outstanding and that a release waits for earlier accesses. The litmus tests with ``aq`` and ``rl`` that the fix named were not written, so the ordering is checked at the port of one thread, and no test checks it between threads.
    * - 4
      - ``lr X; lr Y; sc X`` succeeds. 28 remote threads share 4 reservations and every SC fails.
      - high
@@ -79,22 +79,22 @@ First review
      - Alternating the own quad's direct path with the switch queue gives 68 cycles for a remote 32nd thread.
      - high
      - The slice entry gives each of its 9 ports one turn in turn, and each quad port rotates over its four threads.
-     - ``make test-switch`` (fairness measurement), ``make formal`` (switch grant bound), ``make test-top`` (fairness).
+     - ``make test-switch`` (fairness measurement), ``make formal`` (switch grant bound), ``make test-top`` (``top-fairness``, 43 cycles). The bound as built is 6 x 9 grants rather than 4 x 9, because the two-entry target buffers hold one more request ahead of a thread (switch chapter, section Fairness).
    * - 13
      - MEM held eight PMP compares, placement, slice arbitration and macro setup, about 3.1 ns.
      - high
      - The hash is computed in EX. The request launches on placement alone, and the registered PMP fault cancels it.
-     - ``make synth-unit UNIT=alp_thread``: the thread meets 2.5 ns in the synthesis estimate. ``make test-switch`` and ``make formal``: a killed request never reaches another target.
+     - ``make synth-units``: the thread meets 2.5 ns with 75 ps of slack in the synthesis estimate. ``make test-switch`` and ``make formal``: a killed request never reaches another target.
    * - 14
      - S2 held tag compare, way select, correction, alignment and return, about 3.1 ns.
      - high
      - S1 selects the word in every way and computes tag compares and syndromes. S2 selects, corrects and aligns.
-     - ``make synth-unit UNIT=alp_slice``: 79 ps of slack on S2 to the response in the synthesis estimate.
+     - ``make synth-units``: the slice meets 2.5 ns with 58 ps of slack in the synthesis estimate.
    * - 15
      - A flat 33-source round robin with a cross-cluster grant took 2.3 to 2.8 ns.
      - medium
-     - Per-quad concentrators, a two-entry buffer per port at each target and a 9-input round robin on local flops.
-     - ``make synth-unit UNIT=alp_cache_switch``: 15 ps of slack in the synthesis estimate.
+     - Per-quad concentrators, a buffer per port at each target and a 9-input round robin on local flops. The buffers are built with two entries, where the fix named one.
+     - ``make synth-units``: the cache switch meets 2.5 ns with 15 ps of slack in the synthesis estimate.
 
 Second review
 -------------
@@ -190,7 +190,7 @@ barriers after a cluster reset were reviewed in the same way before their RTL wa
      - A write burst times out after its address and some beats were taken. The beats of a newer burst then follow on the W channel, which carries no ID, and the slave writes them at the old burst's destination.
      - high
      - What is on the bus is finished in AXI4 order. An offered address stays valid until taken, and the rest of an accepted write burst goes out with ``WSTRB`` zero.
-     - ``make test-block``: ``WREADY`` withheld after 21 beats, with the check that every later beat of the timed-out command has ``WSTRB`` zero apart from the one already offered. ``make test-top``: ``top-axi_timeout``. ``make formal``: the block engine proof (handshakes hold until taken).
+     - ``make test-block``: ``WREADY`` withheld after 21 beats, with the check that every later beat of the timed-out command has ``WSTRB`` zero apart from the one already offered. ``make test-top``: ``top-axi_timeout``. ``make formal``: the block engine proof, which holds addresses and write data until taken but lets the engine clear the strobes of an offered beat at the timeout. The isolation stage holds that beat unchanged on the port, which its own assertion checks in ``make test-block`` and no proof covers.
    * - 17
      - A write's B response is late past the timeout. A newer command writes the same block under another ID, the fabric performs it first, and the late old write then overwrites it after the newer command reported success.
      - high
