@@ -94,7 +94,7 @@ ERR_ACCESS        Error responses of the control block itself, including refused
                   slice answers with an error (``i_err_stale``, one pulse per access)
 ================  ===========================================================================
 
-``o_irq`` is a register that holds the OR of IRQ_STATUS and IRQ_ENABLE.
+``o_irq`` is a register that holds the OR of the bits set in both IRQ_STATUS and IRQ_ENABLE.
 
 Memory window
 -------------

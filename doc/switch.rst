@@ -335,8 +335,8 @@ Top-level measurement (full build, seed 7)       Result       Make target
 Stores from quad 1 to slice 2, per 1,000 cycles  958          ``top-remote_stream``
 Loads from quad 1 to slice 2, per 1,000 cycles   939          ``top-remote_stream``
 Load-to-use of local, remote and own-bank loads  4, 8, 14     ``top-latency``
-Fairness, 32nd thread served                     42 cycles    ``top-fairness``
-Triad bandwidth, 32 threads                      38.2 B/cycle ``top-triad``
+Fairness, 32nd thread served                     43 cycles    ``top-fairness``
+Triad bandwidth, 32 threads                      38.5 B/cycle ``top-triad``
 ================================================ ============ =====================
 
 Results in the full build, seed 7 (``make test-switch``, ``make test-icache``):
@@ -355,5 +355,5 @@ I-cache worst wait, eight threads missing       74           at most 238
 I-cache worst wait, four threads missing        31           at most 146
 =============================================== ============ ==========
 
-The same testbenches pass in the second simulator (``sim-poppy-sv``), where the random start
-state differs and the remote-quad fairness case measured 36 cycles.
+The same testbenches also run in the second simulator of the tool flow (``tools/README.rst``
+names its targets). Its figures were not recorded for this release.

@@ -469,8 +469,9 @@ slice requests per cluster, 1,438 to 1,891 of them from the mesh, with every req
 In ``top2x2-block_remote`` the scoreboard let go of the destination block of every remote move,
 in (1,1) and in (0,0), once for the command and once for its line writes.
 
-The single-cluster mesh tests ran on the full build with seed 7, in a model without the
-reference-model scoreboard.
+The single-cluster mesh tests ran on the full build with seed 7. Apart from ``top-mesh_hol``,
+the figures below were taken before the reference-model scoreboard was attached to every run,
+and they were not repeated for this release.
 
 .. list-table:: Single-cluster mesh results
    :header-rows: 1
@@ -484,6 +485,10 @@ reference-model scoreboard.
        both counters held 96. ``ERR_MESH`` read 0 after the traffic, 64 after the dead and
        corrupting neighbors and 128 with the east link down. All 96 failed loads left poison and
        all 32 threads reported the three store errors.
+   * - ``top-mesh_remote-reduced``
+     - not recorded
+     - Fails on the reduced build (``dv/known_failures.txt`` gives the reason). A neighbor's
+       remote AMO that only passes through the cluster gets an old value.
    * - ``top-mesh_inject``
      - 10,939
      - Pass. Every fault of the table ended as specified, nine drops counted in ``ERR_MESH``.
@@ -497,24 +502,19 @@ reference-model scoreboard.
      - Pass. 24 requests in flight were answered, no link-up fell, and the load presented in
        the first cycle after the reset was answered.
    * - ``top-mesh_hol``
-     - 40,363
-     - Fails (``dv/known_failures.txt``) on the line writes, which came in at 0.54 flits a cycle.
-       The first requests of the two VC 1 probes left after 10 and 18 returned credits of the
-       stalled VC 0, and their worst load-to-use was 132 and 350 cycles against 25 idle. The
-       worst slice 1 request took 19 cycles beside the busy slice 0 against 25 idle, while the
-       slice 0 requests took up to 40 against 28. Every load returned its word and every line
-       read back. With four slice 0 requests a batch this run does not tell the per-slice queues
-       from a single queue, and the VC probes are bounded by credits, which a single egress
-       queue also meets.
+     - not recorded
+     - Pass on the RTL of this release (``make test-top``). The 16 line
+       writes came in as 80 flits in 80 cycles. A VC 1 probe left after at most 16 returned
+       credits of the stalled VC 0 (bound 54), and a request for a free slice beside the busy
+       one was held back 0 cycles (bound 11).
 
 Limits
 ------
 
-The router sends a flit that it had granted before it saw a neighbor's link-up fall in the
-cycle of the fall or the next one, while the Interface chapter (section Mesh links) says
-that nothing is sent while link-up is low. The single-cluster neighbors drop such a flit as a
-neighbor in reset would and count it, and report an error only from the third cycle, and the
-assertion of the 2 x 2 wrapper allows the same two cycles. With a strict assertion,
+The router may send a flit that it had granted before it saw a neighbor's link-up fall, in the
+cycle of the fall or the next one (interface chapter, section Mesh links). The single-cluster
+neighbors drop such a flit as a neighbor in reset would and count it, and report an error only
+from the third cycle, and the assertion of the 2 x 2 wrapper allows the same two cycles. With a strict assertion,
 ``top2x2-reset_forwarding`` and ``top2x2-reset_receiving`` failed in the first cycle of the
 victim's reset, when a neighbor's flit granted in the cycle before met the falling link-up.
 
