@@ -66,7 +66,8 @@ response nets and the control block's thread port at the cache switch, which
 the scoreboard watches. It writes only the bank and instruction cache macros and
 the slice tag copies, in the tests that place ECC and parity errors
 (``top-corner-poison``, ``top-corner-icache``, ``top-corner-tagpar`` and
-``top-irq``).
+``top-irq``), and the error counters of the control block, which
+``top-block_remote_down`` starts just below saturation.
 
 Program flow
 ------------
@@ -296,6 +297,13 @@ Tests
        ``o_irq`` must rise, hold until the clear and fall. ERR_UNCORRECTED,
        ERR_MESH and ERR_AXI must count exactly the events.
 
+The block engine scenarios (``top-block_moves``, ``top-block_reset``, ``top-block_boot``,
+``top-block_remote_down`` and ``top-axi_timeout``) are described in the block engine chapter,
+the mesh scenarios (``top-mesh_remote``, ``top-mesh_remote-reduced``, ``top-mesh_inject``,
+``top-mesh_reset_cluster``, ``top-mesh_reset_fabric`` and ``top-mesh_hol``) in the 2 x 2 top
+chapter, section Single-cluster mesh neighbors, and ``top-remote_stream`` in the switch
+chapter.
+
 The corner tests run on the default seed 7 and again on every seed of
 ``TOP_CORNER_SEEDS`` (11, 23 and 31), as ``top-corner-<name>-s<seed>``. The
 seed sets the random initial state of flops and RAMs and the harness's own
@@ -389,32 +397,38 @@ Cover points
    * - every interrupt source masked, enabled, raised and cleared
      - ``top-irq``
 
-The AXI4 master carries no traffic in these tests, and the mesh and barrier
-tree neighbors are held with their links down. Their models check only the
-reset rules and that no flit is sent on a down link. Remote accesses to
-another cluster therefore end as undeliverable or timed out, never as an
-answer from a peer.
+Outside the block engine and mesh scenarios, the AXI4 master carries no
+traffic, and the mesh and barrier tree neighbors are held with their links down.
+Their models then check only the reset rules and that no flit is sent on a down
+link, so the remote accesses of the corner tests end as undeliverable or timed
+out, never as an answer from a peer.
 
-Planned tests
--------------
+Cases of the plan
+-----------------
 
-These cases belong to units that are not built yet. They are part of the plan, and each
-will have a directed test when its unit lands.
+The plan named these cases for the mesh and the block engine before their RTL existed.
 
-.. list-table:: Planned tests
+.. list-table:: Cases of the plan
    :header-rows: 1
 
    * - case
      - expected outcome
+     - covered by
    * - a cluster forwarding a block line write is reset after it has sent the head and one
        data flit to the next cluster
      - the next router ends the packet with an error tail, the mesh interface drops and
        counts it and answers the requester with an error, the VC is free for the next
        packet, and the reset cluster's link-up stays low until its input buffers are empty
+     - No directed test. ``make test-router`` cuts packets by link-down events on every
+       port, and ``top2x2-reset_forwarding`` resets a forwarding cluster in the middle of
+       remote loads and stores, but no test cuts a line write.
    * - a request to a cluster that is in reset
      - the packet is ejected as undeliverable and the requester gets an error response
+     - ``top2x2-held`` (loads and stores) and ``top2x2-block_remote`` (a remote block move)
    * - a block move from a bank to AXI4 right after a slice FLUSH and a FENCE
      - the block engine reads the data written back by the flush
+     - No test. The top-level block scenarios move data that the window or the engine
+       wrote, never lines that a slice has just written back.
 
 Instruction-set comparison
 --------------------------
@@ -528,9 +542,8 @@ target is printed as MISSED and is a known issue, but it does not fail the test.
        the phase held and no later than its first read that shows it
        released. The figure is printed for the worst episode as the range
        from the latest lower to the latest upper bound over all
-       participants. The program spins in a 13-read loop aligned to stay in the
-       prefetch buffer, but a CSR read retires only every second cycle and
-       the taken branch at the end of the loop costs about ten cycles, so
+       participants. The polling loop of ``alp_barrier`` (barrier chapter,
+       section Protocol) retires no read in three of its seven cycles, so
        the upper bound can exceed the hardware's release time. The target is
        met when the upper bound is within it.
    * - fairness, at most 64
@@ -583,49 +596,20 @@ the value is poisoned.
 Results
 -------
 
-The figures below were printed by ``make test-top``, in a run in which every
-top-level test passed. That run predates ``top-fft``, ``top-bfs`` and the
-current random streams.
+The target figures of this release are listed with their make targets in the README, section
+Measured results, and are not repeated here. ``dv/known_failures.txt`` lists the top-level
+tests that fail on this release, with their reasons.
 
-In a later run of ``make test-top``, ``top-fft`` passed in 24,194 cycles from
-start to the last report and ``top-bfs`` in 27,907, with every parent valid.
-``make test-isa-qemu`` passed the four reference checks and the comparison on
-all four seeds, over 15,900, 16,058, 15,657 and 16,332 reference instructions
-on 32 harts and 8,192 memory words per seed, in about a minute and a half with
-four jobs.
-
-.. list-table:: Measured targets
-   :header-rows: 1
-
-   * - target
-     - figure
-     - status
-   * - local hit load-to-use, at most 4 cycles
-     - 4.0
-     - met
-   * - remote-slice hit, at most 12 cycles
-     - 8.0
-     - met
-   * - miss to own bank, at most 24 cycles
-     - 14.0
-     - met
-   * - fairness, at most 64 cycles
-     - 42
-     - met
-   * - barrier release, at most 6 cycles
-     - 7
-     - missed by one cycle: most threads see the release 3 cycles after the last write,
-       and the slowest polling loop adds the rest
-   * - triad, at least 32 bytes a cycle
-     - 38.1
-     - met
-
-``top-irq`` passed in 3,658 cycles. Each of the four sources stayed masked, raised ``o_irq``
-when enabled and when it occurred again, and was cleared, and ERR_UNCORRECTED, ERR_MESH and
-ERR_AXI read 2 each. ``top-corner-tagpar`` passed in 21,529 cycles with ERR_TAG 3,
-ERR_UNCORRECTED 1 and ERR_CORRECTED 0, and passed on seeds 11, 23 and 31 as well. In its run
-of ``top-block_boot`` the scoreboard checked 6,596 window reads and 6,588 register reads, 272 of
-them from threads.
+The figures below come from earlier runs of the same targets and were not repeated for this
+release. ``top-fft`` passed in 24,194 cycles from start to the last report and ``top-bfs`` in
+27,907, with every parent valid. ``make test-isa-qemu`` passed the four reference checks and the
+comparison on all four seeds, over 15,900, 16,058, 15,657 and 16,332 reference instructions on
+32 harts and 8,192 memory words per seed. ``top-irq`` passed in 3,658 cycles. Each of the four
+sources stayed masked, raised ``o_irq`` when enabled and when it occurred again, and was
+cleared, and ERR_UNCORRECTED, ERR_MESH and ERR_AXI read 2 each. ``top-corner-tagpar`` passed in
+21,529 cycles with ERR_TAG 3, ERR_UNCORRECTED 1 and ERR_CORRECTED 0, and passed on seeds 11, 23
+and 31 as well. In its run of ``top-block_boot`` the scoreboard checked 6,596 window reads and
+6,588 register reads, 272 of them from threads.
 
 Not yet covered at the top level: answers from a real peer cluster to the
 corner tests' remote accesses, interrupts raised by a thread's own traffic
