@@ -61,4 +61,4 @@ print-ci-targets:
 
 # mutants: each row of dv/mutants/mutants.csv on a copy of the tree, against its test
 mutants-ci:
-	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --build $(BUILD)/mutants

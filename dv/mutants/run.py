@@ -66,8 +66,8 @@ def apply(row, tree):
     return True
 
 
-def run(row, timeout):
-    tree = ROOT / "build" / "mutants" / row["id"]
+def run(row, timeout, build):
+    tree = build / row["id"]
     copy_tree(tree)
     if not apply(row, tree):
         return "line gone"
@@ -98,6 +98,8 @@ def main():
     parser.add_argument("--ids", nargs="*")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "mutants",
+                        help="folder of the mutant copies")
     parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
     args = parser.parse_args()
 
@@ -111,14 +113,23 @@ def main():
         return 1
     failed = 0
     done = {}
+    # The first row of each test builds alone, longest tests first, and the other rows of
+    # that test start only after it, so that they take its unchanged objects from the
+    # compiler cache where one is set up.
+    waiting = {}
+    for row in sorted(selected, key=lambda row: -LONG_TESTS.get(row["test"], 0)):
+        waiting.setdefault(row["test"], []).append(row)
+    build = args.build.resolve()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # the longest builds start first, so that the last one does not run alone
-        order = sorted(selected, key=lambda row: -LONG_TESTS.get(row["test"], 0))
-        futures = {pool.submit(run, row, args.timeout): row for row in order}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            done[row["id"]] = future.result()
-            print(f"done {row['id']} {row['test']}: {done[row['id']]}", flush=True)
+        futures = {pool.submit(run, group[0], args.timeout, build): group[0] for group in waiting.values()}
+        while futures:
+            finished, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                row = futures.pop(future)
+                done[row["id"]] = future.result()
+                print(f"done {row['id']} {row['test']}: {done[row['id']]}", flush=True)
+                following = waiting.pop(row["test"], [])[1:]
+                futures.update({pool.submit(run, other, args.timeout, build): other for other in following})
     outcomes = [done[row["id"]] for row in selected]
     for row, outcome in zip(selected, outcomes):
         print(f"{row['id']} {row['unit']:8} {row['test']:20} {outcome}")
