@@ -97,9 +97,9 @@ the PDK's one-port macros (a 256 KB bank is four parts of eight 2048 x 39 macros
 with random contents, which decode as uncorrectable in most words. After reset each bank therefore
 writes a zero code word (all 288 bits 0, a valid code word of zero data) to every row, one row of
 every part a cycle, and then reports ``o_init_done``. The switch accepts requests once every bank
-is done, about 2050 cycles after reset in the full build and 514 in the reduced one. The control
-block shows this as MEM_STATUS[0]. Every cluster reset repeats the sweep, so the contents of local
-memory do not survive a reset.
+is done, 2049 cycles after reset in the full build and 513 in the reduced one
+(``make test-mem``). The control block shows this as MEM_STATUS[0]. Every cluster reset repeats
+the sweep, so the contents of local memory do not survive a reset.
 
 Verification
 ------------

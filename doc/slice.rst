@@ -264,8 +264,8 @@ Protocol models
 ---------------
 
 Two Murphi models in ``dv/murphi`` were checked before the RTL was written. ``make model`` runs
-each with its decisions in place, which must pass, and again with each decision turned off, which
-must fail.
+each with its decisions in place, which must pass, and again with each decision of the table
+below turned off, which must fail, except the replay queue before the MSHR (see below).
 
 The message model (``alp_slice_msg.m``) has two threads issuing two loads, stores or cbo.flush
 each to two lines of one set, one way, one MSHR with a queue of two, a replay queue of two, one
@@ -316,7 +316,9 @@ Fill beat arrival to answer        3 cycles (fill queue, S1, S2)
 Miss, handshake to answer          7 cycles plus the memory round trip, one more for a
                                    word in the second half
 Mesh reservation lifetime          1024 cycles
-Walk of 64 sets without dirty      about 6 cycles per set
+Walk of 64 sets without dirty      about 6 cycles per set, from the RTL (not measured)
 lines
-Loads streaming through misses     0.47 a cycle (8 loads per line, 8-cycle memory)
+Loads streaming through misses     0.47 a cycle (8 loads per line, 8-cycle memory), 256
+                                   loads in 546 cycles (``make test-slice-directed``,
+                                   ``streaming_misses``, printed with ``+stats``)
 ================================== =======================================================
