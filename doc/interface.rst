@@ -211,8 +211,10 @@ when it sees ``i_mesh_link_up`` rise. A pulse on ``o_mesh_credit[d][v]`` returns
 for VC ``v``. While ``i_mesh_link_up[d]`` is low the cluster sends nothing on link ``d`` and
 holds its credits for it at zero, except that a flit granted before the fall was seen may
 still leave in the cycle of the fall or the next one. A receiver drops every flit that
-arrives while its own link-up toward the sender is low. A link toward a position outside the mesh is simply a
-link that never comes up.
+arrives while its own link-up toward the sender is low. A sender that has started a packet on
+a link sends the rest of it as its credits allow, for as long as the link stays up, and a
+receiver sets no time limit on an open packet. A link toward a position outside the mesh is
+simply a link that never comes up.
 
 Packets
 ^^^^^^^
@@ -464,7 +466,7 @@ Offset    Name                Access    Reset           Description
 ``0x044`` ``BAR_PRESET``      WO        0               [7:0] loaded into ``mbar`` of stopped, enabled threads
 ``0x048`` ``TICK_PERIOD``     RW        ``0x0000_1000`` Cycles between remote timeout ticks. A write of 0 is refused
 ``0x050`` ``IRQ_ENABLE``      RW        0               [3:0] enables of the ``IRQ_STATUS`` bits into ``o_irq``
-``0x054`` ``IRQ_STATUS``      RW1C      0               [0] uncorrectable error, [1] mesh drop, [2] block done, [3] block error
+``0x054`` ``IRQ_STATUS``      RW1C      0               [0] ``ERR_UNCORRECTED`` event, [1] ``ERR_MESH`` event, [2] block done, [3] block error
 ``0x080`` ``ERR_CORRECTED``   RO, W clr 0               Corrected single-bit errors
 ``0x084`` ``ERR_UNCORRECTED`` RO, W clr 0               Uncorrectable words found (poison read back is not counted)
 ``0x088`` ``ERR_TAG``         RO, W clr 0               Slice tag and I-cache parity errors
