@@ -528,7 +528,11 @@ the block engine and the AXI4 master are idle (``BLK_STATUS[8]`` clear). Otherwi
 error acknowledgment to a thread) and change nothing. A write from a thread is always refused,
 because the writer is running, so only the host changes the maps. The bits of absent banks and
 quads stay 1 whatever is written. A changed map moves every local offset, so software writes
-back the slices (``FLUSH``) before it changes a map after boot.
+back the slices (``FLUSH``) before it changes a map after boot. Window accesses and requests
+from other clusters are not held off by a map write. One that is in flight while the map
+changes can be performed under either map, and a window write can read its row under one map
+and write it under the other, so software keeps both away from the memory until the map write
+has been answered.
 
 Error counters saturate at ``0xFFFF_FFFF``, and a write of any value clears a counter. Every
 event is counted, also when several sources report one in the same cycle (for example stale
