@@ -316,9 +316,10 @@ east, south, north and west links. A quarter of the requests of cluster 8 go thr
 under test to a cluster to the east, the only case in which both the request (west to east) and
 its answer (east to south) take turns that XY routing allows. The testbench keeps a copy of
 every region and checks every answer, and a packet sent through the cluster must leave it
-unchanged on its XY link. The plusarg ``+mesh_watch`` takes a cluster id in bits 35:32 and an
-offset below it (``+mesh_watch=0x900006320`` for offset 0x6320 of cluster 9), and the testbench
-then prints a line for every packet that touches that word, from its issue to its answer.
+unchanged on its XY link, after every packet that its source sent before it on the same VC and
+link. The plusarg ``+mesh_watch`` takes a cluster id in bits 35:32 and an offset below it
+(``+mesh_watch=0x900006320`` for offset 0x6320 of cluster 9), and the testbench then prints a
+line for every packet that touches that word, from its issue to its answer.
 
 .. list-table:: Mesh scenarios of the single-cluster testbench
    :header-rows: 1

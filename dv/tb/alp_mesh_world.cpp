@@ -230,6 +230,16 @@ void MeshWorld::receive(unsigned dir, const Packet &p) {
     in_transit_.erase(it);
     forwarded++;
     check_route(dir, h, "forwarded packet");
+
+    // packets of one source on one VC and path leave in the order they were sent
+    std::deque<Flit> &order = transit_order_[order_key(h)];
+    auto sent = std::find(order.begin(), order.end(), h);
+    if (sent != order.end()) {
+      if (sent != order.begin())
+        tb_.error("mesh %u: forwarded packet overtook %zu sent before it on VC %u: %s", dir,
+                  (size_t)(sent - order.begin()), h.vc, describe(h).c_str());
+      order.erase(sent);
+    }
     if (kind == PKT_REQ) {
       schedule(dir, p, "forwarded request arrived, due at cycle");
     } else if (kind == PKT_LINE) {
@@ -547,15 +557,25 @@ uint32_t MeshWorld::issue(unsigned src, unsigned dir, Flit head, Outstanding o, 
   o.issue_cycle = tb_.cycle;
   c.outstanding[tag.key()] = o;
   watch("issued, expecting", (unsigned)head.get(kDst, kClusterW), head, o.value);
-  if ((unsigned)head.get(kDst, kClusterW) != own) in_transit_.insert(p);
+  if ((unsigned)head.get(kDst, kClusterW) != own) {
+    in_transit_.insert(p);
+    transit_order_[order_key(head)].push_back(head);
+  }
   send_toward(dir, p);
   return tag.key();
+}
+
+uint32_t MeshWorld::order_key(const Flit &head) const {
+  return (uint32_t)head.get(kSrc, kClusterW) << 8 | head.vc << 4 | route((unsigned)head.get(kDst, kClusterW));
 }
 
 // a packet sent toward a cluster that it will never reach
 void MeshWorld::drop_transit(uint32_t key) {
   for (auto it = in_transit_.begin(); it != in_transit_.end(); ++it)
     if (RetTag::of((*it)[0]).key() == key) {
+      std::deque<Flit> &order = transit_order_[order_key((*it)[0])];
+      auto sent = std::find(order.begin(), order.end(), (*it)[0]);
+      if (sent != order.end()) order.erase(sent);
       in_transit_.erase(it);
       return;
     }
@@ -593,6 +613,7 @@ bool MeshWorld::quiet() const {
 void MeshWorld::cluster_reset() {
   unsigned marked = 0;
   reset_seen_ = true;
+  transit_order_.clear();
   for (auto &c : clusters_)
     for (auto &o : c.outstanding) {
       if (o.second.expect != Expect::kData) continue;

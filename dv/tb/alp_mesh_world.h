@@ -289,6 +289,9 @@ class MeshWorld {
   uint64_t seq_ = 0;
   std::map<std::pair<uint64_t, uint64_t>, uint64_t> word_ready_;
   std::multiset<std::vector<Flit>> in_transit_;
+  // heads sent through the cluster, in sending order per source, VC and output link
+  std::map<uint32_t, std::deque<Flit>> transit_order_;
+  uint32_t order_key(const Flit &head) const;
   std::map<unsigned, Traffic> traffic_;
   uint64_t lost_ok_ = 0;
   bool reset_seen_ = false;
