@@ -120,8 +120,8 @@ makes the bank equal to the slice, and only for the lines that had no open reque
 write was accepted and that no request has touched since. A testbench that never reports
 answers gets no such lines, which is the safe side. Reads of ``PARTITION`` and ``STATUS``
 accept the k of the last acknowledged ``PARTITION`` write and of every open one, and either
-busy value while a walker operation is open. Slice register accesses other than ``lw``, ``ld``, ``sw``
-and ``sd`` of a listed offset, reads of ``FLUSH`` and writes of ``STATUS`` change nothing. A
+busy value while a walker operation is open. Slice register accesses other than 32-bit and 64-bit
+loads and stores of a listed offset, reads of ``FLUSH`` and writes of ``STATUS`` change nothing. A
 refused store expects an error acknowledgment, and a refused load expects poison (the ``err``
 bit is then not checked).
 
@@ -328,7 +328,7 @@ its span, or one that was answered before the read was accepted and that no othe
 write is known to follow (one accepted after it was answered). A write answered with an error
 changes nothing. A write whose response a fabric reset dropped stays allowed but is never taken
 to follow another. A cluster reset returns every register to its reset value. A thread's write
-to a defect map must be refused, and only ``lw`` and ``sw`` may reach the block, a cbo aside.
+to a defect map must be refused, and only 32-bit loads and stores may reach the block, a cbo aside.
 Other registers are not checked, and ``MEM_SIZE`` and ``SLICE_SUBST`` are checked by the
 harness at boot.
 
