@@ -237,10 +237,11 @@ FPU pipe operation to its use            10       RTL with the FPU's 8 cycles: t
                                                   issues one cycle after the result enters the
                                                   result register
 JAL or backward branch, predicted taken  1        RTL, and ``make test-thread`` (``spin_loop``:
-                                                  a 15-instruction loop, 528 cycles for 32 turns)
+                                                  a 15-instruction loop, 528 and 529 cycles
+                                                  for 32 turns on the two seeds)
 Branch mispredicted, redirect from EX    2        RTL, and ``make test-thread`` (``spin_loop``:
-                                                  206 cycles for 32 turns of a loop with a forward
-                                                  taken branch)
+                                                  206 and 207 cycles for 32 turns of a loop with
+                                                  a forward taken branch)
 JALR                                     3        RTL
 Trap, MRET or serializing instruction    4        RTL, plus the refill of the buffer after MRET,
                                                   FENCE.I and PMP writes
