@@ -211,16 +211,16 @@ fields enter a four-entry queue, and the head is held back while that queue is f
 ``i_be_rx_done_valid`` pairs with the oldest entry and sends one ``PKT_LINE_ACK`` whose
 ``err`` is ``i_be_rx_done_err``.
 
-A line write whose head has been taken stays open until its tail arrives, and the interface
-sets no time limit on it. A source sends every packet it has started whole, and a router that
-sees a neighbor's link-up fall ends every packet open on that link with an error tail
-(interface specification, section Mesh links). A line write cut by a reset or a link going
-down on its path therefore always ends in an error tail, and is dropped and answered as in the
-table of section Receiving. While the line is open, only VC 0 waits. VC 1 and the
-response network keep moving, and the other buffer still hands its line to the block engine.
-A neighbor that stopped sending in the middle of a packet with its link-up still high would
-hold VC 0 of the router's local port as well, which no limit in the interface could release,
-and the link rules exclude it.
+A line write whose head has been taken stays open until its tail arrives, and the interface sets
+no time limit on it. A sender finishes every packet it has started for as long as its link stays
+up, and a router that sees a neighbor's link-up fall ends every packet open on that link with an
+error tail (interface specification, section Mesh links). A line write cut by a reset or a link
+going down on its path therefore always ends in an error tail, and is dropped and answered as in
+the table of section Receiving. While the line is open, only VC 0 waits. VC 1 and the response
+network keep moving, and the other buffer still hands its line to the block engine. A neighbor
+that stopped sending in the middle of a packet with its link-up still high would hold VC 0 of
+the router's local port as well, which no limit in the interface could release, and the link
+rules exclude it.
 
 Head-of-line bounds
 -------------------
