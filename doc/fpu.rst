@@ -123,22 +123,29 @@ Every pipe operation             8
 FP divide, binary32 / binary64   34 / 63
 Square root, binary32 / binary64 33 / 62
 Integer divide and remainder     9 plus the number of significant bits of the dividend's
-                                 magnitude, at most 41 for W forms and 73 otherwise, and 8
+                                 magnitude, at most 41 for W forms and 73 otherwise, and 7
                                  for a zero dividend
 ================================ ==========================================================
 
 Divides with a NaN, infinite or zero operand and square roots of such values or of negative
-numbers finish in 5 cycles, and integer divides by zero in 7. The integer divider skips the
-leading zeros of the dividend, so that small dividends finish early. Its sign correction takes
-two cycles, one for each 32-bit half of the negation, to keep the 64-bit carry chain out of a
-single cycle.
+numbers finish in 5 cycles, and integer divides by zero in 6. The integer divider skips the
+leading zeros of the dividend, so that small dividends finish early.
 
-Both iterative units produce one bit a cycle with a single add or subtract. The integer
-divider is non-restoring. A negative partial remainder adds the divisor in the next step
-instead of being restored, and the quotient bit is the sign of the new partial remainder. A
-negative final remainder is restored in one more cycle, which every divide of a nonzero
-dividend takes. The floating-point unit keeps the minuend and subtrahend of the next step in
-registers, so that the choice between divide and square root is made as they are loaded.
+Both iterative units produce one quotient bit a cycle. The floating-point unit uses a single
+add or subtract per step and keeps the minuend and subtrahend of the next step in registers,
+so that the choice between divide and square root is made as they are loaded.
+
+The integer divider is a radix-2 SRT divider whose partial remainder is kept as a sum and a
+carry, so that a step holds no carry chain. The divisor is shifted left by its leading zeros
+and the partial remainder by the same amount, and the quotient digit (-1, 0 or 1) is chosen
+from the sum of the top four bits of the two halves. Each step shifts in the next dividend
+bit at the position of the divisor's lowest bit. The quotient is converted on the fly into
+three registers that hold it, less one and plus one, and a negative quotient is built from
+the negated digits. After the last step, two cycles add the halves of the final remainder,
+split at bit 34, both as they are and with the divisor added, and negate both for a negative
+dividend. The sign of the final partial remainder selects the restored remainder and the
+quotient less or plus one, and the last cycle shifts the remainder back and selects the
+result.
 
 When a pipe result and an iterative result for the same thread finish in one cycle, the
 iterative result waits in the unit's result register, and the unit starts no new operation
@@ -200,7 +207,11 @@ rules. The operands mix random values with zeros, subnormals, infinities, quiet 
 NaNs, the largest and smallest normals, sparse significands that produce ties, sums and
 products aimed at the subnormal boundary, addends that cancel the product, improperly boxed
 binary32 values, integer extremes, and negative 64-bit quotients and remainders whose low word
-is zero (so that the divider's negation carries into the high word), in every rounding mode.
+is zero (so that a carry of the divider's final add runs through the low word), in every
+rounding mode. Further integer divides are drawn until each width and signedness has cases
+whose last quotient digit is -1, 0 and 1, whose final partial remainder is restored, and whose
+restored remainder is zero. The script finds them with its own model of the digit selection,
+and their expected results come from the RISC-V rules as for the others.
 
 All four threads issue at once with random request and drain rates, and the testbench checks
 every result, the pipe order per thread, that every accepted operation returns exactly once,

@@ -287,6 +287,77 @@ def carry_cases(rng, count):
     return pairs
 
 
+def srt_ending(a, d):
+    """Last digit and final partial remainder of a radix-2 SRT divider of magnitudes a by d,
+    with a carry-save remainder and the digit chosen from its top four bits. Used only to
+    steer operands into the divider's corners; results still come from idiv_ref."""
+    width = 67
+    mask = (1 << width) - 1
+    shift = 64 - d.bit_length()
+    norm = d << shift
+    entry = 1 << shift
+    minus = ~norm & mask & (mask << shift)
+    part_sum = part_carry = 0
+    digit = None
+    for i in range(a.bit_length() - 1, -1, -1):
+        x = ((part_sum << 1) & mask) | ((a >> i & 1) << shift)
+        y = (part_carry << 1) & mask
+        top = ((x >> 63) + (y >> 63)) & 15
+        if top < 8:
+            digit, z, y = 1, minus, y | entry
+        elif top == 15:
+            digit, z = 0, 0
+        else:
+            digit, z = -1, norm
+        part_sum = x ^ y ^ z
+        part_carry = (((x & y) | (x & z) | (y & z)) << 1) & mask
+    part = (part_sum + part_carry) & mask
+    if part >> (width - 1):
+        part -= 1 << width
+    return digit, part >> shift
+
+
+def divider_cases(rng, per_kind):
+    """Integer divides whose last SRT digit is -1, 0 or 1, whose final remainder is restored,
+    whose restored remainder is zero, and whose divisor has no or the most leading zeros."""
+    rows = []
+    for ifmt, bits in ((IFMT_W, 32), (IFMT_L, 64)):
+        for ops in ((IDIVU, IREMU), (IDIV, IREM)):
+            # signed forms draw magnitudes that stay magnitudes after the sign is applied
+            limit = bits if ops[0] == IDIVU else bits - 1
+            kinds = {"last -1": [], "last 0": [], "last 1": [], "restored": [],
+                     "restored to zero": []}
+            while min(len(found) for found in kinds.values()) < per_kind:
+                mag_b = rng.getrandbits(rng.randrange(1, limit + 1)) or 1
+                if rng.random() < 0.5:
+                    mag_a = rng.randrange(0, (1 << limit) // mag_b) * mag_b
+                else:
+                    mag_a = rng.getrandbits(rng.randrange(1, limit + 1))
+                digit, part = srt_ending(mag_a, mag_b)
+                hits = ["last %d" % digit] if digit is not None else []
+                if part < 0:
+                    hits.append("restored")
+                    if part == -mag_b:
+                        hits.append("restored to zero")
+                for kind in hits:
+                    if len(kinds[kind]) < per_kind:
+                        kinds[kind].append((mag_a, mag_b))
+            pairs = [pair for found in kinds.values() for pair in found]
+            top = 1 << (limit - 1)
+            pairs += [(rng.getrandbits(limit), 1), (rng.getrandbits(limit), top),
+                      (rng.getrandbits(limit - 1), top | rng.getrandbits(limit - 1)),
+                      (top, top - 1), (top - 1, top)]
+            for a, b in pairs:
+                if ops[0] == IDIV:
+                    a = (-a if rng.random() < 0.5 else a) & ((1 << bits) - 1)
+                    b = (-b if rng.random() < 0.5 else b) & ((1 << bits) - 1)
+                if bits == 32:
+                    a |= rng.getrandbits(32) << 32
+                    b |= rng.getrandbits(32) << 32
+                for op in ops:
+                    rows.append((op, 0, 0, ifmt, a, b, 0, idiv_ref(op, ifmt, a, b), 0))
+    return rows
+
 def rand_f2i_src(fmt, rng):
     """Values around the integer ranges: small, halves, and near 2**31, 2**32, 2**63, 2**64."""
     roll = rng.random()
@@ -468,6 +539,7 @@ def main():
     }
     count = {op: max(1, int(n * args.scale)) for op, n in base.items()}
     rows = gen(rng, count, sorted(base)) + directed(rng)
+    rows += divider_cases(rng, max(1, int(4 * args.scale)))
     rng.shuffle(rows)
     with open(args.out, "w", encoding="ascii") as out:
         for row in rows:
