@@ -26,7 +26,11 @@ module alp_fpu_round
   logic up_below;
   logic tiny;
   logic huge;
+  logic [62:0] base_d;
+  logic [62:0] next_d;
   logic [62:0] sum_d;
+  logic [30:0] base_s;
+  logic [30:0] next_s;
   logic [30:0] sum_s;
   logic carry_inf;
   logic overflow;
@@ -73,9 +77,19 @@ module alp_fpu_round
     up_below = rnd(i_rm, i_sign, lsb_below, guard_below, sticky_below);
     tiny = !i_sig[SIG_W-1] && !(i_sig[SIG_W-2] && ones_below && up_below);
 
-    sum_d = {11'(i_exp - 1'b1), 52'd0} + {10'd0, i_sig[SIG_W-1:2]} + 63'(round_up);
-    sum_s = {8'(i_exp - 1'b1), 23'd0} + {7'd0, i_sig[SIG_W-1:31]} + 31'(round_up);
-    carry_inf = i_dbl ? (sum_d[62:52] == 11'h7FF) : (sum_s[30:23] == 8'hFF);
+    // Both sums are formed before the rounding decision, which only selects between them, to
+    // keep the sticky reduction out of the carry chain.
+    base_d = {11'(i_exp - 1'b1), 52'd0} + {10'd0, i_sig[SIG_W-1:2]};
+    next_d = base_d + 63'd1;
+    base_s = {8'(i_exp - 1'b1), 23'd0} + {7'd0, i_sig[SIG_W-1:31]};
+    next_s = base_s + 31'd1;
+    sum_d = round_up ? next_d : base_d;
+    sum_s = round_up ? next_s : base_s;
+    if (i_dbl) begin
+      carry_inf = round_up ? (next_d[62:52] == 11'h7FF) : (base_d[62:52] == 11'h7FF);
+    end else begin
+      carry_inf = round_up ? (next_s[30:23] == 8'hFF) : (base_s[30:23] == 8'hFF);
+    end
     overflow = huge || carry_inf;
 
     case (i_rm)
