@@ -84,9 +84,8 @@ uncorrectable or poisoned word are answered with ``SLVERR``. A window write merg
 enabled by ``WSTRB`` into the 72-bit code word by read-modify-write, correcting a single-bit
 error in the old word. A window write into an uncorrectable or poisoned word merges its bytes,
 writes the word back as poison and is answered with ``SLVERR``. Window accesses wait until
-``MEM_STATUS[0]`` is set. The window reaches the
-banks directly and bypasses the slices, so software must write back or invalidate lines that
-a window access overlaps.
+``MEM_STATUS[0]`` is set. The window reaches the banks directly and bypasses the slices, so
+software must write back or invalidate lines that a window access overlaps.
 
 AXI4 master
 ~~~~~~~~~~~
@@ -135,8 +134,10 @@ The master has a 4-bit ID, a 48-bit address and 128-bit data. It has no ``LOCK``
 The master serves the block engine, which moves a block as four INCR bursts of 16 beats
 of 16 bytes (``AxSIZE`` 4). Burst ``i`` of a block has address ``far_addr + 256 * i`` and always
 ID ``i``, in every command. No burst crosses a 4 KB boundary. ``AxCACHE`` is ``0b0011`` and
-``AxPROT`` 0. Read data may be returned in any order across IDs and interleaved, and ``BREADY`` is high except during a fabric reset. The fabric must keep AXI4's order among bursts of one ID. At most
-three bursts of one ID and direction are open at a time (see AXI4 timeout below).
+``AxPROT`` 0. Read data may be returned in any order across IDs and interleaved, and
+``BREADY`` is high except during a fabric reset. The fabric must keep AXI4's order among bursts
+of one ID. At most three bursts of one ID and direction are open at a time (see AXI4 timeout
+below).
 ``SLVERR`` and ``DECERR`` fail the block command and are counted in ``ERR_AXI``, once per
 burst, and ``EXOKAY`` is taken as ``OKAY``. Write data of a source word that is uncorrectable
 or poisoned is sent with ``WSTRB`` 0 for its 8 bytes, so the memory keeps its old contents
@@ -508,16 +509,16 @@ Access rules
 A thread reaches the control block with 32-bit loads and stores (``lw``, ``lwu`` and ``sw``)
 only. Any other load, store, AMO, LR or SC to ``0x4010_0000`` to ``0x4010_0FFF`` raises a
 precise access fault in the thread (a load access fault for a load or LR, a store/AMO access
-fault otherwise) and never reaches the block. A misaligned access anywhere raises the
-misaligned exception instead (cause 4 for a load or LR, 6 otherwise). A cbo to that range is acknowledged and does nothing. An AXI4-Lite register write with a
-``WSTRB`` other than ``0xF`` and an unaligned AXI4-Lite address are answered with ``SLVERR`` and
+fault otherwise) and never reaches the block. A misaligned access raises the misaligned
+exception instead (cause 4 for a load or LR, 6 otherwise). A cbo to that range is acknowledged
+and does nothing. An AXI4-Lite register write with a ``WSTRB`` other than ``0xF`` and an unaligned AXI4-Lite address are answered with ``SLVERR`` and
 change no register. A ``TICK_PERIOD`` write of 0 is refused with ``SLVERR`` and changes nothing,
 so the tick never stops. A ``BLK_CMD_HI`` write is refused while four commands are open, for
 the reserved kind, and for a local block at or above ``MEM_SIZE``. It then changes no register
 and queues nothing. Every such ``SLVERR`` (or error acknowledgment to a thread), every window
 access at or above ``MEM_SIZE``, every refused defect-map write, and every scratchpad access
 that a slice answers as stale adds one to ``ERR_ACCESS``. ``BLK_CMD_LO`` is shared by every
-master, so only one master at a time may write block commands.
+master (section Conflicts and ordering).
 
 ``RUN_START`` starts a thread only if the thread is stopped and its quad is enabled at the time
 of the write. Bits of other threads, including those of disabled quads, are ignored without an
