@@ -582,12 +582,15 @@ Running
 
 A run takes ``+image``, ``+checks`` (offset and value pairs), ``+dump`` and
 ``+dump_out`` (regions to write out), ``+results``, ``+threads`` (mask),
-``+bank_defect``, ``+quad_defect``, ``+max_cycles``, ``+order_check=0`` (turns
-the same-address order check off), ``+commitlog`` (folder for
+``+boot_pc``, ``+bank_defect``, ``+quad_defect``, ``+max_cycles``, ``+seed``,
+``+name`` and ``+config`` (the build, ``full`` or ``reduced``), ``+order_check=0``
+(turns the same-address order check off), ``+commitlog`` (folder for
 ``hartNN.log``), ``+mesh_up`` (mask of directions whose neighbor shows its link
 up but returns no credit), ``+mesh_live`` (mask of directions whose neighbor is the
-flit-level model of the 2 x 2 top chapter, section Single-cluster mesh neighbors) and
-``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
+flit-level model of the 2 x 2 top chapter, section Single-cluster mesh neighbors),
+``+mesh_watch`` (a word whose packets are printed, in the same section),
+``+race_bytes`` and ``+flip_after`` (the span of ``top-corner-hitmiss`` and the delay of
+``top-corner-icache``) and ``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
 its own file, such as the mesh scenarios of that section). Commit log lines are ``cycle R|T pc insn`` for a retired or
 trapped instruction, ``cycle L reg`` for a result that will come late, and
 ``cycle W0|W1 reg value [P]`` for a register write on port 0 or 1, with P when
