@@ -346,16 +346,18 @@ Reset
 -----
 
 ``i_rst_n`` resets the whole cluster except the two AXI isolation stages and the barrier tree
-registers. While it is low,
-every input port refuses transfers and every output is idle. After it is released, the banks
-write zero code words to every row (``MEM_STATUS[0]`` reads 0 until then), so a cluster reset
-clears local memory, every thread is stopped, and every ``mbar`` view bit reads 0.
+registers. While it is low, every input port refuses new transfers and every output is idle,
+except that the isolation stages finish the AXI transfers accepted before the reset (below)
+and the barrier tree keeps forwarding. After it is released, the banks write zero code words
+to every row (``MEM_STATUS[0]`` reads 0 until then), so a cluster reset clears local memory,
+every thread is stopped, and every ``mbar`` view bit reads 0.
 
 ``i_axi_rst_n`` resets only the isolation stages and the barrier tree registers (section Barrier
-tree). When the cluster resets under the isolation stages, the
-slave stage answers every AXI4-Lite transfer accepted before the reset with ``SLVERR`` and
-holds its ready outputs low until the cluster is out of reset, and the master stage completes
-open write bursts with ``WSTRB`` zero and absorbs the responses of old IDs. When the fabric
+tree). When the cluster resets under the isolation stages, the slave stage answers every
+AXI4-Lite transfer accepted before the reset with ``SLVERR`` and holds its ready outputs low
+until the cluster is out of reset. The master stage keeps an offered address or write beat
+valid and unchanged until it is taken, completes open write bursts with ``WSTRB`` zero, absorbs
+the responses of the open bursts, and issues no new address until all of them have ended. When the fabric
 resets alone, the slave stage drops its pending response and the master stage answers the
 block engine's outstanding bursts with errors.
 
