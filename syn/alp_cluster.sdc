@@ -12,7 +12,12 @@ foreach name {i_rst_n i_axi_rst_n} {
 }
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clk]
+
+# the ports are timed against a virtual copy of the clock, whose source latency the router
+# sets to the arrival of the built tree at the registers. Against core_clk at the port, every
+# input path would miss hold by the insertion delay once the tree is built
+create_clock -name io_clk -period $clock_period
+set_clock_uncertainty 50 [get_clocks {core_clk io_clk}]
 
 set data_inputs {}
 foreach port [all_inputs] {
@@ -22,12 +27,12 @@ foreach port [all_inputs] {
   }
 }
 
-set_input_delay -clock core_clk -max $io_max $data_inputs
-set_input_delay -clock core_clk -min $io_min $data_inputs
-set_input_delay -clock core_clk -max $io_max [get_ports $reset_ports]
-set_input_delay -clock core_clk -min $io_min [get_ports $reset_ports]
-set_output_delay -clock core_clk -max $io_max [all_outputs]
-set_output_delay -clock core_clk -min $io_min [all_outputs]
+set_input_delay -clock io_clk -max $io_max $data_inputs
+set_input_delay -clock io_clk -min $io_min $data_inputs
+set_input_delay -clock io_clk -max $io_max [get_ports $reset_ports]
+set_input_delay -clock io_clk -min $io_min [get_ports $reset_ports]
+set_output_delay -clock io_clk -max $io_max [all_outputs]
+set_output_delay -clock io_clk -min $io_min [all_outputs]
 
 # both resets are held for many cycles and reach their flops through an unbuffered
 # net until a reset tree is built, so they are not timed as single-cycle paths
