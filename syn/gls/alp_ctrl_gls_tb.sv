@@ -19,6 +19,7 @@ module alp_ctrl_gls_tb;
   logic [11:0] i_err_corrected = '0;
   logic [11:0] i_err_uncorrected = '0;
   logic [11:0] i_err_tag = '0;
+  logic [5:0] i_err_mesh = '0;
 
   // payloads, free to hold x while their valid is low, so never read
   // verilator lint_off UNUSEDSIGNAL
@@ -102,7 +103,7 @@ module alp_ctrl_gls_tb;
       .i_err_corrected    (i_err_corrected),
       .i_err_uncorrected  (i_err_uncorrected),
       .i_err_tag          (i_err_tag),
-      .i_err_mesh         (1'b0),
+      .i_err_mesh         (i_err_mesh),
       .i_err_axi          (1'b0),
       .i_block_done       (1'b0),
       .i_block_err        (1'b0),
