@@ -22,6 +22,7 @@ CI_TARGETS := lint elab formal coverage mutants-ci
 all: lint test elab
 
 include $(sort $(wildcard dv/mk/*.mk))
+include syn/units.mk
 include $(sort $(wildcard tools/*.mk))
 
 # lint: both builds, both linters; waivers sit in the RTL beside their reasons

@@ -1,8 +1,13 @@
-# reduced cluster for layout: two quads, two slices and two 16 KB banks
+# reduced cluster for layout, two quads, two slices and two 16 KB banks, or one module of
+# its top level (DESIGN_NAME) with its own netlist
 repo_root := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
-export DESIGN_NAME = alp_cluster
+export DESIGN_NAME ?= alp_cluster
+ifeq ($(DESIGN_NAME),alp_cluster)
 export DESIGN_NICKNAME = alp_cluster_reduced
+else
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+endif
 export PLATFORM = asap7
 
 # the netlist comes from the synthesis step of the repository, not from the flow
@@ -22,9 +27,22 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
 export CORE_MARGIN = 4
 export PLACE_DENSITY = 0.55
+
+# a unit gets a square core from its synthesized areas (UNIT_CELL_AREA, UNIT_MACRO_AREA in
+# um2): its cells at 40% and three times its macros, which leaves room for the halos. Below
+# 20 um the ports no longer fit on the edges
+ifneq ($(UNIT_CELL_AREA),)
+unit_core := $(shell python3 -c "import math; \
+  print(round(max(20.0, math.sqrt($(UNIT_CELL_AREA) / 0.40 + 3 * $(UNIT_MACRO_AREA))), 2))")
+unit_die := $(shell python3 -c "print(round($(unit_core) + 2 * $(CORE_MARGIN), 2))")
+export DIE_AREA = 0 0 $(unit_die) $(unit_die)
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(shell python3 -c \
+  "print($(unit_core) + $(CORE_MARGIN), $(unit_core) + $(CORE_MARGIN))")
+else
+export CORE_UTILIZATION = 40
+endif
 
 # each macro has all of its pins on one side, on M4 at a 0.144 um pitch. The horizontal
 # halo keeps a channel open on that side, and the rows are cut back to the halo so that
@@ -36,7 +54,9 @@ export MACRO_ROWS_HALO_Y = 4
 # the macro placer sets the register-file macros along the left edge, where they block
 # M4, the layer of the pins on that edge, so no pin is placed there or beside the
 # I-cache macros at the foot of the right edge
+ifeq ($(DESIGN_NAME),alp_cluster)
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:0-160
+endif
 
 export TNS_END_PERCENT = 100
 
