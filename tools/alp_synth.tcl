@@ -41,7 +41,15 @@ if {[info exists env(ALP_KEEP)] && $env(ALP_KEEP) ne ""} {
   set_keep_hierarchy {*}$env(ALP_KEEP)
 }
 
-read_rtl -top $top -ignore_assertions [expand_list $file_list]
+# parameters of the top module as name=value words, for a unit built as its instance is
+set parameters {}
+if {[info exists env(ALP_PARAMS)]} {
+  foreach word $env(ALP_PARAMS) {
+    lappend parameters -parameter $word
+  }
+}
+
+read_rtl -top $top -ignore_assertions {*}$parameters [expand_list $file_list]
 set_design_rules -same_polarity
 read_sdc $sdc
 

@@ -37,7 +37,7 @@ unit_dir = $(BUILD)/synth_unit/$(1)
 
 define run_synth
 	@mkdir -p $(2)
-	TMPDIR=/tmp ALP_KEEP='$(4)' $(GATESYN) $(synth_script) $(1) $(3) $(SDC) $(2) $(SYNTH_THREADS) \
+	TMPDIR=/tmp ALP_KEEP='$(4)' ALP_PARAMS='$(5)' $(GATESYN) $(synth_script) $(1) $(3) $(SDC) $(2) $(SYNTH_THREADS) \
 	  $(slow_libs) $(macro_libs) > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
 	@grep -E "FLOW-04[0-2]|ERROR" $(2)/synth.log || true
 	@sed -n '2,6p' $(2)/results.txt
@@ -46,6 +46,13 @@ endef
 
 synth-unit:
 	$(call run_synth,$(UNIT),$(call unit_dir,$(UNIT)),$(RTL_F))
+
+# synth-reduced-unit: one module of the reduced cluster's top level, with the reduced
+# configuration package and the parameters of its instance (syn/units.mk)
+reduced_unit_dir = $(BUILD)/synth_reduced_unit/$(1)
+
+synth-reduced-unit:
+	$(call run_synth,$(UNIT),$(call reduced_unit_dir,$(UNIT)),$(RTL_REDUCED_F),,$(unit_params_$(UNIT)))
 
 synth-units:
 	@failed=""; \
@@ -69,23 +76,53 @@ synth-full:
 synth-reduced:
 	$(call run_synth,$(TOP),$(BUILD)/synth_reduced,$(RTL_REDUCED_F))
 
-.PHONY: elab synth synth-unit synth-units synth-full synth-reduced
+# synth-reduced-hier: the reduced cluster with each module of its top level kept whole, for
+# the proof unit by unit
+synth-reduced-hier:
+	$(call run_synth,$(TOP),$(BUILD)/synth_reduced_hier,$(RTL_REDUCED_F),-ports $(REDUCED_UNITS))
 
-# pnr: the reduced build through the stock flow on the router; the netlist and SDC are
-# put in place as the flow's synthesis results, and -o keeps the flow from redoing them
-PNR_DIR := $(BUILD)/pnr
+.PHONY: elab synth synth-unit synth-units synth-full synth-reduced synth-reduced-hier
+
+# pnr: the reduced build, or one module of its top level (PNR_UNIT), through the stock flow
+# on the router; the netlist and SDC are put in place as the flow's synthesis results, and -o
+# keeps the flow from redoing them
+PNR_UNIT ?=
 PNR_CORES ?= 4
 PNR_TARGET ?= finish
+ifeq ($(PNR_UNIT),)
+PNR_DIR := $(BUILD)/pnr
+pnr_design := $(TOP)
+pnr_nickname := alp_cluster_reduced
+pnr_synth_dir := $(BUILD)/synth_reduced
+pnr_synth_target := synth-reduced
+else
+PNR_DIR := $(BUILD)/pnr_unit/$(PNR_UNIT)
+pnr_design := $(PNR_UNIT)
+pnr_nickname := $(PNR_UNIT)
+pnr_synth_dir := $(call reduced_unit_dir,$(PNR_UNIT))
+pnr_synth_target := synth-reduced-unit UNIT=$(PNR_UNIT)
+endif
 # creating the file route.stop in the layout folder ends detailed routing early, with the
 # violations that are left, so that a long run still reaches the final reports
 PNR_ROUTE_ARGS ?= -verbose 1 -drc_report_iter_step 5 -droute_stop_file $(abspath $(PNR_DIR))/route.stop
 pnr_work := $(abspath $(PNR_DIR))
-pnr_results := $(pnr_work)/results/asap7/alp_cluster_reduced/base
-pnr_reports := $(pnr_work)/reports/asap7/alp_cluster_reduced/base
-pnr_netlist := $(abspath $(BUILD)/synth_reduced/$(TOP).v)
+pnr_results := $(pnr_work)/results/asap7/$(pnr_nickname)/base
+pnr_reports := $(pnr_work)/reports/asap7/$(pnr_nickname)/base
+pnr_netlist := $(abspath $(pnr_synth_dir)/$(pnr_design).v)
+
+# the flow's PNR_ALIGN_VIRTUAL_CLOCKS left the virtual clock ideal, so a hook before every
+# step that times aligns it
+pnr_align_steps := FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
+  GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
+pnr_hooks := $(foreach step,$(pnr_align_steps),PRE_$(step)_TCL=$(abspath tools/pnr_align.tcl))
+
+# a unit's die follows its cell and macro areas from synthesis
+pnr_unit_areas = $(if $(PNR_UNIT),$(shell awk '$$3 == "cells" && !total {total = $$2} \
+  $$3 ~ /^fake/ {macros += $$2} END {printf "UNIT_CELL_AREA=%.3f UNIT_MACRO_AREA=%.3f", \
+  total - macros, macros}' $(pnr_synth_dir)/cells.txt))
 
 $(pnr_netlist):
-	$(MAKE) --no-print-directory synth-reduced
+	$(MAKE) --no-print-directory $(pnr_synth_target)
 
 pnr: $(pnr_netlist)
 	@mkdir -p $(pnr_results)
@@ -93,9 +130,9 @@ pnr: $(pnr_netlist)
 	cp $(pnr_netlist) $(pnr_results)/1_2_yosys.v
 	cp $(SDC) $(pnr_results)/1_2_yosys.sdc
 	MAKEFLAGS= make -C $(pnr_work) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(pnr_work) \
-	  SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-	  DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)' \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(pnr_work) DESIGN_NAME=$(pnr_design) \
+	  $(pnr_unit_areas) SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(LAYPNR) \
+	  NUM_CORES=$(PNR_CORES) $(pnr_hooks) DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)' \
 	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc $(PNR_TARGET) \
 	  2>&1 | tee $(pnr_work)/pnr_$(PNR_TARGET).log
 	@if [ "$(PNR_TARGET)" = finish ]; then \
@@ -106,26 +143,45 @@ pnr: $(pnr_netlist)
 	  echo "pnr: stopped at $(PNR_TARGET), figures not checked"; \
 	fi
 
-.PHONY: pnr
+# pnr-units: every module of REDUCED_UNITS in turn; a unit that fails does not stop the rest
+pnr-units:
+	@failed=""; \
+	for unit in $(REDUCED_UNITS); do \
+	  echo "== $$unit"; \
+	  $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit > /dev/null 2>&1 || failed="$$failed $$unit"; \
+	  cat $(BUILD)/pnr_unit/$$unit/check.txt 2>/dev/null || echo "no check of $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+.PHONY: pnr pnr-units
 
 # equiv-unit: the netlist of synth-unit proved against its RTL; eqcheck wants its inputs one
-# folder below the real folder it runs in
+# folder below the real folder it runs in. EQ_FROM=routed takes instead the routed netlist of
+# pnr PNR_UNIT=$(EQ_UNIT) against the RTL of the reduced build, with the instance's parameters
 EQ_UNIT ?= alp_ctrl
+EQ_FROM ?= synth
+EQ_UNIT_BUDGET ?= 1200
+ifeq ($(EQ_FROM),routed)
+eq_dir := $(BUILD)/equiv/routed/$(EQ_UNIT)
+eq_netlist := $(BUILD)/pnr_unit/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
+eq_stages := $(call reduced_unit_dir,$(EQ_UNIT))/stages
+eq_rtl_f := $(RTL_REDUCED_F)
+eq_params := $(foreach p,$(unit_params_$(EQ_UNIT)),-G $(p))
+else
 eq_dir := $(BUILD)/equiv/$(EQ_UNIT)
+eq_netlist := $(call unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v
+eq_stages := $(call unit_dir,$(EQ_UNIT))/stages
+eq_rtl_f := $(RTL_F)
+eq_params :=
+endif
 
-equiv-unit:
-	$(MAKE) --no-print-directory synth-unit UNIT=$(EQ_UNIT)
-	@rm -rf $(eq_dir) && mkdir -p $(eq_dir)/in
-	cp $(call unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v $(eq_dir)/in/net.v
-	cp -r $(call unit_dir,$(EQ_UNIT))/stages $(eq_dir)/in/stages
-	$(GATESYN) ref --top $(EQ_UNIT) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
-	  --ignore-assertions -o $(eq_dir)/in/ref.v --findings $(eq_dir)/in/ref.found -f $(RTL_F) \
-	  > $(eq_dir)/ref.log 2>&1
+# eq_job: the job file of eqcheck; $(1) top, $(2) budget in seconds, $(3) further lines
+define eq_job
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: $(EQ_UNIT)"; \
-	  echo "verilog_design2_top: $(EQ_UNIT)"; \
+	  echo "verilog_design1_top: $(1)"; \
+	  echo "verilog_design2_top: $(1)"; \
 	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(slow_libs) $(macro_libs)))]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
@@ -133,10 +189,28 @@ equiv-unit:
 	  echo "clock: [i_clk]"; \
 	  echo "hints: [in/stages]"; \
 	  echo "threads: 2"; \
-	  echo "budget_wall_s: 1200"; \
-	  echo "report_json: report.json"; } > $(eq_dir)/job.yaml
-	cd $(eq_dir) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
-	  grep -m 1 "Verdict" eqcheck.log; exit $$status
+	  echo "budget_wall_s: $(2)"; \
+	  $(3) \
+	  echo "report_json: report.json"; }
+endef
+
+equiv-unit:
+	@if [ "$(EQ_FROM)" = routed ]; then \
+	  test -f $(eq_netlist) || { echo "equiv-unit: FAIL, no routed netlist of $(EQ_UNIT)"; exit 1; }; \
+	else \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$(EQ_UNIT); \
+	fi
+	@rm -rf $(eq_dir) && mkdir -p $(eq_dir)/in
+	cp $(eq_netlist) $(eq_dir)/in/net.v
+	cp -r $(eq_stages) $(eq_dir)/in/stages
+	$(GATESYN) ref --top $(EQ_UNIT) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
+	  --ignore-assertions -o $(eq_dir)/in/ref.v --findings $(eq_dir)/in/ref.found \
+	  $(eq_params) -f $(eq_rtl_f) > $(eq_dir)/ref.log 2>&1
+	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),) > $(eq_dir)/job.yaml
+	cd $(eq_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
+	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  if [ $$status -eq 0 ]; then echo "equiv-unit $(EQ_UNIT): PASS"; else \
+	    echo "equiv-unit $(EQ_UNIT): FAIL, exit code $$status"; exit 1; fi
 
 # equiv-reduced: the reduced cluster's netlist, the routed one unless EQ_NETLIST names
 # another, proved whole against its RTL with the stages of its synthesis as hints
@@ -176,6 +250,53 @@ equiv-reduced:
 	    echo "equiv-reduced: FAIL, exit code $$status"; exit 1; fi
 
 .PHONY: equiv-reduced
+
+# equiv-reduced-units: the netlist of synth-reduced-hier proved module by module, each module
+# of REDUCED_UNITS against its RTL with the parameters of its instance, then the top level
+# with those modules as black boxes on both sides
+eq_hier_dir := $(BUILD)/equiv/reduced_hier
+eq_hier_synth := $(BUILD)/synth_reduced_hier
+eq_lib_args := $(foreach l,$(slow_libs) $(macro_libs),--lib $(l))
+eq_top_module = awk -v name=$(1) '$$1 == "module" && $$2 ~ "^" name "[ (;]*$$" {keep = 1} \
+  $$1 == "module" && $$2 ~ "^" name "\\(" {keep = 1} keep {print} $$1 == "endmodule" {keep = 0}'
+
+equiv-reduced-unit-%:
+	@test -f $(eq_hier_synth)/$(TOP).v || { echo "equiv-reduced-units: FAIL, no netlist"; exit 1; }
+	@rm -rf $(eq_hier_dir)/$* && mkdir -p $(eq_hier_dir)/$*/in
+	cp $(eq_hier_synth)/$(TOP).v $(eq_hier_dir)/$*/in/net.v
+	cp -r $(eq_hier_synth)/stages $(eq_hier_dir)/$*/in/stages
+	$(GATESYN) ref --top $* $(eq_lib_args) --ignore-assertions -o $(eq_hier_dir)/$*/in/ref.v \
+	  --findings $(eq_hier_dir)/$*/in/ref.found $(foreach p,$(unit_params_$*),-G $(p)) \
+	  -f $(RTL_REDUCED_F) > $(eq_hier_dir)/$*/ref.log 2>&1
+	$(call eq_job,$*,$(EQ_UNIT_BUDGET),) > $(eq_hier_dir)/$*/job.yaml
+	cd $(eq_hier_dir)/$* && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
+	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  if [ $$status -eq 0 ]; then echo "equiv $*: PASS"; else echo "equiv $*: FAIL, exit code $$status"; exit 1; fi
+
+equiv-reduced-top:
+	@test -f $(eq_hier_synth)/$(TOP).v || { echo "equiv-reduced-units: FAIL, no netlist"; exit 1; }
+	@rm -rf $(eq_hier_dir)/top && mkdir -p $(eq_hier_dir)/top/in
+	$(call eq_top_module,$(TOP)) $(eq_hier_synth)/$(TOP).v > $(eq_hier_dir)/top/in/net.v
+	@grep -q "^endmodule" $(eq_hier_dir)/top/in/net.v || { echo "equiv top: FAIL, no top module"; exit 1; }
+	cp -r $(eq_hier_synth)/stages $(eq_hier_dir)/top/in/stages
+	$(GATESYN) ref --top $(TOP) $(eq_lib_args) --ignore-assertions -o $(eq_hier_dir)/top/in/ref.v \
+	  --findings $(eq_hier_dir)/top/in/ref.found $(foreach u,$(REDUCED_UNITS),--blackbox $(u)) \
+	  -f $(RTL_REDUCED_F) > $(eq_hier_dir)/top/ref.log 2>&1
+	$(call eq_job,$(TOP),$(EQ_UNIT_BUDGET),) > $(eq_hier_dir)/top/job.yaml
+	cd $(eq_hier_dir)/top && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
+	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  if [ $$status -eq 0 ]; then echo "equiv top: PASS"; else echo "equiv top: FAIL, exit code $$status"; exit 1; fi
+
+equiv-reduced-units:
+	@failed=""; \
+	for part in $(REDUCED_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-reduced-unit-$$part || failed="$$failed $$part"; \
+	done; \
+	$(MAKE) --no-print-directory equiv-reduced-top || failed="$$failed top"; \
+	if [ -n "$$failed" ]; then echo "equiv-reduced-units: FAIL:$$failed"; exit 1; fi; \
+	echo "equiv-reduced-units: PASS"
+
+.PHONY: equiv-reduced-units equiv-reduced-top
 
 # gls: the control block and the reduced cluster, synthesized, from unknown state in the
 # simulator with the cell models and no timing
