@@ -110,6 +110,13 @@ pnr_results := $(pnr_work)/results/asap7/$(pnr_nickname)/base
 pnr_reports := $(pnr_work)/reports/asap7/$(pnr_nickname)/base
 pnr_netlist := $(abspath $(pnr_synth_dir)/$(pnr_design).v)
 
+# PNR_TARGET=report ends after the final reports and the routed netlist, without the GDS
+ifeq ($(PNR_TARGET),report)
+pnr_goal := $(pnr_work)/logs/asap7/$(pnr_nickname)/base/6_report.log $(pnr_results)/6_final.v
+else
+pnr_goal := $(PNR_TARGET)
+endif
+
 # the flow's PNR_ALIGN_VIRTUAL_CLOCKS left the virtual clock ideal, so a hook before every
 # step that times aligns it
 pnr_align_steps := FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
@@ -133,9 +140,9 @@ pnr: $(pnr_netlist)
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(pnr_work) DESIGN_NAME=$(pnr_design) \
 	  $(pnr_unit_areas) SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(LAYPNR) \
 	  NUM_CORES=$(PNR_CORES) $(pnr_hooks) DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)' \
-	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc $(PNR_TARGET) \
+	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc $(pnr_goal) \
 	  2>&1 | tee $(pnr_work)/pnr_$(PNR_TARGET).log
-	@if [ "$(PNR_TARGET)" = finish ]; then \
+	@if [ "$(PNR_TARGET)" = finish ] || [ "$(PNR_TARGET)" = report ]; then \
 	  python3 syn/check_pnr.py --signoff $(pnr_reports)/6_signoff.rpt \
 	    --route-drc $(pnr_reports)/5_route_drc.rpt --corners WC BC \
 	    | tee $(pnr_work)/check.txt; \
@@ -175,6 +182,11 @@ eq_rtl_f := $(RTL_F)
 eq_params :=
 endif
 
+# modules whose proof starts from reset, because without it eqcheck finds no relation
+# between their registers and gives no answer
+eq_reset_alp_axi_iso_master := i_axi_rst_n: 0, i_rst_n: 0
+eq_reset_lines = $(if $(eq_reset_$(1)),echo "reset: {$(eq_reset_$(1))}"; echo "reset_cycles: 2";)
+
 # eq_job: the job file of eqcheck; $(1) top, $(2) budget in seconds, $(3) further lines
 define eq_job
 	@{ echo "input_paths:"; \
@@ -206,7 +218,7 @@ equiv-unit:
 	$(GATESYN) ref --top $(EQ_UNIT) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
 	  --ignore-assertions -o $(eq_dir)/in/ref.v --findings $(eq_dir)/in/ref.found \
 	  $(eq_params) -f $(eq_rtl_f) > $(eq_dir)/ref.log 2>&1
-	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),) > $(eq_dir)/job.yaml
+	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),$(call eq_reset_lines,$(EQ_UNIT))) > $(eq_dir)/job.yaml
 	cd $(eq_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
 	  grep -m 1 "Verdict" eqcheck.log || true; \
 	  if [ $$status -eq 0 ]; then echo "equiv-unit $(EQ_UNIT): PASS"; else \
@@ -268,7 +280,7 @@ equiv-reduced-unit-%:
 	$(GATESYN) ref --top $* $(eq_lib_args) --ignore-assertions -o $(eq_hier_dir)/$*/in/ref.v \
 	  --findings $(eq_hier_dir)/$*/in/ref.found $(foreach p,$(unit_params_$*),-G $(p)) \
 	  -f $(RTL_REDUCED_F) > $(eq_hier_dir)/$*/ref.log 2>&1
-	$(call eq_job,$*,$(EQ_UNIT_BUDGET),) > $(eq_hier_dir)/$*/job.yaml
+	$(call eq_job,$*,$(EQ_UNIT_BUDGET),$(call eq_reset_lines,$*)) > $(eq_hier_dir)/$*/job.yaml
 	cd $(eq_hier_dir)/$* && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
 	  grep -m 1 "Verdict" eqcheck.log || true; \
 	  if [ $$status -eq 0 ]; then echo "equiv $*: PASS"; else echo "equiv $*: FAIL, exit code $$status"; exit 1; fi
