@@ -34,12 +34,12 @@ export PLACE_DENSITY = 0.55
 # um2): its cells at 40% and three times its macros, which leaves room for the halos. Below
 # 20 um the ports no longer fit on the edges
 ifneq ($(UNIT_CELL_AREA),)
-unit_core := $(shell python3 -c "import math; \
-  print(round(max(20.0, math.sqrt($(UNIT_CELL_AREA) / 0.40 + 3 * $(UNIT_MACRO_AREA))), 2))")
-unit_die := $(shell python3 -c "print(round($(unit_core) + 2 * $(CORE_MARGIN), 2))")
-export DIE_AREA = 0 0 $(unit_die) $(unit_die)
-export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(shell python3 -c \
-  "print($(unit_core) + $(CORE_MARGIN), $(unit_core) + $(CORE_MARGIN))")
+unit_core := $(shell awk 'BEGIN {side = sqrt($(UNIT_CELL_AREA) / 0.40 + 3 * $(UNIT_MACRO_AREA)); \
+  printf "%.2f", (side < 20 ? 20 : side)}')
+unit_edge := $(shell awk 'BEGIN {printf "%.2f %.2f", $(unit_core) + $(CORE_MARGIN), \
+  $(unit_core) + 2 * $(CORE_MARGIN)}')
+export DIE_AREA = 0 0 $(word 2,$(unit_edge)) $(word 2,$(unit_edge))
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(word 1,$(unit_edge)) $(word 1,$(unit_edge))
 else
 export CORE_UTILIZATION = 40
 endif
