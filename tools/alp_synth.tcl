@@ -49,7 +49,15 @@ if {[info exists env(ALP_PARAMS)]} {
   }
 }
 
-read_rtl -top $top -ignore_assertions {*}$parameters [expand_list $file_list]
+# modules left as black boxes, for a top level built apart from its units
+set boxes {}
+if {[info exists env(ALP_BLACKBOX)]} {
+  foreach name $env(ALP_BLACKBOX) {
+    lappend boxes -blackbox $name
+  }
+}
+
+read_rtl -top $top -ignore_assertions {*}$parameters {*}$boxes [expand_list $file_list]
 set_design_rules -same_polarity
 read_sdc $sdc
 

@@ -37,7 +37,7 @@ unit_dir = $(BUILD)/synth_unit/$(1)
 
 define run_synth
 	@mkdir -p $(2)
-	TMPDIR=/tmp ALP_KEEP='$(4)' ALP_PARAMS='$(5)' $(GATESYN) $(synth_script) $(1) $(3) $(SDC) $(2) $(SYNTH_THREADS) \
+	TMPDIR=/tmp ALP_KEEP='$(4)' ALP_PARAMS='$(5)' ALP_BLACKBOX='$(6)' $(GATESYN) $(synth_script) $(1) $(3) $(SDC) $(2) $(SYNTH_THREADS) \
 	  $(slow_libs) $(macro_libs) > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
 	@grep -E "FLOW-04[0-2]|ERROR" $(2)/synth.log || true
 	@sed -n '2,6p' $(2)/results.txt
@@ -76,10 +76,22 @@ synth-full:
 synth-reduced:
 	$(call run_synth,$(TOP),$(BUILD)/synth_reduced,$(RTL_REDUCED_F))
 
-# synth-reduced-hier: the reduced cluster with each module of its top level kept whole, for
-# the proof unit by unit
+# synth-reduced-hier: the reduced cluster built unit by unit, each module of REDUCED_UNITS
+# by synth-reduced-unit and the top level apart with those modules as black boxes, joined
+# into one netlist that keeps the hierarchy
+hier_dir := $(BUILD)/synth_reduced_hier
+hier_unit_netlists := $(foreach u,$(REDUCED_UNITS),$(call reduced_unit_dir,$(u))/$(u).v)
+
+# each unit was built with its instance's parameters, so the joined netlist drops them
+
 synth-reduced-hier:
-	$(call run_synth,$(TOP),$(BUILD)/synth_reduced_hier,$(RTL_REDUCED_F),-ports $(REDUCED_UNITS))
+	@for unit in $(REDUCED_UNITS); do \
+	  test -f $(call reduced_unit_dir,$$unit)/$$unit.v || \
+	    $(MAKE) --no-print-directory synth-reduced-unit UNIT=$$unit; \
+	done
+	$(call run_synth,$(TOP),$(hier_dir)/top,$(RTL_REDUCED_F),,,$(REDUCED_UNITS))
+	sed -E 's/^(  ($(subst $(space),|,$(strip $(REDUCED_UNITS))))) #\(.*\) /\1 /' \
+	  $(hier_dir)/top/$(TOP).v | cat - $(hier_unit_netlists) > $(hier_dir)/$(TOP).v
 
 .PHONY: elab synth synth-unit synth-units synth-full synth-reduced synth-reduced-hier
 
@@ -163,17 +175,22 @@ pnr-units:
 .PHONY: pnr pnr-units
 
 # equiv-unit: the netlist of synth-unit proved against its RTL; eqcheck wants its inputs one
-# folder below the real folder it runs in. EQ_FROM=routed takes instead the routed netlist of
-# pnr PNR_UNIT=$(EQ_UNIT) against the RTL of the reduced build, with the instance's parameters
+# folder below the real folder it runs in. EQ_FROM=reduced takes instead the netlist of
+# synth-reduced-unit, and EQ_FROM=routed the routed netlist of pnr PNR_UNIT=$(EQ_UNIT), both
+# against the RTL of the reduced build with the instance's parameters
 EQ_UNIT ?= alp_ctrl
 EQ_FROM ?= synth
 EQ_UNIT_BUDGET ?= 1200
-ifeq ($(EQ_FROM),routed)
-eq_dir := $(BUILD)/equiv/routed/$(EQ_UNIT)
-eq_netlist := $(BUILD)/pnr_unit/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
+ifneq ($(filter routed reduced,$(EQ_FROM)),)
+eq_dir := $(BUILD)/equiv/$(EQ_FROM)/$(EQ_UNIT)
 eq_stages := $(call reduced_unit_dir,$(EQ_UNIT))/stages
 eq_rtl_f := $(RTL_REDUCED_F)
 eq_params := $(foreach p,$(unit_params_$(EQ_UNIT)),-G $(p))
+ifeq ($(EQ_FROM),routed)
+eq_netlist := $(BUILD)/pnr_unit/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
+else
+eq_netlist := $(call reduced_unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v
+endif
 else
 eq_dir := $(BUILD)/equiv/$(EQ_UNIT)
 eq_netlist := $(call unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v
@@ -207,8 +224,8 @@ define eq_job
 endef
 
 equiv-unit:
-	@if [ "$(EQ_FROM)" = routed ]; then \
-	  test -f $(eq_netlist) || { echo "equiv-unit: FAIL, no routed netlist of $(EQ_UNIT)"; exit 1; }; \
+	@if [ "$(EQ_FROM)" = routed ] || [ "$(EQ_FROM)" = reduced ]; then \
+	  test -f $(eq_netlist) || { echo "equiv-unit: FAIL, no $(EQ_FROM) netlist of $(EQ_UNIT)"; exit 1; }; \
 	else \
 	  $(MAKE) --no-print-directory synth-unit UNIT=$(EQ_UNIT); \
 	fi
@@ -263,46 +280,29 @@ equiv-reduced:
 
 .PHONY: equiv-reduced
 
-# equiv-reduced-units: the netlist of synth-reduced-hier proved module by module, each module
-# of REDUCED_UNITS against its RTL with the parameters of its instance, then the top level
-# with those modules as black boxes on both sides
-eq_hier_dir := $(BUILD)/equiv/reduced_hier
-eq_hier_synth := $(BUILD)/synth_reduced_hier
-eq_lib_args := $(foreach l,$(slow_libs) $(macro_libs),--lib $(l))
-eq_top_module = awk -v name=$(1) '$$1 == "module" && $$2 ~ "^" name "[ (;]*$$" {keep = 1} \
-  $$1 == "module" && $$2 ~ "^" name "\\(" {keep = 1} keep {print} $$1 == "endmodule" {keep = 0}'
-
-equiv-reduced-unit-%:
-	@test -f $(eq_hier_synth)/$(TOP).v || { echo "equiv-reduced-units: FAIL, no netlist"; exit 1; }
-	@rm -rf $(eq_hier_dir)/$* && mkdir -p $(eq_hier_dir)/$*/in
-	cp $(eq_hier_synth)/$(TOP).v $(eq_hier_dir)/$*/in/net.v
-	cp -r $(eq_hier_synth)/stages $(eq_hier_dir)/$*/in/stages
-	$(GATESYN) ref --top $* $(eq_lib_args) --ignore-assertions -o $(eq_hier_dir)/$*/in/ref.v \
-	  --findings $(eq_hier_dir)/$*/in/ref.found $(foreach p,$(unit_params_$*),-G $(p)) \
-	  -f $(RTL_REDUCED_F) > $(eq_hier_dir)/$*/ref.log 2>&1
-	$(call eq_job,$*,$(EQ_UNIT_BUDGET),$(call eq_reset_lines,$*)) > $(eq_hier_dir)/$*/job.yaml
-	cd $(eq_hier_dir)/$* && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
-	  grep -m 1 "Verdict" eqcheck.log || true; \
-	  if [ $$status -eq 0 ]; then echo "equiv $*: PASS"; else echo "equiv $*: FAIL, exit code $$status"; exit 1; fi
+# equiv-reduced-units: the netlist of synth-reduced-hier proved part by part, each module of
+# REDUCED_UNITS as equiv-unit EQ_FROM=reduced, then the top level against its RTL with
+# those modules as black boxes on both sides
+eq_top_dir := $(BUILD)/equiv/reduced_top
 
 equiv-reduced-top:
-	@test -f $(eq_hier_synth)/$(TOP).v || { echo "equiv-reduced-units: FAIL, no netlist"; exit 1; }
-	@rm -rf $(eq_hier_dir)/top && mkdir -p $(eq_hier_dir)/top/in
-	$(call eq_top_module,$(TOP)) $(eq_hier_synth)/$(TOP).v > $(eq_hier_dir)/top/in/net.v
-	@grep -q "^endmodule" $(eq_hier_dir)/top/in/net.v || { echo "equiv top: FAIL, no top module"; exit 1; }
-	cp -r $(eq_hier_synth)/stages $(eq_hier_dir)/top/in/stages
-	$(GATESYN) ref --top $(TOP) $(eq_lib_args) --ignore-assertions -o $(eq_hier_dir)/top/in/ref.v \
-	  --findings $(eq_hier_dir)/top/in/ref.found $(foreach u,$(REDUCED_UNITS),--blackbox $(u)) \
-	  -f $(RTL_REDUCED_F) > $(eq_hier_dir)/top/ref.log 2>&1
-	$(call eq_job,$(TOP),$(EQ_UNIT_BUDGET),) > $(eq_hier_dir)/top/job.yaml
-	cd $(eq_hier_dir)/top && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
+	@test -f $(hier_dir)/top/$(TOP).v || { echo "equiv-reduced-top: FAIL, no netlist"; exit 1; }
+	@rm -rf $(eq_top_dir) && mkdir -p $(eq_top_dir)/in
+	cp $(hier_dir)/top/$(TOP).v $(eq_top_dir)/in/net.v
+	cp -r $(hier_dir)/top/stages $(eq_top_dir)/in/stages
+	$(GATESYN) ref --top $(TOP) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
+	  --ignore-assertions -o $(eq_top_dir)/in/ref.v --findings $(eq_top_dir)/in/ref.found \
+	  $(foreach u,$(REDUCED_UNITS),--blackbox $(u)) -f $(RTL_REDUCED_F) > $(eq_top_dir)/ref.log 2>&1
+	$(call eq_job,$(TOP),$(EQ_UNIT_BUDGET),) > $(eq_top_dir)/job.yaml
+	cd $(eq_top_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
 	  grep -m 1 "Verdict" eqcheck.log || true; \
-	  if [ $$status -eq 0 ]; then echo "equiv top: PASS"; else echo "equiv top: FAIL, exit code $$status"; exit 1; fi
+	  if [ $$status -eq 0 ]; then echo "equiv-reduced-top: PASS"; else \
+	    echo "equiv-reduced-top: FAIL, exit code $$status"; exit 1; fi
 
 equiv-reduced-units:
 	@failed=""; \
-	for part in $(REDUCED_UNITS); do \
-	  $(MAKE) --no-print-directory equiv-reduced-unit-$$part || failed="$$failed $$part"; \
+	for unit in $(REDUCED_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-unit EQ_FROM=reduced EQ_UNIT=$$unit || failed="$$failed $$unit"; \
 	done; \
 	$(MAKE) --no-print-directory equiv-reduced-top || failed="$$failed top"; \
 	if [ -n "$$failed" ]; then echo "equiv-reduced-units: FAIL:$$failed"; exit 1; fi; \
