@@ -49,7 +49,6 @@ module alp_pmp
     for (int i = 0; i < ENTRIES; i++) begin
       logic [1:0] mode;
       logic [PMP_ADDR_W-1:0] care;
-      logic ones_below;
       logic tor_hit;
       logic napot_hit;
       logic perm_ok;
@@ -59,12 +58,10 @@ module alp_pmp
       tor_hit = (word_addr[PMP_ADDR_W-1:GRAIN_LSB] >= lower[i])
              && (word_addr[PMP_ADDR_W-1:GRAIN_LSB] < i_addr[i][PMP_ADDR_W-1:GRAIN_LSB]);
 
-      // naturally aligned power of two: trailing ones and the zero above them are don't-care
-      ones_below = 1'b1;
-      for (int k = 0; k < PMP_ADDR_W; k++) begin
-        care[k] = !ones_below;
-        ones_below = ones_below && i_addr[i][k];
-      end
+      // Naturally aligned power of two: the trailing ones and the zero above them are don't-care.
+      // The increment marks exactly those bits and lets synthesis build a carry network in place
+      // of a chain of single bits.
+      care = ~(i_addr[i] ^ (i_addr[i] + 1'b1));
       napot_hit = ((word_addr ^ i_addr[i]) & care) == '0;
 
       match[i] = ((mode == A_TOR) && tor_hit) || ((mode == A_NAPOT) && napot_hit);
