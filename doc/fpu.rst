@@ -83,6 +83,12 @@ response buffer holds nine results, so every finished result has room. Nine cove
 latency and the cycle in which a credit returns, so one thread alone can issue a pipe
 operation every cycle if it takes every result at once.
 
+A finished result is first written into a result register of its thread and moves into the
+thread's response buffer in the next cycle. While the buffer is empty, the thread is offered
+the result from that register, and a result that the thread takes there never enters the
+buffer. The register keeps the rounding logic from driving every buffer entry, and adds no
+latency.
+
 The pipe returns a thread's results in request order. Results of the iterative units can
 overtake or fall behind the thread's pipe results, and the destination in every result tells
 them apart. A thread must not have two operations with the same destination in flight, which
@@ -104,7 +110,7 @@ T     Carry-save tree of the products and the aligned addend, F2I rounding decis
 A     162-bit carry-propagate add, F2I rounding increment
 L     Absolute value of the sum and leading-zero count, F2I saturation
 N     Normalizing shift, stopped at the subnormal boundary
-R     Rounding, overflow and underflow, result select, write into the response buffer
+R     Rounding, overflow and underflow, result select, write into the result register
 ===== ==============================================================================
 
 Add, subtract and F2F use the multiply-add datapath with a multiplier of 1.0. I2F places the

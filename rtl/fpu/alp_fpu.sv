@@ -126,8 +126,9 @@ module alp_fpu
   logic [NT-1:0] write_fdiv;
   logic [NT-1:0] write_idiv;
   logic [NT-1:0] buf_push;
-  logic [NT-1:0] buf_ready;
   frsp_t [NT-1:0] buf_data;
+  logic [NT-1:0] stage_valid_r;
+  frsp_t [NT-1:0] stage_rsp_r;
   frsp_t fdiv_rsp;
   frsp_t idiv_rsp;
 
@@ -157,12 +158,37 @@ module alp_fpu
   assign fdiv_taken = |write_fdiv;
   assign idiv_taken = |write_idiv;
 
+  // Each result waits one cycle in a register of its thread before it enters the buffer, so
+  // that the rounding logic drives four loads instead of every buffer entry. A thread with an
+  // empty buffer is offered the result straight from that register, which keeps the latency.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= buf_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NT; t++) begin
+      if (buf_push[t]) begin
+        stage_rsp_r[t] <= buf_data[t];
+      end
+    end
+  end
+
   // response buffers, sized by the issue credits so that a push always finds room
   for (genvar t = 0; t < NT; t++) begin : g_rsp
     // occupancy is tracked by the issue credits instead
     // verilator lint_off UNUSEDSIGNAL
     logic [COUNT_W-1:0] count;
     // verilator lint_on UNUSEDSIGNAL
+    logic fifo_push;
+    logic fifo_ready;
+    logic fifo_valid;
+    frsp_t fifo_head;
+
+    assign fifo_push = stage_valid_r[t] && (fifo_valid || !i_rsp_ready[t]);
 
     alp_fifo #(
       .WIDTH(RSP_W),
@@ -170,19 +196,21 @@ module alp_fpu
     ) u_buf (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(buf_push[t]),
-      .o_ready(buf_ready[t]),
-      .i_data (buf_data[t]),
-      .o_valid(o_rsp_valid[t]),
+      .i_valid(fifo_push),
+      .o_ready(fifo_ready),
+      .i_data (stage_rsp_r[t]),
+      .o_valid(fifo_valid),
       .i_ready(i_rsp_ready[t]),
-      .o_data (o_rsp[t]),
+      .o_data (fifo_head),
       .o_count(count)
     );
 
+    assign o_rsp_valid[t] = fifo_valid || stage_valid_r[t];
+    assign o_rsp[t] = fifo_valid ? fifo_head : stage_rsp_r[t];
     assign rsp_pop[t] = o_rsp_valid[t] && i_rsp_ready[t];
 
     a_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_push[t] |-> buf_ready[t]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
     a_rsp_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rsp_valid[t] && !i_rsp_ready[t] |=> o_rsp_valid[t] && $stable(
