@@ -1,7 +1,8 @@
 CSR_BUILD := $(BUILD)/csr
 CSR_PKG := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv
+# the runs take a second or two, so the C++ is built without optimization
 CSR_VFLAGS := --cc --exe --build --build-jobs 2 --assert -O2 -Wno-fatal \
-  -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique
+  -CFLAGS "-O0 -std=c++17" --x-assign unique --x-initial unique
 CSR_UNITS := mul pmp csr
 
 CSR_RTL_mul := rtl/thread/alp_thread_mul.sv

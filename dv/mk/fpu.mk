@@ -9,7 +9,7 @@ FPU_SRCS := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv rtl/common/alp_fifo.s
 $(FPU_BUILD)/obj/Valp_fpu_tb: $(FPU_SRCS)
 	@mkdir -p $(FPU_BUILD)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --build-jobs 2 \
+	  --x-assign unique --x-initial unique --build-jobs 2 -CFLAGS -O1 \
 	  --Mdir $(FPU_BUILD)/obj --top-module alp_fpu_tb $(FPU_SRCS) > $(FPU_BUILD)/build.log
 
 test-fpu: $(FPU_BUILD)/obj/Valp_fpu_tb
