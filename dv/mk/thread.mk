@@ -7,10 +7,10 @@ THREAD_QUAD_RTL := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(shell cat r
   $(shell cat rtl/thread/alp_thread.f) dv/units/thread/alp_thread_tb_quad.sv
 # programs that also run on a quad with its own FPU
 THREAD_QUAD_PROGS := fp muldiv csr_fp random_1 random_2
-# every program runs in well under a second, so the C++ is built without optimization,
-# which saves a quarter of the build
+# Kept at -O1: without optimization the build takes a quarter less, but a mutant that hangs
+# runs its programs to the 200,000-cycle limit, five times slower.
 THREAD_VFLAGS := --cc --exe --build --build-jobs 2 --assert -O2 -Wno-fatal \
-  -CFLAGS "-O0 -std=c++17" --x-assign unique --x-initial unique
+  -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique
 THREAD_CC := riscv64-unknown-elf-gcc
 THREAD_CFLAGS := -march=rv64imafd_zicsr_zifencei_zicbom -mabi=lp64d -nostdlib -nostartfiles \
   -mcmodel=medany -Tdv/units/thread/isa.ld -Idv/tests/cases/isa -Wl,--no-warn-rwx-segments
