@@ -80,12 +80,13 @@ top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
 	    --verify-dump $$(TOP_RUN)/$(1)/memory.txt --name top-$(1) || rc=1; exit $$$$rc
 endef
 
-# reset scenario: $(1) name, $(2) scenario, $(3) seed
+# reset scenario: $(1) name, $(2) scenario, $(3) seed, $(4) build if not full
 define top_reset
 .PHONY: top-$(1)
-top-$(1): $$(TOP_MODEL_full)
+top-$(1): $$(TOP_MODEL_$(or $(4),full))
 	@mkdir -p $$(TOP_RUN)/$(1)
-	@$$(TOP_MODEL_full) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) +config=full \
+	@$$(TOP_MODEL_$(or $(4),full)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) \
+	  +config=$(or $(4),full) \
 	  +scenario=$(2) +max_cycles=600000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|cluster|fabric|block throughput)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
@@ -118,6 +119,10 @@ $(eval $(call top_reset,block_moves,block_moves,$(TOP_SEED)))
 $(eval $(call top_reset,block_reset,block_reset,$(TOP_SEED)))
 $(eval $(call top_reset,block_remote_down,block_remote_down,$(TOP_SEED)))
 $(eval $(call top_run,block_boot,full,e2e,+scenario=block_boot +max_cycles=600000,))
+$(eval $(call top_reset,block_moves-reduced,block_moves,$(TOP_SEED),reduced))
+$(eval $(call top_reset,block_reset-reduced,block_reset,$(TOP_SEED),reduced))
+$(eval $(call top_reset,block_remote_down-reduced,block_remote_down,$(TOP_SEED),reduced))
+$(eval $(call top_run,block_boot-reduced,reduced,e2e,+scenario=block_boot +max_cycles=600000,))
 
 TOP_TESTS := top-e2e top-e2e-reduced top-e2e-defect top-stream top-atomics top-latency \
   top-fairness top-barrier top-triad top-reset_cluster top-reset_fabric top-reset_cluster-s2 \
@@ -126,6 +131,7 @@ TOP_TESTS += top-fft top-bfs
 TOP_TESTS += top-remote_stream
 TOP_TESTS += top-mesh_remote top-mesh_remote-reduced top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric
 TOP_TESTS += top-block_moves top-block_reset top-block_remote_down top-block_boot
+TOP_TESTS += top-block_moves-reduced top-block_reset-reduced top-block_remote_down-reduced top-block_boot-reduced
 
 # a scenario that prints its own figures: $(1) scenario, $(2) program or nothing, $(3) harness
 # options, $(4) prefix of the lines to show

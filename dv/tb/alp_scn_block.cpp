@@ -39,6 +39,21 @@ constexpr unsigned kClusterShift = 26;
 const uint32_t kCounters[] = {kRegErrCorrected, kRegErrUncorrected, kRegErrTag,
                               kRegErrMesh,       kRegErrAxi,         kRegErrAccess};
 
+// Local blocks of the scenarios. The full build keeps them at 64 KB and up, and a build with
+// less than 128 KB of memory, such as the reduced build's 32 KB, packs them from 4 KB.
+struct Layout {
+  uint32_t local;
+  uint32_t stream;
+  uint32_t poisoned;
+  uint32_t ecc;
+  uint32_t reset;
+};
+
+Layout layout_for(Tb &tb) {
+  if (tb.reg_read(REG_MEM_SIZE) >= 0x20000) return {0x10000, 0x14000, 0x18000, 0x18400, 0x20000};
+  return {0x1000, 0x2000, 0x4000, 0x4400, 0x2000};
+}
+
 struct Command {
   uint32_t lo;
   uint32_t hi;
@@ -280,9 +295,10 @@ void counter_saturation(Tb &tb, const std::vector<std::function<void()>> &events
 int block_moves(Tb &tb) {
   if (!start_cluster(tb)) return 1;
   Engine e(tb);
+  const Layout area = layout_for(tb);
   const uint64_t axi_a = 0x100000000ull;
   const uint64_t axi_b = 0x200000000ull;
-  const uint32_t local = 0x10000;
+  const uint32_t local = area.local;
 
   expect_reg(tb, kRegBlkStatus, 0, "BLK_STATUS after reset");
   expect_reg(tb, kRegBlkDone, 0, "BLK_DONE after reset");
@@ -318,7 +334,7 @@ int block_moves(Tb &tb) {
       std::vector<int> tags;
       for (unsigned i = 0; i < 8; i++) {
         while (((tb.reg_read(kRegBlkStatus) >> 4) & 7) >= 4) tb.step();
-        tags.push_back(e.issue(kind, local + 0x4000 + i * kBlockBytes, (dir ? axi_b : axi_a) + i * kBlockBytes));
+        tags.push_back(e.issue(kind, area.stream + i * kBlockBytes, (dir ? axi_b : axi_a) + i * kBlockBytes));
       }
       for (int t : tags) e.wait(t, "throughput move");
       uint64_t cycles = tb.cycle - start;
@@ -328,7 +344,7 @@ int block_moves(Tb &tb) {
         if (e.error_bit(t)) tb.error("throughput move %d ended with an error", t);
     }
     for (unsigned i = 0; i < 8; i++) {
-      std::vector<uint32_t> words = read_block(tb, local + 0x4000 + i * kBlockBytes, nullptr);
+      std::vector<uint32_t> words = read_block(tb, area.stream + i * kBlockBytes, nullptr);
       for (uint32_t w = 0; w < kBlockBytes / 4; w++) {
         if (words[w] != axi_word(tb, axi_a + i * kBlockBytes + 4 * w)) {
           tb.error("throughput move %u, %s: word %u differs from its source", i, fabric, w);
@@ -354,7 +370,7 @@ int block_moves(Tb &tb) {
   uint32_t axi_errs = tb.reg_read(kRegErrAxi);
   uint32_t uncorrected = tb.reg_read(kRegErrUncorrected);
   const uint64_t axi_c = 0x300000000ull;
-  const uint32_t poisoned_local = local + 0x8000;
+  const uint32_t poisoned_local = area.poisoned;
   fill_axi(tb, axi_c, kBlockBytes);
   tb.axi.forced_resp[axi_c + 256] = kRespDecerr;
   e.run(kFromAxi, poisoned_local, axi_c, true, "AXI4 to bank with DECERR");
@@ -380,7 +396,7 @@ int block_moves(Tb &tb) {
 
   // corrected and uncorrectable words in the source
   uint32_t corrected = tb.reg_read(kRegErrCorrected);
-  const uint32_t ecc_local = local + 0x8400;
+  const uint32_t ecc_local = area.ecc;
   e.run(kFromAxi, ecc_local, axi_a, false, "ECC source load");
   std::vector<uint32_t> ecc_source = read_block(tb, ecc_local, nullptr);
   bool placed = place_error(tb, ecc_local + 0x48, 1) && place_error(tb, ecc_local + 0x210, 2);
@@ -422,10 +438,11 @@ int block_moves(Tb &tb) {
   for (int t : held) e.wait(t, "queued move");
   if (e.issue(kReservedKind, local, axi_a, &resp) >= 0) tb.error("reserved kind accepted");
   // with the top bank defective the last blocks lie beyond MEM_SIZE
-  tb.reg_write(REG_BANK_DEFECT, 0x80);
+  uint32_t banks = tb.reg_read(REG_BANK_DEFECT);
+  tb.reg_write(REG_BANK_DEFECT, banks | 1u << (tb.cfg.banks - 1));
   uint32_t mem_size = tb.reg_read(REG_MEM_SIZE);
   if (e.issue(kFromAxi, mem_size, axi_a, &resp) >= 0) tb.error("block at MEM_SIZE accepted");
-  tb.reg_write(REG_BANK_DEFECT, 0);
+  tb.reg_write(REG_BANK_DEFECT, banks);
   expect_reg(tb, kRegErrAccess, access + 4, "ERR_ACCESS after four refusals");
 
   // every error counter from just below the top, each ECC event on a clean word of its own
@@ -528,10 +545,9 @@ int block_boot(Tb &tb) {
 }
 
 // one reset while a burst is open; cluster resets clear the engine, fabric resets fail the move
-void reset_in_burst(Tb &tb, Engine &e, bool cluster, bool read_burst) {
+void reset_in_burst(Tb &tb, Engine &e, bool cluster, bool read_burst, uint32_t local) {
   const char *what = cluster ? (read_burst ? "cluster reset in a read burst" : "cluster reset in a write burst")
                              : (read_burst ? "fabric reset in a read burst" : "fabric reset in a write burst");
-  const uint32_t local = 0x20000;
   const uint64_t axi_src = 0x100000000ull;
   const uint64_t axi_dst = 0x100010000ull;
   fill_axi(tb, axi_src, kBlockBytes);
@@ -597,8 +613,9 @@ void reset_in_burst(Tb &tb, Engine &e, bool cluster, bool read_burst) {
 int block_reset(Tb &tb) {
   if (!start_cluster(tb)) return 1;
   Engine e(tb);
+  const uint32_t local = layout_for(tb).reset;
   for (bool cluster : {true, false})
-    for (bool read_burst : {true, false}) reset_in_burst(tb, e, cluster, read_burst);
+    for (bool read_burst : {true, false}) reset_in_burst(tb, e, cluster, read_burst, local);
   printf("block reset: %" PRIu64 " bursts written, %" PRIu64 " read\n", tb.axi.bursts_written, tb.axi.bursts_read);
   return tb.errors ? 1 : 0;
 }
@@ -609,7 +626,8 @@ int block_remote_down(Tb &tb) {
   Engine e(tb);
   uint32_t mesh = tb.reg_read(kRegErrMesh);
   uint64_t far = kRemoteBase | (uint64_t)1 << kClusterShift | 0x8000;
-  e.run(kRemote, 0x10000, far, true, "bank to a cluster behind a down link");
+  const uint32_t local = layout_for(tb).local;
+  e.run(kRemote, local, far, true, "bank to a cluster behind a down link");
   uint32_t counted = tb.reg_read(kRegErrMesh) - mesh;
   printf("block remote: ERR_MESH counted %u for 16 undeliverable line writes\n", counted);
   if (counted != 32) tb.error("ERR_MESH counted %u, expected 16 drops and 16 failed line writes", counted);
@@ -619,7 +637,7 @@ int block_remote_down(Tb &tb) {
   if (storage) {
     storage[3] = 0xFFFFFFF0u;
     tb.step();
-    e.run(kRemote, 0x10000, far, true, "line writes into a saturating ERR_MESH");
+    e.run(kRemote, local, far, true, "line writes into a saturating ERR_MESH");
     expect_reg(tb, kRegErrMesh, 0xFFFFFFFFu, "ERR_MESH saturated");
   } else {
     tb.error("the error counters are not visible to the harness");
