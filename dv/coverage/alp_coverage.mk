@@ -251,9 +251,11 @@ $(eval $(call cov_top_prog,corner_remote,corner_remote,+max_cycles=300000,))
 $(eval $(call cov_top_prog,corner_icache,corner_subword,+max_cycles=300000 +scenario=corner_icache,))
 
 $(eval $(call cov_top_prog,mesh_remote,mesh_remote,+max_cycles=600000 +scenario=mesh_remote,))
+$(eval $(call cov_top_prog,block_boot,e2e,+max_cycles=600000 +scenario=block_boot,))
 
 # scenarios that run no program
-COV_TOP_SCENARIOS := reset_cluster reset_fabric mesh_inject mesh_reset_cluster mesh_reset_fabric
+COV_TOP_SCENARIOS := reset_cluster reset_fabric mesh_inject mesh_reset_cluster mesh_reset_fabric \
+  block_moves block_reset block_remote_down
 
 $(foreach n,$(COV_TOP_SCENARIOS),$(eval $(call cov_run,top_$(n),$(COV_TOP),+verilator+seed+$(TOP_SEED) \
   +verilator+rand+reset+2 +seed=$(TOP_SEED) +name=cov-$(n) +config=reduced +scenario=$(n) +max_cycles=600000)))
