@@ -72,6 +72,9 @@ Proof                     Unit and size             Engine       Depth      Run 
 ``router_full``           router, ``DEPTH`` 2       yices cover  step 6     146 s
 ``router_credits_d1``     router, ``DEPTH`` 1       bmc3         13 cycles  32 min
 ``router_order_d1``       router, ``DEPTH`` 1       bmc3         13 cycles  21 min
+``router_credits_d4``     router, ``DEPTH`` 4       k-induction  unbounded  23 min
+``router_order_d4``       router, ``DEPTH`` 4       k-induction  unbounded  25 min
+``router_full_d4``        router, ``DEPTH`` 4       yices cover  step 11    12 min
 ``mesh_if_answers``       mesh interface, reduced   bmc3         9 cycles   5 min
 ``mesh_if_egress``        mesh interface, reduced   bmc3         12 cycles  4 min
 ``block_timeout``         block engine, reduced     bmc3         20 cycles  1 min
@@ -118,7 +121,8 @@ Proof                     Why the depth suffices
 ``mem_switch_live``       Breaking ``a_deliver`` takes 12 cycles after the handshake, which
                           leaves 12 cycles to fill the queues.
 ``router_*``              A one-flit packet crosses the router from a full buffer within the
-                          bound, as described under Mesh router.
+                          bound, as described under Mesh router. The tasks at ``DEPTH`` 4
+                          are unbounded.
 ``mesh_if_*``             A request crosses the interface and its answer could be injected
                           twice within the bound, as described under Mesh interface.
 ========================= ==================================================================
@@ -366,29 +370,63 @@ Property                Statement
 ``a_flags``             Head and tail bits reach the output unchanged
 ======================= ==============================================================
 
-The router proofs are bounded, and the bound is set by the cover ``c_full_crossed``. It
-follows a one-flit packet that took the last credit of its sender, so that ``DEPTH`` flits of
-its port and VC were inside the router when it entered, until it leaves the router. With
-``DEPTH`` 2 the cover is first reached at step 6 after reset (``router_full``), and the proofs
-at that depth run to 9 cycles, which covers a packet crossing the router from a full buffer
-and the two cycles after it. With ``DEPTH`` 1 the proofs run to 13 cycles, which also covers a
-link that goes down while a packet is open, its error tail and the restart from full
-credits.
+At the real depth ``MESH_VC_DEPTH`` (4) the properties are proved without a bound, by
+k-induction over four steps. Induction needs every state that satisfies the properties for four
+cycles to be reachable, so these tasks add four invariants that tie the router's state to the
+harness. They read the router's registers by hierarchical name and are switched on with the
+harness parameter ``INVARIANTS``.
 
-======================== ======= ============================ ======== =========
-Task                     DEPTH   Links                        Engine   Depth
-======================== ======= ============================ ======== =========
-``router_credits``       2       down and up at any time      bmc3     9 cycles
-``router_order``         2       up                           bmc3     9 cycles
-``router_full``          2       up, cover                    yices    step 6
-``router_credits_d1``    1       down and up at any time      bmc3     13 cycles
-``router_order_d1``      1       up                           bmc3     13 cycles
-======================== ======= ============================ ======== =========
+======================= ==============================================================
+Invariant               Statement
+======================= ==============================================================
+``a_inv_input``         Every input buffer holds whole packets of its port and VC in
+                        arrival order, heads with their XY route, ended as the input's
+                        open flag says. A recovering input owes an error tail for exactly
+                        its open VCs. A connected sender's credits plus the flits of
+                        its port and VC in the buffer and on their way out equal
+                        ``DEPTH``, and an input that is up without a connected sender
+                        is empty
+``a_inv_output``        The flit in an output register belongs where XY routing or the
+                        undeliverable path sends it. Credits, the flit in the register
+                        and the receiver's count add up to ``DEPTH`` while the link is
+                        up. An output VC is owned by exactly the input whose packet has
+                        its head out and its tail in, and is dropped only while that
+                        receiver has no packet open
+``a_inv_marks``         Each marked flit is inside the router at most once, between its
+                        sending and its arrival, and the first ahead of the second
+``a_inv_links``         A connected sender implies an input that is up, a recovering
+                        input is down, and no link is up before the router has woken
+======================= ==============================================================
 
-The real depth ``MESH_VC_DEPTH`` (4) is not proved. There the cover is first reached at step
-11, while bounded runs at that depth needed about five minutes for 8 cycles, and each further
-cycle took several times as long as the one before, so a bound of 12 does not fit the CI
-time. The property-directed engine gave no answer at ``DEPTH`` 4 within 15 minutes.
+The bounded tasks at ``DEPTH`` 2 and 1 are set by the cover ``c_full_crossed``. It follows a
+one-flit packet that took the last credit of its sender, so that ``DEPTH`` flits of its port
+and VC were inside the router when it entered, until it leaves the router. With ``DEPTH`` 2
+the cover is first reached at step 6 after reset (``router_full``), and the proofs at that
+depth run to 9 cycles, which covers a packet crossing the router from a full buffer and the
+two cycles after it. With ``DEPTH`` 1 the proofs run to 13 cycles, which also covers a link
+that goes down while a packet is open, its error tail and the restart from full credits. With
+``DEPTH`` 4 the cover is first reached at step 11 (``router_full_d4``), which shows that the
+assumptions let a full buffer drain.
+
+======================== ======= ============================ =========== =========
+Task                     DEPTH   Links                        Engine      Depth
+======================== ======= ============================ =========== =========
+``router_credits``       2       down and up at any time      bmc3        9 cycles
+``router_order``         2       up                           bmc3        9 cycles
+``router_full``          2       up, cover                    yices       step 6
+``router_credits_d1``    1       down and up at any time      bmc3        13 cycles
+``router_order_d1``      1       up                           bmc3        13 cycles
+``router_credits_d4``    4       down and up at any time      k-induction unbounded
+``router_order_d4``      4       up                           k-induction unbounded
+``router_full_d4``       4       up, cover                    yices       step 11
+======================== ======= ============================ =========== =========
+
+Bounded runs at ``DEPTH`` 4 needed about a minute for 8 cycles and several times as long for
+each further cycle, and the property-directed engine gave no answer within 15 minutes, which
+is why the real depth is proved by induction. The three tasks at ``DEPTH`` 4 ran at a load
+average near 60 and took 211 s, 257 s and 81 s of processor time (``router_credits_d4``,
+``router_order_d4``, ``router_full_d4``). On a copy of the RTL whose route function sends
+east-bound heads west, ``router_order_d4`` fails in its base case on ``a_inv_input``.
 
 Mesh interface
 --------------
@@ -486,10 +524,9 @@ What the proofs leave out
 * The cache switch is proved in the reduced build only. The full build has the same
   generate structure with more ports, and its grant bound scales as 6 x 9. The answer limit
   of a slice is proved at 4 and 2, and the build's 8 is covered by simulation only.
-* The progress bounds of both switches, all memory switch properties and the router are
-  bounded proofs. The unbounded attempts did not converge within ten minutes. The router is
-  proved with two-entry and one-entry buffers, and its real depth of four only in
-  simulation.
+* The progress bounds of both switches and all memory switch properties are bounded proofs.
+  The unbounded attempts did not converge within ten minutes. The router is proved without a
+  bound at its real depth of four, and to a bound with two-entry and one-entry buffers.
 * The order, uniqueness and capacity of the response path are proved without a bound on
   each return stage of the reduced build, and on the whole switch to 11 cycles only.
 * The memory switch proof uses all banks good and small banks, and leaves the defect map to

@@ -281,8 +281,9 @@ output and VC are watched, chosen freely and held after reset, and two flits of 
 stream are marked to check order, loss and duplication. Traffic uses VC 0 of the request
 network and VC 2 of the response network. Resets may come at any cycle. The properties, the
 tasks and the reasons for their bounds are listed in the formal proofs chapter, section Mesh
-router. The proofs run with ``DEPTH`` 2 to 9 cycles and with ``DEPTH`` 1 to 13 cycles. The
-real depth of 4 is covered by simulation only.
+router. At the real depth of 4 the properties are proved without a bound, by induction with
+invariants on the buffers, the output VCs and the credits. With ``DEPTH`` 2 and 1 they are also
+proved to 9 and 13 cycles.
 
 At 13 cycles and ``DEPTH`` 1 the credit proof found a packet that got two error tails. A link went down
 while a packet was open, came up for one cycle while the error tail still waited for room, and
@@ -290,8 +291,8 @@ went down again in the cycle in which the error tail entered the buffer. The sec
 queued another error tail for the packet that the first one had just closed. An error tail is
 now queued only for a VC whose packet is not closed in the same cycle.
 
-The harness also runs as a random simulation with all four VCs and ``DEPTH`` 4
-(``formal-sim-poppy``, runs ``router_down0`` and ``router_down1``). No faults of the router
+The harness also runs as a random simulation with all four VCs, ``DEPTH`` 4 and the
+invariants (``formal-sim-poppy``, runs ``router_down0`` and ``router_down1``). No faults of the router
 are planted for ``make formal-faults``.
 
 Synthesis

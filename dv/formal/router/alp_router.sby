@@ -4,6 +4,9 @@ order bounded two
 full two
 credits_d1 bounded one
 order_d1 bounded one
+credits_d4 induction
+order_d4 induction
+full_d4
 
 [options]
 timeout 3600
@@ -11,10 +14,16 @@ bounded: mode bmc
 full: mode cover
 two: depth 9
 one: depth 13
+induction: mode prove
+induction: depth 4
+full_d4: mode cover
+full_d4: depth 13
 
 [engines]
 bounded: abc bmc3
 full: smtbmc yices
+induction: smtbmc yices
+full_d4: smtbmc yices
 
 [script]
 credits: read_slang -G DEPTH=2 -G LINK_DOWN=1 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
@@ -22,6 +31,9 @@ order: read_slang -G DEPTH=2 -G LINK_DOWN=0 --top alp_router_formal alp_cfg_pkg.
 full: read_slang -G DEPTH=2 -G LINK_DOWN=0 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
 credits_d1: read_slang -G DEPTH=1 -G LINK_DOWN=1 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
 order_d1: read_slang -G DEPTH=1 -G LINK_DOWN=0 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+credits_d4: read_slang -G DEPTH=4 -G LINK_DOWN=1 -G INVARIANTS=1 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+order_d4: read_slang -G DEPTH=4 -G LINK_DOWN=0 -G INVARIANTS=1 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
+full_d4: read_slang -G DEPTH=4 -G LINK_DOWN=0 --top alp_router_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_router_input.sv alp_router_output.sv alp_router_alloc.sv alp_router.sv alp_router_formal.sv
 prep -top alp_router_formal
 
 [files]

@@ -4,6 +4,7 @@ module alp_router_formal
   parameter int unsigned DEPTH = 2,
   parameter bit LINK_DOWN = 1'b1,
   parameter logic [NUM_VCS-1:0] VC_SET = 4'b0101,
+  parameter bit INVARIANTS = 1'b0,
   localparam int unsigned PORTS = NUM_PORTS_ROUTER,
   localparam int unsigned PORT_W = $clog2(NUM_PORTS_ROUTER),
   localparam int unsigned CNT_W = $clog2(DEPTH + 1)
@@ -362,6 +363,254 @@ module alp_router_formal
   a_one_output: assert property (@(posedge i_clk) !checking || ((watched_out & (watched_out - 1'b1)) == '0));
   a_framing: assert property (@(posedge i_clk) !checking || (framed == '1));
   a_flags: assert property (@(posedge i_clk) !checking || LINK_DOWN || (flags_ok == '1));
+
+
+  // Invariants for the unbounded proofs. They tie the router's buffers, allocator and
+  // output registers to the harness's senders, receivers and marks, so that induction
+  // starts only from states that reset can reach.
+  localparam int unsigned ENTRY_W = $bits(flit_t) + PORT_W;
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [PORTS-1:0][NUM_VCS-1:0] mid;
+  logic [PORTS-1:0][NUM_VCS-1:0] in_ok;
+  logic [PORTS-1:0][NUM_VCS-1:0][CNT_W:0] first_count;
+  logic [PORTS-1:0][NUM_VCS-1:0][CNT_W:0] second_count;
+  logic [PORTS-1:0][NUM_VCS-1:0][CNT_W:0] first_pos;
+  logic [PORTS-1:0][NUM_VCS-1:0][CNT_W:0] second_pos;
+  logic [PORTS-1:0][NUM_VCS-1:0][PORT_W-1:0] cur_out;
+  logic [PORTS-1:0] out_ok;
+  logic [PORTS-1:0][NUM_VCS-1:0] busy;
+  logic [PORTS-1:0][NUM_VCS-1:0] drop;
+  logic [PORTS-1:0][NUM_VCS-1:0][CNT_W-1:0] out_credit_r;
+  logic [PORTS-1:0] out_valid_r;
+  flit_t [PORTS-1:0] out_flit_r;
+  logic [PORTS-1:0] up_view;
+  logic [PORTS-1:0] in_up;
+  logic [PORTS-1:0] in_recover;
+  logic [PORTS-1:0][NUM_VCS-1:0] in_open;
+  logic [PORTS-1:0][NUM_VCS-1:0] in_err;
+  logic [PORTS-1:0][NUM_VCS-1:0] in_credit_r;
+  logic awake;
+
+  function automatic logic is_err_tail(flit_t flit);
+    return !flit.head && flit.tail && (flit.poison == ERR_TAIL_POISON) && (flit.data == ERR_TAIL_DATA);
+  endfunction
+
+  assign up_view = u_dut.up_r;
+  assign awake = u_dut.awake;
+  assign cur_out = u_dut.u_alloc.cur_out_r;
+
+  for (genvar o = 0; o < PORTS; o++) begin : g_out_view
+    assign busy[o] = u_dut.g_out[o].u_output.busy_r;
+    assign drop[o] = u_dut.g_out[o].u_output.drop_r;
+    assign out_credit_r[o] = u_dut.g_out[o].u_output.credit_r;
+    assign out_valid_r[o] = u_dut.g_out[o].u_output.valid_r;
+    assign out_flit_r[o] = u_dut.g_out[o].u_output.flit_r;
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_in_view
+    assign in_up[p] = u_dut.g_in[p].u_input.up_r;
+    assign in_recover[p] = u_dut.g_in[p].u_input.recover_r;
+    assign in_open[p] = u_dut.g_in[p].u_input.open_r;
+    assign in_err[p] = u_dut.g_in[p].u_input.err_pending_r;
+    assign in_credit_r[p] = u_dut.g_in[p].u_input.credit_r;
+
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc_view
+      logic [CNT_W-1:0] count;
+      logic [PTR_W-1:0] rd_ptr;
+      logic [PTR_W-1:0] wr_ptr;
+      logic [DEPTH-1:0][ENTRY_W-1:0] mem;
+      flit_t [DEPTH-1:0] entry;
+      logic [DEPTH-1:0][PORT_W-1:0] route;
+      logic [PORTS-1:0] carried;
+
+      assign count = u_dut.g_in[p].u_input.g_vc[v].u_buffer.count_r;
+      assign rd_ptr = u_dut.g_in[p].u_input.g_vc[v].u_buffer.rd_ptr_r;
+      assign wr_ptr = u_dut.g_in[p].u_input.g_vc[v].u_buffer.wr_ptr_r;
+      assign mem = u_dut.g_in[p].u_input.g_vc[v].u_buffer.mem_r;
+
+      // entries in queue order, the oldest first
+      always_comb begin
+        for (int i = 0; i < DEPTH; i++) begin
+          logic [ENTRY_W-1:0] word;
+          word = mem[(int'(rd_ptr) + i) % DEPTH];
+          entry[i] = flit_t'(word[ENTRY_W-1:PORT_W]);
+          route[i] = word[PORT_W-1:0];
+        end
+      end
+
+      always_comb begin
+        logic marked;
+        logic watched;
+        logic ok;
+        marked = (PORT_W'(p) == watch_in_r) && (VC_W'(v) == watch_vc_r);
+        watched = !LINK_DOWN && marked;
+        ok = (count <= CNT_W'(DEPTH)) && (int'(wr_ptr) == (int'(rd_ptr) + int'(count)) % DEPTH)
+          && (int'(rd_ptr) < DEPTH);
+        ok = ok && (VC_SET[v] || ((count == '0) && !in_open[p][v]));
+        ok = ok && (!in_err[p][v] || in_recover[p]) && (!in_recover[p] || (in_err[p][v] == in_open[p][v]));
+        first_count[p][v] = '0;
+        second_count[p][v] = '0;
+        first_pos[p][v] = '0;
+        second_pos[p][v] = '0;
+
+        // buffer contents: whole packets in order, ended by the open flag
+        for (int i = 0; i < DEPTH; i++) begin
+          if (i < int'(count)) begin
+            ok = ok && (entry[i].vc == VC_W'(v)) && (LINK_DOWN || !is_err_tail(entry[i]));
+            if (!is_err_tail(entry[i])) begin
+              ok = ok && (entry[i].poison == 2'b00) && (entry[i].data[SRC_LSB+:PORT_W] == PORT_W'(p))
+                && (entry[i].data[FLAG_LSB+:2] == {entry[i].head, entry[i].tail});
+              if (entry[i].head) begin
+                ok = ok && !entry[i].data[FLIT_W-1] && (route[i] == xy_out(entry[i].data[DST_LSB+:CLUSTER_W]))
+                  && legal(p, route[i]) && (!watched || (route[i] == watch_out_r));
+              end
+              if (!marked) begin
+                ok = ok && (entry[i].data[MARK_LSB+:MARK_W] == '0);
+              end else begin
+                ok = ok && (entry[i].data[MARK_LSB+:MARK_W] != 2'd3);
+                if (entry[i].data[MARK_LSB+:MARK_W] == MARK_FIRST) begin
+                  first_count[p][v] = first_count[p][v] + 1'b1;
+                  first_pos[p][v] = (CNT_W + 1)'(i);
+                end
+                if (entry[i].data[MARK_LSB+:MARK_W] == MARK_SECOND) begin
+                  second_count[p][v] = second_count[p][v] + 1'b1;
+                  second_pos[p][v] = (CNT_W + 1)'(i);
+                end
+              end
+            end
+            if (i + 1 < int'(count)) begin
+              ok = ok && (entry[i+1].head == entry[i].tail);
+            end else begin
+              ok = ok && (entry[i].tail == !in_open[p][v]);
+            end
+          end
+        end
+
+        // the packet whose head has left owns its output VC
+        mid[p][v] = (count != '0) ? !entry[0].head : in_open[p][v];
+        if (mid[p][v]) begin
+          ok = ok && (int'(cur_out[p][v]) < PORTS) && legal(p, cur_out[p][v]) && busy[cur_out[p][v]][v]
+            && (!watched || (cur_out[p][v] == watch_out_r));
+        end
+
+        // credits of the sender: at the sender, in the buffer, or on their way back
+        for (int o = 0; o < PORTS; o++) begin
+          carried[o] = out_valid_r[o] && (out_flit_r[o].vc == VC_W'(v))
+            && (out_flit_r[o].data[SRC_LSB+:PORT_W] == PORT_W'(p)) && !is_err_tail(out_flit_r[o]);
+        end
+        ok = ok && (send_credit_r[p][v] <= CNT_W'(DEPTH)) && ((carried & (carried - 1'b1)) == '0)
+          && ((carried == '0) || in_credit_r[p][v]);
+        if (!LINK_DOWN) begin
+          ok = ok && (in_credit_r[p][v] == (carried != '0)) && (inside_r[p][v] <= (CNT_W + 1)'(DEPTH))
+            && (inside_r[p][v] == (CNT_W + 1)'(count) + (CNT_W + 1)'(in_credit_r[p][v]))
+            && (in_open[p][v] == send_open_r[p][v]);
+        end
+        if (seen_up_r[p] || (p == PORT_LOCAL)) begin
+          ok = ok && ((CNT_W + 1)'(send_credit_r[p][v]) + (CNT_W + 1)'(count)
+            + (CNT_W + 1)'(in_credit_r[p][v]) == (CNT_W + 1)'(DEPTH)) && (in_open[p][v] == send_open_r[p][v]);
+        end else begin
+          ok = ok && (send_credit_r[p][v] == '0) && !send_open_r[p][v];
+        end
+        if (!in_recover[p] && (!in_up[p] || !seen_up_r[p]) && (p != PORT_LOCAL || !in_up[p])) begin
+          ok = ok && (count == '0) && !in_credit_r[p][v] && !in_open[p][v];
+        end
+        in_ok[p][v] = ok;
+      end
+    end
+  end
+
+  // outputs: credits, ownership and the flit in the output register
+  always_comb begin
+    for (int o = 0; o < PORTS; o++) begin
+      logic ok;
+      logic watched;
+      ok = 1'b1;
+      if (out_valid_r[o]) begin
+        ok = ok && VC_SET[out_flit_r[o].vc] && (LINK_DOWN || !is_err_tail(out_flit_r[o]));
+        if (up_view[o]) begin
+          ok = ok && (out_flit_r[o].head == !rx_open_r[o][out_flit_r[o].vc]);
+        end
+        if (!is_err_tail(out_flit_r[o])) begin
+          ok = ok && (out_flit_r[o].poison == 2'b00) && (int'(out_flit_r[o].data[SRC_LSB+:PORT_W]) < PORTS)
+            && legal(int'(out_flit_r[o].data[SRC_LSB+:PORT_W]), PORT_W'(o))
+            && (out_flit_r[o].data[FLAG_LSB+:2] == {out_flit_r[o].head, out_flit_r[o].tail});
+          if (out_flit_r[o].head) begin
+            ok = ok && (out_flit_r[o].data[FLIT_W-1] ? (o == PORT_LOCAL)
+              : (xy_out(out_flit_r[o].data[DST_LSB+:CLUSTER_W]) == PORT_W'(o)));
+          end
+          watched = (out_flit_r[o].data[SRC_LSB+:PORT_W] == watch_in_r) && (out_flit_r[o].vc == watch_vc_r);
+          if (!LINK_DOWN && watched) begin
+            ok = ok && (PORT_W'(o) == watch_out_r) && (out_flit_r[o].data[MARK_LSB+:MARK_W] != 2'd3);
+          end else if (!watched) begin
+            ok = ok && (out_flit_r[o].data[MARK_LSB+:MARK_W] == '0);
+          end
+        end
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic in_flight;
+        logic [PORTS-1:0] owners;
+        in_flight = out_valid_r[o] && (out_flit_r[o].vc == VC_W'(v));
+        ok = ok && (out_credit_r[o][v] <= CNT_W'(DEPTH)) && (rx_count_r[o][v] <= (CNT_W + 1)'(DEPTH));
+        if (up_view[o]) begin
+          ok = ok && ((CNT_W + 1)'(out_credit_r[o][v]) + (CNT_W + 1)'(in_flight) + rx_count_r[o][v]
+            == (CNT_W + 1)'(DEPTH));
+        end else begin
+          ok = ok && (out_credit_r[o][v] == '0) && (rx_count_r[o][v] == '0) && !rx_open_r[o][v]
+            && (!in_flight || (alive_rr[o] && !alive_r[o]));
+        end
+        if (drop[o][v]) begin
+          ok = ok && LINK_DOWN && busy[o][v] && !rx_open_r[o][v] && (!in_flight || (alive_rr[o] && !alive_r[o]));
+        end else begin
+          ok = ok && (busy[o][v] == (in_flight ? !out_flit_r[o].tail : rx_open_r[o][v]));
+        end
+        for (int p = 0; p < PORTS; p++) begin
+          owners[p] = mid[p][v] && (cur_out[p][v] == PORT_W'(o));
+        end
+        ok = ok && ((owners & (owners - 1'b1)) == '0) && (busy[o][v] == (owners != '0));
+      end
+      out_ok[o] = ok;
+    end
+  end
+
+  // the marked flits: each at most once inside, the first ahead of the second
+  logic marks_ok;
+  logic [CNT_W:0] first_inside;
+  logic [CNT_W:0] second_inside;
+  logic first_at_out;
+  logic second_at_out;
+
+  always_comb begin
+    first_at_out = out_valid_r[watch_out_r] && (out_flit_r[watch_out_r].data[SRC_LSB+:PORT_W] == watch_in_r)
+      && (out_flit_r[watch_out_r].vc == watch_vc_r) && (out_flit_r[watch_out_r].data[MARK_LSB+:MARK_W] == MARK_FIRST);
+    second_at_out = out_valid_r[watch_out_r] && (out_flit_r[watch_out_r].data[SRC_LSB+:PORT_W] == watch_in_r)
+      && (out_flit_r[watch_out_r].vc == watch_vc_r) && (out_flit_r[watch_out_r].data[MARK_LSB+:MARK_W] == MARK_SECOND);
+    first_inside = first_count[watch_in_r][watch_vc_r] + (CNT_W + 1)'(first_at_out);
+    second_inside = second_count[watch_in_r][watch_vc_r] + (CNT_W + 1)'(second_at_out);
+    marks_ok = LINK_DOWN || ((first_inside == (CNT_W + 1)'(first_sent_r && !first_out_r))
+      && (second_inside == (CNT_W + 1)'(second_sent_r && !second_out_r))
+      && (first_sent_r || !second_sent_r) && (!second_out_r || first_out_r)
+      && (!first_out_r || first_sent_r) && (!second_out_r || second_sent_r)
+      && (!(second_count[watch_in_r][watch_vc_r] != '0 && first_count[watch_in_r][watch_vc_r] != '0)
+          || (first_pos[watch_in_r][watch_vc_r] < second_pos[watch_in_r][watch_vc_r]))
+      && (!second_at_out || first_out_r));
+  end
+
+  // link-up: a recovering input is down and its sender silent
+  logic links_ok;
+
+  always_comb begin
+    links_ok = (int'(u_dut.wake_r) <= 1) && (in_recover[PORT_LOCAL] == 1'b0);
+    for (int d = 0; d < NUM_DIRS; d++) begin
+      links_ok = links_ok && (!seen_up_r[d] || in_up[d]) && (!in_recover[d] || !in_up[d])
+        && (!in_up[d] || awake) && (!up_view[d] || (awake && alive_r[d])) && (LINK_DOWN || !in_recover[d]);
+    end
+  end
+
+  a_inv_input: assert property (@(posedge i_clk) !checking || !INVARIANTS || (in_ok == '1));
+  a_inv_output: assert property (@(posedge i_clk) !checking || !INVARIANTS || (out_ok == '1));
+  a_inv_marks: assert property (@(posedge i_clk) !checking || !INVARIANTS || marks_ok);
+  a_inv_links: assert property (@(posedge i_clk) !checking || !INVARIANTS || links_ok);
 
   // depth of the bounded proofs: a one-flit packet that took the last credit of its sender,
   // so that DEPTH flits of its port and VC were inside the router, leaves it

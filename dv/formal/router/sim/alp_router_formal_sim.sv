@@ -25,7 +25,8 @@ module alp_router_formal_sim
   alp_router_formal #(
     .DEPTH(DEPTH),
     .LINK_DOWN(LINK_DOWN),
-    .VC_SET(VC_SET)
+    .VC_SET(VC_SET),
+    .INVARIANTS(1'b1)
   ) u_harness (
     .i_clk(clk),
     .i_rst_n(rst_n),
