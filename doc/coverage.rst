@@ -85,8 +85,10 @@ Builds and runs
        ``atomics``, ``barrier``, ``latency``, cluster and fabric reset, the
        corner programs ``hitmiss``, ``repart``, ``lrsc``, ``barscope``,
        ``poison``, ``pmp``, ``subword``, ``cbo``, ``remote`` and ``icache``,
-       and the mesh scenarios ``mesh_remote``, ``mesh_inject``,
-       ``mesh_reset_cluster`` and ``mesh_reset_fabric``
+       the mesh scenarios ``mesh_remote``, ``mesh_inject``,
+       ``mesh_reset_cluster`` and ``mesh_reset_fabric``, and the block
+       scenarios ``block_moves``, ``block_reset``, ``block_remote_down`` and
+       ``block_boot``
 
 Every cluster run uses the reduced build, whose memory is 32 KB. The mesh
 scenarios place their scratch areas (incoming traffic, injected packets and
@@ -94,7 +96,9 @@ line writes, poisoned load results) in the upper quarter of local memory and
 scale them with ``MEM_SIZE``, and the words that the mesh program keeps in the
 neighbor clusters lie below 24 KB, so the same scenarios run on both builds.
 With a bank removed the reduced build has 16 KB, and the defect run of ``e2e``
-uses a build of the program with the four stacks of the quad that remains.
+uses a build of the program with the four stacks of the quad that remains. The block
+scenarios read ``MEM_SIZE`` and keep their local blocks between 4 KB and 18 KB when it is
+below 128 KB, and mark the top bank of the build defective for their ``MEM_SIZE`` check.
 
 The mesh scenarios inject packets with a bad header parity, a bad return
 parity, an unknown kind, the undeliverable bit set, a destination behind a down
@@ -212,7 +216,8 @@ Cover points
        stray data flit
    * - ``alp_router_input``
      - a flit that arrives on a link port while its link-up is low, which is
-       dropped
+       dropped. The late-sender phase of the router testbench hits it after
+       one-cycle resets
 
 Measured figures
 ----------------
@@ -269,8 +274,9 @@ the router testbenches were not among the runs. Every run passed its own checks.
      - 2,928 of 2,941 (99.6%)
      - 1,490 of 1,502 (99.2%)
 
-Of the 120 cover points, 119 were hit. The router's late-flit point was not, and the
-router testbenches, run since on six seeds, do not hit it either. The package functions show no hit lines in this measurement, because only the
+Of the 120 cover points, 119 were hit. The router's late-flit point was not. The late-sender
+phase of the router testbench, added since, hits it 59 times in the coverage build of
+``alp_router_tb`` on seed 3. The package functions show no hit lines in this measurement, because only the
 directed slice testbench kept their points and it calls none of them. The ``e2e``,
 ``mesh_inject`` and ``mesh_remote`` runs on a cluster build with public package
 parameters hit all 10 of their lines.
