@@ -195,12 +195,21 @@ by zero. The signed overflow case (the most negative value divided by -1) return
 as quotient and 0 as remainder. W forms operate on bits 31:0 of the operands and sign-extend
 the 32-bit result. Integer operations raise no flags.
 
+Timing
+------
+
+At 2.5 ns the FPU alone meets the clock by 47 ps in synthesis (``make synth-unit
+UNIT=alp_fpu``, commit 8aae4d2), and its latest path is the high half of the integer
+divider's final add. The quad with its FPU meets the clock by 38 ps (``make synth-unit
+UNIT=alp_quad``). In the reduced cluster (``make synth-reduced``) the estimate for the whole
+design misses by 29 ps on the 162-bit add of stage A in one quad.
+
 Reset
 -----
 
-Reset clears every slot, wait register, credit, pipe stage, iterative unit and response
-buffer, and the results of accepted operations are lost. ``o_req_ready`` and ``o_rsp_valid``
-are low during reset and in the first cycle after it.
+Reset clears every slot, wait register, credit, pipe stage, iterative unit, result register
+and response buffer, and the results of accepted operations are lost. ``o_req_ready`` and
+``o_rsp_valid`` are low during reset and in the first cycle after it.
 
 Verification
 ------------

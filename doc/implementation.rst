@@ -120,17 +120,19 @@ in either report, and no negative setup or hold slack at either corner.
 Results
 -------
 
-The cluster and unit tables below were taken on the RTL of this release, after the FPU's
-integer divider became non-restoring, its divide and square-root unit began to preload the
-operands of each step, the float-to-integer increment moved into a stage of its own and the
-thread's register for a passed-through load answer began to load in every cycle. The table of
-latest paths further below names the run behind each row, and some rows are from the release
-before. The unit equivalence results and the gate-level run of the control block further
-below were taken on earlier RTL and were not repeated. The layout, the whole-cluster proof and
-the gate-level runs of the reduced cluster name the RTL they were taken on.
+The unit and reduced cluster tables below were taken on the RTL of commit 8aae4d2, and each
+full cluster table names its commit. Since the earlier runs of this release, the FPU's integer
+divider has become a radix-2 SRT divider with a carry-save partial remainder (commit 05d2a53),
+the FPU forms both rounded sums before the rounding decision (78bbe17), the PMP check finds the
+don't-care bits of a NAPOT entry with an increment (38b04fd), and every FPU result passes a
+register of its thread before the response buffer (8aae4d2). The table of latest paths
+further below names the run behind each row, and some rows are from the release before. The
+unit equivalence results and the gate-level run of the control block further below were taken
+on earlier RTL and were not repeated. The layout, the whole-cluster proof and the gate-level
+runs of the reduced cluster name the RTL they were taken on.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
-   current RTL)
+   RTL of commit 8aae4d2)
    :header-rows: 1
 
    * - Module
@@ -139,116 +141,123 @@ the gate-level runs of the reduced cluster name the RTL they were taken on.
      - Area (um2)
      - Slack (ps)
    * - ``alp_thread``
-     - 52,702
+     - 52,887
      - 8,622
-     - 7,503
-     - 75
+     - 7,521
+     - 24
    * - ``alp_quad``
-     - 255,190
-     - 41,906
-     - 36,075
-     - -37
+     - 257,930
+     - 42,806
+     - 36,558
+     - 38
    * - ``alp_fpu``
-     - 37,299
-     - 7,418
-     - 5,464
-     - 26
+     - 42,967
+     - 8,318
+     - 6,106
+     - 47
    * - ``alp_icache``
-     - 33,927
+     - 33,884
      - 7,094
-     - 18,546
-     - 58
+     - 18,543
+     - 19
    * - ``alp_cache_switch``
      - 204,253
      - 52,102
      - 30,442
      - 15
    * - ``alp_slice``
-     - 99,717
+     - 100,241
      - 23,576
-     - 25,492
-     - 58
+     - 25,453
+     - 64
    * - ``alp_bank``
      - 1,951
      - 335
      - 107,580
-     - 662
+     - 777
    * - ``alp_mem_switch``
-     - 110,494
+     - 111,536
      - 22,657
-     - 16,026
-     - 10
+     - 16,130
+     - 80
    * - ``alp_barrier``
      - 1,956
      - 520
      - 287
      - 305
    * - ``alp_ctrl``
-     - 9,808
+     - 9,895
      - 2,309
-     - 1,388
-     - 20
+     - 1,395
+     - 2
 
 Area includes the macros. Synthesis trades any spare time for area, so a small positive
-slack alone does not mark a deep path. The quad misses in the FPU's integer divider
-(``u_idiv.divisor_r`` to ``u_idiv.quot_r[0]``), the path that also limits the full cluster.
+slack alone does not mark a deep path. Every unit meets 2.5 ns. The latest path of the quad
+is the fetch request of a thread (PMP match to ``o_fetch_valid``), and that of the FPU is the
+high half of the integer divider's final add (``u_idiv.neg_rem_r`` to
+``u_idiv.remainder_r``). The divider step itself no longer holds a carry chain.
 
-.. list-table:: Full cluster (``make synth``, current RTL)
+.. list-table:: Full cluster (``make synth``, RTL of commit 78bbe17)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 3,347,697
+     - 3,373,858
    * - Registers
-     - 647,325
+     - 654,759
    * - Area
-     - 1,481,597 um2
+     - 1,487,698 um2
    * - Macros
      - 256 ``fakeram7_2048x39`` (banks), 160 ``fakeram7_128x64`` (instruction caches),
        320 ``fakeregfile_128x64`` (slice data ways), 736 in all
    * - Run
-     - 1,496 s of processor time with 4 threads, 8.2 GB peak
+     - 1,375 s of processor time with 4 threads, 9.1 GB peak
    * - Worst slack
-     - -51 ps by the layout estimate, one step of the FPU's integer divider in one quad
-       (``u_idiv.part_r[65]`` to ``u_idiv.quot_r[0]``). The release before missed by 80 ps
-       on the same divider in its restoring form
+     - -147 ps by the layout estimate, the fetch request of a thread across the quad border
+       into the read of an I-cache tag array (``u_fetch.pc_r`` of a thread to
+       ``u_icache.g_way[7].u_tag``). The run before the divider change missed by 51 ps on
+       one step of the divider
 
 The quad and the slice are each built once for their eight places and get an estimated
 share of the period at their ports, so a path that crosses their borders can be shorter when
-built flat. The quad's own path list puts the divider step at +10 ps, and the whole-design
-figure, which times it with longer wires and less repair, at -51 ps. The divider's add and
-subtract are written apart, but synthesis shares one adder between them behind an XOR on
-the divisor. In the same run the load answer of the own quad reaches the quad border
-2,324 ps after the clock and is written into its load slot with 16 ps to spare. The path list
-of the whole design also gives -32 ps to the response valid of the memory switch at the
-slice border, a path of two cells between two budgets.
+built flat. In this run the quad's own path list gives the fetch request +10 ps at the quad
+border, and the whole-design figure, which times the path on to the tag register with longer
+wires and less repair, gives -147 ps. The same path meets 2.5 ns by 20 ps in the flat reduced
+build. The divider no longer appears among the late paths. The path list of the whole design
+gives -16 ps to the request valid of a slice at the memory switch (``u_victim.out_valid_r`` to
+``o_mreq_valid``), and -6 ps to the answer of a slice at the quad border (``o_rsp`` to
+``i_lrsp``). Both lie between two budgets. The first is a register that drives the port
+directly and gets 116 ps of budget, and the second is the wire between the two borders. The
+load answer of the own quad reaches the quad border 2,323 ps after the clock and is written
+into its load slot with 15 ps to spare.
 
-.. list-table:: Reduced cluster synthesis (``make synth-reduced``, current RTL)
+.. list-table:: Reduced cluster synthesis (``make synth-reduced``, RTL of commit 8aae4d2)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 880,039
+     - 894,652
    * - Registers
-     - 174,212
+     - 178,100
    * - Area
-     - 184,135 um2
+     - 186,406 um2
    * - Macros
      - 8 ``fakeram7_256x256``, 40 ``fakeram7_128x64``, 80 ``fakeregfile_128x64``
    * - Run
-     - 564 s of processor time with 4 threads, 3.7 GB peak
+     - 515 s of processor time with 4 threads, 3.5 GB peak
    * - Worst slack
-     - +53 ps by the layout estimate, the first partial products of a thread's multiplier
-       (``ex_source_r`` to ``u_mul.part_r``). The release before missed by 20 ps on the FPU's
-       float-to-integer rounding (``u_pipe.ctl_2_r`` to ``u_f2i.rounded_r``), whose increment
-       now has a stage of its own
+     - -29 ps by the layout estimate, the 162-bit carry-propagate add of the FPU pipe's stage
+       A in one quad (``u_fpu.u_pipe.carry_3_r`` to ``u_fpu.u_pipe.total_4_r[161]``). The
+       path list of the same run gives +20 ps at worst, the first partial products of a
+       thread's multiplier (``ex_source_r`` to ``u_mul.part_r``)
 
 The worst slack of each build is the estimate for the design as a whole, and the path list
 of the same estimate gives each path its own slack. The whole-design figure also counts three
 nets with many register loads (64 on the slice substitution map of the threads), whose
-buffers are left to layout.
+buffers are left to layout. The add of stage A has not changed since the earlier run of this
+release, in which the reduced cluster met 2.5 ns by 53 ps.
 
 The paths below are the latest of the cluster builds. Most cross unit borders, so no unit
 run shows them whole. Slacks are from the path list, except where the whole-design figure is
@@ -261,12 +270,12 @@ named, and rows measured on the release before say so.
      - To
      - Logic
      - Slack (ps)
-   * - ``u_thread.u_csr.pmp_addr_r``
+   * - ``u_thread.u_fetch.pc_r``, ``u_thread.u_csr.pmp_cfg_r``
      - ``u_icache.g_way[7].u_tag`` read register
      - PMP match of the block to fetch, the fetch request on ``o_fetch_valid``, the quad
        border, the I-cache port request, the round-robin grant over eight ports, the
        address select and the read of the 64-entry tag array
-     - -137 whole design (``make synth``, release before, before the loop-end marking)
+     - -147 whole design (``make synth``, commit 78bbe17), +20 (``make synth-reduced``)
    * - ``u_thread.wb_cause_r``
      - ``u_thread.u_fetch.pc_r``
      - Vector offset from the cause, the 62-bit add to the ``mtvec`` base as a carry
@@ -278,19 +287,23 @@ named, and rows measured on the release before say so.
        36 cells
      - +28 (``make synth-reduced``), -231 whole design (``make synth``), both release before
    * - ``i_lrsp`` of the quad (answer of slice S2)
-     - ``u_thread.u_late.data_r``
+     - ``u_thread.u_late`` load slot (``data_r``, ``poison_r``)
      - Data select by answer port and extension into the load slot; the answer reaches
        the quad border 2,324 ps after the clock
-     - +16 quad path list (``make synth``)
-   * - ``u_fpu.u_idiv.part_r[65]``
-     - ``u_fpu.u_idiv.quot_r[0]``
-     - One step of the non-restoring integer divider, a 66-bit add or subtract chosen by
-       the sign of the partial remainder
-     - +10 quad path list, -51 whole design (``make synth``)
+     - +15 quad path list (``make synth``, commit 78bbe17)
+   * - ``u_fpu.u_pipe.carry_3_r``
+     - ``u_fpu.u_pipe.total_4_r``
+     - The 162-bit carry-propagate add of the FPU pipe's stage A
+     - -29 whole design (``make synth-reduced``)
+   * - ``u_fpu.u_idiv.neg_rem_r``
+     - ``u_fpu.u_idiv.remainder_r``
+     - High half of the integer divider's final add with the divisor folded in, and the
+       choice of the restored remainder by the sign of the plain one
+     - +47 (``make synth-unit UNIT=alp_fpu``)
    * - ``u_thread.ex_source_r``
      - ``u_thread.u_mul.part_r``
      - Operand bypass select and the first 16 by 16 partial products, 43 cells
-     - +53 (``make synth-reduced``)
+     - +20 (``make synth-reduced``)
    * - ``u_thread.mem_addr_r``, ``u_thread.mem_insn_r``
      - ``u_slice.s1_op_r``, read address of the slice data ways
      - Placement and launch on the local path, then the entry select of the slice;
