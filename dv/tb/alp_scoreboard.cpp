@@ -513,6 +513,13 @@ void lite_write(Instance &inst, const LiteWrite &w, bool okay) {
 void window_read(Instance &inst, const LiteRead &r, uint32_t data, unsigned resp) {
   uint32_t offset = r.addr & ref::kOffsetMask;
   char text[200];
+  if (offset & 3) {
+    if (resp != 2 || data != 0) {
+      std::snprintf(text, sizeof text, "unaligned window read at %#x answered %#x resp %u", offset, data, resp);
+      report(inst, text);
+    }
+    return;
+  }
   if (offset >= inst.cfg.mem_size()) {
     if (resp != 2) {
       std::snprintf(text, sizeof text, "window read at %#x, beyond MEM_SIZE, answered %u", offset, resp);
