@@ -296,6 +296,23 @@ Tests
        it as fast. The event is then repeated with the source enabled, and
        ``o_irq`` must rise, hold until the clear and fall. ERR_UNCORRECTED,
        ERR_MESH and ERR_AXI must count exactly the events.
+   * - ``top-regs``, ``top-regs-reduced``
+     - full, reduced
+     - A window write and read issued while ``MEM_STATUS[0]`` still reads 0 must wait for
+       the sweep and return the written word. Every offset of the register space then reads
+       its reset value with OKAY, also with
+       address bits 20:12 set, and reserved offsets read 0. Writes of all ones, a pattern
+       and zero to every read-only and reserved offset are answered OKAY and change
+       nothing. Read/write fields keep only their bits, the defect maps keep absent units
+       at 1 and move ``MEM_SIZE`` and ``SLICE_SUBST``, every quad disabled makes each slice
+       serve itself and ``RUN_START`` start nothing. Partial ``WSTRB``, unaligned register
+       and window addresses, window accesses and a block at or above ``MEM_SIZE``, a
+       ``TICK_PERIOD`` of 0, the reserved kind, a fifth open command and defect-map writes
+       while the engine is busy must each be answered SLVERR (a read with data 0), change
+       nothing and add exactly one to ``ERR_ACCESS``. Four moves from AXI4 then run while the window reads and
+       writes other words of the same banks, which must keep their values, and reads
+       words of the blocks, which must hold their old or new contents. ``IRQ_STATUS`` must
+       ignore writes of 0.
 
 The block engine scenarios (``top-block_moves``, ``top-block_reset``, ``top-block_boot``,
 ``top-block_remote_down`` and ``top-axi_timeout``) are described in the block engine chapter,

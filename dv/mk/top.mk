@@ -200,6 +200,22 @@ $(foreach c,$(TOP_CORNERS),$(foreach s,$(TOP_CORNER_SEEDS),$(eval $(call top_cor
 TOP_TESTS += $(addprefix top-corner-,$(TOP_CORNERS))
 TOP_TESTS += $(foreach s,$(TOP_CORNER_SEEDS),$(addsuffix -s$(s),$(addprefix top-corner-,$(TOP_CORNERS))))
 
+# register space, access rules and window traffic beside block moves, on both builds: $(1) name,
+# $(2) build, $(3) seed
+define top_regs
+.PHONY: top-$(1)
+top-$(1): $$(TOP_MODEL_$(2))
+	@mkdir -p $$(TOP_RUN)/$(1)
+	@$$(TOP_MODEL_$(2)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) +config=$(2) \
+	  +scenario=regs +max_cycles=400000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  grep -E '^(ERROR|regs)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
+endef
+
+$(eval $(call top_regs,regs,full,$(TOP_SEED)))
+$(eval $(call top_regs,regs-reduced,reduced,$(TOP_SEED)))
+TOP_TESTS += top-regs top-regs-reduced
+
 # every interrupt source in turn, through IRQ_ENABLE and IRQ_STATUS
 $(eval $(call top_reset,irq,irq,$(TOP_SEED)))
 TOP_TESTS += top-irq
