@@ -313,6 +313,22 @@ Tests
        writes other words of the same banks, which must keep their values, and reads
        words of the blocks, which must hold their old or new contents. ``IRQ_STATUS`` must
        ignore writes of 0.
+   * - ``top-stop_atomics``, ``top-stop_atomics-reduced``
+     - full, reduced
+     - Every thread repeats ``amoadd.d``, ``amoadd.w`` and an LR/SC increment on three
+       shared lines and records its rounds. The host stops a random group of threads
+       eight times, waits for ``STOPPED``, checks ``RUNNING`` and starts the group again,
+       so that threads restart from ``BOOT_PC`` in the middle of their atomics. Each total
+       must reach the rounds of all threads and exceed them by no more than the number of
+       stops.
+   * - ``top-ctrl_contend``, ``top-ctrl_contend-reduced``
+     - full, reduced
+     - Every thread writes ``QUAD_DEFECT`` twelve times while the host writes it 48 times
+       and reads ``ERR_ACCESS``. Every write must be refused (an error acknowledgment that
+       sets ``msterr``, or SLVERR), ``ERR_ACCESS`` must never decrease and must end at
+       exactly the number of refused writes, and the map must be unchanged. Each thread
+       also sets and clears its own ``MSIP`` bit and must read it back and see
+       ``mip.MSIP`` follow.
 
 The block engine scenarios (``top-block_moves``, ``top-block_reset``, ``top-block_boot``,
 ``top-block_remote_down`` and ``top-axi_timeout``) are described in the block engine chapter,

@@ -216,6 +216,13 @@ $(eval $(call top_regs,regs,full,$(TOP_SEED)))
 $(eval $(call top_regs,regs-reduced,reduced,$(TOP_SEED)))
 TOP_TESTS += top-regs top-regs-reduced
 
+# threads stopped and started in the middle of atomics, and threads and host on one register
+$(eval $(call top_run,stop_atomics,full,stop_atomics,+scenario=stop_atomics +max_cycles=600000 +results=3,))
+$(eval $(call top_run,ctrl_contend,full,ctrl_contend,+scenario=ctrl_contend +max_cycles=300000,))
+$(eval $(call top_run,stop_atomics-reduced,reduced,stop_atomics,+scenario=stop_atomics +max_cycles=600000 +results=3,))
+$(eval $(call top_run,ctrl_contend-reduced,reduced,ctrl_contend,+scenario=ctrl_contend +max_cycles=300000,))
+TOP_TESTS += top-stop_atomics top-ctrl_contend top-stop_atomics-reduced top-ctrl_contend-reduced
+
 # every interrupt source in turn, through IRQ_ENABLE and IRQ_STATUS
 $(eval $(call top_reset,irq,irq,$(TOP_SEED)))
 TOP_TESTS += top-irq
