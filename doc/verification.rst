@@ -283,6 +283,14 @@ Tests
        ``mtval`` 0), after which the line reads its old bank data. ERR_TAG
        must count at least three, ERR_UNCORRECTED exactly one and
        ERR_CORRECTED none. The scoreboard is told of the lost line.
+   * - ``top-corner-ctrl``
+     - full
+     - Thread 0 reads a control register with ``lw`` and ``lwu``, which must sign- and
+       zero-extend it. Byte, halfword and doubleword loads and stores, an AMO, LR and SC to
+       the control block must each trap at their own PC with a load or store/AMO access
+       fault, misaligned ``lw`` and ``sw`` with the misaligned exception, and a cbo not at
+       all. Neither the register nor ``ERR_ACCESS`` may change. This test runs on the
+       default seed only.
    * - ``top-irq``
      - full
      - Each interrupt source in turn, with the mesh neighbors live: an

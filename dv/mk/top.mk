@@ -223,10 +223,14 @@ $(eval $(call top_run,stop_atomics-reduced,reduced,stop_atomics,+scenario=stop_a
 $(eval $(call top_run,ctrl_contend-reduced,reduced,ctrl_contend,+scenario=ctrl_contend +max_cycles=300000,))
 TOP_TESTS += top-stop_atomics top-ctrl_contend top-stop_atomics-reduced top-ctrl_contend-reduced
 
+# thread accesses to the control block that must trap before they reach it
+$(eval $(call top_run,corner-ctrl,full,corner_ctrl,$(TOP_CORNER),))
+TOP_TESTS += top-corner-ctrl
+
 # every interrupt source in turn, through IRQ_ENABLE and IRQ_STATUS
 $(eval $(call top_reset,irq,irq,$(TOP_SEED)))
 TOP_TESTS += top-irq
-CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner_slicereg corner_tagpar
+CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner_slicereg corner_tagpar corner_ctrl
 $(foreach b,full reduced,$(addprefix $(TOP_PROG)/$(b)/,$(addsuffix .elf,$(CORNER_TRAP_PROGS)))): \
   dv/tests/cases/corner_trap.h
 
