@@ -337,6 +337,13 @@ Tests
        exactly the number of refused writes, and the map must be unchanged. Each thread
        also sets and clears its own ``MSIP`` bit and must read it back and see
        ``mip.MSIP`` follow.
+   * - ``top-reset_busy``
+     - full
+     - A cluster reset while four block moves wait on a slow AXI4 memory and the mesh
+       neighbors have requests in flight. Afterwards the links must come up, the status
+       registers must read their reset values, the block engine must go idle with the
+       blocks holding the zeros of the sweep, new mesh traffic and two moves must complete,
+       and ``e2e`` must pass on the same cluster.
 
 The block engine scenarios (``top-block_moves``, ``top-block_reset``, ``top-block_boot``,
 ``top-block_remote_down`` and ``top-axi_timeout``) are described in the block engine chapter,

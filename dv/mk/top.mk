@@ -227,6 +227,10 @@ TOP_TESTS += top-stop_atomics top-ctrl_contend top-stop_atomics-reduced top-ctrl
 $(eval $(call top_run,corner-ctrl,full,corner_ctrl,$(TOP_CORNER),))
 TOP_TESTS += top-corner-ctrl
 
+# a cluster reset with block moves and mesh traffic in flight, then a program run on the same cluster
+$(eval $(call top_run,reset_busy,full,e2e,+scenario=reset_busy +max_cycles=900000,))
+TOP_TESTS += top-reset_busy
+
 # every interrupt source in turn, through IRQ_ENABLE and IRQ_STATUS
 $(eval $(call top_reset,irq,irq,$(TOP_SEED)))
 TOP_TESTS += top-irq
