@@ -355,7 +355,11 @@ chapter.
 The corner tests run on the default seed 7 and again on every seed of
 ``TOP_CORNER_SEEDS`` (11, 23 and 31), as ``top-corner-<name>-s<seed>``. The
 seed sets the random initial state of flops and RAMs and the harness's own
-random choices. Each seeded run prints its run time.
+random choices. Each seeded run prints its run time. The runs that take seconds of processor
+time (``top-mesh_remote-reduced``, ``top-mesh_inject``, ``top-mesh_reset_cluster``,
+``top-mesh_reset_fabric``, ``top-regs-reduced``, ``top-stop_atomics-reduced`` and
+``top-ctrl_contend-reduced``) run again on every seed of ``TOP_SHORT_SEEDS`` (3, 5 and 9), as
+``top-<name>-s<seed>``.
 
 The reset tests follow the architecture's Reset section. In a cluster reset,
 every transfer accepted before the reset whose response was not yet shown must

@@ -231,6 +231,30 @@ TOP_TESTS += top-corner-ctrl
 $(eval $(call top_run,reset_busy,full,e2e,+scenario=reset_busy +max_cycles=900000,))
 TOP_TESTS += top-reset_busy
 
+# the scenarios that cost seconds of processor time, again on every seed of TOP_SHORT_SEEDS
+# (targets top-<name>-s<seed>): $(1) name, $(2) build, $(3) program or nothing, $(4) harness
+# options, $(5) seed
+TOP_SHORT_SEEDS ?= 3 5 9
+define top_seeded
+.PHONY: top-$(1)-s$(5)
+top-$(1)-s$(5): $$(TOP_MODEL_$(2)) $(if $(3),$$(TOP_PROG)/$(2)/$(3).elf)
+	@mkdir -p $$(TOP_RUN)/$(1)-s$(5)
+	@TIMEFORMAT="time: top-$(1)-s$(5) %R s, %U s user"; time { \
+	  $$(TOP_MODEL_$(2)) +verilator+seed+$(5) +verilator+rand+reset+2 +seed=$(5) +name=top-$(1)-s$(5) \
+	  +config=$(2) $(if $(3),+image=$$(TOP_PROG)/$(2)/$(3).bin) $(4) \
+	  >$$(TOP_RUN)/$(1)-s$(5)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
+	  grep -E '^(ERROR|mesh|cluster|fabric|regs|run control)' $$(TOP_RUN)/$(1)-s$(5)/sim.log | head -12 || true; \
+	  tail -1 $$(TOP_RUN)/$(1)-s$(5)/sim.log; exit $$$$rc
+endef
+
+TOP_SHORT := mesh_remote-reduced mesh_inject mesh_reset_cluster mesh_reset_fabric regs-reduced \
+  stop_atomics-reduced ctrl_contend-reduced
+$(foreach s,$(TOP_SHORT_SEEDS),$(eval $(call top_seeded,mesh_remote-reduced,reduced,mesh_remote,+scenario=mesh_remote +max_cycles=600000,$(s))))
+$(foreach n,mesh_inject mesh_reset_cluster mesh_reset_fabric,$(foreach s,$(TOP_SHORT_SEEDS),$(eval $(call top_seeded,$(n),full,,+scenario=$(n) +max_cycles=600000,$(s)))))
+$(foreach s,$(TOP_SHORT_SEEDS),$(eval $(call top_seeded,regs-reduced,reduced,,+scenario=regs +max_cycles=400000,$(s))))
+$(foreach n,stop_atomics ctrl_contend,$(foreach s,$(TOP_SHORT_SEEDS),$(eval $(call top_seeded,$(n)-reduced,reduced,$(n),+scenario=$(n) +max_cycles=600000,$(s)))))
+TOP_TESTS += $(foreach n,$(TOP_SHORT),$(addprefix top-$(n)-s,$(TOP_SHORT_SEEDS)))
+
 # every interrupt source in turn, through IRQ_ENABLE and IRQ_STATUS
 $(eval $(call top_reset,irq,irq,$(TOP_SEED)))
 TOP_TESTS += top-irq
