@@ -487,9 +487,11 @@ and they were not repeated for this release.
        corrupting neighbors and 128 with the east link down. All 96 failed loads left poison and
        all 32 threads reported the three store errors.
    * - ``top-mesh_remote-reduced``
-     - not recorded
-     - Fails on the reduced build (``dv/known_failures.txt`` gives the reason). A neighbor's
-       remote AMO that only passes through the cluster gets an old value.
+     - 41,689
+     - Pass on the reduced build, also with seeds 1 to 20. All 8 threads passed their checks,
+       24 flag writes reached memory after their data, both counters held 24. ``ERR_MESH`` read 0
+       after the traffic, 16 after the dead and corrupting neighbors and 32 with the east link
+       down.
    * - ``top-mesh_inject``
      - 10,939
      - Pass. Every fault of the table ended as specified, nine drops counted in ``ERR_MESH``.
