@@ -195,7 +195,7 @@ module alp_ctrl_window
   assign o_mreq_valid = (state_r == ST_READ) || (state_r == ST_WRITE);
   assign o_mreq.we = (state_r == ST_WRITE);
   assign o_mreq.row = offset_r[OFFSET_W-1:5];
-  assign o_mreq.id = '0;
+  assign o_mreq.id = ((state_r == ST_READ) && write_r) ? MREQ_ID_LOCK : '0;
   assign o_mreq.wdata = row_r;
 
   a_one_access :

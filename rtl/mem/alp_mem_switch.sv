@@ -4,6 +4,7 @@ module alp_mem_switch
   parameter int unsigned REQS = NUM_MREQ,
   parameter int unsigned BANKS = NUM_BANKS,
   parameter int unsigned ROWS = BANK_ROWS,
+  parameter int unsigned LOCK_REQ = MREQ_CTRL,
   localparam int unsigned BANK_ROW_BITS = $clog2(ROWS),
   localparam int unsigned REQ_IDX_W = (REQS > 1) ? $clog2(REQS) : 1,
   localparam int unsigned TAG_W = REQ_IDX_W + MREQ_ID_W
@@ -132,6 +133,11 @@ module alp_mem_switch
   // per-bank arbitration
   logic [BANKS-1:0][REQS-1:0] bank_gnt;
   logic [BANKS-1:0] ret_pop;
+  logic lock_release;
+
+  // Any write of the lock owner releases every lock, not only the one on its bank, because a
+  // defect map written between the owner's read and write can move the row to another bank.
+  assign lock_release = in_pop[LOCK_REQ] && in_head[LOCK_REQ].we;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [CREDIT_W-1:0] in_flight_r;
@@ -141,6 +147,8 @@ module alp_mem_switch
     logic [REQ_IDX_W-1:0] gnt_idx;
     logic gnt_valid;
     logic issue;
+    logic lock_r;
+    logic lock_take;
     // the bank field only steers the grant
     // verilator lint_off UNUSEDSIGNAL
     in_entry_t chosen;
@@ -149,7 +157,12 @@ module alp_mem_switch
     assign can_issue = mem_ready_r && (in_flight_r != CREDIT_W'(RETURN_DEPTH));
 
     for (genvar r = 0; r < REQS; r++) begin : g_cand
-      assign bank_req[r] = in_valid[r] && (in_head[r].bank == BANK_W'(b)) && can_issue;
+      if (r == LOCK_REQ) begin : g_owner
+        assign bank_req[r] = in_valid[r] && (in_head[r].bank == BANK_W'(b)) && can_issue;
+      end else begin : g_other
+        assign bank_req[r] = in_valid[r] && (in_head[r].bank == BANK_W'(b)) && can_issue
+          && !(lock_r && in_head[r].we);
+      end
     end
 
     alp_rr_arb #(
@@ -182,6 +195,20 @@ module alp_mem_switch
     assign o_bank_tag[b] = {gnt_idx, chosen.id};
     assign o_bank_wdata[b] = chosen.wdata;
 
+    // read-modify-write lock
+    assign lock_take = gnt[LOCK_REQ] && !in_head[LOCK_REQ].we
+      && (in_head[LOCK_REQ].id == MREQ_ID_LOCK);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lock_r <= 1'b0;
+      end else if (lock_take) begin
+        lock_r <= 1'b1;
+      end else if (lock_release) begin
+        lock_r <= 1'b0;
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         in_flight_r <= '0;
@@ -195,6 +222,9 @@ module alp_mem_switch
     a_credit_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_flight_r <= CREDIT_W'(RETURN_DEPTH));
+    a_no_write_under_lock :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lock_r && issue && chosen.we |-> gnt[LOCK_REQ]);
   end
 
   always_comb begin

@@ -196,6 +196,8 @@ package alp_pkg;
   localparam int unsigned NUM_MREQ = NUM_SLICES + NUM_ICACHES + 2;
   localparam int unsigned MREQ_BLOCK = NUM_SLICES + NUM_ICACHES;
   localparam int unsigned MREQ_CTRL = NUM_SLICES + NUM_ICACHES + 1;
+  // a read of MREQ_CTRL with this id locks its bank against other writes until MREQ_CTRL's next write
+  localparam logic [MREQ_ID_W-1:0] MREQ_ID_LOCK = '1;
 
   // one 32-byte row of the logical local memory; the switch maps it to a bank
   typedef struct packed {

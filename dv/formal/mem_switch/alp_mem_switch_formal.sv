@@ -21,8 +21,12 @@ module alp_mem_switch_formal
 
     input logic [ REQ_IDX_W-1:0] i_watch_req,
     input logic [BANK_IDX_W-1:0] i_watch_bank,
-    input logic                  i_mark
+    input logic                  i_mark,
+    input logic                  i_lock
 );
+
+  // the last requester stands for the memory window
+  localparam int unsigned LOCK_REQ = REQS - 1;
 
   localparam int unsigned LINE_BANK_W = $clog2(BANKS);
 
@@ -68,6 +72,9 @@ module alp_mem_switch_formal
       mreq[r].we = i_mreq_we[r];
       mreq[r].row = i_mreq_row[r];
       mreq[r].id = (REQ_IDX_W'(r) == i_watch_req) ? watch_id : '0;
+      if (r == LOCK_REQ && i_lock && !i_mreq_we[r] && mreq[r].id == '0) begin
+        mreq[r].id = MREQ_ID_LOCK;
+      end
       mreq[r].wdata[MREQ_ID_W-1:0] = mreq[r].id;
     end
   end
@@ -75,7 +82,8 @@ module alp_mem_switch_formal
   alp_mem_switch #(
       .REQS (REQS),
       .BANKS(BANKS),
-      .ROWS (ROWS)
+      .ROWS    (ROWS),
+      .LOCK_REQ(LOCK_REQ)
   ) u_switch (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -173,6 +181,11 @@ module alp_mem_switch_formal
   m_inputs :
   assume property (@(posedge i_clk) !reset_seen_r || inputs_ok);
 
+  // The live task takes no locks. A lock waits for its owner's write, which this harness
+  // does not promise, so other writes to the bank could wait without bound.
+  m_no_lock_live :
+  assume property (@(posedge i_clk) !LIVE || !i_lock);
+
   // Two requests of the watched requester to the watched bank are marked, the second one
   // after the first. Any pair can be chosen, so order and uniqueness hold for all.
   typedef struct packed {
@@ -255,6 +268,38 @@ module alp_mem_switch_formal
     end
   end
 
+  // read-modify-write locks as the banks see them, one open row per bank
+  logic [BANKS-1:0] lock_open_r;
+  logic [BANKS-1:0][BANK_ROW_BITS-1:0] lock_row_r;
+  logic owner_write;
+  logic [BANKS-1:0] split_write;
+
+  always_comb begin
+    owner_write = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      split_write[b] = bank_valid[b] && bank_we[b] && lock_open_r[b]
+        && (bank_row[b] == lock_row_r[b]) && (bank_tag[b][TAG_W-1:MREQ_ID_W] != REQ_IDX_W'(LOCK_REQ));
+      if (bank_valid[b] && bank_we[b] && (bank_tag[b][TAG_W-1:MREQ_ID_W] == REQ_IDX_W'(LOCK_REQ))) begin
+        owner_write = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_open_r <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (bank_valid[b] && !bank_we[b] && (bank_tag[b] == {REQ_IDX_W'(LOCK_REQ), MREQ_ID_LOCK})) begin
+          lock_open_r[b] <= 1'b1;
+          lock_row_r[b]  <= bank_row[b];
+        end else if (owner_write) begin
+          lock_open_r[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // nothing reaches a bank before the sweep ends
   a_no_early_issue :
   assert property (@(posedge i_clk) !checking || LIVE || (&init_done_r) || (bank_valid == '0));
@@ -295,6 +340,10 @@ module alp_mem_switch_formal
   assert property (@(posedge i_clk)
     !checking || LIVE || !o_mrsp_valid[watch_req_r] ||
     (answer.rdata[RD_TAG_LSB+MREQ_ID_W+:REQ_IDX_W] == watch_req_r));
+
+  // no other write reaches a row between the lock read and the owner's write
+  a_no_write_in_rmw :
+  assert property (@(posedge i_clk) !checking || LIVE || (split_write == '0));
 
   // a marked request is answered within the bound once the banks are ready
   a_deliver :

@@ -162,6 +162,14 @@ module alp_mem_tb
   int ack_seen[REQS];
   longint cycle = 0;
 
+  // racing phase: reads are checked by the phase itself, against the order the banks saw
+  bit racing = 1'b0;
+  beat_t got_data[REQS][MAX_OUT];
+  int got_count[REQS][MAX_OUT];
+  beat_t bank_model[int];
+  int lock_row[NUM_BANKS];
+  int lock_splits = 0;
+
   function automatic beat_t random_beat();
     beat_t v;
     for (int i = 0; i < BEAT_W / 32; i++) begin
@@ -195,9 +203,9 @@ module alp_mem_tb
           issued++;
           exp_ack[r][id] = mreq[r].we;
           exp_row[r][id] = row;
-          if (mreq[r].we) begin
+          if (mreq[r].we && !racing) begin
             model[row] = mreq[r].wdata;
-          end else begin
+          end else if (!racing) begin
             exp_data[r][id] = model.exists(row) ? model[row] : '0;
           end
           order_q[r][bank_of(row)].push_back(id);
@@ -220,12 +228,14 @@ module alp_mem_tb
             end
             if (mrsp[r].ack != exp_ack[r][id]) begin
               fail($sformatf("requester %0d id %0d ack %0b", r, id, mrsp[r].ack));
-            end else if (!exp_ack[r][id] && mrsp[r].rdata != exp_data[r][id]) begin
+            end else if (!exp_ack[r][id] && !racing && mrsp[r].rdata != exp_data[r][id]) begin
               fail($sformatf("requester %0d row %0d read data mismatch", r, exp_row[r][id]));
             end
             if (exp_ack[r][id]) begin
               ack_seen[r]++;
             end
+            got_data[r][id] = mrsp[r].rdata;
+            got_count[r][id]++;
             id_busy[r][id] = 1'b0;
             outstanding[r]--;
           end
@@ -234,6 +244,48 @@ module alp_mem_tb
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (bank_valid[b] && defect[b]) begin
           fail($sformatf("request sent to defective bank %0d", b));
+        end
+      end
+    end
+  end
+
+  // bank order: no write of another requester may reach a row between the lock read of
+  // MREQ_CTRL and its write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        lock_row[b] = -1;
+      end
+    end else begin
+      bit owner_wrote;
+      owner_wrote = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (bank_valid[b]) begin
+          int req;
+          int id;
+          int row;
+          req = int'(bank_tag[b][TAG_W-1:MREQ_ID_W]);
+          id  = int'(bank_tag[b][MREQ_ID_W-1:0]);
+          row = int'(bank_row[b]);
+          if (bank_we[b]) begin
+            bank_model[b*BANK_ROWS+row] = bank_wdata[b];
+            if (req == MREQ_CTRL) begin
+              owner_wrote = 1'b1;
+            end else if (lock_row[b] == row) begin
+              lock_splits++;
+              fail(
+                  $sformatf(
+                  "bank %0d row %0d: write of requester %0d inside a read-modify-write", b, row, req
+                  ));
+            end
+          end else if (req == MREQ_CTRL && id == int'(MREQ_ID_LOCK)) begin
+            lock_row[b] = row;
+          end
+        end
+      end
+      if (owner_wrote) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          lock_row[b] = -1;
         end
       end
     end
@@ -257,14 +309,22 @@ module alp_mem_tb
     end
   endtask
 
-  // put one request into a requester's slot and wait for it to be taken
-  task automatic issue(input int r, input logic we, input int row, input beat_t data);
-    int id;
-    while (outstanding[r] >= MAX_OUT - 1 || id_busy[r][next_id[r]]) begin
+  // put one request into a requester's slot and wait for it to be taken; only a lock read of
+  // MREQ_CTRL uses the lock id
+  task automatic send(input int r, input logic we, input int row, input beat_t data, input bit lock,
+                      output int id);
+    if (r == MREQ_CTRL && !lock && next_id[r] == MREQ_ID_LOCK) begin
+      next_id[r] = next_id[r] + 1'b1;
+    end
+    while (outstanding[r] >= MAX_OUT - 1 || id_busy[r][lock?MREQ_ID_LOCK : next_id[r]]) begin
       @(posedge clk);
     end
-    id = int'(next_id[r]);
-    next_id[r] = next_id[r] + 1'b1;
+    if (lock) begin
+      id = int'(MREQ_ID_LOCK);
+    end else begin
+      id = int'(next_id[r]);
+      next_id[r] = next_id[r] + 1'b1;
+    end
     next_req[r].we = we;
     next_req[r].row = row_t'(row);
     next_req[r].id = 4'(id);
@@ -275,6 +335,74 @@ module alp_mem_tb
       @(posedge clk);
     end
     want[r] = 1'b0;
+  endtask
+
+  task automatic issue(input int r, input logic we, input int row, input beat_t data);
+    int id;
+    send(r, we, row, data, 1'b0, id);
+  endtask
+
+  // issue one request and wait for its response, at most limit cycles
+  task automatic access (input int r, input logic we, input int row, input beat_t data,
+                         input bit lock, input int limit, output beat_t rdata);
+    int id;
+    int seen;
+    int waited;
+    send(r, we, row, data, lock, id);
+    seen = got_count[r][id];
+    waited = 0;
+    while (got_count[r][id] == seen && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (got_count[r][id] == seen) begin
+      fail($sformatf("requester %0d row %0d: no response in %0d cycles", r, row, limit));
+    end
+    rdata = got_data[r][id];
+  endtask
+
+  // rows of the racing phase: three per other requester, two of them in bank 0
+  function automatic int race_row(input int r, input int k);
+    return (k < 2) ? 2 * NUM_BANKS * (r + 1) + k : 2 * (NUM_BANKS * (r + 1) + 1);
+  endfunction
+
+  function automatic int window_word(input int row);
+    return row % BEAT_WORDS;
+  endfunction
+
+  // MREQ_CTRL merges one code word into a row, as the memory window does
+  task automatic window_rmw(input int row);
+    beat_t old_row;
+    beat_t ignored;
+    beat_t fresh;
+    access (MREQ_CTRL, 1'b0, row, '0, 1'b1, 1000, old_row);
+    fresh = random_beat();
+    repeat ($urandom % 3) @(posedge clk);
+    old_row[window_word(row)*CW_W+:CW_W] = fresh[CW_W-1:0];
+    access (MREQ_CTRL, 1'b1, row, old_row, 1'b0, 1000, ignored);
+  endtask
+
+  // another requester writes its own rows and reads each back once acknowledged; the words
+  // outside the window's word must be its own
+  task automatic row_writer(input int r, input int ops);
+    for (int i = 0; i < ops; i++) begin
+      int row;
+      int w;
+      beat_t v;
+      beat_t back;
+      row = race_row(r, $urandom % 3);
+      w = window_word(row);
+      v = random_beat();
+      access (r, 1'b1, row, v, 1'b0, 1000, back);
+      access (r, 1'b0, row, '0, 1'b0, 1000, back);
+      checks++;
+      for (int q = 0; q < BEAT_WORDS; q++) begin
+        if (q != w && back[q*CW_W+:CW_W] != v[q*CW_W+:CW_W]) begin
+          fail($sformatf("requester %0d row %0d word %0d lost after its acknowledgment", r, row, q
+               ));
+        end
+      end
+    end
   endtask
 
   // random traffic from one requester on its own rows
@@ -410,6 +538,72 @@ module alp_mem_tb
     end
     wait_idle();
 
+    // window read-modify-writes racing whole-row writes of every other requester
+    $display("window read-modify-write against row writes");
+    racing = 1'b1;
+    fork
+      for (int i = 0; i < 400; i++) begin
+        int r;
+        r = $urandom % MREQ_CTRL;
+        window_rmw(race_row(r, $urandom % 3));
+      end
+    join_none
+    for (int r = 0; r < REQS; r++) begin
+      automatic int rr = r;
+      if (rr != MREQ_CTRL) begin
+        fork
+          row_writer(rr, 150);
+        join_none
+      end
+    end
+    wait fork;
+    wait_idle();
+    for (int r = 0; r < MREQ_CTRL; r++) begin
+      for (int k = 0; k < 3; k++) begin
+        int row;
+        int key;
+        int bank;
+        int bank_line;
+        beat_t back;
+        row = race_row(r, k);
+        expect_map(defect, row / 2, bank, bank_line);
+        key = bank * BANK_ROWS + 2 * bank_line + row % 2;
+        access (0, 1'b0, row, '0, 1'b0, 1000, back);
+        checks++;
+        if (!bank_model.exists(key) || back != bank_model[key]) begin
+          fail($sformatf("row %0d differs from the last write its bank performed", row));
+        end
+        model[row] = back;
+      end
+    end
+    racing = 1'b0;
+    $display("  %0d writes inside a read-modify-write", lock_splits);
+
+    // a lock whose write goes to another bank after a map change must still end
+    $display("lock across a map change");
+    begin
+      beat_t back;
+      beat_t v;
+      access (MREQ_CTRL, 1'b0, 2, '0, 1'b1, 1000, back);
+      defect = ABSENT | MAX_BANKS'(2);
+      repeat (3) @(posedge clk);
+      access (MREQ_CTRL, 1'b1, 2, back, 1'b0, 1000, back);
+      defect = ABSENT;
+      repeat (3) @(posedge clk);
+      v = random_beat();
+      access (0, 1'b1, 2, v, 1'b0, 1000, back);
+      model[2] = v;
+      wait_idle();
+
+      // the write under the other map landed in the storage of another row
+      racing = 1'b1;
+      for (int row = 0; row < 64; row++) begin
+        access (0, 1'b0, row, '0, 1'b0, 1000, back);
+        model[row] = back;
+      end
+      racing = 1'b0;
+    end
+
     // whole memory under several defect maps
     $display("defect maps, whole memory");
     fill_and_check(8'h00, 1'b1);
@@ -455,6 +649,27 @@ module alp_mem_tb
           end
         end
       end
+    end
+
+    // a cluster reset ends an open lock
+    $display("reset with a lock open");
+    begin
+      beat_t back;
+      beat_t v;
+      racing = 1'b1;
+      access (MREQ_CTRL, 1'b0, 2, '0, 1'b1, 1000, back);
+      rst_n = 1'b0;
+      racing = 1'b0;
+      model.delete();
+      repeat (4) @(posedge clk);
+      rst_n = 1'b1;
+      while (!mem_ready) begin
+        @(posedge clk);
+      end
+      v = random_beat();
+      access (0, 1'b1, 2, v, 1'b0, 1000, back);
+      access (1, 1'b0, 2, '0, 1'b0, 1000, back);
+      wait_idle();
     end
 
     if (issued != answered) begin

@@ -23,6 +23,7 @@ module alp_mem_switch_formal_sim
   logic [ REQ_IDX_W-1:0] watch_req;
   logic [BANK_IDX_W-1:0] watch_bank;
   logic                  mark;
+  logic                  lock;
 
   alp_mem_switch_formal #(
       .LIVE   (LIVE),
@@ -39,7 +40,8 @@ module alp_mem_switch_formal_sim
       .i_bank_init_done(bank_init_done),
       .i_watch_req     (watch_req),
       .i_watch_bank    (watch_bank),
-      .i_mark          (mark)
+      .i_mark          (mark),
+      .i_lock          (lock)
   );
 
   initial clk = 1'b0;
@@ -71,6 +73,7 @@ module alp_mem_switch_formal_sim
       mreq_row[r] = row_t'($urandom_range(0, BANKS * ROWS - 1));
     end
     mark = ($urandom_range(0, 99) < mark_pct);
+    lock = !LIVE && ($urandom_range(0, 1) == 1);
     restart = !rst_n;
   endtask
 
@@ -83,6 +86,7 @@ module alp_mem_switch_formal_sim
     mreq_row = '0;
     bank_init_done = '0;
     mark = 1'b0;
+    lock = 1'b0;
     restart = 1'b1;
     repeat (3) @(negedge clk);
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -108,6 +112,7 @@ module alp_mem_switch_formal_sim
   int unsigned n_answer;
   int unsigned n_age;
   int unsigned n_reset;
+  int unsigned n_lock_held;
 
   always @(posedge clk) begin
     if (u_harness.checking) begin
@@ -120,6 +125,11 @@ module alp_mem_switch_formal_sim
       if (u_harness.answer_first && u_harness.first_r.we) n_answer_write++;
       if (u_harness.o_mrsp_valid[u_harness.watch_req_r]) n_answer++;
       if (u_harness.age_r > 1) n_age++;
+      for (int b = 0; b < BANKS; b++) begin
+        if (u_harness.lock_open_r[b] && u_harness.u_switch.in_valid[0] && u_harness.u_switch.in_head[0].we
+            && (u_harness.u_switch.in_head[0].bank == 3'(b)))
+          n_lock_held++;
+      end
     end
     if (u_harness.reset_seen_r && !rst_n) n_reset++;
   end
@@ -144,8 +154,9 @@ module alp_mem_switch_formal_sim
       need("a_answer_ack (write)", n_answer_write);
       need("a_answer_order", n_answer_second);
       need("a_answer_owner", n_answer);
+      need("a_no_write_in_rmw (write waiting on a locked bank)", n_lock_held);
       ok = ok && (n_sweep != 0) && (n_issue_first != 0) && (n_issue_second != 0) && (n_issue_write != 0)
-        && (n_answer_first != 0) && (n_answer_write != 0) && (n_answer_second != 0) && (n_answer != 0);
+        && (n_answer_first != 0) && (n_answer_write != 0) && (n_answer_second != 0) && (n_answer != 0) && (n_lock_held != 0);
     end else begin
       need("a_deliver (marked request waiting)", n_age);
       ok = ok && (n_age != 0);
