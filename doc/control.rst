@@ -106,6 +106,12 @@ into the corrected word, encodes it and writes the row back. The write is answer
 bank's write acknowledgment. The window serves one access at a time and alternates between the
 two channels when both wait.
 
+The read of a window write carries the lock id (``MREQ_ID_LOCK``), so the memory switch grants
+no write of another requester to that bank until the window's own write has been granted. A
+slice write-back, block engine row write or incoming line write to the row is therefore
+performed either before the window reads the row or after the window has written it, and is
+never overwritten by the window with older data. Window reads take no lock.
+
 =================================  ==========================================================
 Old word                           Result
 =================================  ==========================================================

@@ -304,22 +304,26 @@ The memory switch proof uses all banks good, so the expected bank and row come f
 interleave rule above, and models each bank as a two-cycle pipeline whose read data carries
 the bank, row and tag of the access. Two requests of the watched requester to the watched bank
 are marked with their own ids. The marks can fall on any two such requests, so the pairwise
-properties hold for every pair.
+properties hold for every pair. The last requester stands for the memory window, and any of
+its unmarked reads may carry the lock id. The live task takes no locks, because a lock waits
+for its owner's write, which the harness does not promise.
 
-==================== ====================================================================
-Property             Statement
-==================== ====================================================================
-``a_no_early_issue`` No bank is accessed before every bank has finished its sweep
-``a_issue_once``     A marked request reaches the bank once, after its handshake
-``a_issue_order``    The second marked request reaches the bank after the first
-``a_issue_row``      with the bank row and write flag of the reference map
-``a_issue_wdata``    and a write carries its requester's data
-``a_answer_once``    A marked request is answered once, after its bank access
-``a_answer_order``   The second marked request is answered after the first
-``a_answer_data``    The answer carries the row read for that access
-``a_answer_ack``     ``ack`` is set exactly for a write
-``a_answer_owner``   Every answer to a requester comes from its own access
-==================== ====================================================================
+===================== ====================================================================
+Property              Statement
+===================== ====================================================================
+``a_no_early_issue``  No bank is accessed before every bank has finished its sweep
+``a_issue_once``      A marked request reaches the bank once, after its handshake
+``a_issue_order``     The second marked request reaches the bank after the first
+``a_issue_row``       with the bank row and write flag of the reference map
+``a_issue_wdata``     and a write carries its requester's data
+``a_answer_once``     A marked request is answered once, after its bank access
+``a_answer_order``    The second marked request is answered after the first
+``a_answer_data``     The answer carries the row read for that access
+``a_answer_ack``      ``ack`` is set exactly for a write
+``a_answer_owner``    Every answer to a requester comes from its own access
+``a_no_write_in_rmw`` No write of another requester reaches a row between a lock read of
+                      the last requester and that requester's next write
+===================== ====================================================================
 
 ``mem_switch_live`` states that a marked request is answered within 12 cycles of its
 handshake once the sweep is done.

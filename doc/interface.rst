@@ -604,8 +604,10 @@ Slices, I-caches, block engine and window, one bank row        Performed one at 
                                                                is free. A write is acknowledged after the bank has performed it
 Two window accesses, one word                                  Performed one at a time in the order the window takes them,
                                                                alternating between read and write when both wait
-Window write and another write, one 32-byte row                The window reads and then rewrites the whole row, so a write to the
-                                                               other words of the row that the bank performs between the two is lost
+Window write and another write, one 32-byte row                Both are performed, one after the other in either order, which is
+                                                               free. No other write reaches the row between the window's read and
+                                                               its write, so the window never writes back an older copy of the
+                                                               other words
 Thread, AXI4-Lite write and read, one register                 One access a cycle in round-robin order, which is free. A read sees
                                                                every write granted before it
 Block commands from the host and a thread                      Only one master at a time may write block commands. Otherwise a

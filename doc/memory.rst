@@ -63,6 +63,24 @@ requests. Responses from different banks may arrive in any order, which the ids 
 of different requesters to one row are ordered by the bank's round robin. A requester waits for
 the write acknowledgment when another requester must see its data.
 
+Window lock
+-----------
+
+Every write carries a whole row, so the memory window merges a 32-bit write by reading the row
+and writing it back. To keep another requester's write out of that gap, a read of ``MREQ_CTRL``
+with id ``MREQ_ID_LOCK`` (all ones) locks its bank when it is granted. While the lock is held,
+the bank's round robin skips the queue heads of other requesters that are writes. Their reads
+and every request of ``MREQ_CTRL`` are still granted. The grant of any ``MREQ_CTRL`` write
+releases every lock, also one on another bank, because a defect-map write between the window's
+read and write can move the row to another bank. A cluster reset clears the locks.
+
+A bank performs its accesses in grant order, so a write granted before the lock read is
+performed before it, and one granted after the release is performed after the window's write.
+The lock covers the bank rather than the row, which keeps a row compare out of the grant path.
+Writes of other requesters to a locked bank wait for the window's read, merge and write grant,
+and a write at the head of a requester's queue also holds back that requester's later requests.
+The window always sends its write once its read is answered, so every lock ends.
+
 Bank remap
 ----------
 
@@ -113,6 +131,13 @@ connects the switch to the real banks and macro models and checks:
   requester on one bank, against a row model, with per-requester and per-bank response order
   and one response per request,
 * that a read by another requester issued after a write acknowledgment returns the new data,
+* read-modify-writes of ``MREQ_CTRL`` with the lock id, racing whole-row writes of every other
+  requester to the same rows. A check at the bank ports fails any other write that reaches a
+  row between the lock read and the following ``MREQ_CTRL`` write, each writer reads its row
+  back after the acknowledgment and must find every word outside the window's word, and every
+  row is finally compared with the last write its bank performed,
+* that a lock is released when its write goes to another bank after a defect-map change, and by
+  a cluster reset,
 * a write and read back of the whole memory under defect maps 00, 10, 81, 6B and FE (absent
   banks added in the reduced build), with no request ever reaching a defective bank,
 * the remap of every line under each of the 256 defect maps against an independent function
