@@ -565,7 +565,7 @@ Proof                         Faults   Result
 ``switch_rsp_src``            5        every proof fails on its property
 ``switch_rsp_dst``            5        every proof fails on its property
 ``mem_remap``                 4        every proof fails on its property
-``mem_switch``                11       every proof fails on its property
+``mem_switch``                12       every proof fails on its property
 ``barrier``                   3        every proof fails on its property
 ``mesh_if``                   9        every proof fails on its property
 ``block`` (both tasks)        7        every proof fails on its property
