@@ -182,3 +182,10 @@ fabric memory model that checks burst framing and at times waits for write data 
 an address. It resets each side alone in mid-burst, and resets the cluster while the fabric holds
 off an address.
 Counter saturation is checked from a count that the testbench places just below the top.
+
+``make top-window_race`` runs on the reduced cluster. In each of 24 rounds the block engine moves
+a 1 KB block from AXI4 memory into local memory while the host writes one 32-bit word of every
+row of that block through the window, from a random point of the move and in either row order.
+The block carries the same value in that word, so both orders of the two writes leave the same
+row. Every word of the block is then read back through the window and compared with its AXI4
+source, and the ECC counters must stay at zero.
