@@ -120,16 +120,16 @@ in either report, and no negative setup or hold slack at either corner.
 Results
 -------
 
-The unit and reduced cluster tables below were taken on the RTL of commit 8aae4d2, and each
-full cluster table names its commit. Since the earlier runs of this release, the FPU's integer
-divider has become a radix-2 SRT divider with a carry-save partial remainder (commit 05d2a53),
-the FPU forms both rounded sums before the rounding decision (78bbe17), the PMP check finds the
-don't-care bits of a NAPOT entry with an increment (38b04fd), and every FPU result passes a
-register of its thread before the response buffer (8aae4d2). The table of latest paths
-further below names the run behind each row, and some rows are from the release before. The
-unit equivalence results and the gate-level run of the control block further below were taken
-on earlier RTL and were not repeated. The layout, the whole-cluster proof and the gate-level
-runs of the reduced cluster name the RTL they were taken on.
+The unit and cluster tables below were taken on the RTL of commit 8aae4d2. Since the earlier
+runs of this release, the FPU's integer divider has become a radix-2 SRT divider with a
+carry-save partial remainder (commit 05d2a53), the FPU forms both rounded sums before the
+rounding decision (78bbe17), the PMP check finds the don't-care bits of a NAPOT entry with an
+increment (38b04fd), and every FPU result passes a register of its thread before the
+response buffer (8aae4d2). The table of latest paths further below names the run behind each
+row, and some rows are from the release before. The unit equivalence results and the
+gate-level run of the control block further below were taken on earlier RTL and were not
+repeated. The layout, the whole-cluster proof and the gate-level runs of the reduced cluster
+name the RTL they were taken on.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 8aae4d2)
@@ -197,40 +197,43 @@ is the fetch request of a thread (PMP match to ``o_fetch_valid``), and that of t
 high half of the integer divider's final add (``u_idiv.neg_rem_r`` to
 ``u_idiv.remainder_r``). The divider step itself no longer holds a carry chain.
 
-.. list-table:: Full cluster (``make synth``, RTL of commit 78bbe17)
+.. list-table:: Full cluster (``make synth``, RTL of commit 8aae4d2)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 3,373,858
+     - 3,390,109
    * - Registers
-     - 654,759
+     - 657,191
    * - Area
-     - 1,487,698 um2
+     - 1,489,542 um2
    * - Macros
      - 256 ``fakeram7_2048x39`` (banks), 160 ``fakeram7_128x64`` (instruction caches),
        320 ``fakeregfile_128x64`` (slice data ways), 736 in all
    * - Run
-     - 1,375 s of processor time with 4 threads, 9.1 GB peak
+     - 1,332 s of processor time with 4 threads, 8.8 GB peak
    * - Worst slack
-     - -147 ps by the layout estimate, the fetch request of a thread across the quad border
-       into the read of an I-cache tag array (``u_fetch.pc_r`` of a thread to
-       ``u_icache.g_way[7].u_tag``). The run before the divider change missed by 51 ps on
-       one step of the divider
+     - -136 ps by the layout estimate, the 64-bit increment of a thread's cycle counter in
+       one quad (``u_csr.mcycle_r[0]`` to ``u_csr.mcycle_r[63]``). The run before the divider
+       change missed by 51 ps on one step of the divider
 
 The quad and the slice are each built once for their eight places and get an estimated
 share of the period at their ports, so a path that crosses their borders can be shorter when
-built flat. In this run the quad's own path list gives the fetch request +10 ps at the quad
-border, and the whole-design figure, which times the path on to the tag register with longer
-wires and less repair, gives -147 ps. The same path meets 2.5 ns by 20 ps in the flat reduced
-build. The divider no longer appears among the late paths. The path list of the whole design
-gives -16 ps to the request valid of a slice at the memory switch (``u_victim.out_valid_r`` to
-``o_mreq_valid``), and -6 ps to the answer of a slice at the quad border (``o_rsp`` to
-``i_lrsp``). Both lie between two budgets. The first is a register that drives the port
-directly and gets 116 ps of budget, and the second is the wire between the two borders. The
-load answer of the own quad reaches the quad border 2,323 ps after the clock and is written
-into its load slot with 15 ps to spare.
+built flat. The whole-design figure times every path with longer wires and less repair than
+the path list of each module, and its latest path moves between runs. The run on commit
+78bbe17, before the PMP and result register changes, missed by 147 ps on the fetch request
+of a thread across the quad border into the read of an I-cache tag array (``u_fetch.pc_r``
+to ``u_icache.g_way[7].u_tag``), which meets 2.5 ns by 20 ps in the flat reduced build. The
+divider no longer appears among the late paths of either run.
+
+In the run on commit 8aae4d2 the path list of the whole design gives -16 ps to the request
+valid of a slice at the memory switch (``u_victim.out_valid_r`` to ``o_mreq_valid``), -13 ps
+to the thread start lines of the control block at the quad border (``u_ctrl.u_regs.start_r``
+to ``i_start``), -5 ps to a request into the slice (``i_req`` to ``s1_op_r``) and -4 ps to
+the fetch request at the quad border. The first two are registers that drive their ports
+directly, under budgets of 116 and 111 ps. The load answer of the own quad reaches the quad
+border 2,324 ps after the clock and is written into its load slot with 17 ps to spare.
 
 .. list-table:: Reduced cluster synthesis (``make synth-reduced``, RTL of commit 8aae4d2)
    :header-rows: 1
@@ -275,7 +278,8 @@ named, and rows measured on the release before say so.
      - PMP match of the block to fetch, the fetch request on ``o_fetch_valid``, the quad
        border, the I-cache port request, the round-robin grant over eight ports, the
        address select and the read of the 64-entry tag array
-     - -147 whole design (``make synth``, commit 78bbe17), +20 (``make synth-reduced``)
+     - -147 whole design (``make synth``, commit 78bbe17), -4 quad path list (``make
+       synth``, commit 8aae4d2), +20 (``make synth-reduced``)
    * - ``u_thread.wb_cause_r``
      - ``u_thread.u_fetch.pc_r``
      - Vector offset from the cause, the 62-bit add to the ``mtvec`` base as a carry
@@ -290,7 +294,11 @@ named, and rows measured on the release before say so.
      - ``u_thread.u_late`` load slot (``data_r``, ``poison_r``)
      - Data select by answer port and extension into the load slot; the answer reaches
        the quad border 2,324 ps after the clock
-     - +15 quad path list (``make synth``, commit 78bbe17)
+     - +17 quad path list (``make synth``, commit 8aae4d2)
+   * - ``u_thread.u_csr.mcycle_r``
+     - ``u_thread.u_csr.mcycle_r``
+     - The 64-bit increment of the cycle counter
+     - -136 whole design (``make synth``, commit 8aae4d2)
    * - ``u_fpu.u_pipe.carry_3_r``
      - ``u_fpu.u_pipe.total_4_r``
      - The 162-bit carry-propagate add of the FPU pipe's stage A
