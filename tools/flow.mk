@@ -82,7 +82,8 @@ synth-reduced:
 hier_dir := $(BUILD)/synth_reduced_hier
 hier_unit_netlists := $(foreach u,$(REDUCED_UNITS),$(call reduced_unit_dir,$(u))/$(u).v)
 
-# each unit was built with its instance's parameters, so the joined netlist drops them
+# each unit was built with its instance's parameters, so the instances drop them, which the
+# equivalence check also needs
 
 synth-reduced-hier:
 	@for unit in $(REDUCED_UNITS); do \
@@ -91,7 +92,8 @@ synth-reduced-hier:
 	done
 	$(call run_synth,$(TOP),$(hier_dir)/top,$(RTL_REDUCED_F),,,$(REDUCED_UNITS))
 	sed -E 's/^(  ($(subst $(space),|,$(strip $(REDUCED_UNITS))))) #\(.*\) /\1 /' \
-	  $(hier_dir)/top/$(TOP).v | cat - $(hier_unit_netlists) > $(hier_dir)/$(TOP).v
+	  $(hier_dir)/top/$(TOP).v > $(hier_dir)/top_plain.v
+	cat $(hier_dir)/top_plain.v $(hier_unit_netlists) > $(hier_dir)/$(TOP).v
 
 .PHONY: elab synth synth-unit synth-units synth-full synth-reduced synth-reduced-hier
 
@@ -286,9 +288,9 @@ equiv-reduced:
 eq_top_dir := $(BUILD)/equiv/reduced_top
 
 equiv-reduced-top:
-	@test -f $(hier_dir)/top/$(TOP).v || { echo "equiv-reduced-top: FAIL, no netlist"; exit 1; }
+	@test -f $(hier_dir)/top_plain.v || { echo "equiv-reduced-top: FAIL, no netlist"; exit 1; }
 	@rm -rf $(eq_top_dir) && mkdir -p $(eq_top_dir)/in
-	cp $(hier_dir)/top/$(TOP).v $(eq_top_dir)/in/net.v
+	cp $(hier_dir)/top_plain.v $(eq_top_dir)/in/net.v
 	cp -r $(hier_dir)/top/stages $(eq_top_dir)/in/stages
 	$(GATESYN) ref --top $(TOP) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
 	  --ignore-assertions -o $(eq_top_dir)/in/ref.v --findings $(eq_top_dir)/in/ref.found \
