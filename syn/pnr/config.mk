@@ -60,4 +60,10 @@ endif
 
 export TNS_END_PERCENT = 100
 
+# routing took the cache switch 1.4 ps under hold at BC after a repair to a margin of 0,
+# so its repair leaves 10 ps for the router
+ifeq ($(DESIGN_NAME),alp_cache_switch)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 export POST_FINAL_REPORT_TCL = $(repo_root)/syn/pnr/signoff_report.tcl
