@@ -204,6 +204,8 @@ endif
 # modules whose proof starts from reset, because without it eqcheck finds no relation
 # between their registers and gives no answer
 eq_reset_alp_axi_iso_master := i_axi_rst_n: 0, i_rst_n: 0
+eq_reset_alp_mesh_if := i_rst_n: 0
+eq_reset_alp_router := i_rst_n: 0
 eq_reset_lines = $(if $(eq_reset_$(1)),echo "reset: {$(eq_reset_$(1))}"; echo "reset_cycles: 2";)
 
 # eq_job: the job file of eqcheck; $(1) top, $(2) budget in seconds, $(3) further lines
