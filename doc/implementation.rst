@@ -5,31 +5,44 @@ The cluster is implemented in the ASAP7 predictive PDK with one 400 MHz clock (2
 for the cluster, the mesh links and both AXI ports. Synthesis maps the RTL to the RVT
 standard cells of the slow corner and maps every array of more than 4,096 bits, through
 the RAM wrappers, to the platform's ``fakeram7`` and ``fakeregfile`` macros. Layout runs
-the stock OpenROAD-flow-scripts on the reduced build. Which tool runs each step, and its
-version, is listed in ``tools/README.rst``.
+the stock OpenROAD-flow-scripts on the reduced build, one module of its top level at a
+time. Which tool runs each step, and its version, is listed in ``tools/README.rst``.
 
 Flow
 ----
 
-========================= ================================================================
-Target                    Step
-========================= ================================================================
-``make elab``             Elaboration of both builds, refusing latches, combinational
-                          loops, undriven and multiply driven nets
-``make synth-unit``       Synthesis of one module with the full configuration
-                          (``UNIT=alp_slice``); ``make synth-units`` runs all of them
-``make synth``            Synthesis of the full cluster
-``make synth-reduced``    Synthesis of the reduced cluster, the netlist for layout
-``make pnr``              Floorplan, placement, clock tree, routing, final reports and the
-                          check of the figures of the reduced cluster
-``make equiv-unit``       Equivalence of one unit's netlist with its RTL
-                          (``EQ_UNIT``, default ``alp_ctrl``)
-``make equiv-reduced``    Equivalence of the whole reduced cluster's routed netlist with
-                          its RTL (``EQ_NETLIST`` names another netlist)
-``make gls``              The netlists of the control block and of the reduced cluster
-                          simulated from an unknown state through reset, the cluster also
-                          through a program on all of its threads
-========================= ================================================================
+=============================== ==========================================================
+Target                          Step
+=============================== ==========================================================
+``make elab``                   Elaboration of both builds, refusing latches,
+                                combinational loops, undriven and multiply driven nets
+``make synth-unit``             Synthesis of one module with the full configuration
+                                (``UNIT=alp_slice``); ``make synth-units`` runs all of them
+``make synth``                  Synthesis of the full cluster
+``make synth-reduced``          Synthesis of the reduced cluster, the netlist for layout
+``make synth-reduced-unit``     Synthesis of one module of the reduced cluster's top level
+                                (``UNIT``) with the reduced configuration and the
+                                parameters of its instance
+``make synth-reduced-hier``     The reduced cluster as one netlist that keeps the modules of
+                                its top level, each from ``make synth-reduced-unit``, and the
+                                top level synthesized with them as black boxes
+``make pnr``                    Floorplan, placement, clock tree, routing, final reports and
+                                the check of the figures of the reduced cluster, or of one
+                                module of its top level (``PNR_UNIT``)
+``make pnr-units``              ``make pnr`` on every module of ``REDUCED_UNITS`` in turn
+``make equiv-unit``             Equivalence of one unit's netlist with its RTL (``EQ_UNIT``,
+                                default ``alp_ctrl``), the netlist of
+                                ``make synth-reduced-unit`` with ``EQ_FROM=reduced`` and the
+                                routed one of ``make pnr PNR_UNIT=<unit>`` with
+                                ``EQ_FROM=routed``
+``make equiv-reduced``          Equivalence of the whole reduced cluster's routed netlist
+                                with its RTL (``EQ_NETLIST`` names another netlist)
+``make equiv-reduced-units``    Equivalence of the netlist of ``make synth-reduced-hier``
+                                with the RTL, module by module and then the top level
+``make gls``                    The netlists of the control block and of the reduced
+                                cluster simulated from an unknown state through reset, the
+                                cluster also through a program on all of its threads
+=============================== ==========================================================
 
 None of these targets is part of ``make test``. Results are written below
 ``$(BUILD)`` and are never committed.
@@ -44,6 +57,8 @@ picoseconds.
 Constraint                      Value
 =============================== ============================================================
 Clock ``core_clk`` on ``i_clk`` 2,500 ps, 50 ps uncertainty
+Virtual clock ``io_clk``        2,500 ps, 50 ps uncertainty, the reference of every port
+                                delay
 Input delay                     750 ps maximum, 125 ps minimum (30% and 5% of the period)
 Output delay                    750 ps maximum, 125 ps minimum
 Output load                     5 fF
@@ -54,6 +69,17 @@ The port delays are applied to every port, so a combinational path from an input
 output has 950 ps. The same file is used when a unit is synthesized alone, so each unit's
 ports get the same budget as the cluster's. Only the resets that exist on the module are
 named, so a unit with the core reset alone reads the file without warnings.
+
+The port delays are given against the virtual clock ``io_clk``, which stands for the
+clock of the neighbouring block. Before the clock tree is built both clocks are ideal and
+time the ports alike. Before each layout step a hook gives ``io_clk`` the arrival of
+``core_clk`` at the registers as its source latency, the earliest arrival as the early
+value and the latest as the late value, at each corner, and keeps it aligned as the tree
+changes. A port path is then timed as if the other block launched or captured from a tree
+like this one. The latency is a source latency because the router drops the network latency
+of a virtual clock once the tree is built. Against ``core_clk`` at the port, every input
+path to a register missed hold by the insertion delay of the tree less the minimum input
+delay.
 
 Both resets are held for many cycles and reach their flip-flops through an unbuffered net
 until placement builds a tree for them, so they are not timed as single-cycle paths. This
@@ -116,6 +142,26 @@ check of the final layout, the die, the cell and macro areas and the core utiliz
 violation report, prints the figures and fails if one misses its goal or if a figure is
 missing or a line is not understood. The goals are every signal net routed, no violation
 in either report, and no negative setup or hold slack at either corner.
+
+Layout unit by unit
+-------------------
+
+The reduced cluster has about 878,000 instances, far past the 40,000 cells above which a
+block is laid out at reduced size or unit by unit. It is laid out unit by unit. Each
+module of its top level (``REDUCED_UNITS`` in ``syn/units.mk``) is synthesized alone with
+the reduced configuration package and the parameters that its instance gets, and laid out
+with the same ``syn/pnr/config.mk`` and SDC as the whole cluster. The only parameter that
+differs from a default is the banks' tag width, which is 7 bits in the reduced cluster.
+
+A unit gets a square core whose side in micrometres is the square root of its cell area
+divided by 0.40 plus three times its macro area, and at least 20 um. The factor of three
+leaves room for the halos of the macros. The die adds the 4 um core margin on each side.
+A unit's port pins may go on any edge, because the edges that the whole cluster keeps free
+are set for its own macro placement.
+
+``make pnr PNR_UNIT=<unit>`` checks the same figures with the same goals as for the whole
+cluster. With ``PNR_TARGET=report`` the run ends after the final reports and the routed
+netlist, without the GDS, which the check does not read.
 
 Results
 -------
@@ -370,8 +416,92 @@ finished, so the job was run on the synthesized netlist alone.
 
 The proof ran out of its wall-time budget. The check did not use the stages of the
 synthesis as hints, because it found them too large, so the search had to pair the whole
-cluster on its own. The next step is to prove the cluster unit by unit, with each unit's
-stages as hints, on a netlist that keeps the hierarchy of the units.
+cluster on its own.
+
+The reduced cluster is therefore proved unit by unit (``make equiv-reduced-units``) on the
+netlist of ``make synth-reduced-hier``, which keeps the hierarchy of the top level. In that
+netlist each module of ``REDUCED_UNITS`` is the netlist of ``make synth-reduced-unit``, built
+with the parameters of its instance, and the top level is synthesized on its own with those
+modules as black boxes, so that it holds only the logic between the units. Each module is
+proved against its RTL with the stages of its own synthesis as hints
+(``make equiv-unit EQ_FROM=reduced``). The top module is then proved against the RTL of
+``alp_cluster`` with the same modules as black boxes on both sides. Together the proofs
+cover every cell of that netlist. The flat netlist of ``make synth-reduced``, which the
+gate-level run takes, comes from a synthesis of its own and is not covered.
+
+A first try kept the units inside one synthesis of the whole reduced cluster. Its stages
+were again too large for the check, and the proof of the router alone gave no answer in
+1,200 s, so each unit is now synthesized on its own.
+
+.. list-table:: Equivalence of the reduced cluster unit by unit (``make equiv-reduced-units``, RTL of
+   commit 06acc2d)
+   :header-rows: 1
+
+   * - Module
+     - Result
+     - Proof time
+   * - ``alp_barrier``
+     - equivalent
+     - 8 s
+   * - ``alp_axi_iso_lite``
+     - equivalent
+     - 9 s
+   * - ``alp_barrier_tree``
+     - equivalent
+     - 9 s
+   * - ``alp_axi_iso_master``
+     - stopped without an answer, a failure
+     -
+   * - ``alp_bank``
+     - equivalent
+     - 12 s
+   * - ``alp_ctrl``
+     - equivalent
+     - 49 s
+   * - ``alp_mesh_if``
+     - stopped without an answer, a failure
+     -
+   * - ``alp_block_engine``
+     - equivalent
+     - 70 s
+   * - ``alp_icache``
+     - equivalent
+     - 2 min
+   * - ``alp_mem_switch``
+     - not run
+     -
+   * - ``alp_cache_switch``
+     - not run
+     -
+   * - ``alp_router``
+     - no answer, a failure (budget)
+     - 40 min
+   * - ``alp_slice``
+     - stopped without an answer, a failure
+     -
+   * - ``alp_quad``
+     - equivalent
+     - 32 min
+   * - Top level, units as black boxes
+     - equivalent
+     - 13 s
+
+Every module that gave an answer is equivalent to its RTL, and so is the top level. Without
+a reset the proof of ``alp_axi_iso_master`` gave no answer, because the check found no
+relation between the registers of the two netlists, the proof of ``alp_router`` ran out of
+2,400 s, and the proof of the routed ``alp_mesh_if`` ran out of 2,000 s with the same
+finding as the AXI4 isolation stage. These three are now proved from the end of reset. From
+reset the routed AXI4 isolation stage still gave no answer in 900 s, and the check then
+named the registers that the reset leaves unset as the likely cause. The routed router and
+mesh interface ran out of 1,200 s from reset as well. A proof marked as
+stopped was still searching when the runs of this release were ended. A row without an
+equivalent result counts as a failure, and ``make equiv-reduced-units`` passes only once
+every row does.
+
+The routed netlist of each unit that reached the end of its layout is proved against the
+RTL of the reduced build with the stages of the unit's synthesis as hints
+(``make equiv-unit EQ_FROM=routed EQ_UNIT=<module>``). The results are in the last column
+of the layout table below.
 
 ``make gls`` runs two synthesized netlists in the simulator with the ASAP7 cell models and
 no timing, every flip-flop starting unknown.
@@ -379,7 +509,8 @@ no timing, every flip-flop starting unknown.
 ``make gls-ctrl`` holds every input of ``alp_ctrl`` at its idle value and holds reset for
 16 clocks. For 64 clocks after reset every control output (ready, valid, the thread start
 and stop lines, the barrier controls, the defect map, the memory size and the interrupt)
-must be known. The netlist passes. With reset never asserted the same testbench fails,
+must be known. The netlist passes (``make gls-ctrl``, RTL of commit 4f20596). With reset
+never asserted the same testbench fails,
 because the control registers stay unknown.
 
 ``make gls-cluster`` runs the netlist of ``make synth-reduced`` in
@@ -414,10 +545,183 @@ the RTL.
    * - ``make gls-cluster-rtl``, RTL of commit 780949e
      - pass
      - the same
+   * - ``make gls-cluster``, synthesized netlist, RTL of commit 4f20596 (``ID`` reads
+       ``0x414C_0100``)
+     - pass
+     - the same
+   * - ``make gls-cluster``, synthesized netlist (891,776 cells), RTL of commit 06acc2d,
+       with the new integer divider
+     - pass
+     - the same
 
 A netlist run took 8 to 13 minutes on a loaded machine. A run with one expected word changed
 fails on that word, and a run of the RTL with both resets never asserted reports unknown
 control outputs from the first cycle on.
+
+Unit layout results
+-------------------
+
+.. list-table:: Layout unit by unit (``make pnr PNR_UNIT=<module> PNR_TARGET=report``, RTL of
+   commit 06acc2d)
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Die (um)
+     - Utilization (%)
+     - WC setup (ps)
+     - BC hold (ps)
+     - WC hold, BC setup (ps)
+     - Routed nets; violations
+     - Routed netlist
+   * - ``alp_barrier``
+     - 518
+     - 28.0
+     - 24.9
+     - +637
+     - +9
+     - +69, +786
+     - all; 0, 0
+     - equivalent
+   * - ``alp_axi_iso_lite``
+     - 386
+     - 28.0
+     - 23.1
+     - +790
+     - +8
+     - +54, +850
+     - all; 0, 0
+     - equivalent
+   * - ``alp_barrier_tree``
+     - 247
+     - 28.0
+     - 10.3
+     - +1420
+     - +5
+     - +70, +1572
+     - all; 0, 0
+     - equivalent
+   * - ``alp_axi_iso_master``
+     - 4,575
+     - 48.1
+     - 51.7
+     - +634
+     - +8
+     - +52, +772
+     - all; 0, 0
+     - no answer, a failure
+   * - ``alp_bank``
+     - 1,594
+     - 191.2
+     - 34.5
+     - +1193
+     - +5
+     - +34, +1384
+     - all; 0, 0
+     - equivalent
+   * - ``alp_ctrl``
+     - 9,287
+     - 65.2
+     - 49.7
+     - +284
+     - +6
+     - +24, +954
+     - all; 0, 0
+     - equivalent
+   * - ``alp_mesh_if``
+     - 23,147
+     - 100.3
+     - 49.7
+     - +514
+     - +5
+     - +22, +699
+     - all; 0, 0
+     - no answer, a failure
+   * - ``alp_block_engine``
+     - 21,038
+     - 96.0
+     - 48.8
+     - +74
+     - +7
+     - +23, +480
+     - all; 0, 0
+     - equivalent
+   * - ``alp_icache``
+     - 33,884
+     - 238.7
+     - 39.3
+     - +90
+     - +4
+     - +35, +389
+     - all; 0, 0
+     - equivalent
+   * - ``alp_mem_switch``
+     - 25,113
+     - 104.9
+     - 52.8
+     - +828
+     - +7
+     - +27, +1309
+     - all; 0, 0
+     - equivalent
+   * - ``alp_cache_switch``
+     - 26,318
+     - 106.4
+     - 52.1
+     - +130
+     - +8
+     - +13, +490
+     - all; 0, 0
+     - equivalent
+   * - ``alp_router``
+     - 46,869
+     - 138.2
+     - 48.8
+     - +414
+     - +5
+     - +29, +1120
+     - all; 0, 0
+     - no answer, a failure
+   * - ``alp_slice``
+     - 99,374
+     - routing stopped with 4,900 violations
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``alp_quad``
+     - 255,632
+     - stopped at floorplan
+     -
+     -
+     -
+     -
+     -
+     - not run
+
+The quad was synthesized on the RTL of commit 06acc2d, after the FPU's integer divider and
+rounding changed, and every other unit on the RTL of commit 4f20596, which is the same as
+that of 06acc2d for those units. The routed netlists were proved as described under
+Equivalence and gate-level simulation.
+
+The first layout of the cache switch met every figure but hold at ``BC``, which routing
+left at -1.4 ps after a repair to a margin of 0. Its hold repair now keeps a margin of
+10 ps, set in ``syn/pnr/config.mk`` for this unit alone, and the second layout in the table
+passes. The detailed routing of the slice still had 4,900 violations after its second
+iteration, nearly all of them fixed-spacing faults on M4, the layer of the register-file
+macros' pins, and more than half of them within 80 um of the left die edge. The routing was
+ended early with the stop file, and the flow then stopped on the nets left unrouted, so the
+slice has no final figures and fails. A second placement, with the pin and channel settings that the whole cluster uses
+beside these macros, was not tried for want of time. The layout of the quad on its new netlist was started and then stopped
+during floorplan, to free the machine for the second cache switch run, so the quad has no
+layout figures and ``make pnr PNR_UNIT=alp_quad`` is not known to pass.
+
+Cells are those of the unit's synthesis. Utilization counts the cells after layout,
+with the buffers, the clock tree and the tap cells, and the macros, against the core.
+Violations are those left by the router and those found on the final layout. The
+slacks of the governing checks (setup at ``WC``, hold at ``BC``) come first.
 
 Layout of the reduced cluster
 -----------------------------
@@ -469,6 +773,6 @@ start at input ports, such as ``i_bar_up`` into ``u_barrier_tree.up_last_r``, a 
 that takes the port directly. The port delays of the SDC are given
 against ``core_clk`` at the port, while the registers see the clock after the tree, so
 every input path to a register misses hold by about the tree's insertion delay less the
-minimum input delay. Such paths are padded by the hold repair. Giving the port delays
-against a virtual clock whose latency follows the tree would avoid the padding, and is
-left for the next run.
+minimum input delay. Such paths are padded by the hold repair. The port delays are now
+given against the aligned virtual clock ``io_clk`` (see Constraints). The whole reduced
+cluster has not been laid out again since, and is laid out unit by unit instead.
