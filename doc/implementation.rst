@@ -707,16 +707,17 @@ that of 06acc2d for those units. The routed netlists were proved as described un
 Equivalence and gate-level simulation.
 
 The first layout of the cache switch met every figure but hold at ``BC``, which routing
-left at -1.4 ps after a repair to a margin of 0. Its hold repair now keeps a margin of
-10 ps, set in ``syn/pnr/config.mk`` for this unit alone, and the second layout in the table
+left at -1.4 ps after a repair to a margin of 0. Its hold repair now keeps a margin of 10
+ps, set in ``syn/pnr/config.mk`` for this unit alone, and the second layout in the table
 passes. The detailed routing of the slice still had 4,900 violations after its second
 iteration, nearly all of them fixed-spacing faults on M4, the layer of the register-file
 macros' pins, and more than half of them within 80 um of the left die edge. The routing was
 ended early with the stop file, and the flow then stopped on the nets left unrouted, so the
-slice has no final figures and fails. A second placement, with the pin and channel settings that the whole cluster uses
-beside these macros, was not tried for want of time. The layout of the quad on its new netlist was started and then stopped
-during floorplan, to free the machine for the second cache switch run, so the quad has no
-layout figures and ``make pnr PNR_UNIT=alp_quad`` is not known to pass.
+slice has no final figures and fails. A second placement, with the pin and channel settings
+that the whole cluster uses beside these macros, was not tried for want of time. The layout
+of the quad on its new netlist was started and then stopped during floorplan, to free the
+machine for the second cache switch run, so the quad has no layout figures and ``make pnr
+PNR_UNIT=alp_quad`` is not known to pass.
 
 Cells are those of the unit's synthesis. Utilization counts the cells after layout,
 with the buffers, the clock tree and the tap cells, and the macros, against the core.
