@@ -455,6 +455,22 @@ package alp_pkg;
   localparam int unsigned BLK_AXI_TIMEOUT_TICKS = 3;
   localparam int unsigned BLK_AXI_OWED_MAX = 3;
 
+  // block engine geometry: a block is 32 rows, four bursts of 16 beats, or 16 lines
+  localparam int unsigned BLK_ROWS = 32;
+  localparam int unsigned BLK_ROW_W = $clog2(BLK_ROWS);
+  localparam int unsigned BLK_BURSTS = 4;
+  localparam int unsigned BLK_BURST_W = $clog2(BLK_BURSTS);
+  localparam int unsigned BLK_BURST_BEATS = 16;
+  localparam int unsigned BLK_BEAT_IDX_W = $clog2(BLK_BURST_BEATS);
+  localparam int unsigned BLK_LINES = 16;
+  localparam int unsigned BLK_LINE_W = $clog2(BLK_LINES);
+  localparam int unsigned BLK_BUF_ROWS = 8;
+  localparam int unsigned BLK_BUF_W = $clog2(BLK_BUF_ROWS);
+  localparam int unsigned BLK_WRITE_IDS = 8;
+  localparam int unsigned BLK_WRITE_ID_W = $clog2(BLK_WRITE_IDS);
+
+  typedef logic [BEAT_WORDS-1:0][63:0] blk_words_t;
+
   typedef enum logic [1:0] {
     BLK_BANK_TO_AXI = 2'd0,
     BLK_AXI_TO_BANK = 2'd1,

@@ -26,5 +26,10 @@ alp_secded_syn.sv ${ALP_FORMAL_RTL}/common/alp_secded_syn.sv
 alp_secded_fix.sv ${ALP_FORMAL_RTL}/common/alp_secded_fix.sv
 alp_secded_dec.sv ${ALP_FORMAL_RTL}/common/alp_secded_dec.sv
 alp_block_rx.sv ${ALP_FORMAL_RTL}/block/alp_block_rx.sv
+alp_block_rows.sv ${ALP_FORMAL_RTL}/block/alp_block_rows.sv
+alp_block_axi_write.sv ${ALP_FORMAL_RTL}/block/alp_block_axi_write.sv
+alp_block_axi_read.sv ${ALP_FORMAL_RTL}/block/alp_block_axi_read.sv
+alp_block_timeout.sv ${ALP_FORMAL_RTL}/block/alp_block_timeout.sv
+alp_block_tx.sv ${ALP_FORMAL_RTL}/block/alp_block_tx.sv
 alp_block_engine.sv ${ALP_FORMAL_RTL}/block/alp_block_engine.sv
 dv/formal/block/alp_block_formal.sv
