@@ -109,7 +109,7 @@ POPPY_ROUTER_F := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(filter rtl/m
 POPPY_MESH_IF_F := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(filter rtl/mesh/alp_mesh_if%,$(shell cat rtl/mesh/alp_mesh.f)) \
   dv/formal/mesh_if/alp_mesh_if_formal.sv dv/formal/mesh_if/sim/alp_mesh_if_formal_sim.sv
 POPPY_BLOCK_F := $(addprefix rtl/common/,alp_fifo.sv alp_rr_arb.sv alp_secded_enc.sv alp_secded_syn.sv \
-  alp_secded_fix.sv alp_secded_dec.sv) rtl/block/alp_block_rx.sv rtl/block/alp_block_engine.sv \
+  alp_secded_fix.sv alp_secded_dec.sv) $(shell cat rtl/block/alp_block.f) \
   dv/formal/block/alp_block_formal.sv dv/formal/block/sim/alp_block_formal_sim.sv
 
 POPPY_SWITCH_REQ_F := $(POPPY_PKG_reduced) $(SWITCH_RTL) dv/formal/switch/alp_switch_req_formal.sv \
