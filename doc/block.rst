@@ -4,9 +4,25 @@ Block engine
 The block engine moves 1 KB blocks between local memory and the AXI4 master port, and from
 local memory to the memory of another cluster as line writes over the mesh. It also writes the
 line writes that other clusters send to this one into the banks. Commands come from the control
-registers through a queue of four and complete in order. The engine is ``alp_block_engine`` in
-``rtl/block``, with the incoming line writes in ``alp_block_rx``. It reaches the banks as
-requester ``MREQ_BLOCK`` of the memory switch and the AXI4 port through ``alp_axi_iso_master``.
+registers through a queue of four and complete in order. It reaches the banks as requester
+``MREQ_BLOCK`` of the memory switch and the AXI4 port through ``alp_axi_iso_master``.
+
+The engine is ``alp_block_engine`` in ``rtl/block``. It holds the command queue, the request
+path to the memory switch and the completion of each command, and its parts are modules of
+their own.
+
+========================= =====================================================================
+Module                    Part
+========================= =====================================================================
+``alp_block_rows``        Bank reads in row order, the row buffer and its decoders, row write ids
+``alp_block_axi_write``   AW and W registers, write beats with ``WSTRB`` 0 after a timeout,
+                          write responses (bank to AXI4)
+``alp_block_axi_read``    AR register, read beat queue, row writes and their encoders (AXI4 to
+                          bank)
+``alp_block_timeout``     AXI4 timeout and the owed counts per ID and direction
+``alp_block_tx``          Outgoing line writes, their slots and acknowledgments
+``alp_block_rx``          Incoming line writes
+========================= =====================================================================
 
 Commands
 --------
@@ -289,12 +305,13 @@ Target                     What it checks
                            ``WLAST`` on the last, and stable addresses until taken
 ========================== ============================================================================
 
-Assertions at the end of the engine check that a command is never pushed into a full queue,
-that completions come only for the active command, that read data lands only in a buffer row
-that waits for it, that write responses, read beats and write acknowledgments match issued
-bursts and writes, that AXI4 and mesh valid signals hold until taken, and that a packet, once
-started, is sent whole. ``alp_block_rx`` checks that acknowledgments match open lines and that
-the flits of a line arrive framed.
+Each module ends with its assertions. They check that a command is never pushed into a full
+queue, that completions come only for the active command, that read data lands only in a
+buffer row that waits for it, that a row write takes a free id, that write responses, read
+beats and write acknowledgments match issued bursts and writes, that owed counts stay within
+three, that AXI4 and mesh valid signals hold until taken, and that a packet, once started, is
+sent whole. ``alp_block_rx`` checks that acknowledgments match open lines and that the flits of
+a line arrive framed.
 
 Results
 -------
