@@ -94,9 +94,13 @@ AXI4 to bank      11.04 (742 cycles)        12.92 (634 cycles)        16
 Bank to AXI4      9.20 (890 cycles)         13.07 (627 cycles)        16
 ================= ========================= ========================= ====================
 
-Figures are bytes a cycle. A move keeps at most eight row reads or eight row writes in flight,
-one burst's worth, because the memory switch id of a command has three bits, so a move stays
-below the port's rate even when the fabric keeps up.
+Figures are bytes a cycle. The queue stays below the port's rate because the engine runs one
+command at a time, so each move adds the time before its first AXI4 beat and after its last. A
+bank-to-AXI4 move waits about nine cycles for its first bank read and two for its last write
+response, and an AXI4-to-bank move about four for its first read beat and seven for the
+acknowledgment of its last row write. A trial engine whose buffer held all 32 rows of a block
+gave the same two figures, with every data phase at 16 bytes a cycle, so the eight-row buffer is
+not what limits a move. Overlapping a command with the next would be needed to come nearer 16.
 
 Timing
 ~~~~~~
