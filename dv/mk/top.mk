@@ -231,6 +231,10 @@ TOP_TESTS += top-stop_atomics top-ctrl_contend top-stop_atomics-reduced top-ctrl
 $(eval $(call top_run,corner-ctrl,full,corner_ctrl,$(TOP_CORNER),))
 TOP_TESTS += top-corner-ctrl
 
+# acquire and release between threads on different quads and slices
+$(eval $(call top_run,litmus-reduced,reduced,litmus,+max_cycles=600000 +results=7,))
+TOP_TESTS += top-litmus-reduced
+
 # a cluster reset with block moves and mesh traffic in flight, then a program run on the same cluster
 $(eval $(call top_run,reset_busy,full,e2e,+scenario=reset_busy +max_cycles=900000,))
 TOP_TESTS += top-reset_busy

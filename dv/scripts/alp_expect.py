@@ -320,11 +320,25 @@ def bfs_parent_check(lay, dump, name):
     return 0
 
 
+LITMUS_PAIRS = 4
+LITMUS_MP_ROUNDS = 128
+LITMUS_SB_ROUNDS = 128
+
+
+def litmus(lay):
+    # every round completed and no forbidden outcome, the allowed ones vary from run to run
+    for p in range(LITMUS_PAIRS):
+        lay.put32(lay.offset("mp_outcome") + 64 * p, LITMUS_MP_ROUNDS)
+        lay.put32(lay.offset("mp_outcome") + 64 * p + 4, 0)
+        lay.put32(lay.offset("sb_outcome") + 64 * p, LITMUS_SB_ROUNDS)
+        lay.put32(lay.offset("sb_outcome") + 64 * p + 4, 0)
+
+
 def none(lay):
     pass
 
 
-GENERATORS = {"e2e": e2e, "stream": stream, "atomics": atomics, "fft": fft, "bfs": bfs}
+GENERATORS = {"e2e": e2e, "stream": stream, "atomics": atomics, "fft": fft, "bfs": bfs, "litmus": litmus}
 
 # results with more than one right answer, written out by the harness and checked after the run
 DUMPS = {"bfs": [("bfs_parent", 4 * BFS_VERTICES)]}
