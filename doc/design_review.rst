@@ -34,7 +34,7 @@ First review
      - ``sd data`` then ``amoswap.rl flag`` to another slice performs the flag first. ``amoswap.aq`` then a load performs the load first.
      - high
      - ``.rl`` waits at MEM for earlier loads and stores. ``.aq`` holds later memory operations until its response.
-     - ``make test-thread``: ``amo.S`` with the testbench's checks that no request leaves while an acquire is outstanding and that a release waits for earlier accesses. The litmus tests with ``aq`` and ``rl`` that the fix named were not written, so the ordering is checked at the port of one thread, and no test checks it between threads.
+     - ``make test-thread``: ``amo.S`` with the testbench's checks that no request leaves while an acquire is outstanding and that a release waits for earlier accesses. ``make test-top``: ``top-litmus-reduced``, message passing and store buffering between threads of the two quads with ``aq``, ``rl`` and FENCE, data and flag on both slices in turn. With the ordering bits and fences removed, store buffering shows the forbidden outcome and message passing does not, so the release and acquire of message passing are not shown to be needed.
    * - 4
      - ``lr X; lr Y; sc X`` succeeds. 28 remote threads share 4 reservations and every SC fails.
      - high

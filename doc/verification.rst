@@ -337,6 +337,21 @@ Tests
        exactly the number of refused writes, and the map must be unchanged. Each thread
        also sets and clears its own ``MSIP`` bit and must read it back and see
        ``mip.MSIP`` follow.
+   * - ``top-litmus-reduced``
+     - reduced
+     - Four pairs of threads on different quads run 128 rounds of message passing and then
+       128 rounds of store buffering. In message passing the producer writes four data
+       words and then the flag with ``amoswap.w.rl`` or with ``fence rw,w`` and ``sw``. The
+       consumer reads the flag with ``amoor.w.aq`` or ``lr.w.aq`` and loads the data in the
+       same loop iteration, so that only the acquire orders the loads. After seeing the
+       round's flag it must read every data word of that round. In store buffering both
+       threads start each round from a barrier, store their own word and load the other's
+       across ``fence rw,rw`` or ``amoswap.w.aqrl``, and both must never read the old value.
+       Data and flag, and the two words, change slices every round. The expected values
+       require every round and no forbidden outcome, and ``result[0]`` to ``result[6]``
+       give the totals of stale data words, spins that saw the new data before the flag,
+       spins that saw neither, both-old rounds, the two one-sided outcomes and both-new
+       rounds.
    * - ``top-reset_busy``
      - full
      - A cluster reset while four block moves wait on a slow AXI4 memory and the mesh
