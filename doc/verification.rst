@@ -718,18 +718,18 @@ and none is waived.
 =========== ========= ====== ====== ================== ======
 Unit        RTL lines Rows   Killed Proved equivalent  Waived
 =========== ========= ====== ====== ================== ======
-thread      3796      13     11     2                  0
-fpu         1847      6      6      0                  0
+thread      3791      13     11     2                  0
+fpu         1986      6      6      0                  0
 slice       2810      6      6      0                  0
 switch      918       0      0      0                  0
 icache      683       2      2      0                  0
-mem         460       2      2      0                  0
+mem         484       2      2      0                  0
 ctrl        1631      0      0      0                  0
 barrier     225       1      1      0                  0
 router      560       3      2      1                  0
 mesh_if     1242      3      3      0                  0
-block       1028      3      3      0                  0
-all         16715     39     36     3                  0
+block       1444      3      3      0                  0
+all         17303     39     36     3                  0
 =========== ========= ====== ====== ================== ======
 
 ``make mutants-ci`` runs every row that is neither proved equivalent nor waived against its
