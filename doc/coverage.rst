@@ -222,11 +222,10 @@ Cover points
 Measured figures
 ----------------
 
-The figures below are from ``make coverage`` on the RTL before the mesh interface's
-per-VC egress and per-slice ingress queues, the FPU's split iteration paths and the
-thread's pass-through answer register were added, so they do not show those changes. The
-coverage build of the cluster was made before its package parameters were public, and
-the router testbenches were not among the runs. Every run passed its own checks.
+The figures below are from the ``make coverage`` job of the last CI run of this release,
+on the RTL of the release. Every run passed its own checks, every unit is at 90% or more,
+and all 121 cover points were hit. 20 line points and 12 branch points are excluded, each
+with its reason in ``dv/coverage/exclusions.txt``.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
@@ -238,28 +237,28 @@ the router testbenches were not among the runs. Every run passed its own checks.
      - 32 of 32 (100.0%)
      - 36 of 36 (100.0%)
    * - block
-     - 96 of 96 (100.0%)
-     - 108 of 108 (100.0%)
+     - 151 of 151 (100.0%)
+     - 136 of 136 (100.0%)
    * - common
-     - 30 of 30 (100.0%)
+     - 34 of 34 (100.0%)
      - 34 of 34 (100.0%)
    * - ctrl
-     - 245 of 245 (100.0%)
-     - 192 of 196 (98.0%)
+     - 249 of 249 (100.0%)
+     - 198 of 202 (98.0%)
    * - fpu
-     - 482 of 482 (100.0%)
-     - 182 of 182 (100.0%)
+     - 565 of 567 (99.6%)
+     - 209 of 210 (99.5%)
    * - icache
      - 92 of 92 (100.0%)
      - 78 of 78 (100.0%)
    * - mem
-     - 38 of 38 (100.0%)
-     - 32 of 32 (100.0%)
+     - 43 of 43 (100.0%)
+     - 34 of 34 (100.0%)
    * - mesh
-     - 271 of 271 (100.0%)
-     - 94 of 98 (95.9%)
+     - 312 of 312 (100.0%)
+     - 106 of 110 (96.4%)
    * - pkg
-     - 0 of 10 (0.0%)
+     - 10 of 10 (100.0%)
      - none
    * - slice
      - 507 of 510 (99.4%)
@@ -268,15 +267,8 @@ the router testbenches were not among the runs. Every run passed its own checks.
      - 100 of 100 (100.0%)
      - 49 of 52 (94.2%)
    * - thread
-     - 1,035 of 1,035 (100.0%)
-     - 353 of 354 (99.7%)
+     - 1,041 of 1,041 (100.0%)
+     - 359 of 360 (99.7%)
    * - total
-     - 2,928 of 2,941 (99.6%)
-     - 1,490 of 1,502 (99.2%)
-
-Of the 120 cover points, 119 were hit. The router's late-flit point was not. The late-sender
-phase of the router testbench, added since, hits it 59 times in the coverage build of
-``alp_router_tb`` on seed 3. The package functions show no hit lines in this measurement, because only the
-directed slice testbench kept their points and it calls none of them. The ``e2e``,
-``mesh_inject`` and ``mesh_remote`` runs on a cluster build with public package
-parameters hit all 10 of their lines.
+     - 3,136 of 3,141 (99.8%)
+     - 1,571 of 1,584 (99.2%)
