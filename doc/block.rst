@@ -90,8 +90,8 @@ last completion, so it includes the AXI4-Lite accesses.
 ================= ========================= ========================= ====================
 Direction         Random backpressure       Fabric keeping up         Port
 ================= ========================= ========================= ====================
-AXI4 to bank      11.04 (742 cycles)        12.92 (634 cycles)        16
-Bank to AXI4      9.20 (890 cycles)         13.07 (627 cycles)        16
+AXI4 to bank      10.97 (747 cycles)        12.98 (631 cycles)        16
+Bank to AXI4      8.53 (960 cycles)         13.04 (628 cycles)        16
 ================= ========================= ========================= ====================
 
 Figures are bytes a cycle. The queue stays below the port's rate because the engine runs one
