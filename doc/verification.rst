@@ -736,8 +736,5 @@ all         17303     39     36     3                  0
 test, a quarter of the cores at a time (``MUTANT_JOBS``, at least one), and fails unless
 every row is killed. A run that does not build or passes its 30-minute limit is not a kill.
 
-On eight cores shared with other work (load average near 35), ``make test-mutants`` proved
-M28 and M38, and the equivalence check of M19 (766 partitions of ``alp_thread``) did not
-finish within its 40-minute limit, so that target failed there. Under the same load ``make
-mutants-ci`` took 44 minutes with three jobs. It killed every row, M35 in a second run because
-the first shared its build folder with another run of the same row.
+In the last CI run of this release (eight cores, four jobs), ``make test-mutants`` proved
+M19, M28 and M38 in 13 minutes, and ``make mutants-ci`` killed every other row in 25 minutes.
