@@ -137,6 +137,7 @@ module alp_thread_csr
   localparam logic [1:0] A_NAPOT = 2'b11;
   localparam logic [7:0] CFG_MASK = 8'h9F;
 
+  localparam int unsigned HALF_W = XLEN / 2;
   localparam int unsigned MCOUNTEREN_W = 3;
   localparam int unsigned COUNTEREN_CY = 0;
   localparam int unsigned COUNTEREN_TM = 1;
@@ -164,8 +165,12 @@ module alp_thread_csr
   logic cbcfe_r;
   logic [4:0] fflags_r;
   logic [2:0] frm_r;
-  logic [XLEN-1:0] mcycle_r;
-  logic [XLEN-1:0] minstret_r;
+  logic [HALF_W-1:0] mcycle_low_r;
+  logic [HALF_W-1:0] mcycle_high_r;
+  logic mcycle_wrap_r;
+  logic [HALF_W-1:0] minstret_low_r;
+  logic [HALF_W-1:0] minstret_high_r;
+  logic minstret_top_r;
   logic minstret_written_r;
   logic [PMP_ENTRIES-1:0][7:0] pmp_cfg_r;
   logic [PMP_ENTRIES-1:0][PMP_ADDR_W-1:2] pmp_addr_r;
@@ -193,8 +198,8 @@ module alp_thread_csr
   logic cbcfe_nxt;
   logic [4:0] fflags_nxt;
   logic [2:0] frm_nxt;
-  logic [XLEN-1:0] mcycle_nxt;
-  logic [XLEN-1:0] minstret_nxt;
+  logic mcycle_write;
+  logic minstret_write;
   logic minstret_written_nxt;
   logic [PMP_ENTRIES-1:0][7:0] pmp_cfg_nxt;
   logic [PMP_ENTRIES-1:0][PMP_ADDR_W-1:2] pmp_addr_nxt;
@@ -229,12 +234,44 @@ module alp_thread_csr
   // reads see their count, flags and FS state. The instruction that wrote
   // minstret does not count its own retirement.
   logic [1:0] retire_count;
-  logic [XLEN-1:0] minstret_view;
   logic [4:0] fflags_view;
 
-  assign retire_count  = i_retire - 2'((i_retire != '0) && minstret_written_r);
-  assign minstret_view = minstret_r + XLEN'(retire_count);
-  assign fflags_view   = fflags_r | (i_fflags_valid ? i_fflags : '0);
+  assign retire_count = i_retire - 2'((i_retire != '0) && minstret_written_r);
+  assign fflags_view  = fflags_r | (i_fflags_valid ? i_fflags : '0);
+
+  // Each counter is kept as two 32-bit words. A flag register tells that the low word is
+  // about to wrap, so the high word counts from registers alone and no path holds a 64-bit
+  // carry chain. Both words change in the same cycle, so a read sees one value.
+  logic [XLEN-1:0] mcycle_value;
+
+  assign mcycle_value = {mcycle_high_r, mcycle_low_r};
+
+  // minstret view, the increments chosen by the retirement count
+  logic [HALF_W-1:0] minstret_low_one;
+  logic [HALF_W-1:0] minstret_low_two;
+  logic [HALF_W-1:0] minstret_high_one;
+  logic minstret_carry;
+  logic [HALF_W-1:0] minstret_low_view;
+  logic [HALF_W-1:0] minstret_high_view;
+  logic [XLEN-1:0] minstret_view;
+
+  assign minstret_low_one  = minstret_low_r + HALF_W'(1);
+  assign minstret_low_two  = minstret_low_r + HALF_W'(2);
+  assign minstret_high_one = minstret_high_r + HALF_W'(1);
+
+  // minstret_top_r holds while the low word is 2^32 - 2 or more, and at most two retire
+  assign minstret_carry = minstret_top_r && (retire_count[1] || (retire_count[0] && minstret_low_r[0]));
+
+  always_comb begin
+    unique case (retire_count)
+      2'd1: minstret_low_view = minstret_low_one;
+      2'd2: minstret_low_view = minstret_low_two;
+      default: minstret_low_view = minstret_low_r;
+    endcase
+  end
+
+  assign minstret_high_view = minstret_carry ? minstret_high_one : minstret_high_r;
+  assign minstret_view = {minstret_high_view, minstret_low_view};
 
   logic [1:0] fs_view;
 
@@ -279,11 +316,11 @@ module alp_thread_csr
         fp_csr = 1'b1;
       end
       CSR_CYCLE: begin
-        read_value = mcycle_r;
+        read_value = mcycle_value;
         counter_denied = !priv_m_r && !mcounteren_r[COUNTEREN_CY];
       end
       CSR_TIME: begin
-        read_value = mcycle_r;
+        read_value = mcycle_value;
         counter_denied = !priv_m_r && !mcounteren_r[COUNTEREN_TM];
       end
       CSR_INSTRET: begin
@@ -311,7 +348,7 @@ module alp_thread_csr
       // entries 8 to 15 are hardwired off
       CSR_PMPCFG2, CSR_PMPADDR_HIGH: read_value = '0;
       CSR_PMPADDR_LOW: read_value[PMP_ADDR_W-1:0] = pmp_addr_view[i_csr_addr[2:0]];
-      CSR_MCYCLE: read_value = mcycle_r;
+      CSR_MCYCLE: read_value = mcycle_value;
       CSR_MINSTRET: read_value = minstret_view;
       CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID: read_value = '0;
       CSR_MHARTID: read_value = i_hartid;
@@ -389,8 +426,8 @@ module alp_thread_csr
     cbcfe_nxt = cbcfe_r;
     fflags_nxt = fflags_view;
     frm_nxt = frm_r;
-    mcycle_nxt = mcycle_r + 1'b1;
-    minstret_nxt = minstret_view;
+    mcycle_write = 1'b0;
+    minstret_write = 1'b0;
     minstret_written_nxt = minstret_written_r && (i_retire == '0);
     pmp_cfg_nxt = pmp_cfg_r;
     pmp_addr_nxt = pmp_addr_r;
@@ -467,9 +504,9 @@ module alp_thread_csr
             pmp_addr_nxt[i_csr_addr[2:0]] = write_value[PMP_ADDR_W-1:2];
           end
         end
-        CSR_MCYCLE: mcycle_nxt = write_value;
+        CSR_MCYCLE: mcycle_write = 1'b1;
         CSR_MINSTRET: begin
-          minstret_nxt = write_value;
+          minstret_write = 1'b1;
           minstret_written_nxt = 1'b1;
         end
         CSR_MBAR: mbar_nxt = write_value[MBAR_W-1:0];
@@ -535,8 +572,6 @@ module alp_thread_csr
       cbcfe_r <= 1'b0;
       fflags_r <= '0;
       frm_r <= '0;
-      mcycle_r <= '0;
-      minstret_r <= '0;
       minstret_written_r <= 1'b0;
       pmp_cfg_r <= '0;
       pmp_addr_r <= '0;
@@ -563,12 +598,63 @@ module alp_thread_csr
       cbcfe_r <= cbcfe_nxt;
       fflags_r <= fflags_nxt;
       frm_r <= frm_nxt;
-      mcycle_r <= mcycle_nxt;
-      minstret_r <= minstret_nxt;
       minstret_written_r <= minstret_written_nxt;
       pmp_cfg_r <= pmp_cfg_nxt;
       pmp_addr_r <= pmp_addr_nxt;
       msterr_r <= msterr_nxt;
+    end
+  end
+
+  // counters
+  // A write replaces the count of its cycle and sets the flags from the written low word.
+  logic [HALF_W-1:0] mcycle_low_nxt;
+  logic [HALF_W-1:0] mcycle_high_nxt;
+  logic mcycle_wrap_nxt;
+  logic [HALF_W-1:0] minstret_low_nxt;
+  logic [HALF_W-1:0] minstret_high_nxt;
+  logic minstret_top_nxt;
+  logic [2:0] minstret_tail;
+
+  // low word bits 1:0 plus the count, for the flag of the next low word
+  assign minstret_tail = 3'(minstret_low_r[1:0]) + 3'(retire_count);
+
+  always_comb begin
+    if (mcycle_write) begin
+      mcycle_low_nxt  = write_value[HALF_W-1:0];
+      mcycle_high_nxt = write_value[XLEN-1:HALF_W];
+      mcycle_wrap_nxt = &write_value[HALF_W-1:0];
+    end else begin
+      mcycle_low_nxt  = mcycle_low_r + HALF_W'(1);
+      mcycle_high_nxt = mcycle_wrap_r ? mcycle_high_r + HALF_W'(1) : mcycle_high_r;
+      mcycle_wrap_nxt = (mcycle_low_r == {{(HALF_W - 1) {1'b1}}, 1'b0});
+    end
+
+    if (minstret_write) begin
+      minstret_low_nxt  = write_value[HALF_W-1:0];
+      minstret_high_nxt = write_value[XLEN-1:HALF_W];
+      minstret_top_nxt  = &write_value[HALF_W-1:1];
+    end else begin
+      minstret_low_nxt  = minstret_low_view;
+      minstret_high_nxt = minstret_high_view;
+      minstret_top_nxt  = (&minstret_low_r[HALF_W-1:2]) && (minstret_tail[2:1] == 2'b01);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      mcycle_low_r <= '0;
+      mcycle_high_r <= '0;
+      mcycle_wrap_r <= 1'b0;
+      minstret_low_r <= '0;
+      minstret_high_r <= '0;
+      minstret_top_r <= 1'b0;
+    end else begin
+      mcycle_low_r <= mcycle_low_nxt;
+      mcycle_high_r <= mcycle_high_nxt;
+      mcycle_wrap_r <= mcycle_wrap_nxt;
+      minstret_low_r <= minstret_low_nxt;
+      minstret_high_r <= minstret_high_nxt;
+      minstret_top_r <= minstret_top_nxt;
     end
   end
 
@@ -650,6 +736,11 @@ module alp_thread_csr
     i_trap |-> (o_trap_pc == {mtvec_base_r + ((mtvec_vectored_r && i_trap_cause[XLEN-1])
                                               ? (XLEN - 2)'(i_trap_cause[CAUSE_W-1:0]) : '0),
                               2'b00}));
+  a_mcycle_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mcycle_wrap_r == (&mcycle_low_r));
+  a_minstret_top :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    minstret_top_r == (&minstret_low_r[HALF_W-1:1]));
   a_mbar_stopped_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mbar_preset_valid |-> !(i_csr_commit && i_csr_addr == CSR_MBAR));

@@ -340,6 +340,108 @@ void test_counters(Bench& b) {
   b.write(kMcounteren, 0);
 }
 
+// counts across the boundary of the low and high words, and writes beside it
+void test_counter_words(Bench& b) {
+  auto* d = b.dut();
+  const uint64_t starts[] = {0x00000000FFFFFFFDULL, 0x00000000FFFFFFFFULL, 0x12345678FFFFFFFEULL,
+                             0xFFFFFFFFFFFFFFFDULL, 0x7FFFFFFF00000000ULL};
+  for (const uint64_t start : starts) {
+    b.write(kMcycle, start);
+    for (uint64_t i = 0; i < 5; i++) {
+      b.check_eq(b.read(i % 2 ? kCycle : kMcycle), start + i, "mcycle counts across the low word");
+    }
+  }
+
+  // a write in the cycle in which the low word wraps replaces the count
+  b.write(kMcycle, 0x00000004FFFFFFFEULL);
+  b.clock();
+  b.write(kMcycle, 0x0000000900000010ULL);
+  b.check_eq(b.read(kMcycle), 0x0000000900000010ULL, "mcycle write in the wrap cycle");
+  b.write(kMcycle, 0x00000004FFFFFFFFULL);
+  b.write(kMcycle, 0x00000002FFFFFFFFULL);
+  b.check_eq(b.read(kMcycle), 0x00000002FFFFFFFFULL, "mcycle written at the wrap, all ones low");
+  b.check_eq(b.read(kMcycle), 0x0000000300000000ULL, "mcycle carries after that write");
+
+  // set and clear of one word take the value of their cycle
+  b.write(kMcycle, 0x00000001FFFFFFF0ULL);
+  b.csr(kRc, kMcycle, 0xFFFFFFFFULL);
+  b.check_eq(b.read(kMcycle), 0x0000000100000000ULL, "csrrc clears the low word");
+  b.csr(kRs, kMcycle, 0xFFFFFFFFULL);
+  b.check_eq(b.read(kMcycle), 0x00000001FFFFFFFFULL, "csrrs fills the low word");
+  b.check_eq(b.read(kMcycle), 0x0000000200000000ULL, "count after csrrs of the low word");
+  b.write(kMcycle, 0x00000000FFFFFFFFULL);
+  b.csr(kRs, kMcycle, 0xABCD000000000000ULL);
+  b.check_eq(b.read(kMcycle), 0xABCD0000FFFFFFFFULL, "csrrs of the high word keeps the low count");
+  b.check_eq(b.read(kMcycle), 0xABCD000100000000ULL, "carry after csrrs of the high word");
+  const Access old = b.csr(kRc, kMcycle, 0xFFFFFFFF00000000ULL);
+  b.check_eq(old.data, 0xABCD000100000001ULL, "csrrc reads the old value");
+  b.check_eq(b.read(kMcycle), 0x0000000000000001ULL, "csrrc clears the high word");
+
+  // minstret: the writer is not counted, then one or two a cycle across the low word
+  struct Step {
+    unsigned retire;
+    uint64_t after;
+  };
+  b.write(kMinstret, 0x00000003FFFFFFFDULL);
+  d->i_retire = 2;
+  b.clock();
+  const Step steps[] = {{1, 0x00000003FFFFFFFFULL}, {1, 0x0000000400000000ULL}, {0, 0x0000000400000000ULL},
+                        {2, 0x0000000400000002ULL}};
+  for (const Step& step : steps) {
+    d->i_retire = step.retire;
+    b.clock();
+    b.check_eq(b.read(kMinstret), step.after, "minstret across the low word");
+  }
+  const uint64_t retire_starts[] = {0x00000005FFFFFFFEULL, 0x00000005FFFFFFFFULL, 0xFFFFFFFFFFFFFFFFULL};
+  for (const uint64_t start : retire_starts) {
+    for (unsigned retire = 1; retire <= 2; retire++) {
+      b.write(kMinstret, start - 1);
+      d->i_retire = 1;
+      b.clock();
+      d->i_retire = 1;
+      b.clock();
+      b.check_eq(b.read(kMinstret), start, "minstret before the carry");
+      d->i_retire = retire;
+      b.check_eq(b.read(kInstret), start + retire, "instret view carries with same-cycle retirements");
+      b.check_eq(b.read(kInstret), start + retire, "minstret after the carry");
+    }
+  }
+
+  // a write beside retirements that would carry replaces them
+  b.write(kMinstret, 0x00000006FFFFFFFEULL);
+  d->i_retire = 1;
+  b.clock();
+  d->i_retire = 2;
+  b.write(kMinstret, 0x0000000AFFFFFFFFULL);
+  d->i_retire = 1;
+  b.clock();
+  b.check_eq(b.read(kMinstret), 0x0000000AFFFFFFFFULL, "minstret write beside a carry, writer not counted");
+  d->i_retire = 1;
+  b.clock();
+  b.check_eq(b.read(kMinstret), 0x0000000B00000000ULL, "minstret carries after the write");
+
+  // set and clear of minstret start from the view of their cycle
+  b.write(kMinstret, 0x00000001FFFFFFFEULL);
+  d->i_retire = 1;
+  b.clock();
+  d->i_retire = 2;
+  const Access before = b.csr(kRs, kMinstret, 0x1000000000000000ULL);
+  b.check_eq(before.data, 0x0000000200000000ULL, "csrrs minstret reads the carried view");
+  d->i_retire = 1;
+  b.clock();
+  b.check_eq(b.read(kMinstret), 0x1000000200000000ULL, "csrrs minstret sets the high word");
+
+  // start clears the counters and their flags
+  b.write(kMcycle, 0x00000000FFFFFFFFULL);
+  b.write(kMinstret, 0x00000000FFFFFFFFULL);
+  d->i_start = 1;
+  b.clock();
+  b.check_eq(b.read(kMcycle), 0, "start clears mcycle at the wrap");
+  b.check_eq(b.read(kMcycle), 1, "no carry after start");
+  d->i_retire = 2;
+  b.check_eq(b.read(kMinstret), 2, "no minstret carry after start");
+}
+
 void test_fp(Bench& b) {
   auto* d = b.dut();
   b.write(kMstatus, kFsInitial);
@@ -609,6 +711,7 @@ struct Model {
   bool msterr = false;
   uint64_t mcycle = 0;
   uint64_t minstret = 0;
+  bool minstret_written = false;
 
   static unsigned mode(uint8_t c) { return (c >> 3) & 3; }
 
@@ -681,6 +784,7 @@ void test_random(Bench& b) {
   long illegal_seen = 0;
   long writes = 0;
   long traps = 0;
+  long carries = 0;
 
   auto expect = [&](uint64_t got, uint64_t want, const char* what, int step) {
     if (got != want && mismatches < 10) {
@@ -710,13 +814,14 @@ void test_random(Bench& b) {
     // what this cycle's events do, before any write
     const unsigned fflags_seen = m.fflags | (flags_valid ? flags : 0);
     const unsigned fs_seen = ((flags_valid || fs_dirty) && m.fs != 0) ? 3 : m.fs;
-    const uint64_t minstret_seen = m.minstret + retire;
+    const uint64_t minstret_seen = m.minstret + retire - ((retire != 0 && m.minstret_written) ? 1 : 0);
 
     Model next = m;
     next.fflags = fflags_seen;
     next.fs = fs_seen;
     next.mcycle = m.mcycle + 1;
     next.minstret = minstret_seen;
+    next.minstret_written = m.minstret_written && retire == 0;
 
     const unsigned kind = static_cast<unsigned>(rng() % 16);
     if (kind < 12) {
@@ -729,18 +834,19 @@ void test_random(Bench& b) {
       uint64_t wdata = rng();
       if (rng() % 4 == 0) wdata &= 0xFF;
       if (rng() % 8 == 0) wdata = ~0ULL;
+      // counter values a few counts below the end of the low word or of the whole register
+      if (rng() % 6 == 0) wdata = (wdata & 0xFFFFFFFF00000000ULL) | (0xFFFFFFFFULL - rng() % 4);
+      if (rng() % 16 == 0) wdata = ~0ULL - rng() % 4;
 
-      // minstret writes are covered by the directed test
-      const bool skip_write = (a == kMinstret);
       d->i_csr_valid = 1;
       d->i_csr_op = op;
       d->i_csr_addr = a;
       d->i_csr_wdata = wdata;
       d->i_csr_wpoison = wpoison;
-      d->i_csr_write = write && !skip_write;
+      d->i_csr_write = write;
       d->eval();
 
-      const bool illegal = m.illegal(a, write && !skip_write);
+      const bool illegal = m.illegal(a, write);
       illegal_seen += illegal;
       expect(d->o_csr_illegal, illegal, "illegal", step);
       uint64_t rv = 0;
@@ -776,7 +882,7 @@ void test_random(Bench& b) {
 
       if (commit && !illegal) {
         d->i_csr_commit = 1;
-        if (write && !skip_write) {
+        if (write) {
           writes++;
           const uint64_t old = (a == kMbar) ? m.mbar : rv;
           const uint64_t v = op == kRs ? (old | wdata) : (op == kRc ? (old & ~wdata) : wdata);
@@ -785,6 +891,10 @@ void test_random(Bench& b) {
             case kFrm: next.frm = v & 7; next.fs = 3; break;
             case kFcsr: next.fflags = v & 31; next.frm = (v >> 5) & 7; next.fs = 3; break;
             case kMcycle: next.mcycle = v; break;
+            case kMinstret:
+              next.minstret = v;
+              next.minstret_written = true;
+              break;
             case kMstatus: {
               next.mie = (v >> 3) & 1;
               next.mpie = (v >> 7) & 1;
@@ -866,6 +976,9 @@ void test_random(Bench& b) {
 
     if (store_err) next.msterr = true;
     user_steps += !m.priv_m;
+    // counts that carry into the high word
+    if (next.mcycle == m.mcycle + 1 && (next.mcycle >> 32) != (m.mcycle >> 32)) carries++;
+    if (next.minstret - m.minstret <= 2 && (next.minstret >> 32) != (m.minstret >> 32)) carries++;
     b.clock();
     m = next;
 
@@ -896,8 +1009,9 @@ void test_random(Bench& b) {
   }
   d->i_msip = 0;
   d->i_mbar_view = 0;
-  std::printf("random: %d steps, %ld in U mode, %ld illegal accesses, %ld writes, %ld traps\n", steps, user_steps,
-              illegal_seen, writes, traps);
+  std::printf("random: %d steps, %ld in U mode, %ld illegal accesses, %ld writes, %ld traps, %ld counter carries\n",
+              steps, user_steps, illegal_seen, writes, traps, carries);
+  b.check(carries > 0, "random: counters carried into the high word");
 }
 
 }  // namespace
@@ -909,6 +1023,7 @@ int main(int argc, char** argv) {
   test_mstatus(b);
   test_trap_and_mret(b);
   test_counters(b);
+  test_counter_words(b);
   test_fp(b);
   test_mscratch_poison(b);
   test_mbar_msterr(b);
