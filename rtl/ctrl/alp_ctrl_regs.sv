@@ -315,18 +315,38 @@ module alp_ctrl_regs
   assign counter_clear[CNT_AXI] = wr && (i_acc_addr == REG_ERR_AXI);
   assign counter_clear[CNT_ACCESS] = wr && (i_acc_addr == REG_ERR_ACCESS);
 
+  // The increment and the clear arrive late, so the low bits take the add and the high bits
+  // choose between their value and its increment, both formed from the register. A clear
+  // keeps the events of its cycle.
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
-    logic [31:0] base;
-    logic [32:0] sum;
+    logic [INC_W:0] low_sum;
+    logic [31-INC_W:0] high;
+    logic [31-INC_W:0] high_one;
+    logic high_full;
+    logic [31:0] counted;
 
-    assign base = counter_clear[c] ? '0 : counter_r[c];
-    assign sum  = {1'b0, base} + 33'(increment[c]);
+    assign low_sum = {1'b0, counter_r[c][INC_W-1:0]} + (INC_W + 1)'(increment[c]);
+    assign high = counter_r[c][31:INC_W];
+    assign high_one = high + 1'b1;
+    assign high_full = &high;
+
+    always_comb begin
+      if (!low_sum[INC_W]) begin
+        counted = {high, low_sum[INC_W-1:0]};
+      end else if (high_full) begin
+        counted = '1;
+      end else begin
+        counted = {high_one, low_sum[INC_W-1:0]};
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         counter_r[c] <= '0;
+      end else if (counter_clear[c]) begin
+        counter_r[c] <= 32'(increment[c]);
       end else begin
-        counter_r[c] <= sum[32] ? '1 : sum[31:0];
+        counter_r[c] <= counted;
       end
     end
   end

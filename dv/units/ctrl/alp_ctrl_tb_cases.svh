@@ -213,6 +213,7 @@ endtask
 task automatic case_counters();
   int ticks_before;
   logic [1:0] resp;
+  logic clear_seen;
   $display("counters, tick and interrupts");
   wr(22'(REG_ERR_CORRECTED), 0);
   wr(22'(REG_ERR_UNCORRECTED), 0);
@@ -231,6 +232,43 @@ task automatic case_counters();
   rd(22'(REG_ERR_CORRECTED), 32'hFFFF_FFFF);
   pulse_errors(1, 0, 0);
   rd(22'(REG_ERR_CORRECTED), 32'hFFFF_FFFF);
+  wr(22'(REG_ERR_CORRECTED), 0);
+  rd(22'(REG_ERR_CORRECTED), 32'd0);
+  // counts that carry from the low bits into the high bits, and a full high part
+  @(negedge clk);
+  u_ctrl.u_regs.counter_r[0] = 32'h0000_003E;
+  pulse_errors(3, 0, 0);
+  rd(22'(REG_ERR_CORRECTED), 32'h0000_0041);
+  @(negedge clk);
+  u_ctrl.u_regs.counter_r[0] = 32'h1234_FFFF;
+  pulse_errors(ERR_SOURCES, 0, 0);
+  rd(22'(REG_ERR_CORRECTED), 32'h1235_0000 + 32'(ERR_SOURCES - 1));
+  @(negedge clk);
+  u_ctrl.u_regs.counter_r[0] = 32'hFFFF_FFC0;
+  pulse_errors(ERR_SOURCES, 0, 0);
+  rd(22'(REG_ERR_CORRECTED), 32'hFFFF_FFC0 + 32'(ERR_SOURCES));
+  @(negedge clk);
+  u_ctrl.u_regs.counter_r[0] = 32'hFFFF_FFFF - 32'(ERR_SOURCES);
+  pulse_errors(ERR_SOURCES, 0, 0);
+  rd(22'(REG_ERR_CORRECTED), 32'hFFFF_FFFF);
+  // a clear keeps the events of its own cycle
+  @(negedge clk);
+  u_ctrl.u_regs.counter_r[0] = 32'hFFFF_FFF0;
+  err_corrected = '0;
+  err_corrected[0] = 1'b1;
+  clear_seen = 1'b0;
+  fork
+    wr(22'(REG_ERR_CORRECTED), 0);
+    begin
+      do @(negedge clk); while (!u_ctrl.u_regs.counter_clear[0]);
+      @(negedge clk);
+      check(u_ctrl.u_regs.counter_r[0] == 32'd1, $sformatf(
+            "clear with an event in its cycle left %0h", u_ctrl.u_regs.counter_r[0]));
+      clear_seen = 1'b1;
+    end
+  join
+  err_corrected = '0;
+  check(clear_seen, "clear of ERR_CORRECTED seen");
   wr(22'(REG_ERR_CORRECTED), 0);
   rd(22'(REG_ERR_CORRECTED), 32'd0);
   // interrupt status, enables and the output
