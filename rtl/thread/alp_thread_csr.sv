@@ -636,7 +636,7 @@ module alp_thread_csr
     end else begin
       minstret_low_nxt  = minstret_low_view;
       minstret_high_nxt = minstret_high_view;
-      minstret_top_nxt  = (&minstret_low_r[HALF_W-1:2]) && (minstret_tail[2:1] == 2'b01);
+      minstret_top_nxt  = (&minstret_low_r[HALF_W-1:2]) && (minstret_tail inside {3'd2, 3'd3});
     end
   end
 
