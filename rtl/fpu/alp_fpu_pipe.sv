@@ -18,6 +18,8 @@ module alp_fpu_pipe
   // sum field: the addend enters at bits 160:108 before alignment, the product at 105:0
   localparam int unsigned FIELD_W = 162;
   localparam int unsigned ADD_W = FIELD_W + 1;
+  localparam int unsigned LOW_W = ADD_W / 2;
+  localparam int unsigned HIGH_W = ADD_W - LOW_W;
   localparam int unsigned LZ_W = 8;
   localparam int unsigned WIDE_W = FIELD_W - 1 + MANT_W;
   localparam int unsigned MAX_ALIGN = FIELD_W - 1;
@@ -360,14 +362,23 @@ module alp_fpu_pipe
   end
 
   // stage A
-  logic [ADD_W-1:0] total;
+  // The add is split at LOW_W. The high half is formed with and without the carry of the
+  // low half, and stage L chooses, so no carry chain crosses the whole field in one cycle.
+  logic [LOW_W:0] low_total;
+  logic [HIGH_W-1:0] high_total;
+  logic [HIGH_W-1:0] high_total_one;
 
-  assign total = sum_3_r + carry_3_r + ADD_W'(cin_3_r);
+  assign low_total = {1'b0, sum_3_r[LOW_W-1:0]} + {1'b0, carry_3_r[LOW_W-1:0]} + (LOW_W + 1)'(cin_3_r);
+  assign high_total = sum_3_r[ADD_W-1:LOW_W] + carry_3_r[ADD_W-1:LOW_W];
+  assign high_total_one = sum_3_r[ADD_W-1:LOW_W] + carry_3_r[ADD_W-1:LOW_W] + HIGH_W'(1);
 
   logic valid_4_r;
   ctl_t ctl_4_r;
   logic f2i_4_r;
-  logic [ADD_W-1:0] total_4_r;
+  logic [LOW_W-1:0] low_4_r;
+  logic low_carry_4_r;
+  logic [HIGH_W-1:0] high_4_r;
+  logic [HIGH_W-1:0] high_one_4_r;
   logic sticky_4_r;
   logic sub_4_r;
   logic prod_sign_4_r;
@@ -385,7 +396,10 @@ module alp_fpu_pipe
   always_ff @(posedge i_clk) begin
     ctl_4_r <= ctl_3_r;
     f2i_4_r <= f2i_3_r;
-    total_4_r <= total;
+    low_4_r <= low_total[LOW_W-1:0];
+    low_carry_4_r <= low_total[LOW_W];
+    high_4_r <= high_total;
+    high_one_4_r <= high_total_one;
     sticky_4_r <= sticky_3_r;
     sub_4_r <= sub_3_r;
     prod_sign_4_r <= prod_sign_3_r;
@@ -396,13 +410,15 @@ module alp_fpu_pipe
   // stage L
   // The sum is negative only when the addend was not shifted past the product, so no
   // sticky bits are set and plain negation gives the magnitude.
+  logic [ADD_W-1:0] total;
   logic negative;
   logic [FIELD_W-1:0] magnitude;
   lz_t lead_zeros;
   ctl_t ctl_l;
 
-  assign negative   = total_4_r[ADD_W-1];
-  assign magnitude  = negative ? -total_4_r[FIELD_W-1:0] : total_4_r[FIELD_W-1:0];
+  assign total      = {low_carry_4_r ? high_one_4_r : high_4_r, low_4_r};
+  assign negative   = total[ADD_W-1];
+  assign magnitude  = negative ? -total[FIELD_W-1:0] : total[FIELD_W-1:0];
   assign lead_zeros = lzc_field(magnitude);
 
   always_comb begin
@@ -568,6 +584,6 @@ module alp_fpu_pipe
     valid_5_r && !ctl_5_r.bypass && negative_5_r |-> !sticky_5_r);
   a_no_overflow_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_4_r && !ctl_4_r.bypass && !f2i_4_r && !sub_4_r |-> !total_4_r[ADD_W-1]);
+    valid_4_r && !ctl_4_r.bypass && !f2i_4_r && !sub_4_r |-> !total[ADD_W-1]);
 
 endmodule
