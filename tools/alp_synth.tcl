@@ -61,6 +61,12 @@ read_rtl -top $top -ignore_assertions {*}$parameters {*}$boxes [expand_list $fil
 set_design_rules -same_polarity
 read_sdc $sdc
 
+# the share of the period that synthesis aims at; below 1 it keeps the rest in reserve for
+# the spread of the layout estimate between runs
+if {[info exists env(ALP_AIM)] && $env(ALP_AIM) ne ""} {
+  set_layout_estimate -figures [list aim $env(ALP_AIM)]
+}
+
 synthesize -stages $out_dir/stages
 
 report_results > $out_dir/results.txt

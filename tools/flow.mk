@@ -6,6 +6,8 @@ EQCHECK ?= eqcheck
 POPPY ?= poppy
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_THREADS ?= 4
+# share of the period that synthesis aims at (set_layout_estimate aim)
+SYNTH_AIM ?= 0.98
 SDC := syn/alp_cluster.sdc
 comma := ,
 space := $(subst ,, )
@@ -37,7 +39,7 @@ unit_dir = $(BUILD)/synth_unit/$(1)
 
 define run_synth
 	@mkdir -p $(2)
-	TMPDIR=/tmp ALP_KEEP='$(4)' ALP_PARAMS='$(5)' ALP_BLACKBOX='$(6)' $(GATESYN) $(synth_script) $(1) $(3) $(SDC) $(2) $(SYNTH_THREADS) \
+	TMPDIR=/tmp ALP_AIM='$(SYNTH_AIM)' ALP_KEEP='$(4)' ALP_PARAMS='$(5)' ALP_BLACKBOX='$(6)' $(GATESYN) $(synth_script) $(1) $(3) $(SDC) $(2) $(SYNTH_THREADS) \
 	  $(slow_libs) $(macro_libs) > $(2)/synth.log 2>&1 || { tail -20 $(2)/synth.log; exit 1; }
 	@grep -E "FLOW-04[0-2]|ERROR" $(2)/synth.log || true
 	@sed -n '2,6p' $(2)/results.txt
