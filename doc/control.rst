@@ -94,6 +94,12 @@ ERR_ACCESS        Error responses of the control block itself, including refused
                   slice answers with an error (``i_err_stale``, one pulse per access)
 ================  ===========================================================================
 
+A counter stops at ``0xFFFF_FFFF``. A write clears it, and the events of the write's own cycle
+are counted after the clear. The increment and the clear come late in the cycle, from the
+inputs and the access grant, so they pass no 32-bit carry chain: the low bits of a counter, as
+wide as its largest increment, take the add, and the high bits choose between their value and
+its increment, both formed from the register, by the carry of the low bits.
+
 ``o_irq`` is a register that holds the OR of the bits set in both IRQ_STATUS and IRQ_ENABLE.
 
 Memory window
@@ -181,7 +187,9 @@ the first eight cycles of a window access.
 fabric memory model that checks burst framing and at times waits for write data before it takes
 an address. It resets each side alone in mid-burst, and resets the cluster while the fabric holds
 off an address.
-Counter saturation is checked from a count that the testbench places just below the top.
+Counter saturation, a carry from the low into the high bits, a count that fills the high bits
+without saturating, and a clear in a cycle with an event are checked from counts that the
+testbench places in the counter.
 
 ``make top-window_race`` runs on the reduced cluster. In each of 24 rounds the block engine moves
 a 1 KB block from AXI4 memory into local memory while the host writes one 32-bit word of every

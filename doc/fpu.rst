@@ -107,14 +107,21 @@ I     Round-robin issue, operand unpacking, subnormal normalization, special val
       compares, min and max, integer operand magnitude
 M     Sixteen 16 x 16 partial products, addend alignment, F2I shift
 T     Carry-save tree of the products and the aligned addend, F2I rounding decision
-A     162-bit carry-propagate add, F2I rounding increment
-L     Absolute value of the sum and leading-zero count, F2I saturation
+A     Carry-propagate add of the low 81 bits of the 163-bit sum, the high 82 bits added
+      with and without a carry in, F2I rounding increment
+L     High half chosen by the carry of the low half, absolute value of the sum and
+      leading-zero count, F2I saturation
 N     Normalizing shift, stopped at the subnormal boundary
 R     Rounding, overflow and underflow, result select, write into the result register
 ===== ==============================================================================
 
 Add, subtract and F2F use the multiply-add datapath with a multiplier of 1.0. I2F places the
 integer magnitude in the addend position with a zero product.
+
+The sum of stage T's carry-save pair is split over stages A and L, so that no carry chain crosses
+the whole field in one cycle. Stage A registers the low half of the sum with its carry out and
+both candidates of the high half, and stage L selects one of them before it takes the absolute
+value.
 
 Latency
 -------

@@ -394,6 +394,15 @@ A CSR read sees the retirement count, flags and ``FS`` state of the instruction 
 cycle, and a read of ``instret`` or ``minstret`` waits while WB is occupied. A CSR write and an
 event update of the same CSR in one cycle leave the written value, except for ``msterr``.
 
+``mcycle`` and ``minstret`` are each held as a low and a high 32-bit word, so that no cycle holds
+a 64-bit carry chain. Both words change in the same cycle, so a read always returns one 64-bit
+value, and a write, set or clear acts on the whole register as written. A flag register beside
+each counter tells that its low word is about to wrap: for ``mcycle`` that the low word is all
+ones, for ``minstret`` that it is ``0xFFFF_FFFE`` or more, since up to two instructions retire
+in a cycle. The high word takes its increment only from the flag, and a write sets the flag
+from the written low word. The ``instret`` and ``minstret`` view of a read chooses among the
+register and its increments by one and two, which are formed from the register alone.
+
 Traps and interrupts
 --------------------
 
@@ -495,3 +504,10 @@ saturation, a late answer held back until its slot has been reused past a genera
 answer still held and that the drop is counted once), fences and ordering, cbo, interrupts
 during FENCE and WFI and in random streams, reset and restart, and fetch faults and the fetch
 stream.
+
+``make test-csr`` runs the CSR file alone, with directed cases and 200,000 random cycles against
+a model of the CSRs. Its counter cases count across the two words of ``mcycle`` and ``minstret``
+with one and two retirements a cycle, write in the cycle of a carry, set and clear one word,
+and start a thread while the low word is about to wrap. The random run writes every counter,
+``minstret`` with the rule for the writing instruction, often with values a few counts below
+the end of the low word or of the register.
