@@ -203,6 +203,7 @@ module alp_thread
   // WB
   logic wb_valid_r;
   logic [XLEN-1:0] wb_pc_r;
+  logic [XLEN-1:0] wb_pc_next_r;
   logic [31:0] wb_insn_r;
   logic [4:0] wb_rd_r;
   logic wb_rd_wr_r;
@@ -1098,6 +1099,7 @@ module alp_thread
   always_ff @(posedge i_clk) begin
     if (mem_live && !mem_stall) begin
       wb_pc_r <= mem_pc_r;
+      wb_pc_next_r <= mem_pc_r + 64'd4;
       wb_insn_r <= mem_insn_r;
       wb_rd_r <= mem_insn_r[11:7];
       wb_rd_wr_r <= mem_dec_r.rd_wr && !mem_exc && !mem_irq;
@@ -1136,13 +1138,14 @@ module alp_thread
   assign wb_retire = wb_valid_r && !wb_trap;
   assign wb_flush  = wb_valid_r && (wb_trap || wb_mret_r || wb_serialize_r);
 
+  // the next pc is added in MEM, which keeps the carry chain off the redirect into fetch
   always_comb begin
     if (wb_trap) begin
       wb_redirect_pc = trap_pc;
     end else if (wb_mret_r) begin
       wb_redirect_pc = mepc;
     end else begin
-      wb_redirect_pc = wb_pc_r + 64'd4;
+      wb_redirect_pc = wb_pc_next_r;
     end
   end
 
@@ -1341,5 +1344,8 @@ module alp_thread
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ex_valid_r && (ex_dec_r.unit == UNIT_MEM)
                    |-> (ex_addr == ex_opnd[0] + ex_dec_r.imm));
+  a_wb_pc_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   wb_valid_r |-> (wb_pc_next_r == wb_pc_r + 64'd4));
 
 endmodule
