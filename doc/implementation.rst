@@ -104,6 +104,13 @@ models the clock tree. The ideal-clock report of the same run leaves wide nets u
 and therefore shows slacks of up to -1.7 ns on nets with 40 or more loads that layout
 repairs. It is used to name paths, not to judge them.
 
+Synthesis spends the time that a path has to spare on area, so its estimate ends close to
+the period whatever the depth of the logic, and moves by tens of picoseconds between runs of
+nearly the same RTL (the thread unit gave +67 ps and then +24 ps, before and after the counter
+change, with no change on its latest path). Every run therefore aims at 98% of the period and
+keeps the other 50 ps in reserve (``SYNTH_AIM``, ``tools/README.rst``). The slacks below are
+still against the full 2,500 ps. The goal for every run is a slack of at least 20 ps.
+
 Reduced layout build
 --------------------
 
@@ -243,26 +250,29 @@ is the fetch request of a thread (PMP match to ``o_fetch_valid``), and that of t
 high half of the integer divider's final add (``u_idiv.neg_rem_r`` to
 ``u_idiv.remainder_r``). The divider step itself no longer holds a carry chain.
 
-.. list-table:: Full cluster (``make synth``, RTL of commit 8aae4d2)
+.. list-table:: Full cluster (``make synth``, RTL of commit af5ff29)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 3,390,109
+     - 3,401,600
    * - Registers
-     - 657,191
+     - 659,873
    * - Area
-     - 1,489,542 um2
+     - 1,490,790 um2
    * - Macros
      - 256 ``fakeram7_2048x39`` (banks), 160 ``fakeram7_128x64`` (instruction caches),
        320 ``fakeregfile_128x64`` (slice data ways), 736 in all
    * - Run
-     - 1,332 s of processor time with 4 threads, 8.8 GB peak
+     - 1,348 s of processor time with 4 threads, 11.5 GB peak
    * - Worst slack
-     - -136 ps by the layout estimate, the 64-bit increment of a thread's cycle counter in
-       one quad (``u_csr.mcycle_r[0]`` to ``u_csr.mcycle_r[63]``). The run before the divider
-       change missed by 51 ps on one step of the divider
+     - -96 ps by the layout estimate, the branch decision of a thread in one quad, from its
+       operand select register through the compare into the fetch pc
+       (``g_quad[7]``, ``u_thread.ex_source_r[6]`` to ``u_thread.u_fetch.pc_r[38]``). The run on
+       commit 8aae4d2 missed by 136 ps on the 64-bit increment of the cycle counter
+       (``u_csr.mcycle_r[0]`` to ``u_csr.mcycle_r[63]``), and the run before the divider change
+       by 51 ps on one step of the divider
 
 The quad and the slice are each built once for their eight places and get an estimated
 share of the period at their ports, so a path that crosses their borders can be shorter when
@@ -272,6 +282,20 @@ the path list of each module, and its latest path moves between runs. The run on
 of a thread across the quad border into the read of an I-cache tag array (``u_fetch.pc_r``
 to ``u_icache.g_way[7].u_tag``), which meets 2.5 ns by 20 ps in the flat reduced build. The
 divider no longer appears among the late paths of either run.
+
+In the run on commit af5ff29 the cycle counter, the FPU add and the next pc of WB no longer
+appear among the late paths. The worst slack is that of the timing of the whole design, which
+FLOW-040 takes and which names only its latest path. Within the quad's own estimate the branch
+decision is not among the four latest paths between registers, which start at +21 ps (the
+first partial products of a thread's multiplier, ``ex_source_r`` to ``u_mul.part_r``, against
+the 2,485 ps that the quad aimed at), so the 96 ps are lost to the longer wires and the lesser
+repair of the whole-design timing. In the thread's own estimate the operand select register
+drives 65 loads and each operand bit more than 50, which that timing buffers less. The estimate of the top level gives -63 ps to the response register of
+the memory switch into a slice (``u_mem_switch.g_response[6].rsp_r`` to ``i_mrsp``) and -45 ps
+to the tick of the control block into a quad (``u_ctrl.u_regs.tick_r`` to ``i_tick``), and the
+slice's own estimate -32 ps to its request valid at the memory switch (``u_victim.out_valid_r``
+to ``o_mreq_valid``). All three are registers that drive a kept module's port directly, timed
+against the share of the period that the module's build gave that port.
 
 In the run on commit 8aae4d2 the path list of the whole design gives -16 ps to the request
 valid of a slice at the memory switch (``u_victim.out_valid_r`` to ``o_mreq_valid``), -13 ps
