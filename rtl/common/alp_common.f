@@ -6,3 +6,4 @@ rtl/common/alp_secded_fix.sv
 rtl/common/alp_secded_dec.sv
 rtl/common/alp_ram_sp.sv
 rtl/common/alp_rf_1r1w.sv
+rtl/common/alp_reset_pipe.sv

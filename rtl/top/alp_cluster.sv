@@ -91,6 +91,34 @@ module alp_cluster
   localparam int unsigned PAIR_THREADS = 2 * THREADS_PER_QUAD;
   localparam int unsigned BANK_TAG_W = $clog2(NUM_MREQ) + MREQ_ID_W;
 
+  // reset leaves, one per unit
+  localparam int unsigned RST_QUAD = 0;
+  localparam int unsigned RST_ICACHE = RST_QUAD + NUM_QUADS;
+  localparam int unsigned RST_SLICE = RST_ICACHE + NUM_ICACHES;
+  localparam int unsigned RST_BANK = RST_SLICE + NUM_SLICES;
+  localparam int unsigned RST_CACHE_SWITCH = RST_BANK + NUM_BANKS;
+  localparam int unsigned RST_MEM_SWITCH = RST_CACHE_SWITCH + 1;
+  localparam int unsigned RST_BARRIER = RST_MEM_SWITCH + 1;
+  localparam int unsigned RST_BARRIER_TREE = RST_BARRIER + 1;
+  localparam int unsigned RST_ROUTER = RST_BARRIER_TREE + 1;
+  localparam int unsigned RST_MESH_IF = RST_ROUTER + 1;
+  localparam int unsigned RST_BLOCK = RST_MESH_IF + 1;
+  localparam int unsigned RST_CTRL = RST_BLOCK + 1;
+  localparam int unsigned RST_ISO = RST_CTRL + 1;
+  localparam int unsigned RST_LEAVES = RST_ISO + 1;
+
+  // The cluster reset is registered here and fanned out through one leaf register per unit,
+  // so every unit enters and leaves reset in the same cycle. i_axi_rst_n is not pipelined.
+  logic [RST_LEAVES-1:0] rst_n;
+
+  alp_reset_pipe #(
+    .LEAVES(RST_LEAVES)
+  ) u_reset_pipe (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .o_rst_n(rst_n)
+  );
+
   // run control and configuration
   logic [31:0] boot_pc;
   logic [NUM_THREADS-1:0] start;
@@ -133,7 +161,7 @@ module alp_cluster
   for (genvar q = 0; q < NUM_QUADS; q++) begin : g_quad
     alp_quad u_quad (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_QUAD+q]),
       .i_cluster_id(CLUSTER_ID),
       .i_quad_id(QID_W'(q)),
       .i_mem_size(mem_size),
@@ -190,7 +218,7 @@ module alp_cluster
       .PORTS(PORTS)
     ) u_icache (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_ICACHE+i]),
       .i_fetch_valid(fetch_valid[FIRST+:PORTS]),
       .i_fetch_addr(fetch_addr[FIRST+:PORTS]),
       .o_fetch_ready(fetch_ready[FIRST+:PORTS]),
@@ -240,7 +268,7 @@ module alp_cluster
 
   alp_cache_switch u_cache_switch (
     .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_CACHE_SWITCH]),
     .i_req_valid(req_valid),
     .i_req(req),
     .i_req_tgt(req_tgt),
@@ -282,7 +310,7 @@ module alp_cluster
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     alp_slice u_slice (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_SLICE+s]),
       .i_slice_id(slice_id_t'(s)),
       .i_req_valid(slice_req_valid[s]),
       .i_req(slice_req[s]),
@@ -317,7 +345,7 @@ module alp_cluster
 
   alp_mem_switch u_mem_switch (
     .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_MEM_SWITCH]),
     .i_bank_defect(bank_defect),
     .o_mem_ready(mem_ready),
     .i_mreq_valid(mreq_valid),
@@ -343,7 +371,7 @@ module alp_cluster
       .TAG_W(BANK_TAG_W)
     ) u_bank (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n[RST_BANK+b]),
       .o_init_done(bank_init_done[b]),
       .i_req_valid(bank_valid[b]),
       .i_req_we(bank_we[b]),
@@ -364,7 +392,7 @@ module alp_cluster
 
   alp_barrier u_barrier (
     .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_BARRIER]),
     .i_thread_enable(thread_enable),
     .i_scope(bar_scope),
     .i_mbar(mbar),
@@ -379,7 +407,7 @@ module alp_cluster
   ) u_barrier_tree (
     .i_clk(i_clk),
     .i_axi_rst_n(i_axi_rst_n),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_BARRIER_TREE]),
     .i_cluster_or(cluster_or),
     .i_scope(bar_scope),
     .i_join(bar_join),
@@ -412,7 +440,7 @@ module alp_cluster
   alp_axi_iso_lite u_lite_iso (
     .i_clk(i_clk),
     .i_axi_rst_n(i_axi_rst_n),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_ISO]),
     .i_awvalid(i_lite_awvalid),
     .o_awready(o_lite_awready),
     .i_awaddr(i_lite_awaddr),
@@ -506,7 +534,7 @@ module alp_cluster
     .MESH_Y(MESH_Y)
   ) u_block_engine (
     .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_BLOCK]),
     .i_cmd_valid(blk_cmd_valid),
     .i_cmd(blk_cmd),
     .o_cmd_ready(blk_cmd_ready),
@@ -572,7 +600,7 @@ module alp_cluster
   alp_axi_iso_master u_axi_iso (
     .i_clk(i_clk),
     .i_axi_rst_n(i_axi_rst_n),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_ISO]),
     .i_be_awvalid(be_awvalid),
     .o_be_awready(be_awready),
     .i_be_awid(be_awid),
@@ -651,7 +679,7 @@ module alp_cluster
     .ERR_SOURCES(ERR_SOURCES)
   ) u_ctrl (
     .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_CTRL]),
     .i_cluster_id(CLUSTER_ID),
     .i_lw_valid(lw_valid),
     .o_lw_ready(lw_ready),
@@ -724,7 +752,7 @@ module alp_cluster
     .MESH_Y(MESH_Y)
   ) u_router (
     .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_ROUTER]),
     .o_link_valid(o_mesh_valid),
     .o_link_flit(o_mesh_flit),
     .i_link_credit(i_mesh_credit),
@@ -746,7 +774,7 @@ module alp_cluster
     .MESH_Y(MESH_Y)
   ) u_mesh_if (
     .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n[RST_MESH_IF]),
     .i_mem_size(mem_size),
     .i_slice_subst(slice_subst),
     .o_inj_valid(inj_valid),
@@ -790,9 +818,11 @@ module alp_cluster
 
   // top-level invariants
   a_disabled_never_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (start & ~thread_enable) == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_CTRL]) (start & ~thread_enable) == '0);
   a_lite_idle_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_lite_awready && !o_lite_wready && !o_lite_arready);
+    !rst_n[RST_ISO] |-> !o_lite_awready && !o_lite_wready && !o_lite_arready);
+  a_iso_with_ctrl :
+  assert property (@(posedge i_clk) rst_n[RST_ISO] == rst_n[RST_CTRL]);
 
 endmodule
