@@ -53,9 +53,32 @@ module alp_axi_iso_lite
   } state_e;
 
   logic live;
+  logic wr_owed_r;
+  logic rd_owed_r;
 
   // this stage is reset by the fabric, and the cluster reset is only sampled
   assign live = i_rst_n && i_axi_rst_n;
+
+  // Responses the control block still owes are counted on the cluster reset alone. After a
+  // fabric reset they are absorbed before a new transfer is taken, so an old answer can never
+  // complete a new one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_owed_r <= 1'b0;
+      rd_owed_r <= 1'b0;
+    end else begin
+      if (o_wr_valid && i_wr_ready) begin
+        wr_owed_r <= 1'b1;
+      end else if (i_wr_rsp_valid) begin
+        wr_owed_r <= 1'b0;
+      end
+      if (o_rd_valid && i_rd_ready) begin
+        rd_owed_r <= 1'b1;
+      end else if (i_rd_rsp_valid) begin
+        rd_owed_r <= 1'b0;
+      end
+    end
+  end
 
   // write channel
   state_e wr_state_r;
@@ -68,7 +91,7 @@ module alp_axi_iso_lite
   logic wr_accept;
 
   // address and data are taken together, so a transfer is either wholly accepted or not at all
-  assign wr_accept = (wr_state_r == ST_IDLE) && live && i_awvalid && i_wvalid;
+  assign wr_accept = (wr_state_r == ST_IDLE) && live && !wr_owed_r && i_awvalid && i_wvalid;
   assign o_awready = wr_accept;
   assign o_wready  = wr_accept;
 
@@ -130,7 +153,7 @@ module alp_axi_iso_lite
   assign o_wr_data = wr_data_r;
   assign o_wr_strb = wr_strb_r;
 
-  // answers that do not belong to the transfer in flight predate a fabric reset and are dropped
+  // an answer outside ST_WAIT is owed from before a fabric reset and is dropped
   assign o_wr_rsp_ready = 1'b1;
 
   assign o_bvalid = (wr_state_r == ST_RESPOND);
@@ -146,7 +169,7 @@ module alp_axi_iso_lite
   logic [1:0] rresp_nxt;
   logic rd_accept;
 
-  assign rd_accept = (rd_state_r == ST_IDLE) && live && i_arvalid;
+  assign rd_accept = (rd_state_r == ST_IDLE) && live && !rd_owed_r && i_arvalid;
   assign o_arready = rd_accept;
 
   always_comb begin
@@ -233,8 +256,13 @@ module alp_axi_iso_lite
   a_forward_held :
   assert property (@(posedge i_clk) disable iff (!i_axi_rst_n)
     o_wr_valid && !i_wr_ready && i_rst_n |=> (wr_state_r != ST_IDLE));
-  a_rsp_in_wait :
-  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n || !i_rst_n)
-    i_wr_rsp_valid && (wr_state_r == ST_FORWARD) |-> !i_wr_ready);
+  a_rsp_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_wr_rsp_valid || wr_owed_r) && (!i_rd_rsp_valid || rd_owed_r));
+  a_no_accept_owed :
+  assert property (@(posedge i_clk) (wr_owed_r |-> !o_awready) and(rd_owed_r |-> !o_arready));
+  a_forward_not_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_axi_rst_n)
+    !(o_wr_valid && wr_owed_r) && !(o_rd_valid && rd_owed_r));
 
 endmodule
