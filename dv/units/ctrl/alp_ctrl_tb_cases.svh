@@ -461,6 +461,7 @@ endtask
 // the fabric resets under transfers in flight; the cluster stays up
 task automatic case_fabric_reset();
   logic got;
+  int waited;
   $display("fabric reset in mid-traffic");
   wr(22'(REG_BOOT_PC), 32'h8000_4000);
   @(negedge clk);
@@ -487,13 +488,19 @@ task automatic case_fabric_reset();
   @(negedge clk);
   axi_rst_n = 1'b0;
   repeat (3) @(negedge clk);
-  // a register read offered in the first cycle after the fabric reset gets its own answer,
-  // never the window answers that were in flight
+  // a register read offered in the first cycle after the fabric reset waits until the window
+  // answers still owed have been absorbed, and then gets its own answer
   axi_rst_n = 1'b1;
   arvalid = 1'b1;
   araddr = 22'(REG_BOOT_PC);
   @(posedge clk);
-  check(arready, "read not taken in the first cycle after fabric reset");
+  check(!arready && !awready && !wready, "transfer taken while the window still owes answers");
+  waited = 0;
+  while (!arready && waited < 40) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(arready, "read not taken after the owed answers");
   @(negedge clk);
   arvalid = 1'b0;
   rready = 1'b1;
@@ -517,6 +524,66 @@ task automatic case_fabric_reset();
   rd(WINDOW | 22'h80, 32'hCAFE_F00D);
   wr(22'h108, 32'h7);
   rd(22'h108, 32'h7);
+endtask
+
+// a one-cycle cluster reset under a window write: the write is answered with SLVERR, and a
+// register write offered in the first cycle after the pulse is taken and answered
+task automatic case_reset_pulse();
+  logic got_b;
+  int waited;
+  $display("one-cycle cluster reset under a write");
+  wr(22'h10C, 32'h0);
+  @(negedge clk);
+  awvalid = 1'b1;
+  awaddr  = WINDOW | 22'h3040;
+  wvalid  = 1'b1;
+  wdata   = 32'h0BAD_0BAD;
+  wstrb   = 4'hF;
+  do @(posedge clk); while (!(awready && wready));
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid  = 1'b0;
+  bready  = 1'b1;
+  repeat (2) @(negedge clk);
+  rst_n   = 1'b0;
+  awvalid = 1'b1;
+  wvalid  = 1'b1;
+  awaddr  = 22'h10C;
+  wdata   = 32'h600D_0001;
+  got_b   = 1'b0;
+  @(posedge clk);
+  check(!awready && !wready && !arready, "transfer accepted during a one-cycle reset");
+  @(negedge clk);
+  rst_n = 1'b1;
+  waited = 0;
+  while (waited < 40) begin
+    @(posedge clk);
+    if (bvalid) begin
+      check(bresp == SLVERR && !got_b, "write under the pulse not answered once with SLVERR");
+      got_b = 1'b1;
+    end
+    if (awready && wready) break;
+    waited++;
+  end
+  check(got_b && awready && wready, "write after the pulse not taken");
+  @(negedge clk);
+  awvalid = 1'b0;
+  wvalid  = 1'b0;
+  got_b   = 1'b0;
+  for (int c = 0; c < 20 && !got_b; c++) begin
+    @(posedge clk);
+    if (bvalid) begin
+      got_b = 1'b1;
+      check(bresp == OKAY, "write after the pulse not answered with OKAY");
+    end
+  end
+  check(got_b, "write after the pulse never answered");
+  @(negedge clk);
+  bready = 1'b0;
+  rd(22'h10C, 32'h600D_0001);
+  while (!mem_ready) begin
+    @(negedge clk);
+  end
 endtask
 
 // resets at every point of a window access: exactly one answer before a cluster reset ends,
@@ -609,5 +676,6 @@ task automatic run_cases();
   case_block();
   case_fabric_reset();
   case_cluster_reset();
+  case_reset_pulse();
   case_reset_sweep();
 endtask
