@@ -16,8 +16,8 @@ Clock and reset
 Port            Dir   Description
 =============== ===== =================================================================
 ``i_clk``       in    Clock of the cluster, the mesh links and both AXI ports (400 MHz)
-``i_rst_n``     in    Cluster reset, synchronous, active low
-``i_axi_rst_n`` in    Fabric reset of the AXI isolation stages and the barrier tree
+``i_rst_n``     in    Cluster reset, synchronous, active low, seen two cycles late
+``i_axi_rst_n`` in    Fabric reset of the AXI isolation stages and the barrier tree, seen at once
 ``o_irq``       out   Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
 =============== ===== =================================================================
 
@@ -170,8 +170,9 @@ A later command uses the same IDs, so AXI4's order among bursts of one ID keeps 
 ahead of a newer write to the same address. An owed count can reach three. A command of kind
 0 or 1 that finds any owed count of its direction at three completes at once with
 ``BLK_ERROR`` set, counts one in ``ERR_AXI``, and issues nothing. A cluster reset clears the
-owed counts. After a fabric reset the isolation stage answers every open burst itself, which
-empties them (block engine chapter, section Reset).
+owed counts. A fabric reset empties them, because the isolation stage then answers every open
+burst itself with ``SLVERR`` and the engine takes these answers for the owed bursts (block
+engine chapter, section Reset).
 
 =================================== =========================================================
 Timed-out command                   Memory after the command completes
@@ -302,10 +303,11 @@ packet can neither hold a virtual channel nor overflow a buffer.
 
 * When a neighbor's link-up falls, the router ends every packet that was open on that input
   with an error tail, so that the packet reaches its destination's mesh interface and is
-  dropped there, and drops the remaining flits of packets that were cut while being sent on
-  that output.
+  dropped and counted there (``ERR_MESH``), and drops the remaining flits of packets that were
+  cut while being sent on that output.
 * It holds its own ``o_mesh_link_up`` toward that neighbor low until its input buffers for
-  the link are empty.
+  the link are empty, and discards every flit that arrives on the link meanwhile. Complete
+  packets already in the buffers travel on.
 * A sender holds its credits at zero while link-up is low and restarts from full credits
   only when link-up rises again.
 * After its own reset, a router holds every ``o_mesh_link_up`` low for 16 cycles and drops
@@ -345,21 +347,64 @@ The tree is described in the barrier chapter.
 Reset
 -----
 
-``i_rst_n`` resets the whole cluster except the two AXI isolation stages and the barrier tree
-registers. While it is low, every input port refuses new transfers and every output is idle,
-except that the isolation stages finish the AXI transfers accepted before the reset (below)
-and the barrier tree keeps forwarding. After it is released, the banks write zero code words
-to every row (``MEM_STATUS[0]`` reads 0 until then), so a cluster reset clears local memory,
-every thread is stopped, and every ``mbar`` view bit reads 0.
+``i_rst_n`` passes a reset pipeline at the top of the cluster before it reaches any unit: a
+first register, then one leaf register per unit (every quad, I-cache, slice and bank, the two
+switches, the barrier and its tree, the router, the mesh interface, the block engine, the
+control block, and the isolation stages). The reset latency is two cycles. Every flip-flop
+of the cluster enters reset two cycles after ``i_rst_n`` falls and leaves it two cycles after
+``i_rst_n`` rises, all in the same cycle, so a reset of one cycle at the port is a reset of
+one cycle in every unit. ``i_axi_rst_n`` is not pipelined and acts in the cycle in which it is
+low.
 
-``i_axi_rst_n`` resets only the isolation stages and the barrier tree registers (section Barrier
-tree). When the cluster resets under the isolation stages, the slave stage answers every
-AXI4-Lite transfer accepted before the reset with ``SLVERR`` and holds its ready outputs low
-until the cluster is out of reset. The master stage keeps an offered address or write beat
-valid and unchanged until it is taken, completes open write bursts with ``WSTRB`` zero, absorbs
-the responses of the open bursts, and issues no new address until all of them have ended. When the fabric
-resets alone, the slave stage drops its pending response and the master stage answers the
-block engine's outstanding bursts with errors.
+In the table, "in reset" means from two cycles after ``i_rst_n`` falls until two cycles after
+it rises.
+
+=============================== ============================================================
+Port                            During a cluster reset, and after it
+=============================== ============================================================
+AXI4-Lite slave                 Ready outputs low. Transfers accepted before the reset are
+                                answered with ``SLVERR``. A transfer offered in the first
+                                cycle after the reset is taken at once
+AXI4 master                     Finishes the bursts that are open (below), issues no new
+                                address until all of them have ended
+Mesh links                      ``o_mesh_valid``, ``o_mesh_credit`` and ``o_mesh_link_up``
+                                low, incoming flits dropped. ``o_mesh_link_up`` rises 16
+                                cycles after the reset
+Barrier tree                    Keeps forwarding (section Barrier tree)
+``o_irq``                       Low
+=============================== ============================================================
+
+``i_rst_n`` resets the whole cluster except the two AXI isolation stages and the barrier tree
+registers. After a cluster reset the banks write zero code words to every row
+(``MEM_STATUS[0]`` reads 0 until then), so a cluster reset clears local memory, every thread
+is stopped, and every ``mbar`` view bit reads 0. A cluster in reset inside a mesh is a down
+link to each of its neighbors (section Mesh links).
+
+``i_axi_rst_n`` resets only the isolation stages and the barrier tree registers. The isolation
+stages take "cluster in reset" from their own leaf of the pipeline, which is at the depth of
+the control block's and the block engine's, so a stage and the unit behind it always agree on
+whether the cluster is in reset.
+
+When the cluster resets under the isolation stages:
+
+* The slave stage answers every AXI4-Lite transfer accepted before the reset with ``SLVERR``
+  and holds its ready outputs low until the cluster is out of reset.
+* The master stage holds AW, AR and W in registers of the fabric's reset domain. An address or
+  write beat that it has offered stays valid and unchanged until the fabric takes it. A write
+  burst is open once its address or any of its beats has been taken by the stage, and the
+  stage completes every open write burst with ``WSTRB`` zero and the right ``WLAST``. It
+  absorbs the read data and write responses of the old bursts and issues no new address until
+  all of them have ended.
+
+When the fabric resets alone:
+
+* The slave stage returns to idle and drops its pending response. It counts the answers that
+  the control block still owes for transfers it passed on, in registers that only the cluster
+  reset clears, absorbs these answers, and holds its ready outputs low until none is owed. A
+  transfer accepted after the fabric reset therefore always gets its own answer.
+* The master stage answers each of the block engine's outstanding bursts with ``SLVERR``,
+  which fails the command in progress and empties the engine's owed counts (section AXI4
+  timeout), and issues no new address until every old burst is answered.
 
 Address map
 -----------
