@@ -127,8 +127,11 @@ Window accesses wait until every bank has finished its power-up sweep.
 AXI isolation stages
 --------------------
 
-Both stages are reset only by ``i_axi_rst_n`` and see ``i_rst_n`` as an input, so they keep
-their state across a cluster reset.
+Both stages are reset only by ``i_axi_rst_n``, which reaches them directly, so they keep their
+state across a cluster reset. Their ``i_rst_n`` input is their own leaf of the cluster's reset
+pipeline, at the depth of the control block's and the block engine's leaves, so a stage never
+sees the cluster out of reset while the unit behind it is still in reset, or the reverse
+(interface specification, section Reset).
 
 ``alp_axi_iso_lite`` accepts one write (AW and W in the same cycle) and one read at a time and
 passes them to the control block. Its ready signals are low while either reset is asserted.
@@ -139,9 +142,11 @@ Event                     Behavior of the AXI4-Lite stage
 Cluster reset             Every accepted transfer without a response is answered with SLVERR.
                           No transfer is accepted until ``i_rst_n`` is high, and one offered in
                           the first cycle after that is accepted at once.
-Fabric reset              The stage returns to idle and drops any pending response. Responses
-                          that the control block still sends for older transfers are discarded,
-                          and a new transfer is only passed on once the block is idle.
+Fabric reset              The stage returns to idle and drops any pending response. A register
+                          per channel, cleared only by the cluster reset, records that the
+                          control block owes an answer to a transfer passed on. Such answers
+                          are absorbed, and the ready outputs stay low until none is owed, so
+                          a transfer accepted after the fabric reset gets its own answer.
 ========================  ======================================================================
 
 ``alp_axi_iso_master`` sits between the block engine and the AXI4 master port. Write and read
@@ -156,6 +161,9 @@ of one ID come from the block engine only after a timeout (block engine chapter)
 Event                     Behavior of the AXI4 master stage
 ========================  ======================================================================
 Cluster reset             Open write bursts are completed with WSTRB zero and the right WLAST.
+                          A write burst is open once the stage has taken its address or any
+                          of its beats from the block engine, and the stage takes a beat only
+                          after its address, so no beat can reach the fabric without one.
                           Read data and write responses of the old bursts are accepted and
                           discarded. No new address is issued until all of them have ended.
 Fabric reset              Every open burst of the block engine is answered by the stage:
@@ -176,7 +184,11 @@ queue, the reserved kind and a block beyond MEM_SIZE refused from the host and f
 tags, BLK_DONE and BLK_ERROR), the stale-access and block-engine ECC inputs, the error-response
 rules, window byte merges and ECC cases against an independent encoder, and both resets in
 mid-traffic followed by an access in the first cycle after the reset, then each reset in each of
-the first eight cycles of a window access.
+the first eight cycles of a window access. After the fabric reset a read offered in the first
+cycle must wait, with every ready output low, until the window answers still owed are absorbed,
+and then get its own answer. A one-cycle cluster reset under a window write must answer that
+write once with SLVERR, and a register write offered during the reset must be taken afterwards,
+answered with OKAY and read back.
 ``dv/units/ctrl/alp_axi_iso_tb.sv`` drives the master stage with a block engine model and a
 fabric memory model that checks burst framing and at times waits for write data before it takes
 an address. It resets each side alone in mid-burst, and resets the cluster while the fabric holds
