@@ -62,13 +62,13 @@ Virtual clock ``io_clk``        2,500 ps, 50 ps uncertainty, the reference of ev
 Input delay                     750 ps maximum, 125 ps minimum (30% and 5% of the period)
 Output delay                    750 ps maximum, 125 ps minimum
 Output load                     5 fF
-False paths                     From ``i_rst_n`` and ``i_axi_rst_n``
+False paths                     From the cluster's ``i_rst_n`` port
 =============================== ============================================================
 
 The port delays are applied to every port, so a combinational path from an input to an
 output has 950 ps. The same file is used when a unit is synthesized alone, so each unit's
-ports get the same budget as the cluster's. Only the resets that exist on the module are
-named, so a unit with the core reset alone reads the file without warnings.
+ports get the same budget as the cluster's, including its ``i_rst_n``, which a leaf register
+of the reset pipeline drives in the cluster, and ``i_axi_rst_n`` wherever it exists.
 
 The port delays are given against the virtual clock ``io_clk``, which stands for the
 clock of the neighbouring block. Before the clock tree is built both clocks are ideal and
@@ -81,9 +81,17 @@ of a virtual clock once the tree is built. Against ``core_clk`` at the port, eve
 path to a register missed hold by the insertion delay of the tree less the minimum input
 delay.
 
-Both resets are held for many cycles and reach their flip-flops through an unbuffered net
-until placement builds a tree for them, so they are not timed as single-cycle paths. This
-is the only timing exception.
+The cluster reset passes a first register and one leaf register per unit (interface
+specification, section Reset). The path from the ``i_rst_n`` port of the cluster to the first
+register is the only timing exception. The reset source is held for many cycles, and its
+arrival only decides in which cycle the first register takes it, while every leaf follows
+that register. The leaf-to-flip-flop paths are ordinary single-cycle paths, so placement
+buffers each leaf's net and times it like data. ``i_axi_rst_n`` is not pipelined and is timed
+as an input with the port delays of the other inputs. The SDC finds the cluster by its
+AXI4-Lite port (``i_lite_awvalid``), which no unit has.
+
+The leaf registers hold equal values, which synthesis would otherwise join into one register
+driving the whole cluster. They carry the ``keep`` attribute, and synthesis keeps each of them.
 
 Synthesis
 ---------
