@@ -157,6 +157,14 @@ Input side, when ``i_link_up[d]`` falls:
   ``d`` is empty and no error tail is pending. ``o_link_credit[d]`` is low while
   ``o_link_up[d]`` is low, because the neighbor restarts from full credits when it sees
   link-up rise.
+* Flits that arrive on input ``d`` while ``o_link_up[d]`` is low are discarded and return no
+  credit. The flits already in the buffers when the link-up fell were sent with credits, so
+  complete packets among them are forwarded, and an open packet among them ends in the error
+  tail. The mesh interface at the destination drops a packet that ends in an error tail and
+  counts it in ``ERR_MESH``.
+
+A neighbor cluster in reset is a down link, because the router's ``o_link_up`` is low while
+its own reset leaf is low, from two cycles after the cluster's ``i_rst_n`` falls.
 
 A router only sees a falling link-up when its neighbor has been reset, so the recovery of
 one router cannot start a recovery in the other.
@@ -222,6 +230,14 @@ Link flaps, 20 000 cycles           As above, and a third of the resets are foll
                                     cycles later by another reset of 2 to 6 cycles
 Probe                               A five-flit packet on every VC from every port to every legal
                                     output after the link-down phase, all intact
+Neighbor reset in mid-packet        West, then north: with the local output stalled, a complete
+                                    line write and the head and first data flit of a second one
+                                    wait in the input when the neighbor resets for 4 cycles.
+                                    ``o_link_up`` must stay low for 40 cycles while the input
+                                    holds flits and rise within 100 once the stall ends. The
+                                    first line write must arrive whole, the second end in
+                                    exactly one error tail, and the neighbor's next line write,
+                                    sent from full credits, must arrive whole
 Router reset                        Reset for 1 to 10 cycles in mid-traffic, a local injection in
                                     the first cycle after it, then random traffic and a probe
 Late senders                        40 router resets of 1 to 3 cycles in mid-traffic, then 10 000
@@ -267,7 +283,7 @@ Per-hop latency               2 cycles, link to link, injection to link and link
 Mesh latency                  ``2 * (h + 1)`` cycles, 10 cycles for 4 hops
 Throughput                    1 flit a cycle on each of the 5 outputs at once
 Packets per run               about 44 000 (single router) and 30 000 (mesh)
-Late flits dropped            59, 75 and 102 after a reset (seeds 3, 11 and 29), none
+Late flits dropped            75, 84 and 106 after a reset (seeds 3, 11 and 29), none
                               during recovery
 ============================= ==============================================================
 

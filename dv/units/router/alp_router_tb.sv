@@ -679,6 +679,66 @@ module alp_router_tb;
     drain(phase);
   endtask
 
+  // A neighbor resets while its second line write stands in the input behind the first one,
+  // whose output is stalled. The router must hold its link-up low while the input holds
+  // flits, close the cut packet with one error tail, and take the neighbor's next line write
+  // whole from full credits.
+  task automatic cut_mid_packet(int d);
+    int whole;
+    int cut;
+    int next;
+    int n;
+    longint tails;
+    drain("before the cut packet");
+    stall_pct = 100;
+    send_pct = 100;
+    tails = err_tails;
+    whole = new_packet(d, 0, HERE_Y * 4 + HERE_X, MAX_LEN);
+    send_cur[d][0] = whole;
+    send_idx[d][0] = 0;
+    n = 0;
+    while (send_cur[d][0] >= 0 && n < 100) begin
+      step();
+      n++;
+    end
+    cut = new_packet(d, 0, HERE_Y * 4 + HERE_X, MAX_LEN);
+    send_cur[d][0] = cut;
+    send_idx[d][0] = 0;
+    while (pkt_sent[cut] < 2 && n < 200) begin
+      step();
+      n++;
+    end
+    if (pkt_sent[cut] != 2) fail("cut packet: the neighbor could not send two flits");
+    neighbor_reset(d, 4);
+    // the router sees the fall one cycle after the neighbor's reset begins
+    n = 0;
+    while (dut_up[d] && n < 4) begin
+      step();
+      n++;
+    end
+    if (dut_up[d]) fail("link-up did not fall after the neighbor's reset");
+    repeat (40) begin
+      step();
+      if (dut_up[d]) fail("link-up rose while the input still held flits");
+    end
+    stall_pct = 0;
+    n = 0;
+    while (!dut_up[d] && n < 100) begin
+      step();
+      n++;
+    end
+    if (!dut_up[d]) fail("link-up did not rise once the input was empty");
+    if (!pkt_done[whole] || pkt_got[whole] != pkt_len[whole]) fail("the whole packet ahead of the cut was lost");
+    if (!pkt_done[cut] || err_tails != tails + 1) fail("the cut packet was not closed by one error tail");
+    repeat (4) step();
+    next = new_packet(d, 0, HERE_Y * 4 + HERE_X, MAX_LEN);
+    send_cur[d][0] = next;
+    send_idx[d][0] = 0;
+    drain("after the cut packet");
+    if (!pkt_done[next] || pkt_got[next] != pkt_len[next]) fail("line write after the cut not delivered whole");
+    send_pct = 80;
+  endtask
+
   task automatic router_reset(int cycles);
     excuse_all();
     rst_n = 1'b0;
@@ -770,6 +830,10 @@ module alp_router_tb;
     random_phase("link flaps", 20000, 40);
     flap_on = 1'b0;
     probe("probe after link down");
+
+    $display("neighbor reset in mid-packet");
+    cut_mid_packet(DIR_W);
+    cut_mid_packet(DIR_N);
 
     $display("router reset in mid-traffic");
     generate_on = 1'b1;
