@@ -232,7 +232,12 @@ A cluster reset clears the owed counts and the empty beats still to be sent, bec
 isolation stage then finishes every open burst itself. After a fabric reset the stage answers
 every open burst with ``SLVERR``, which the engine takes for the owed bursts, so the counts
 empty without an ``ERR_AXI`` count. An address that the engine still holds is issued to the
-fabric after the reset and answered as usual.
+fabric after the reset and answered as usual. The counts are not cleared outright on a fabric
+reset, because the stage's answers to the owed bursts would then be taken for the answers of
+newer bursts on the same IDs.
+
+The engine and the isolation stage take the cluster reset from leaves of the reset pipeline
+at the same depth, so both see it in the same cycle.
 
 Verification
 ------------
@@ -270,9 +275,11 @@ data. Every beat that the timed-out command still sends must have ``WSTRB`` 0, a
 one that the isolation stage had already offered to the fabric. The model writes
 memory when it gives the write response and keeps AXI4's order per ID, so a late write that
 overtook would be seen. Last, a fabric that never answers on B, on R, on AW or on W must end
-every command in error within the same limit. On B and R, where the owed counts fill, the
-commands after the third timeout end at once. A fabric reset must then bring the engine and
-the isolation stage back to idle. Cluster resets and fabric resets are applied while a read burst and a write burst
+every command in error within the same limit. This runs first with one command on B and on R,
+so that a fabric reset comes while each owed count is one and the next command on the same IDs
+must take its own answers and pass, and then with more commands. On B and R, where the owed
+counts fill, the commands after the third timeout end at once. A fabric reset must then bring
+the engine and the isolation stage back to idle. Cluster resets and fabric resets are applied while a read burst and a write burst
 are open, each followed by a command in the first cycle after the reset. Every completion is
 checked against the expected error, and the data of every move against the models. The error
 events are counted against the faults that the models injected.

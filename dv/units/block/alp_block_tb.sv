@@ -1386,6 +1386,10 @@ module alp_block_tb
     timeout_case(HOLD_B, 1);
     timeout_case(HOLD_AR, 2);
     timeout_case(HOLD_R, 20);
+    // one timed-out command owes its answers when the fabric resets: the next command on the
+    // same IDs must take its own answers
+    never_answers(HOLD_B, 1);
+    never_answers(HOLD_R, 1);
     never_answers(HOLD_B, 6);
     never_answers(HOLD_R, 6);
     never_answers(HOLD_AW, 3);
