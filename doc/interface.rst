@@ -362,16 +362,16 @@ it rises.
 =============================== ============================================================
 Port                            During a cluster reset, and after it
 =============================== ============================================================
-AXI4-Lite slave                 Ready outputs low. Transfers accepted before the reset are
-                                answered with ``SLVERR``. A transfer offered in the first
+AXI4-Lite slave                 Ready outputs low. Transfers accepted and not yet answered
+                                are answered with ``SLVERR``. A transfer offered in the first
                                 cycle after the reset is taken at once
 AXI4 master                     Finishes the bursts that are open (below), issues no new
                                 address until all of them have ended
 Mesh links                      ``o_mesh_valid``, ``o_mesh_credit`` and ``o_mesh_link_up``
-                                low, incoming flits dropped. ``o_mesh_link_up`` rises 16
-                                cycles after the reset
+                                low, incoming flits dropped. ``o_mesh_link_up`` stays low
+                                for 16 cycles after the reset (section Mesh links)
 Barrier tree                    Keeps forwarding (section Barrier tree)
-``o_irq``                       Low
+``o_irq``                       Low from the second cycle of the reset
 =============================== ============================================================
 
 ``i_rst_n`` resets the whole cluster except the two AXI isolation stages and the barrier tree
@@ -387,12 +387,15 @@ whether the cluster is in reset.
 
 When the cluster resets under the isolation stages:
 
-* The slave stage answers every AXI4-Lite transfer accepted before the reset with ``SLVERR``
-  and holds its ready outputs low until the cluster is out of reset.
+* The slave stage answers every AXI4-Lite transfer that it accepted before the reset and has
+  not answered with ``SLVERR``, and holds its ready outputs low until the cluster is out of
+  reset.
 * The master stage holds AW, AR and W in registers of the fabric's reset domain. An address or
   write beat that it has offered stays valid and unchanged until the fabric takes it. A write
-  burst is open once its address or any of its beats has been taken by the stage, and the
-  stage completes every open write burst with ``WSTRB`` zero and the right ``WLAST``. It
+  burst is open once its address or any of its beats has been taken, by the stage or by the
+  fabric, and the stage completes every open write burst with ``WSTRB`` zero and the right
+  ``WLAST``. The stage takes a beat from the block engine only after its address, so a beat
+  never reaches the fabric without an address that stays offered until taken. It
   absorbs the read data and write responses of the old bursts and issues no new address until
   all of them have ended.
 
