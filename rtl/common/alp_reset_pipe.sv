@@ -25,7 +25,8 @@ module alp_reset_pipe #(
     assign o_rst_n[l] = leaf_r;
   end
 
+  // the leaves hold power-up values until the port's reset has passed the root
   a_leaves_agree :
-  assert property (@(posedge i_clk) (o_rst_n == '0) || (o_rst_n == '1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rst_n == '0) || (o_rst_n == '1));
 
 endmodule

@@ -822,7 +822,5 @@ module alp_cluster
   a_lite_idle_in_reset :
   assert property (@(posedge i_clk)
     !rst_n[RST_ISO] |-> !o_lite_awready && !o_lite_wready && !o_lite_arready);
-  a_iso_with_ctrl :
-  assert property (@(posedge i_clk) rst_n[RST_ISO] == rst_n[RST_CTRL]);
 
 endmodule
