@@ -67,7 +67,7 @@ void AxiMemory::drive() {
   Valp_cluster *d = tb_.dut;
   bool live = tb_.axi_rst_n;
   awready_ = live && !hold_aw && tb_.rnd(100) < ready_percent;
-  wready_ = live && !hold_w && tb_.rnd(100) < ready_percent;
+  wready_ = live && !hold_w && w_early_.size() < early_beats_max && tb_.rnd(100) < ready_percent;
   arready_ = live && !hold_ar && tb_.rnd(100) < ready_percent;
   d->i_axi_awready = awready_;
   d->i_axi_wready = wready_;
@@ -164,8 +164,12 @@ void AxiMemory::commit() {
     b.len = p[3];
     b.size = p[4];
     aw_q_.push_back(b);
+    write_beats_addressed += b.len + 1;
   }
-  if (fire_w_) w_early_.push_back(hold_w_.payload);
+  if (fire_w_) {
+    w_early_.push_back(hold_w_.payload);
+    write_beats++;
+  }
 
   // write data follows the order of the write addresses
   while (!aw_q_.empty() && !w_early_.empty()) {

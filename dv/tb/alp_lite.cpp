@@ -33,14 +33,16 @@ void LiteDriver::start_next() {
   if (pending_.empty() || !tb_.axi_rst_n) return;
   LiteOpP next = pending_.front();
   if (next->write) {
-    if (aw_ || w_ || ar_ || !wait_r_.empty() || wait_b_.size() >= max_outstanding) return;
+    if (aw_ || w_ || wait_b_.size() >= max_outstanding) return;
+    if (!mixed && (ar_ || !wait_r_.empty())) return;
     pending_.pop_front();
     aw_ = next;
     w_ = next;
     aw_delay_ = tb_.rnd(valid_delay_max + 1);
     w_delay_ = tb_.rnd(valid_delay_max + 1);
   } else {
-    if (ar_ || aw_ || w_ || !wait_b_.empty() || wait_r_.size() >= max_outstanding) return;
+    if (ar_ || wait_r_.size() >= max_outstanding) return;
+    if (!mixed && (aw_ || w_ || !wait_b_.empty())) return;
     pending_.pop_front();
     ar_ = next;
     ar_delay_ = tb_.rnd(valid_delay_max + 1);

@@ -441,6 +441,10 @@ void MeshWorld::answer_response(unsigned dir, const Flit &rsp) {
         tb_.error("mesh: %s answered ack %d poison %d err %d, expected an error response", what.c_str(), ack, poison,
                   err);
       break;
+    case Expect::kAnyOrNone:
+      if (ack != store_like || (!err && poison))
+        tb_.error("mesh: %s answered ack %d poison %d err %d", what.c_str(), ack, poison, err);
+      break;
     case Expect::kData:
     case Expect::kDataOrNone:
       if (err || poison || ack != store_like) {

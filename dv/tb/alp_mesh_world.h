@@ -120,6 +120,10 @@ class MeshLink {
   void send(const Packet &p);
   void go_down(unsigned low_cycles, unsigned after_flits = 0);
   void hold_down(bool hold);
+  // the neighbor's own reset: link-up low for low_cycles, and after credit_wait cycles a high
+  // link-up of the cluster is taken as a rise, as a router does after its reset
+  void restart(unsigned low_cycles, unsigned credit_wait);
+  unsigned credits(unsigned vc) const { return credits_[vc]; }
   bool idle() const;
   bool ready() const { return tx_live_; }
   bool can_send(unsigned vc) const;
@@ -128,6 +132,8 @@ class MeshLink {
   uint64_t credits_ignored = 0, falls = 0, went_live = 0, late_flits = 0;
   unsigned gap_percent = 20;
   unsigned credit_delay_max = 3;
+  // cycles of link-up low after the cluster's link-up fell, 2 to 7 at random when 0
+  unsigned fall_low_cycles = 0;
   // credits of a held VC are kept back until released, as from a full receiver
   bool credit_hold[kMeshVcs] = {};
   unsigned credit_allow[kMeshVcs] = {};
@@ -150,6 +156,8 @@ class MeshLink {
   bool armed_down_ = false;
   unsigned down_after_flits_ = 0;
   unsigned pending_low_ = 0;
+  bool restarting_ = false;
+  unsigned restart_left_ = 0;
 
   // from the cluster
   bool my_up_ = true;
@@ -164,7 +172,7 @@ class MeshLink {
 };
 
 // what a requester of the harness expects back for one request
-enum class Expect { kData, kError, kNone, kDataOrNone };
+enum class Expect { kData, kError, kNone, kDataOrNone, kAnyOrNone };
 
 struct Outstanding {
   Flit request;

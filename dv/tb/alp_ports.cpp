@@ -84,7 +84,8 @@ void Neighbors::drive() {
 }
 
 // synchronous resets take effect at the first edge, so the rules are checked
-// from the second cycle of a reset on. In a fabric reset the master port's
+// from the second cycle of a reset on, as the units see it after the reset
+// latency. In a fabric reset the master port's
 // BREADY and RREADY are free, as AXI asks only for VALID low in reset. The
 // barrier tree runs on the fabric reset and keeps forwarding through a cluster
 // reset, so its link-up is checked only in a fabric reset.
@@ -96,7 +97,7 @@ void Neighbors::check() {
     flits_seen++;
     if (mode[dir] == Mode::kDown) tb_.error("mesh: flit sent on direction %d whose link is down", dir);
   }
-  if (!tb_.rst_n && tb_.rst_cycles >= 2) {
+  if (!tb_.unit_rst_n && tb_.unit_rst_cycles >= 2) {
     if (d->o_mesh_valid) tb_.error("reset: mesh flit sent while the cluster is in reset");
     if (d->o_mesh_link_up) tb_.error("reset: mesh link up while the cluster is in reset");
     if (d->o_mesh_credit) tb_.error("reset: mesh credits returned while the cluster is in reset");
@@ -162,6 +163,16 @@ void MeshLink::go_down(unsigned low_cycles, unsigned after_flits) {
   my_up_ = false;
   low_left_ = low_cycles;
   saw_fall_ = false;
+  link_lost(false);
+}
+
+void MeshLink::restart(unsigned low_cycles, unsigned credit_wait) {
+  tb_.note("mesh: neighbor %u resets, link-up low for %u cycles", dir_, low_cycles);
+  my_up_ = false;
+  low_left_ = low_cycles;
+  saw_fall_ = false;
+  restarting_ = true;
+  restart_left_ = credit_wait;
   link_lost(false);
 }
 
@@ -295,9 +306,10 @@ void MeshLink::sample(Valp_cluster *d) {
     saw_fall_ = true;
     falls++;
     link_lost(true);
+    restarting_ = false;
     if (my_up_) {
       my_up_ = false;
-      low_left_ = 2 + tb_.rnd(6);
+      low_left_ = fall_low_cycles ? fall_low_cycles : 2 + tb_.rnd(6);
     }
   }
   cluster_up_ = cluster_up;
@@ -305,7 +317,9 @@ void MeshLink::sample(Valp_cluster *d) {
     if (low_left_) low_left_--;
     if (!low_left_) my_up_ = true;
   }
-  if (!tx_live_ && my_up_ && !held_ && cluster_up && saw_fall_) {
+  if (restarting_ && restart_left_) restart_left_--;
+  if (!tx_live_ && my_up_ && !held_ && cluster_up && (saw_fall_ || (restarting_ && !restart_left_))) {
+    restarting_ = false;
     tx_live_ = true;
     for (unsigned v = 0; v < kMeshVcs; v++) credits_[v] = kMeshVcDepth;
     went_live = tb_.cycle;

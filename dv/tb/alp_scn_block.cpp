@@ -584,7 +584,7 @@ void reset_in_burst(Tb &tb, Engine &e, bool cluster, bool read_burst, uint32_t l
     tb.lite.valid_delay_max = saved;
     tb.run_until([&] { return op->done; }, 4000, "the first command after the reset");
     if (!op->done || op->resp != kRespOkay) tb.error("%s: first command refused", what);
-    if (op->accept_cycle > release + 1)
+    if (op->accept_cycle > release + 1 + tb.reset_latency)
       tb.error("%s: first command accepted %" PRIu64 " cycles after the reset", what, op->accept_cycle - release);
   } else {
     tb.reg_write(kRegBlkCmdLo, next.lo);

@@ -71,6 +71,8 @@ void Tb::note(const char *fmt, ...) {
 }
 
 void Tb::step() {
+  rst_history = rst_history << 1 | rst_n;
+  unit_rst_n = (rst_history >> reset_latency) & 1;
   dut->i_rst_n = rst_n;
   dut->i_axi_rst_n = axi_rst_n;
   lite.drive();
@@ -84,7 +86,7 @@ void Tb::step() {
   axi.sample();
   neighbors.check();
   irq.sample();
-  if (rst_n) retire.sample();
+  if (unit_rst_n) retire.sample();
   for (auto &fn : samplers) fn();
 
   dut->i_clk = 1;
@@ -97,6 +99,7 @@ void Tb::step() {
 
   cycle++;
   rst_cycles = rst_n ? 0 : rst_cycles + 1;
+  unit_rst_cycles = unit_rst_n ? 0 : unit_rst_cycles + 1;
   axi_rst_cycles = axi_rst_n ? 0 : axi_rst_cycles + 1;
   if (budget && cycle >= budget && !watchdog_fired) {
     watchdog_fired = true;
@@ -106,7 +109,7 @@ void Tb::step() {
 
 void IrqWatch::sample() {
   Valp_cluster *d = tb_.dut;
-  if (!tb_.rst_n) {
+  if (!tb_.unit_rst_n) {
     enable_ = recent_ = 0;
     writes_.clear();
     return;
@@ -502,6 +505,10 @@ int scenario_reset(Tb &tb, bool cluster) {
       if (!tb.dut->i_lite_arvalid) tb.error("%s: probe not presented in the first cycle", which);
     }
     uint64_t release_cycle = tb.cycle;
+    if (cluster) {
+      reset_cycle += tb.reset_latency;
+      release_cycle += tb.reset_latency;
+    }
     tb.run_until([&] { return tb.lite.idle(); }, 40000, "the traffic after reset");
 
     // what each transfer was answered
@@ -567,6 +574,7 @@ int main(int argc, char **argv) {
   Config cfg = config_by_name(plusarg_str("config", "full"));
   Tb tb(ctx.get(), cfg, plusarg_u64("seed", 1));
   tb.budget = plusarg_u64("max_cycles", 2000000);
+  tb.reset_latency = (unsigned)plusarg_u64("reset_latency", kResetLatency);
   tb.retire.keep_logs = !plusarg_str("commitlog", "").empty();
   tb.neighbors.configure((uint32_t)plusarg_u64("mesh_up", 0));
   tb.retire.order_check = plusarg_u64("order_check", 1) != 0;

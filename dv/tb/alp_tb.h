@@ -20,6 +20,8 @@ constexpr uint32_t kWindowBit = 1u << 21;
 constexpr uint32_t kRespOkay = 0;
 constexpr uint32_t kRespSlverr = 2;
 constexpr uint64_t kLocalBase = 0x80000000ull;
+// cycles from i_rst_n at the port to the units' own reset
+constexpr unsigned kResetLatency = 0;
 
 enum Reg : uint32_t {
   REG_ID = 0x000,
@@ -92,6 +94,8 @@ class LiteDriver {
   bool idle() const;
   unsigned outstanding() const;
   unsigned max_outstanding = 4;
+  // reads and writes may be open at once, as a host that orders neither may have them
+  bool mixed = false;
   unsigned ready_percent = 80;
   unsigned valid_delay_max = 2;
   uint64_t accepted_total = 0;
@@ -137,8 +141,14 @@ class AxiMemory {
   bool hold_aw = false, hold_w = false, hold_ar = false, hold_b = false, hold_r = false;
   // performs a write when its response is taken, as a fabric that answers late does
   bool write_at_response = false;
+  // write beats taken ahead of their address, at most; WREADY stays low at the limit
+  unsigned early_beats_max = ~0u;
   bool idle() const;
   unsigned open_write_bursts() const { return (unsigned)aw_q_.size(); }
+  unsigned early_beats() const { return (unsigned)w_early_.size(); }
+  // beats taken, and beats that the taken write addresses ask for
+  uint64_t write_beats = 0;
+  uint64_t write_beats_addressed = 0;
   // start address, direction and response code of every burst answered with an error
   struct ErrorBurst {
     uint64_t addr;
@@ -305,6 +315,11 @@ class Tb {
   bool axi_rst_n = false;
   unsigned rst_cycles = 0;
   unsigned axi_rst_cycles = 0;
+  // i_rst_n as the units see it, reset_latency cycles after the port
+  unsigned reset_latency = 0;
+  bool unit_rst_n = false;
+  unsigned unit_rst_cycles = 0;
+  uint64_t rst_history = 0;
   LiteDriver lite;
   AxiMemory axi;
   Neighbors neighbors;
