@@ -34,12 +34,15 @@ and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
      - Byte-addressed memory behind the master port with random READY and
        random response delays. Checks INCR bursts, beat size, 4 KB
        boundaries, WLAST on the last beat, and stable requests while READY
-       is low.
+       is low. A test can hold any channel and can limit the write beats
+       that it takes ahead of their address. It counts the beats that it
+       takes and the beats that its taken addresses ask for.
    * - mesh and barrier neighbors
      - Every link down and no credits unless a run raises a link, barrier
        tree inputs and link-up low. A flit sent on a down link is an error.
    * - port rules in reset
-     - From the second cycle of a cluster reset: no flit, mesh link-up low,
+     - From the second cycle of a cluster reset as the units see it, the reset
+       latency after ``i_rst_n``: no flit, mesh link-up low,
        no credit, no interrupt, AXI4-Lite READY low. From the second cycle of
        a fabric reset: every VALID that the cluster drives on either AXI port
        low, AXI4-Lite READY low and barrier link-up low. The barrier tree runs
@@ -189,6 +192,54 @@ Tests
    * - ``top-reset_fabric``, ``top-reset_fabric-s2``
      - full
      - The same with ``i_axi_rst_n`` low alone.
+   * - ``top-reset_pulse``, ``top-reset_pulse-s2``
+     - reduced
+     - ``i_rst_n`` low for one cycle, with a MAILBOX write presented from four cycles before
+       the pulse to five cycles after the reset latency, three times at each offset, then
+       pulses of 2, 3 and 16 cycles. Every accepted write must get exactly one response.
+       A write accepted no later than the units' first reset cycle must be answered SLVERR,
+       unless its OKAY was shown by then, and its MAILBOX must read 0 afterwards. No write
+       may be accepted in a later cycle of the units' reset. A write accepted after it must
+       complete with OKAY and be read back. A second write presented in the first cycle
+       after the units leave reset must be accepted in that cycle or the next and complete
+       normally.
+   * - ``top-reset_fabric_block``
+     - reduced
+     - ``i_axi_rst_n`` low for 8 cycles after 3 to 42 beats of a bank-to-AXI4 and of an
+       AXI4-to-bank move, three times each. The move must fail with ``ERR_AXI`` counted, the
+       fabric must take no write beat after the reset beyond those that its new addresses
+       ask for, and moves both ways must then succeed word for word. Then a fabric reset of
+       2 cycles 0 to 23 cycles after a window read, and after a register read, has been
+       accepted, with the next read presented in the first cycle after it. That read must
+       return its own word. Last, a bank-to-AXI4 move whose write responses are held back
+       after the first times out (``TICK_PERIOD`` 128), and the fabric resets and loses the
+       responses still owed on IDs 1 to 3. The next three moves on the same IDs must succeed,
+       and ``ERR_AXI`` must not count again. The same follows with read beats held back
+       after the fifth.
+   * - ``top-reset_orphan``
+     - reduced
+     - The AXI4 memory takes one or three write beats of a bank-to-AXI4 move while it holds
+       ``AWREADY`` low, and the cluster resets for 1, 2 or 16 cycles. ``AWVALID`` must stay
+       high with its address unchanged until the memory takes it, 40 cycles after the reset,
+       and the first address taken must be the offered one. Every byte of the burst after
+       the taken beats must keep its old contents (``WSTRB`` zero), the memory must take
+       exactly the beats that its addresses ask for, and the next move must write exactly
+       its own data.
+   * - ``top-reset_line``
+     - reduced
+     - Three times the west neighbor resets after 2 to 8 flits of two line writes into the
+       cluster, while the other three neighbors keep the mesh interface busy with line
+       writes, so that its flits wait in the router. The neighbor holds its link-up low for
+       17 cycles and takes the cluster's link-up as a rise 17 cycles after its reset, as a
+       router does. The cluster's link-up toward it must fall, every line of the other
+       neighbors must be written, each cut line must hold its words or its old zeros,
+       ``ERR_MESH`` must count exactly the error answers that the neighbor receives, its next
+       line write must arrive whole, and every link must hold four credits of every VC at
+       the end. Then the cluster resets for 1 and for 16 cycles in an incoming line write
+       from the west, and in its own remote move to the east neighbor, which keeps its
+       link-up low for 2 to 7 or for 60 cycles after the fall. The next line write from the
+       west and the next remote move must arrive whole, and every link must hold all its
+       credits again.
    * - ``top-corner-hitmiss``
      - full
      - A thread of quad 1 (a remote miss) and a thread of quad 0 (local to
@@ -386,6 +437,14 @@ its own outstanding transfers. A read presented in the first cycle after the
 reset must return the MAILBOX value written before it, and BOOT_PC must keep
 its value.
 
+The units see a cluster reset the reset latency after ``i_rst_n``, so the testbench
+delays its view of ``i_rst_n`` by that many cycles (``+reset_latency``, by default the
+specified latency) before it applies the port rules and decides whether a transfer was
+accepted before, during or after a cluster reset. ``i_axi_rst_n`` is not delayed.
+``top-reset_line`` does not check ``ERR_MESH`` after the cluster's own resets, because
+acknowledgments of line writes sent before such a reset still arrive after it, and the
+specification does not say whether they are counted.
+
 Invariants
 ----------
 
@@ -440,6 +499,13 @@ Cover points
    * - AXI4-Lite transfers answered SLVERR by a cluster reset, dropped by a
        fabric reset, accepted in the first cycle after each
      - ``top-reset_cluster``, ``top-reset_fabric``
+   * - a write accepted in every cycle from before a one-cycle cluster reset to after the
+       reset latency, a read after a fabric reset while the window owes an answer, write
+       responses and read beats owed across a fabric reset, write beats taken ahead of
+       their address across a cluster reset, a neighbor reset with its flits held in the
+       router
+     - ``top-reset_pulse``, ``top-reset_fabric_block``, ``top-reset_orphan``,
+       ``top-reset_line``
    * - a remote miss and a local access to one line in consecutive cycles
      - ``top-corner-hitmiss``
    * - repartition with dirty lines and open misses, scratchpad through both
@@ -657,7 +723,7 @@ up but returns no credit), ``+mesh_live`` (mask of directions whose neighbor is 
 flit-level model of the 2 x 2 top chapter, section Single-cluster mesh neighbors),
 ``+mesh_watch`` (a word whose packets are printed, in the same section),
 ``+race_bytes`` and ``+flip_after`` (the span of ``top-corner-hitmiss`` and the delay of
-``top-corner-icache``) and ``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
+``top-corner-icache``), ``+reset_latency`` (the delay of the testbench's view of ``i_rst_n``) and ``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
 its own file, such as the mesh scenarios of that section). Commit log lines are ``cycle R|T pc insn`` for a retired or
 trapped instruction, ``cycle L reg`` for a result that will come late, and
 ``cycle W0|W1 reg value [P]`` for a register write on port 0 or 1, with P when
