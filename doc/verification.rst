@@ -194,24 +194,29 @@ Tests
      - The same with ``i_axi_rst_n`` low alone.
    * - ``top-reset_pulse``, ``top-reset_pulse-s2``
      - reduced
-     - ``i_rst_n`` low for one cycle, with a MAILBOX write presented from four cycles before
-       the pulse to five cycles after the reset latency, three times at each offset, then
-       pulses of 2, 3 and 16 cycles. Every accepted write must get exactly one response.
-       A write accepted no later than the units' first reset cycle must be answered SLVERR,
-       unless its OKAY was shown by then, and its MAILBOX must read 0 afterwards. No write
-       may be accepted in a later cycle of the units' reset. A write accepted after it must
-       complete with OKAY and be read back. A second write presented in the first cycle
-       after the units leave reset must be accepted in that cycle or the next and complete
-       normally.
+     - ``i_rst_n`` low for one cycle, with a MAILBOX write, a window write or a window read
+       presented from four cycles before the pulse to five cycles after the reset latency,
+       twice at each offset, then pulses of 2 and 16 cycles with a MAILBOX write at every
+       offset. Every accepted transfer must get exactly
+       one response. No transfer may be accepted while the units are in reset. One accepted
+       before must be answered SLVERR, unless its OKAY was shown by the units' first reset
+       cycle, and its word must read 0 afterwards. One accepted after must complete with
+       OKAY and be read back. A MAILBOX write presented in the first cycle after the units
+       leave reset must be accepted in that cycle, unless an earlier write still waits for
+       its response, and complete normally.
    * - ``top-reset_fabric_block``
      - reduced
      - ``i_axi_rst_n`` low for 8 cycles after 3 to 42 beats of a bank-to-AXI4 and of an
-       AXI4-to-bank move, three times each. The move must fail with ``ERR_AXI`` counted, the
+       AXI4-to-bank move, twice each. The move must fail with ``ERR_AXI`` counted, the
        fabric must take no write beat after the reset beyond those that its new addresses
        ask for, and moves both ways must then succeed word for word. Then a fabric reset of
-       2 cycles 0 to 23 cycles after a window read, and after a register read, has been
-       accepted, with the next read presented in the first cycle after it. That read must
-       return its own word. Last, a bank-to-AXI4 move whose write responses are held back
+       2 cycles 0 to 11 cycles after a window or register read has been accepted, with a
+       window or register read presented in the first cycle after it, a fabric reset 0 to
+       7 cycles after a window write and a window read were both accepted, with a register
+       read after it, and a fabric reset up to 200 cycles into a window read that waits for
+       the sweep after a cluster reset, with a register read after it. The read after the
+       reset must return its own word, and the cut window write may or may not be done.
+       Last, a bank-to-AXI4 move whose write responses are held back
        after the first times out (``TICK_PERIOD`` 128), and the fabric resets and loses the
        responses still owed on IDs 1 to 3. The next three moves on the same IDs must succeed,
        and ``ERR_AXI`` must not count again. The same follows with read beats held back
@@ -440,7 +445,11 @@ its value.
 The units see a cluster reset the reset latency after ``i_rst_n``, so the testbench
 delays its view of ``i_rst_n`` by that many cycles (``+reset_latency``, by default the
 specified latency) before it applies the port rules and decides whether a transfer was
-accepted before, during or after a cluster reset. ``i_axi_rst_n`` is not delayed.
+accepted before, during or after a cluster reset. ``i_axi_rst_n`` is not delayed. The scoreboard and the 2 x 2 testbench delay their view in
+the same way. At power-up every flop, including those of the reset pipeline, starts random,
+so the units are in an unknown state until the first reset has reached them. The testbenches
+therefore turn the RTL assertions on, and begin their port checks, only from the cycle after
+the reset latency.
 ``top-reset_line`` does not check ``ERR_MESH`` after the cluster's own resets, because
 acknowledgments of line writes sent before such a reset still arrive after it, and the
 specification does not say whether they are counted.

@@ -91,6 +91,7 @@ void Neighbors::drive() {
 // reset, so its link-up is checked only in a fabric reset.
 void Neighbors::check() {
   Valp_cluster *d = tb_.dut;
+  if (!tb_.powered_up()) return;
   for (int dir = 0; dir < 4; dir++) {
     bool valid = (d->o_mesh_valid >> dir) & 1;
     if (!valid) continue;

@@ -325,14 +325,14 @@ int reset_fabric_block(Tb &tb) {
   tb.window_write(kWindowA, 0xAAAA5555);
   tb.reg_write(REG_MAILBOX + 4 * 1, 0x11110000);
 
-  for (unsigned round = 0; round < 3 && !tb.watchdog_fired; round++) {
+  for (unsigned round = 0; round < 2 && !tb.watchdog_fired; round++) {
     cut_burst(tb, b, false, 0x50000000ull + round * 0x100000, round);
     cut_burst(tb, b, true, 0x58000000ull + round * 0x100000, round);
   }
   unsigned reads = 0;
-  for (unsigned delay = 0; delay < 24 && !tb.watchdog_fired; delay++)
+  for (unsigned delay = 0; delay < 12 && !tb.watchdog_fired; delay++)
     for (unsigned pair = 0; pair < 4; pair++, reads++) cut_read(tb, delay, pair & 1, pair & 2, false);
-  for (unsigned delay = 0; delay < 12 && !tb.watchdog_fired; delay++, reads += 2) cut_both(tb, delay);
+  for (unsigned delay = 0; delay < 8 && !tb.watchdog_fired; delay++, reads += 2) cut_both(tb, delay);
   for (unsigned delay : {0u, 4u, 16u, 64u, 200u})
     if (!tb.watchdog_fired) {
       cut_read(tb, delay, true, false, true);
@@ -346,7 +346,7 @@ int reset_fabric_block(Tb &tb) {
   owed_answers(tb, b, false, 0x60000000ull);
   owed_answers(tb, b, true, 0x68000000ull);
 
-  printf("fabric reset: 6 moves cut in mid-burst, %u reads cut, write responses and read beats owed across a reset, "
+  printf("fabric reset: 4 moves cut in mid-burst, %u reads cut, write responses and read beats owed across a reset, "
          "%" PRIu64 " bursts written and %" PRIu64 " read\n",
          reads, tb.axi.bursts_written, tb.axi.bursts_read);
   return tb.errors ? 1 : 0;

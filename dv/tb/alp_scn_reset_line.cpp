@@ -219,6 +219,7 @@ void own_reset_sending(Tb &tb, MeshWorld &w, unsigned reset_cycles, unsigned lon
   tb.rst_n = false;
   for (unsigned i = 0; i < reset_cycles; i++) tb.step();
   tb.rst_n = true;
+  for (unsigned i = 0; i < tb.reset_latency + 2; i++) tb.step();
   if (!links_up(tb, w)) return;
   if (east.falls == falls) tb.error("reset line: %s: link-up toward east never fell", what);
   if (!wait_memory(tb)) return;
@@ -246,6 +247,7 @@ void own_reset_receiving(Tb &tb, MeshWorld &w, unsigned reset_cycles) {
   tb.rst_n = false;
   for (unsigned i = 0; i < reset_cycles; i++) tb.step();
   tb.rst_n = true;
+  for (unsigned i = 0; i < tb.reset_latency + 2; i++) tb.step();
   if (!links_up(tb, w)) return;
   if (!wait_memory(tb)) return;
   if (!quiet(tb, w, what)) return;

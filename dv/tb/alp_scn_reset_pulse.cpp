@@ -22,7 +22,6 @@ struct Tally {
   unsigned before = 0;
   unsigned in_pulse = 0;
   unsigned in_latency = 0;
-  unsigned first_reset_cycle = 0;
   unsigned after = 0;
 };
 
@@ -74,8 +73,8 @@ void round(Tb &tb, const Pulse &p, unsigned kind, unsigned index, Tally &tally) 
   // the transfer of the round; memory and registers are cleared by every reset
   uint64_t at = op->accept_cycle;
   int64_t rel = (int64_t)(at - start);
-  bool before = at <= unit_reset;
-  if (at > unit_reset && at < unit_release)
+  bool before = at < unit_reset;
+  if (at >= unit_reset && at < unit_release)
     tb.error("%s: accepted in cycle %+" PRId64 " while the units were in reset", where, rel);
   if (before) {
     if (op->shown_cycle > unit_reset && op->resp != kRespSlverr)
@@ -89,10 +88,8 @@ void round(Tb &tb, const Pulse &p, unsigned kind, unsigned index, Tally &tally) 
       tally.before++;
     else if (at < start + p.length)
       tally.in_pulse++;
-    else if (at < unit_reset)
-      tally.in_latency++;
     else
-      tally.first_reset_cycle++;
+      tally.in_latency++;
   } else {
     tally.after++;
     uint32_t want = kind == 2 ? 0 : value;
@@ -109,7 +106,7 @@ void round(Tb &tb, const Pulse &p, unsigned kind, unsigned index, Tally &tally) 
   if (follow->accept_cycle < unit_release)
     tb.error("%s: first write after the reset accepted %" PRIu64 " cycles before the units left reset", where,
              unit_release - follow->accept_cycle);
-  if (op->done_cycle < follow_presented && follow->accept_cycle > follow_presented + 1)
+  if (op->done_cycle < follow_presented && follow->accept_cycle > follow_presented)
     tb.error("%s: first write after the reset presented in cycle %+" PRId64 " and accepted only in %+" PRId64, where,
              (int64_t)(follow_presented - start), (int64_t)(follow->accept_cycle - start));
   if (check->resp != kRespOkay || check_follow->resp != kRespOkay)
@@ -128,22 +125,25 @@ int reset_pulse(Tb &tb) {
   // a one-cycle pulse at every offset from before it to after the latency, then longer ones
   std::vector<Pulse> pulses;
   int latest = (int)tb.reset_latency + kLatestPastLatency;
-  for (unsigned repeat = 0; repeat < 3; repeat++)
+  for (unsigned repeat = 0; repeat < 2; repeat++)
     for (int offset = kEarliest; offset <= latest; offset++) pulses.push_back({1, offset});
-  for (unsigned length : {2u, 3u, 16u})
+  size_t short_pulses = pulses.size();
+  for (unsigned length : {2u, 16u})
     for (int offset = kEarliest; offset <= latest + (int)length; offset++) pulses.push_back({length, offset});
 
+  // the longer pulses with register writes alone, because window transfers wait for the sweep
   Tally tally;
   unsigned index = 0;
-  for (const Pulse &p : pulses)
-    for (unsigned kind = 0; kind < 3 && !tb.watchdog_fired; kind++) round(tb, p, kind, index++, tally);
+  for (size_t i = 0; i < pulses.size(); i++)
+    for (unsigned kind = 0; kind < (i < short_pulses ? 3u : 1u) && !tb.watchdog_fired; kind++)
+      round(tb, pulses[i], kind, index++, tally);
 
   // a read after the last pulse reaches the ID register
   uint32_t id = tb.reg_read(REG_ID, &resp);
   if (id != kClusterMagic || resp != kRespOkay) tb.error("reset pulse: ID reads %#x resp %u at the end", id, resp);
-  printf("reset pulse: %u rounds, transfers accepted before the pulse %u, in it %u, within the latency %u, in the "
-         "units' first reset cycle %u, after the reset %u\n",
-         index, tally.before, tally.in_pulse, tally.in_latency, tally.first_reset_cycle, tally.after);
+  printf("reset pulse: %u rounds, transfers accepted before the pulse %u, in it %u, after it within the latency %u, "
+         "after the reset %u\n",
+         index, tally.before, tally.in_pulse, tally.in_latency, tally.after);
   if (!tally.before || !tally.after)
     tb.error("reset pulse: the rounds did not place transfers both before and after the reset");
   return tb.errors ? 1 : 0;

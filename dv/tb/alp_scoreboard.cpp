@@ -24,6 +24,8 @@ namespace {
 
 namespace ref = ::alp_ref;
 
+constexpr unsigned kUnitResetLatency = 2;
+
 enum class Walk { kNone, kPartition, kFlush };
 
 struct Pending {
@@ -77,6 +79,7 @@ struct Instance {
   std::unique_ptr<ref::MemModel> model;
   uint64_t cycle = 0;
   bool in_reset = false;
+  uint64_t rst_history = 0;
   std::vector<std::optional<ref::Request>> entered;
   // data answers by slice, source, slot and generation; acknowledgments by slice and source
   std::map<std::tuple<unsigned, unsigned, unsigned, unsigned>, std::deque<Pending>> loads;
@@ -815,6 +818,10 @@ extern "C" void alp_sb_cycle(int handle, svBit rst_n, svBit axi_rst_n, int kill)
     return;
   }
   inst->cycle++;
+
+  // the units see the cluster reset two cycles after the port, the reset latency
+  inst->rst_history = inst->rst_history << 1 | rst_n;
+  rst_n = (inst->rst_history >> kUnitResetLatency) & 1;
   if (!axi_rst_n) {
     fabric_reset(*inst);
   }

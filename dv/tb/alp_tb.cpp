@@ -73,6 +73,7 @@ void Tb::note(const char *fmt, ...) {
 void Tb::step() {
   rst_history = rst_history << 1 | rst_n;
   unit_rst_n = (rst_history >> reset_latency) & 1;
+  ctx->assertOn(powered_up());
   dut->i_rst_n = rst_n;
   dut->i_axi_rst_n = axi_rst_n;
   lite.drive();
@@ -86,7 +87,7 @@ void Tb::step() {
   axi.sample();
   neighbors.check();
   irq.sample();
-  if (unit_rst_n) retire.sample();
+  if (unit_rst_n && powered_up()) retire.sample();
   for (auto &fn : samplers) fn();
 
   dut->i_clk = 1;
@@ -109,7 +110,7 @@ void Tb::step() {
 
 void IrqWatch::sample() {
   Valp_cluster *d = tb_.dut;
-  if (!tb_.unit_rst_n) {
+  if (!tb_.unit_rst_n || !tb_.powered_up()) {
     enable_ = recent_ = 0;
     writes_.clear();
     return;

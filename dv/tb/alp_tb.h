@@ -21,7 +21,7 @@ constexpr uint32_t kRespOkay = 0;
 constexpr uint32_t kRespSlverr = 2;
 constexpr uint64_t kLocalBase = 0x80000000ull;
 // cycles from i_rst_n at the port to the units' own reset
-constexpr unsigned kResetLatency = 0;
+constexpr unsigned kResetLatency = 2;
 
 enum Reg : uint32_t {
   REG_ID = 0x000,
@@ -315,11 +315,14 @@ class Tb {
   bool axi_rst_n = false;
   unsigned rst_cycles = 0;
   unsigned axi_rst_cycles = 0;
-  // i_rst_n as the units see it, reset_latency cycles after the port
+  // i_rst_n as the units see it, reset_latency cycles after the port. Before power-up the
+  // units' view is unknown and taken as out of reset.
   unsigned reset_latency = 0;
-  bool unit_rst_n = false;
+  bool unit_rst_n = true;
   unsigned unit_rst_cycles = 0;
-  uint64_t rst_history = 0;
+  uint64_t rst_history = ~0ull;
+  // the units' flops and their reset are random until the first reset has reached them
+  bool powered_up() const { return cycle > reset_latency; }
   LiteDriver lite;
   AxiMemory axi;
   Neighbors neighbors;

@@ -101,7 +101,7 @@ void port_checks(Tb &tb) {
     if (get_bits(d->o_irq, c, 1)) tb.error("cluster %u: o_irq raised with no interrupt enabled", c);
     if (!tb.axi_rst_n && tb.axi_rst_cycles >= 2 && get_bits(d->o_axi_request, c, 1))
       tb.error("cluster %u: AXI4 master request during the fabric reset", c);
-    if (tb.rst_n[c] || tb.rst_cycles[c] < 2) continue;
+    if (tb.unit_rst_n[c] || tb.rst_cycles[c] < 2) continue;
     unsigned mesh_valid = (unsigned)get_bits(d->o_mesh_valid, c * kDirs, kDirs);
     unsigned mesh_up = (unsigned)get_bits(d->o_mesh_link_up, c * kDirs, kDirs);
     unsigned credit = (unsigned)get_bits(d->o_mesh_credit, c * kDirs, kDirs);
@@ -139,8 +139,15 @@ void port_checks(Tb &tb) {
 
 void Tb::step() {
   uint8_t resets = 0;
-  for (unsigned c = 0; c < kClusters; c++) resets |= (uint8_t)(rst_n[c] << c);
+  for (unsigned c = 0; c < kClusters; c++) {
+    resets |= (uint8_t)(rst_n[c] << c);
+    rst_history[c] = rst_history[c] << 1 | rst_n[c];
+    unit_rst_n[c] = (rst_history[c] >> kResetLatency) & 1;
+  }
   dut->i_rst_n = resets;
+
+  // the units' flops and their reset are random until the first reset has reached them
+  ctx->assertOn(cycle > kResetLatency);
   dut->i_axi_rst_n = axi_rst_n;
   for (auto &l : lite) l->drive();
   dut->i_clk = 0;
@@ -159,7 +166,7 @@ void Tb::step() {
   for (auto &fn : committers) fn();
 
   cycle++;
-  for (unsigned c = 0; c < kClusters; c++) rst_cycles[c] = rst_n[c] ? 0 : rst_cycles[c] + 1;
+  for (unsigned c = 0; c < kClusters; c++) rst_cycles[c] = unit_rst_n[c] ? 0 : rst_cycles[c] + 1;
   axi_rst_cycles = axi_rst_n ? 0 : axi_rst_cycles + 1;
   if (budget && cycle >= budget && !watchdog_fired) {
     watchdog_fired = true;

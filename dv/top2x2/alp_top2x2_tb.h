@@ -19,6 +19,8 @@ constexpr unsigned kMeshW = 2;
 constexpr unsigned kMeshH = 2;
 constexpr unsigned kClusters = kMeshW * kMeshH;
 constexpr unsigned kDirs = 4;
+// cycles from a cluster's i_rst_n to its units' reset
+constexpr unsigned kResetLatency = 2;
 constexpr unsigned kThreads = 8;
 constexpr unsigned kBarriers = 4;
 
@@ -194,6 +196,9 @@ class Tb {
   int errors = 0;
   bool axi_rst_n = false;
   bool rst_n[kClusters] = {};
+  // a cluster's reset as its units see it, two cycles after its i_rst_n (the reset latency)
+  bool unit_rst_n[kClusters] = {true, true, true, true};
+  uint64_t rst_history[kClusters] = {~0ull, ~0ull, ~0ull, ~0ull};
   unsigned rst_cycles[kClusters] = {};
   unsigned axi_rst_cycles = 0;
   uint64_t fabric_release_cycle = 0;
