@@ -197,9 +197,8 @@ Tests
      - ``i_rst_n`` low for one cycle, with a MAILBOX write, a window write or a window read
        presented from four cycles before the pulse to five cycles after the reset latency,
        twice at each offset, then pulses of 2 and 16 cycles with a MAILBOX write at every
-       offset. Every accepted transfer must get exactly
-       one response. No transfer may be accepted while the units are in reset. One accepted
-       before must be answered SLVERR, unless its OKAY was shown by the units' first reset
+       offset. Every accepted transfer must get exactly one response. No transfer may be
+       accepted while the units are in reset. One accepted before must be answered SLVERR, unless its OKAY was shown by the units' first reset
        cycle, and its word must read 0 afterwards. One accepted after must complete with
        OKAY and be read back. A MAILBOX write presented in the first cycle after the units
        leave reset must be accepted in that cycle, unless an earlier write still waits for
@@ -216,8 +215,8 @@ Tests
        read after it, and a fabric reset up to 200 cycles into a window read that waits for
        the sweep after a cluster reset, with a register read after it. The read after the
        reset must return its own word, and the cut window write may or may not be done.
-       Last, a bank-to-AXI4 move whose write responses are held back
-       after the first times out (``TICK_PERIOD`` 128), and the fabric resets and loses the
+       Last, a bank-to-AXI4 move whose write responses are held back after the first times
+       out (``TICK_PERIOD`` 128), and the fabric resets and loses the
        responses still owed on IDs 1 to 3. The next three moves on the same IDs must succeed,
        and ``ERR_AXI`` must not count again. The same follows with read beats held back
        after the fifth.
@@ -445,11 +444,11 @@ its value.
 The units see a cluster reset the reset latency after ``i_rst_n``, so the testbench
 delays its view of ``i_rst_n`` by that many cycles (``+reset_latency``, by default the
 specified latency) before it applies the port rules and decides whether a transfer was
-accepted before, during or after a cluster reset. ``i_axi_rst_n`` is not delayed. The scoreboard and the 2 x 2 testbench delay their view in
-the same way. At power-up every flop, including those of the reset pipeline, starts random,
-so the units are in an unknown state until the first reset has reached them. The testbenches
-therefore turn the RTL assertions on, and begin their port checks, only from the cycle after
-the reset latency.
+accepted before, during or after a cluster reset. ``i_axi_rst_n`` is not delayed. The
+scoreboard and the 2 x 2 testbench delay their view in the same way. At power-up every
+flop, including those of the reset pipeline, starts random, so the units are in an unknown
+state until the first reset has reached them. The testbenches therefore turn the RTL
+assertions on, and begin their port checks, only from the cycle after the reset latency.
 ``top-reset_line`` does not check ``ERR_MESH`` after the cluster's own resets, because
 acknowledgments of line writes sent before such a reset still arrive after it, and the
 specification does not say whether they are counted.
@@ -732,7 +731,8 @@ up but returns no credit), ``+mesh_live`` (mask of directions whose neighbor is 
 flit-level model of the 2 x 2 top chapter, section Single-cluster mesh neighbors),
 ``+mesh_watch`` (a word whose packets are printed, in the same section),
 ``+race_bytes`` and ``+flip_after`` (the span of ``top-corner-hitmiss`` and the delay of
-``top-corner-icache``), ``+reset_latency`` (the delay of the testbench's view of ``i_rst_n``) and ``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
+``top-corner-icache``), ``+reset_latency`` (the delay of the testbench's view of
+``i_rst_n``) and ``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
 its own file, such as the mesh scenarios of that section). Commit log lines are ``cycle R|T pc insn`` for a retired or
 trapped instruction, ``cycle L reg`` for a result that will come late, and
 ``cycle W0|W1 reg value [P]`` for a register write on port 0 or 1, with P when
