@@ -155,6 +155,9 @@ int scenario_reset_busy(Tb &tb) {
   tb.rst_n = false;
   for (unsigned i = 0; i < kResetCycles; i++) tb.step();
   tb.rst_n = true;
+
+  // requests sent in the cycles of the reset latency reached the router before its reset
+  w.cluster_reset();
   tb.axi.ready_percent = 70;
   tb.axi.response_delay_max = 24;
 
@@ -186,7 +189,10 @@ int scenario_reset_busy(Tb &tb) {
       tb.error("reset busy: block word %#x reads %#x resp %u later on, expected 0", r.area() + 4 * i, v, resp);
   }
 
-  if (!wait_quiet(tb, w, "the mesh traffic of before the reset")) return 1;
+  if (!wait_quiet(tb, w, "the mesh traffic of before the reset")) {
+    w.finish();
+    return 1;
+  }
   start_traffic(w, 100, 25);
   if (!wait_quiet(tb, w, "the mesh traffic after the reset")) return 1;
   r.moves_after();
