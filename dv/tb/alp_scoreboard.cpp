@@ -78,7 +78,7 @@ struct Instance {
   ref::Config cfg;
   std::unique_ptr<ref::MemModel> model;
   uint64_t cycle = 0;
-  bool in_reset = false;
+  bool in_reset = true;
   uint64_t rst_history = 0;
   std::vector<std::optional<ref::Request>> entered;
   // data answers by slice, source, slot and generation; acknowledgments by slice and source

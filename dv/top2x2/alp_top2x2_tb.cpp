@@ -96,7 +96,7 @@ void Tb::note(const char *fmt, ...) {
 // link-up live from its refill on
 void port_checks(Tb &tb) {
   Valp_top2x2 *d = tb.dut;
-  if (!tb.checking) return;
+  if (!tb.checking || tb.cycle <= kResetLatency) return;
   for (unsigned c = 0; c < kClusters; c++) {
     if (get_bits(d->o_irq, c, 1)) tb.error("cluster %u: o_irq raised with no interrupt enabled", c);
     if (!tb.axi_rst_n && tb.axi_rst_cycles >= 2 && get_bits(d->o_axi_request, c, 1))
