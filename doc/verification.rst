@@ -745,6 +745,18 @@ The target figures of this release are listed with their make targets in the REA
 Measured results, and are not repeated here. ``dv/known_failures.txt`` lists the top-level
 tests that fail on this release, with their reasons.
 
+On the RTL with the reset pipeline, ``top-reset_pulse`` passed in 28,956 cycles (3.9 s of
+processor time), ``top-reset_pulse-s2`` in 28,943 (4.5 s), ``top-reset_fabric_block`` in
+60,938 (8.5 s), ``top-reset_orphan`` in 24,511 (3.5 s) and ``top-reset_line`` in 55,797
+(7.3 s). ``top-reset_cluster``, ``top-reset_cluster-s2``, ``top-reset_fabric``,
+``top-reset_fabric-s2``, ``top-mesh_reset_cluster``, ``top-mesh_reset_fabric``,
+``top-block_reset`` and ``top-reset_busy`` passed on the same RTL. The four new scenarios
+also passed on the RTL before the reset pipeline, run with ``+reset_latency=0``, so none of
+them showed a fault there. With the testbench's latency set one cycle off in either
+direction (``+reset_latency=1`` or ``3``), ``top-reset_pulse`` fails with transfers
+accepted while the units are in reset, answered with the wrong response, or AXI4-Lite ready
+during the reset.
+
 The figures below come from earlier runs of the same targets and were not repeated for this
 release. ``top-fft`` passed in 24,194 cycles from start to the last report and ``top-bfs`` in
 27,907, with every parent valid. ``make test-isa-qemu`` passed the four reference checks and the
