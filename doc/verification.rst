@@ -34,12 +34,15 @@ and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
      - Byte-addressed memory behind the master port with random READY and
        random response delays. Checks INCR bursts, beat size, 4 KB
        boundaries, WLAST on the last beat, and stable requests while READY
-       is low.
+       is low. A test can hold any channel and can limit the write beats
+       that it takes ahead of their address. It counts the beats that it
+       takes and the beats that its taken addresses ask for.
    * - mesh and barrier neighbors
      - Every link down and no credits unless a run raises a link, barrier
        tree inputs and link-up low. A flit sent on a down link is an error.
    * - port rules in reset
-     - From the second cycle of a cluster reset: no flit, mesh link-up low,
+     - From the second cycle of a cluster reset as the units see it, the reset
+       latency after ``i_rst_n``: no flit, mesh link-up low,
        no credit, no interrupt, AXI4-Lite READY low. From the second cycle of
        a fabric reset: every VALID that the cluster drives on either AXI port
        low, AXI4-Lite READY low and barrier link-up low. The barrier tree runs
@@ -189,6 +192,58 @@ Tests
    * - ``top-reset_fabric``, ``top-reset_fabric-s2``
      - full
      - The same with ``i_axi_rst_n`` low alone.
+   * - ``top-reset_pulse``, ``top-reset_pulse-s2``
+     - reduced
+     - ``i_rst_n`` low for one cycle, with a MAILBOX write, a window write or a window read
+       presented from four cycles before the pulse to five cycles after the reset latency,
+       twice at each offset, then pulses of 2 and 16 cycles with a MAILBOX write at every
+       offset. Every accepted transfer must get exactly one response. No transfer may be
+       accepted while the units are in reset. One accepted before must be answered SLVERR, unless its OKAY was shown by the units' first reset
+       cycle, and its word must read 0 afterwards. One accepted after must complete with
+       OKAY and be read back. A MAILBOX write presented in the first cycle after the units
+       leave reset must be accepted in that cycle, unless an earlier write still waits for
+       its response, and complete normally.
+   * - ``top-reset_fabric_block``
+     - reduced
+     - ``i_axi_rst_n`` low for 8 cycles after 3 to 42 beats of a bank-to-AXI4 and of an
+       AXI4-to-bank move, twice each. The move must fail with ``ERR_AXI`` counted, the
+       fabric must take no write beat after the reset beyond those that its new addresses
+       ask for, and moves both ways must then succeed word for word. Then a fabric reset of
+       2 cycles 0 to 11 cycles after a window or register read has been accepted, with a
+       window or register read presented in the first cycle after it, a fabric reset 0 to
+       7 cycles after a window write and a window read were both accepted, with a register
+       read after it, and a fabric reset up to 200 cycles into a window read that waits for
+       the sweep after a cluster reset, with a register read after it. The read after the
+       reset must return its own word, and the cut window write may or may not be done.
+       Last, a bank-to-AXI4 move whose write responses are held back after the first times
+       out (``TICK_PERIOD`` 128), and the fabric resets and loses the
+       responses still owed on IDs 1 to 3. The next three moves on the same IDs must succeed,
+       and ``ERR_AXI`` must not count again. The same follows with read beats held back
+       after the fifth.
+   * - ``top-reset_orphan``
+     - reduced
+     - The AXI4 memory takes one or three write beats of a bank-to-AXI4 move while it holds
+       ``AWREADY`` low, and the cluster resets for 1, 2 or 16 cycles. ``AWVALID`` must stay
+       high with its address unchanged until the memory takes it, 40 cycles after the reset,
+       and the first address taken must be the offered one. Every byte of the burst after
+       the taken beats must keep its old contents (``WSTRB`` zero), the memory must take
+       exactly the beats that its addresses ask for, and the next move must write exactly
+       its own data.
+   * - ``top-reset_line``
+     - reduced
+     - Three times the west neighbor resets after 2 to 8 flits of two line writes into the
+       cluster, while the other three neighbors keep the mesh interface busy with line
+       writes, so that its flits wait in the router. The neighbor holds its link-up low for
+       17 cycles and takes the cluster's link-up as a rise 17 cycles after its reset, as a
+       router does. The cluster's link-up toward it must fall, every line of the other
+       neighbors must be written, each cut line must hold its words or its old zeros,
+       ``ERR_MESH`` must count exactly the error answers that the neighbor receives, its next
+       line write must arrive whole, and every link must hold four credits of every VC at
+       the end. Then the cluster resets for 1 and for 16 cycles in an incoming line write
+       from the west, and in its own remote move to the east neighbor, which keeps its
+       link-up low for 2 to 7 or for 60 cycles after the fall. The next line write from the
+       west and the next remote move must arrive whole, and every link must hold all its
+       credits again.
    * - ``top-corner-hitmiss``
      - full
      - A thread of quad 1 (a remote miss) and a thread of quad 0 (local to
@@ -386,6 +441,18 @@ its own outstanding transfers. A read presented in the first cycle after the
 reset must return the MAILBOX value written before it, and BOOT_PC must keep
 its value.
 
+The units see a cluster reset the reset latency after ``i_rst_n``, so the testbench
+delays its view of ``i_rst_n`` by that many cycles (``+reset_latency``, by default the
+specified latency) before it applies the port rules and decides whether a transfer was
+accepted before, during or after a cluster reset. ``i_axi_rst_n`` is not delayed. The
+scoreboard and the 2 x 2 testbench delay their view in the same way. At power-up every
+flop, including those of the reset pipeline, starts random, so the units are in an unknown
+state until the first reset has reached them. The testbenches therefore turn the RTL
+assertions on, and begin their port checks, only from the cycle after the reset latency.
+``top-reset_line`` does not check ``ERR_MESH`` after the cluster's own resets, because
+acknowledgments of line writes sent before such a reset still arrive after it, and the
+specification does not say whether they are counted.
+
 Invariants
 ----------
 
@@ -440,6 +507,13 @@ Cover points
    * - AXI4-Lite transfers answered SLVERR by a cluster reset, dropped by a
        fabric reset, accepted in the first cycle after each
      - ``top-reset_cluster``, ``top-reset_fabric``
+   * - a write accepted in every cycle from before a one-cycle cluster reset to after the
+       reset latency, a read after a fabric reset while the window owes an answer, write
+       responses and read beats owed across a fabric reset, write beats taken ahead of
+       their address across a cluster reset, a neighbor reset with its flits held in the
+       router
+     - ``top-reset_pulse``, ``top-reset_fabric_block``, ``top-reset_orphan``,
+       ``top-reset_line``
    * - a remote miss and a local access to one line in consecutive cycles
      - ``top-corner-hitmiss``
    * - repartition with dirty lines and open misses, scratchpad through both
@@ -657,7 +731,8 @@ up but returns no credit), ``+mesh_live`` (mask of directions whose neighbor is 
 flit-level model of the 2 x 2 top chapter, section Single-cluster mesh neighbors),
 ``+mesh_watch`` (a word whose packets are printed, in the same section),
 ``+race_bytes`` and ``+flip_after`` (the span of ``top-corner-hitmiss`` and the delay of
-``top-corner-icache``) and ``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
+``top-corner-icache``), ``+reset_latency`` (the delay of the testbench's view of
+``i_rst_n``) and ``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
 its own file, such as the mesh scenarios of that section). Commit log lines are ``cycle R|T pc insn`` for a retired or
 trapped instruction, ``cycle L reg`` for a result that will come late, and
 ``cycle W0|W1 reg value [P]`` for a register write on port 0 or 1, with P when
@@ -669,6 +744,18 @@ Results
 The target figures of this release are listed with their make targets in the README, section
 Measured results, and are not repeated here. ``dv/known_failures.txt`` lists the top-level
 tests that fail on this release, with their reasons.
+
+On the RTL with the reset pipeline, ``top-reset_pulse`` passed in 28,956 cycles (3.9 s of
+processor time), ``top-reset_pulse-s2`` in 28,943 (4.5 s), ``top-reset_fabric_block`` in
+60,938 (8.5 s), ``top-reset_orphan`` in 24,511 (3.5 s) and ``top-reset_line`` in 55,797
+(7.3 s). ``top-reset_cluster``, ``top-reset_cluster-s2``, ``top-reset_fabric``,
+``top-reset_fabric-s2``, ``top-mesh_reset_cluster``, ``top-mesh_reset_fabric``,
+``top-block_reset`` and ``top-reset_busy`` passed on the same RTL. The four new scenarios
+also passed on the RTL before the reset pipeline, run with ``+reset_latency=0``, so none of
+them showed a fault there. With the testbench's latency set one cycle off in either
+direction (``+reset_latency=1`` or ``3``), ``top-reset_pulse`` fails with transfers
+accepted while the units are in reset, answered with the wrong response, or AXI4-Lite ready
+during the reset.
 
 The figures below come from earlier runs of the same targets and were not repeated for this
 release. ``top-fft`` passed in 24,194 cycles from start to the last report and ``top-bfs`` in
