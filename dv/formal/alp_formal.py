@@ -5,13 +5,21 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
 PROPERTY_RE = re.compile(r"(\b\w+\s*:\s*)?\b(assert|assume|cover)\s+property\s*\(")
+
+# processor seconds of each proof in the last measured run, so that the
+# longest ones start first; a proof not listed starts ahead of all of them
+RUN_TIME = {
+}
 
 
 def strip_properties(text):
@@ -64,20 +72,44 @@ def read_faults():
     return faults
 
 
-def run_sby(sby, workdir, rtl, task=None):
+def run_sby(sby, workdir, rtl, task, timeout):
     # abc can hang when TMPDIR is long, so it gets a short one
     env = dict(os.environ, ALP_FORMAL_RTL=str(rtl), TMPDIR="/tmp")
-    command = ["sby", "-f", str(sby), "-d", str(workdir)]
+
+    # sby would otherwise join the jobserver of a calling make, or run the base
+    # case and the induction step of smtbmc side by side, so it gets one process
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        env.pop(name, None)
+    command = ["sby", "-j", "1", "-f", str(sby), "-d", str(workdir)]
     if task:
         command.append(task)
-    result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
-    (workdir.parent / (workdir.name + ".log")).write_text(result.stdout + result.stderr)
+
+    # the proof's processor time is read from its own exit, because other
+    # proofs end in between
+    log_path = workdir.parent / (workdir.name + ".log")
+    timed_out = threading.Event()
+    with open(log_path, "w") as log_file:
+        process = subprocess.Popen(command, cwd=ROOT, env=env, stdout=log_file,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+
+        def stop():
+            timed_out.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, _, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = 0
+    log = log_path.read_text()
     status = "ERROR"
-    for line in result.stdout.splitlines():
+    for line in log.splitlines():
         found = re.search(r"DONE \((\w+)", line)
         if found:
             status = found.group(1)
-    return status, result.stdout
+    if timed_out.is_set():
+        status = "TIMEOUT"
+    return status, log, usage.ru_utime + usage.ru_stime
 
 
 def proofs(selected):
@@ -104,6 +136,7 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--faults", action="store_true")
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
@@ -135,32 +168,41 @@ def main():
                           sby.read_text(), flags=re.M)
             sby = copy.parent / sby.name
             sby.write_text(text)
-            jobs.append((f"fault {index:02d} {fault['proof']}", sby, task,
+            jobs.append((f"fault {index:02d} {fault['proof']}", fault["proof"], sby, task,
                          copy.parent / "run", copy, fault))
     else:
         for label, sby, task in proofs(args.only):
-            jobs.append((label, sby, task, build / label, rtl, None))
+            jobs.append((label, label, sby, task, build / label, rtl, None))
     if not jobs:
         sys.exit("no proof selected")
+    jobs.sort(key=lambda job: -RUN_TIME.get(job[1], float("inf")))
 
     def work(job):
-        label, sby, task, workdir, tree, fault = job
-        status, log = run_sby(sby, workdir, tree, task)
+        label, _, sby, task, workdir, tree, fault = job
+        start = time.monotonic()
+        status, log, processor = run_sby(sby, workdir, tree, task, args.timeout)
+        times = f"{processor:.0f} s processor, {time.monotonic() - start:.0f} s wall"
         if fault is None:
-            return label, status == "PASS", status
+            return label, status == "PASS", f"{status}, {times}", processor
         named = any(fault["property"] in line for line in log.splitlines()
                     if "ssert" in line and "fail" in line)
         caught = status == "FAIL" and named
-        return label, caught, f"{status}, {fault['property']} " + ("failed" if named else "held")
+        note = f"{status}, {fault['property']} " + ("failed" if named else "held")
+        return label, caught, f"{note}, {times}", processor
 
     failures = 0
+    total = 0.0
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for label, good, note in pool.map(work, jobs):
+        for done in concurrent.futures.as_completed([pool.submit(work, job) for job in jobs]):
+            label, good, note, processor = done.result()
             print(f"{'ok  ' if good else 'BAD '} {label}: {note}", flush=True)
             failures += not good
+            total += processor
     if args.faults:
         print("a fault passes when its proof fails on the named property")
-    print(f"formal: {len(jobs) - failures} passed, {failures} failed")
+    print(f"formal: {len(jobs) - failures} passed, {failures} failed, "
+          f"{total / 60:.1f} processor minutes, {(time.monotonic() - start) / 60:.1f} minutes wall")
     return 1 if failures else 0
 
 

@@ -9,7 +9,6 @@ order_d4 induction
 full_d4
 
 [options]
-timeout 3600
 bounded: mode bmc
 full: mode cover
 two: depth 9

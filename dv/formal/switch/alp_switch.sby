@@ -10,7 +10,6 @@ rsp_dst unbounded
 rsp_dst_mesh unbounded
 
 [options]
-timeout 3600
 unbounded: mode prove
 bounded: mode bmc
 req_reach: depth 24
