@@ -8,7 +8,8 @@ paths: depth 16
 live: depth 24
 
 [engines]
-abc bmc3
+paths: abc dc2; bmc3
+live: smtbmc bitwuzla
 
 [script]
 paths: read_slang --top alp_mem_switch_formal -f alp_mem_switch_formal.f alp_mem_switch_formal.sv

@@ -8,7 +8,7 @@ answers: depth 9
 egress: depth 12
 
 [engines]
-abc bmc3
+abc dc2; bmc3
 
 [script]
 answers: read_slang -G SCOPE=1 -G TABLE_ENTRIES=4 -G SLICE_CAP=2 --top alp_mesh_if_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_mesh_if_inject.sv alp_mesh_if_line.sv alp_mesh_if_rx_req.sv alp_mesh_if_rx_rsp.sv alp_mesh_if_table.sv alp_mesh_if.sv alp_mesh_if_formal.sv

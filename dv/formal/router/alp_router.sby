@@ -19,9 +19,9 @@ full_d4: mode cover
 full_d4: depth 13
 
 [engines]
-bounded: abc bmc3
-full: smtbmc yices
-induction: smtbmc yices
+bounded: smtbmc bitwuzla
+full: btor btormc
+induction: smtbmc bitwuzla
 full_d4: smtbmc yices
 
 [script]

@@ -18,7 +18,10 @@ deep: depth 24
 
 [engines]
 unbounded: abc pdr
-bounded: abc bmc3
+req_reach: smtbmc bitwuzla
+req_live: smtbmc bitwuzla
+rsp: smtbmc bitwuzla
+rsp_live: abc dc2; bmc3
 
 [script]
 req: read_slang --top alp_switch_req_formal -f alp_switch_formal.f alp_switch_req_formal.sv
