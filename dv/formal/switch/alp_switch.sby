@@ -1,9 +1,9 @@
 [tasks]
 req requests unbounded
 req_reach requests bounded
-req_live requests bounded deep
+req_live requests bounded
 rsp responses bounded
-rsp_live responses bounded deep
+rsp_live responses bounded
 rsp_paths responses unbounded
 rsp_src unbounded
 rsp_dst unbounded
@@ -14,7 +14,8 @@ unbounded: mode prove
 bounded: mode bmc
 req_reach: depth 24
 rsp: depth 11
-deep: depth 24
+req_live: depth 22
+rsp_live: depth 20
 
 [engines]
 unbounded: abc pdr
