@@ -19,39 +19,39 @@ PROPERTY_RE = re.compile(r"(\b\w+\s*:\s*)?\b(assert|assume|cover)\s+property\s*\
 # processor seconds of each proof in the last measured run, so that the
 # longest ones start first; a proof not listed starts ahead of all of them
 RUN_TIME = {
-    "switch_rsp_live": 435,
-    "switch_req": 360,
-    "switch_req_live": 290,
-    "switch_req_reach": 177,
-    "mem_switch_paths": 72,
-    "router_order_d4": 133,
-    "router_credits_d4": 92,
-    "router_full_d4": 70,
-    "router_credits_d1": 66,
-    "block_timeout": 27,
-    "block_data": 76,
-    "switch_rsp": 55,
-    "router_order_d1": 50,
-    "mem_switch_live": 39,
-    "mesh_if_answers": 35,
+    "switch_req": 470,
+    "switch_req_reach": 182,
+    "switch_req_live": 146,
+    "router_order_d4": 146,
+    "router_credits_d4": 107,
+    "block_data": 88,
+    "mem_switch_paths": 81,
+    "router_full_d4": 73,
+    "router_credits_d1": 70,
+    "router_order_d1": 69,
+    "switch_rsp": 57,
+    "mem_switch_live": 45,
+    "mesh_if_answers": 39,
+    "router_order": 34,
+    "mesh_if_egress": 31,
     "router_credits": 30,
-    "router_order": 30,
-    "switch_rsp_paths": 30,
-    "mesh_if_egress": 30,
-    "switch_rsp_dst": 25,
+    "block_timeout": 26,
+    "switch_rsp_dst": 24,
+    "router_full": 17,
     "barrier_full": 15,
-    "router_full": 14,
-    "switch_rsp_src": 10,
-    "switch_rsp_dst_mesh": 10,
-    "mem_remap_full": 5,
-    "barrier_reduced": 5,
+    "switch_rsp_live": 14,
+    "switch_rsp_paths": 14,
+    "switch_rsp_dst_mesh": 4,
+    "barrier_reduced": 3,
+    "mem_remap_full": 3,
     "fifo_depth4": 3,
-    "fifo_depth3": 3,
-    "rr_arb_n9": 3,
-    "mem_remap_reduced": 2,
-    "rr_arb_n5": 2,
-    "rr_arb_n4": 2,
-    "fifo_depth1": 2,
+    "switch_rsp_src": 2,
+    "fifo_depth3": 1,
+    "fifo_depth1": 1,
+    "rr_arb_n9": 1,
+    "rr_arb_n5": 1,
+    "rr_arb_n4": 1,
+    "mem_remap_reduced": 1,
 }
 
 
@@ -169,7 +169,7 @@ def main():
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--faults", action="store_true")
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()

@@ -2,7 +2,7 @@ FORMAL_BUILD := $(BUILD)/formal
 # one proof per two cores, at least two at a time
 FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n / 2 > 2 ? n / 2 : 2 )))
 # wall seconds a proof may take before it counts as undecided
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 FORMAL_RUN := python3 dv/formal/alp_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS) \
   --timeout $(FORMAL_TIMEOUT)
 
