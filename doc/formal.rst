@@ -38,58 +38,123 @@ Harness conventions
 Running the proofs
 ------------------
 
-``make formal`` runs every proof, one per two cores (``FORMAL_JOBS``, at least two), and fails
-if any proof fails, is undecided or does not build. A proof of the cache switch or the router
-that runs for more than an hour is stopped and counts as undecided.
+``make formal`` runs every proof and fails if any proof fails, is undecided or does not build.
+``FORMAL_JOBS`` proofs run at a time, by default one per two cores and at least two, and the
+proofs start in order of the processor time they took in the last measured run (the table at
+the top of ``dv/formal/alp_formal.py``), longest first, so that no long proof is left running
+alone at the end. A proof missing from that table starts ahead of the others. SymbiYosys is
+given one job slot and no jobserver of a calling make, so every proof is one process at a time.
+The base case and the induction step of a k-induction proof therefore run one after the other.
+
+A proof that runs for more than ``FORMAL_TIMEOUT`` seconds of wall time (3600) is stopped and
+counts as undecided. The longest proof took 470 s of processor time in the run below. In CI
+the target shares two cores with one other target and runs two proofs, so a proof gets about
+half a core, and the limit still leaves a factor of almost four for a slower or busier machine.
+Every proof prints its result with its processor and wall time, and the last line gives the
+totals of the run.
+
 ``make formal-faults`` plants each fault of ``dv/formal/faults.txt`` in its own copy of the RTL
 under the build folder and requires its proof to fail on the named property. For that run
 every other assertion is removed from the proof, so that another failure cannot stand in for
 it. ``PROOFS`` selects proofs by folder or task name, for example ``make formal PROOFS="fifo
 switch_req"``.
 
-========================= ========================= ============ ========== ==========
-Proof                     Unit and size             Engine       Depth      Run time
-========================= ========================= ============ ========== ==========
-``fifo_depth1/3/4``       ``alp_fifo``, 4 bits      pdr          unbounded  4 to 21 s
-``rr_arb_n4/n5/n9``       ``alp_rr_arb``            pdr          unbounded  7 to 14 s
-``switch_req``            cache switch, reduced     pdr          unbounded  no answer
-``switch_req_reach``      cache switch, reduced     bmc3         24 cycles  33 min
-``switch_req_live``       cache switch, reduced     bmc3         24 cycles  no answer
-``switch_rsp``            cache switch, reduced     bmc3         11 cycles  29 min
-``switch_rsp_paths``      cache switch, reduced     pdr          unbounded  173 s
-``switch_rsp_src``        return stage 1, reduced   pdr          unbounded  21 s
-``switch_rsp_dst``        return stage 2, quad      pdr          unbounded  320 s
-``switch_rsp_dst_mesh``   return stage 2, mesh      pdr          unbounded  64 s
-``switch_rsp_live``       cache switch, reduced     bmc3         24 cycles  36 min
-``mem_remap_full``        bank remap, 8 x 8192      pdr          unbounded  26 s
-``mem_remap_reduced``     bank remap, 2 x 512       pdr          unbounded  6 s
-``mem_switch_paths``      memory switch, 3 x 2 x 8  bmc3         16 cycles  18 min
-``mem_switch_live``       memory switch, 3 x 2 x 8  bmc3         24 cycles  55 min
-``barrier_full``          barrier, 32 threads       pdr          unbounded  275 s
-``barrier_reduced``       barrier, 8 threads        pdr          unbounded  19 s
-``router_credits``        router, ``DEPTH`` 2       bmc3         9 cycles   352 s
-``router_order``          router, ``DEPTH`` 2       bmc3         9 cycles   420 s
-``router_full``           router, ``DEPTH`` 2       yices cover  step 6     146 s
-``router_credits_d1``     router, ``DEPTH`` 1       bmc3         13 cycles  32 min
-``router_order_d1``       router, ``DEPTH`` 1       bmc3         13 cycles  21 min
-``router_credits_d4``     router, ``DEPTH`` 4       k-induction  unbounded  23 min
-``router_order_d4``       router, ``DEPTH`` 4       k-induction  unbounded  25 min
-``router_full_d4``        router, ``DEPTH`` 4       yices cover  step 11    12 min
-``mesh_if_answers``       mesh interface, reduced   bmc3         9 cycles   5 min
-``mesh_if_egress``        mesh interface, reduced   bmc3         12 cycles  4 min
-``block_timeout``         block engine, reduced     bmc3         20 cycles  1 min
-``block_data``            block engine, reduced     bmc3         20 cycles  2 min
-========================= ========================= ============ ========== ==========
+Engines
+-------
 
-The run times come from one ``make formal`` on eight cores shared with the builds of other
-work, at a load average near 35. Proofs that this run shares unchanged with an earlier run on
-a quiet machine were 15 to 25 times slower here (``barrier_full`` 275 s against 15 s,
-``mem_switch_live`` 55 minutes against 140 s), so the column shows proportions rather than CI
-times. ``switch_req`` and ``switch_req_live``, which took 6 and 9 minutes on the quiet
-machine, gave no answer within the 40 minutes that the time-out then allowed, and the time-out
-was raised to an hour. The whole run took 92 minutes with four proofs at a time (the reach
-proof ran on its own). On the quiet machine the whole of ``make formal`` took about ten
-minutes before the router, the response stages and the deeper reach bound were added.
+Every proof uses the engine that decided it fastest in a comparison on one machine (eight
+cores shared with other work, which inflates wall times more than processor times). Unbounded
+proofs use ``abc pdr``, except at the router's real depth, where k-induction with invariants
+is needed. Bounded proofs and covers were run with ``abc bmc3``, ``btor btormc`` and
+``smtbmc`` with yices, bitwuzla or boolector, at the full depth where the run time allowed and
+otherwise at a smaller depth to rank the engines. ``abc dc2; bmc3`` rewrites the AIG before the
+unrolling. The rewriting is combinational, so registers and inputs stay as they are and a
+counterexample replays on the proof's model.
+
+The time of ``bmc3`` doubles with each further cycle near the depths of the switch, memory
+switch and router proofs, while bitwuzla adds roughly the same time for every step. Bitwuzla
+is therefore the faster engine on the deep bounded proofs, and ``bmc3`` on the shallow ones
+and on ``switch_rsp_live``, where bitwuzla needed more than two minutes for step 20 alone.
+
+========================= ========================= ====================== ========== =========
+Proof                     Unit and size             Engine                 Depth      Processor
+========================= ========================= ====================== ========== =========
+``fifo_depth1/3/4``       ``alp_fifo``, 4 bits      pdr                    unbounded  1 to 3 s
+``rr_arb_n4/n5/n9``       ``alp_rr_arb``            pdr                    unbounded  1 s each
+``switch_req``            cache switch, reduced     pdr                    unbounded  470 s
+``switch_req_reach``      cache switch, reduced     bitwuzla               24 cycles  182 s
+``switch_req_live``       cache switch, reduced     bitwuzla               22 cycles  146 s
+``switch_rsp``            cache switch, reduced     bitwuzla               11 cycles  57 s
+``switch_rsp_paths``      cache switch, reduced     pdr                    unbounded  14 s
+``switch_rsp_src``        return stage 1, reduced   pdr                    unbounded  2 s
+``switch_rsp_dst``        return stage 2, quad      pdr                    unbounded  24 s
+``switch_rsp_dst_mesh``   return stage 2, mesh      pdr                    unbounded  4 s
+``switch_rsp_live``       cache switch, reduced     ``dc2; bmc3``          20 cycles  14 s
+``mem_remap_full``        bank remap, 8 x 8192      pdr                    unbounded  3 s
+``mem_remap_reduced``     bank remap, 2 x 512       pdr                    unbounded  1 s
+``mem_switch_paths``      memory switch, 3 x 2 x 8  ``dc2; bmc3``          16 cycles  81 s
+``mem_switch_live``       memory switch, 3 x 2 x 8  bitwuzla               24 cycles  45 s
+``barrier_full``          barrier, 32 threads       pdr                    unbounded  15 s
+``barrier_reduced``       barrier, 8 threads        pdr                    unbounded  3 s
+``router_credits``        router, ``DEPTH`` 2       bitwuzla               9 cycles   30 s
+``router_order``          router, ``DEPTH`` 2       bitwuzla               9 cycles   34 s
+``router_full``           router, ``DEPTH`` 2       btormc cover           step 6     17 s
+``router_credits_d1``     router, ``DEPTH`` 1       bitwuzla               13 cycles  70 s
+``router_order_d1``       router, ``DEPTH`` 1       bitwuzla               13 cycles  69 s
+``router_credits_d4``     router, ``DEPTH`` 4       bitwuzla k-induction   unbounded  107 s
+``router_order_d4``       router, ``DEPTH`` 4       bitwuzla k-induction   unbounded  146 s
+``router_full_d4``        router, ``DEPTH`` 4       yices cover            step 11    73 s
+``mesh_if_answers``       mesh interface, reduced   ``dc2; bmc3``          9 cycles   39 s
+``mesh_if_egress``        mesh interface, reduced   ``dc2; bmc3``          12 cycles  31 s
+``block_timeout``         block engine, reduced     bmc3                   20 cycles  26 s
+``block_data``            block engine, reduced     bmc3                   20 cycles  88 s
+========================= ========================= ====================== ========== =========
+
+The processor times come from one ``make formal FORMAL_JOBS=2`` on eight cores shared with
+other builds, at a load average near 20. The run took 30.0 processor minutes and 18.1 minutes
+of wall time. With the engines and depths it had before, the target took 65.5 processor
+minutes in the last CI run, which ran on other cores and was not repeated here. ``switch_req``, which kept its engine, is now the longest proof by
+far and takes a quarter of the total.
+
+The engines were compared as follows, in seconds of processor time for the whole proof at its
+depth unless another depth is given. A time after ">" is the wall time of a run that was
+stopped without an answer.
+
+========================= ==================================================================
+Proof                     Engines compared
+========================= ==================================================================
+``switch_req_live``       At 24 cycles: bitwuzla 290, ``dc2; bmc3`` 435, ``bmc3`` 508. At 20
+                          cycles: ``dc2; bmc3`` 33, ``bmc3`` 43 (with Glucose 57), bitwuzla
+                          78, yices, boolector and btormc > 150
+``switch_req_reach``      bitwuzla 177
+``switch_rsp``            bitwuzla 55
+``switch_rsp_live``       At 24 cycles: bitwuzla > 360, of which step 20 alone took more than
+                          two minutes
+``mem_switch_paths``      ``dc2; bmc3`` 72, bitwuzla 183
+``mem_switch_live``       bitwuzla 39, btormc > 480
+``router_credits_d1``     bitwuzla 66, ``dc2; bmc3`` > 400. At 10 cycles: ``bmc3`` and ``dc2;
+                          bmc3`` 28, bitwuzla 30, btormc 89
+``router_credits_d4``     bitwuzla 92
+``router_order_d4``       bitwuzla 133, yices 192, boolector > 600
+``router_full``           btormc 14, yices 22, bitwuzla 47
+``router_full_d4``        yices 70, bitwuzla 280, btormc > 300
+``mesh_if_answers``       ``dc2; bmc3`` 35, bitwuzla 37
+``mesh_if_egress``        ``dc2; bmc3`` 30, bitwuzla 49
+``block_timeout``         ``bmc3`` 27, ``dc2; bmc3`` 33, bitwuzla 244
+``block_data``            ``bmc3`` 76, ``dc2; bmc3`` 77
+``switch_rsp_dst``        ``pdr`` 25, ``dc2; pdr`` 23
+``barrier_full``          ``pdr`` 15, ``dc2; pdr`` 15
+========================= ==================================================================
+
+The other proofs were not compared. The remaining ``pdr`` proofs decide in seconds.
+``switch_req_reach`` and ``switch_rsp`` were run only with bitwuzla, which ranked first on
+``switch_req_live``, and ``router_credits``, ``router_order`` and ``router_order_d1`` take the
+engine of ``router_credits_d1`` without a run of their own. ``switch_rsp_live`` at 20 cycles
+uses ``dc2; bmc3``, which was not compared with bitwuzla at that depth.
+These figures come from runs at a load average of 15 to 24 on eight cores and vary by about a
+sixth between repeats, so the engines of ``block_data``, ``mesh_if_answers`` and
+``switch_rsp_dst``, which differ by less than that, were chosen by the smaller figure or left
+as they were.
 
 A bounded proof shows that no counterexample exists within the given number of cycles after
 reset. The depth of each is chosen so that the shortest trace that could break its
@@ -105,14 +170,20 @@ Proof                     Why the depth suffices
                           already full is not reached (see Findings).
 ``switch_req_live``       Breaking ``a_wait`` takes 16 cycles of waiting and ``a_deliver`` 8
                           cycles without a delivery. The concentrator register and the
-                          two-entry target buffer of a path fill in three cycles, so the wait
-                          can start from full buffers.
+                          two-entry target buffer of a path fill in the three cycles after
+                          the reset cycle, so a wait that starts from full buffers breaks
+                          ``a_wait`` at step 20. The bound of 22 cycles holds it with a cycle
+                          to spare. It was 24 before and was lowered to save run time. The
+                          steps are counted from the harness, not shown by a cover.
 ``switch_rsp``            It checks how the two return stages are joined, and their own
                           properties are proved without a bound. A response crosses both
                           stages in two cycles when they are free, and the four entries of a
                           pair fill in four cycles.
 ``switch_rsp_live``       Breaking ``a_deliver`` takes 12 cycles without a delivery, after at
-                          most four cycles to fill the four entries of a pair.
+                          most four cycles to fill the four entries of a pair. Such a trace
+                          breaks it at step 17, so the bound of 20 cycles holds it with two
+                          to spare. It was 24 before and was lowered to save run time, and
+                          the steps are counted the same way.
 ``mem_switch_paths``      A request is answered 5 cycles after its handshake when the switch
                           is idle, and the sweep may end in the first cycle, so both marked
                           requests can be taken, issued and answered behind a full input
@@ -415,11 +486,11 @@ assumptions let a full buffer drain.
 ======================== ======= ============================ =========== =========
 Task                     DEPTH   Links                        Engine      Depth
 ======================== ======= ============================ =========== =========
-``router_credits``       2       down and up at any time      bmc3        9 cycles
-``router_order``         2       up                           bmc3        9 cycles
-``router_full``          2       up, cover                    yices       step 6
-``router_credits_d1``    1       down and up at any time      bmc3        13 cycles
-``router_order_d1``      1       up                           bmc3        13 cycles
+``router_credits``       2       down and up at any time      bitwuzla    9 cycles
+``router_order``         2       up                           bitwuzla    9 cycles
+``router_full``          2       up, cover                    btormc      step 6
+``router_credits_d1``    1       down and up at any time      bitwuzla    13 cycles
+``router_order_d1``      1       up                           bitwuzla    13 cycles
 ``router_credits_d4``    4       down and up at any time      k-induction unbounded
 ``router_order_d4``      4       up                           k-induction unbounded
 ``router_full_d4``       4       up, cover                    yices       step 11
@@ -427,9 +498,8 @@ Task                     DEPTH   Links                        Engine      Depth
 
 Bounded runs at ``DEPTH`` 4 needed about a minute for 8 cycles and several times as long for
 each further cycle, and the property-directed engine gave no answer within 15 minutes, which
-is why the real depth is proved by induction. The three tasks at ``DEPTH`` 4 ran at a load
-average near 60 and took 211 s, 257 s and 81 s of processor time (``router_credits_d4``,
-``router_order_d4``, ``router_full_d4``). On a copy of the RTL whose route function sends
+is why the real depth is proved by induction. Both induction tasks use bitwuzla, and the
+cover at ``DEPTH`` 4 uses yices (see Engines). On a copy of the RTL whose route function sends
 east-bound heads west, ``router_order_d4`` fails in its base case on ``a_inv_input``.
 
 Mesh interface
