@@ -641,6 +641,13 @@ Proof                         Faults   Result
 ``block`` (both tasks)        7        every proof fails on its property
 ============================= ======== =========================================
 
+After the engines and depths were changed, ``make formal-faults`` was run again for the
+proofs that changed and have faults: ``switch_req_reach``, ``switch_req_live``,
+``switch_rsp``, ``switch_rsp_live``, both memory switch tasks and both mesh interface tasks.
+All 34 of their faults made the proof fail on its property, in 21.7 processor minutes. The
+router has no entry in the list, and the other proofs kept their engines and depths, so their
+faults were not run again.
+
 Two runs share the copy of the RTL in the build folder, so only one ``make formal`` or
 ``make formal-faults`` may run at a time in one build folder.
 
