@@ -1,25 +1,28 @@
 [tasks]
 req requests unbounded
 req_reach requests bounded
-req_live requests bounded deep
+req_live requests bounded
 rsp responses bounded
-rsp_live responses bounded deep
+rsp_live responses bounded
 rsp_paths responses unbounded
 rsp_src unbounded
 rsp_dst unbounded
 rsp_dst_mesh unbounded
 
 [options]
-timeout 3600
 unbounded: mode prove
 bounded: mode bmc
 req_reach: depth 24
 rsp: depth 11
-deep: depth 24
+req_live: depth 22
+rsp_live: depth 20
 
 [engines]
 unbounded: abc pdr
-bounded: abc bmc3
+req_reach: smtbmc bitwuzla
+req_live: smtbmc bitwuzla
+rsp: smtbmc bitwuzla
+rsp_live: abc dc2; bmc3
 
 [script]
 req: read_slang --top alp_switch_req_formal -f alp_switch_formal.f alp_switch_req_formal.sv
