@@ -12,6 +12,17 @@ RTL_REDUCED_F := rtl/alp_cluster_reduced.f
 MACROS_F := rtl/macros/alp_macros.f
 TOP := alp_cluster
 
+# Coverage counters in the test builds: with COV_DATA set, every suite that feeds the
+# coverage report builds its models instrumented, in folders of their own, and each of its
+# runs writes <run>.dat and <run>.rc (its exit code) into COV_DATA.
+COV_DATA ?=
+COV_FLAGS := --coverage-line --coverage-user
+COV_TAG := $(if $(COV_DATA),_cov)
+COV_SUITES :=
+cov_start = $(if $(COV_DATA),mkdir -p $(COV_DATA);)
+cov_file = $(if $(COV_DATA),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+cov_rc = $(if $(COV_DATA),echo $$rc >$(COV_DATA)/$(1).rc;)
+
 # unit and top-level test fragments append their targets here, and CI runs
 # every target of both lists as its own job
 TEST_TARGETS :=

@@ -142,37 +142,73 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def known_failures():
+    """Targets and top-level tests listed as known failures, with their reasons."""
+    known = {}
+    for path in (os.path.join(ROOT, "dv", "known_failures.txt"), os.path.join(ROOT, "tools", "known_failures.txt")):
+        if os.path.isfile(path):
+            for text in open(path, encoding="utf-8"):
+                if text.strip() and not text.startswith("#"):
+                    name, _, reason = text.strip().partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def find_runs(expected, folders):
+    """Data file and exit code of every expected run, each from exactly one folder."""
+    runs = []
+    for entry in expected:
+        suite, _, name = entry.rpartition(":")
+        found = [os.path.join(f, name + ".dat") for f in folders if os.path.isfile(os.path.join(f, name + ".dat"))]
+        rc_files = [os.path.join(f, name + ".rc") for f in folders if os.path.isfile(os.path.join(f, name + ".rc"))]
+        rc = open(rc_files[0]).read().strip() if len(rc_files) == 1 else None
+        runs.append((suite, name, found, rc))
+    return runs
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--min", type=float, default=90.0)
     ap.add_argument("--exclusions", required=True)
     ap.add_argument("--out", required=True)
-    ap.add_argument("--logs", required=True)
+    ap.add_argument("--expected", required=True, help="file of suite:run words, one per expected run")
+    ap.add_argument("--data", action="append", default=[], help="folder of <run>.dat and <run>.rc files")
     ap.add_argument("--worst", type=int, default=12)
     ap.add_argument("--count-failing", action="store_true",
                     help="also merge runs that failed their own checks")
-    ap.add_argument("dats", nargs="+")
     args = ap.parse_args()
 
+    expected = open(args.expected).read().split()
+    if not expected:
+        print("coverage: FAIL, no expected runs")
+        return 1
+    print(f"coverage: {len(expected)} runs expected in {len(args.data)} data folders")
+
+    # A run that failed its own checks is left out unless asked for, because what it
+    # exercised was not shown to work, and it fails the target either way. A run of a
+    # suite or top-level test in the known-failure lists is named and does not fail it.
+    known = known_failures()
     failures = []
-    present = [d for d in args.dats if os.path.isfile(d)]
-    for dat in args.dats:
-        if dat not in present:
-            failures.append(f"no coverage data from run {os.path.basename(dat)[:-4]}")
-    # a run that failed its own checks is left out unless asked for, because what it
-    # exercised was not shown to work, and it fails the target either way
-    passing = []
-    for dat in present:
-        name = os.path.basename(dat)[:-4]
-        rc_file = os.path.join(args.logs, name + ".rc")
-        rc = open(rc_file).read().strip() if os.path.isfile(rc_file) else "?"
-        if rc == "0" or args.count_failing:
-            passing.append(dat)
-        if rc != "0":
-            print(f"note: run {name} failed (exit {rc}), "
-                  f"{'counted' if args.count_failing else 'not counted'}")
-            failures.append(f"run {name} failed its own checks (exit {rc})")
-    present = passing
+    present = []
+    for suite, name, found, rc in find_runs(expected, args.data):
+        listed = known.get(name, known.get(suite)) if (name in known or suite in known) else None
+        if len(found) > 1:
+            failures.append(f"run {name} has data in {len(found)} folders")
+            continue
+        if not found:
+            problem = f"no coverage data from run {name} ({suite})"
+        elif rc != "0":
+            problem = f"run {name} ({suite}) failed its own checks (exit {rc or 'not recorded'})"
+        else:
+            present.append(found[0])
+            continue
+        if found and args.count_failing:
+            present.append(found[0])
+        if listed is not None:
+            print(f"known failure: {problem}, not counted, listed: {listed}")
+        else:
+            print(f"note: {problem}")
+            failures.append(problem)
     if not present:
         print("coverage: FAIL, no data")
         return 1

@@ -1,6 +1,6 @@
-BLOCK_BUILD := $(BUILD)/block_unit
+BLOCK_BUILD := $(BUILD)/block_unit$(COV_TAG)
 BLOCK_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O1" --x-assign unique --x-initial unique
+  -CFLAGS "-O1" --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
 BLOCK_SRCS := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv $(shell cat rtl/common/alp_common.f) \
   rtl/ctrl/alp_axi_iso_master.sv $(shell cat rtl/block/alp_block.f) dv/units/block/alp_block_tb.sv
 BLOCK_SEEDS ?= 3 11
@@ -14,12 +14,15 @@ $(BLOCK_BUILD)/Valp_block_tb: $(BLOCK_SRCS)
 
 # every seed must pass; each run leaves its log beside the model
 test-block: $(BLOCK_BUILD)/Valp_block_tb
-	@for s in $(BLOCK_SEEDS); do \
-	  $(BLOCK_BUILD)/Valp_block_tb +verilator+seed+$$s +verilator+rand+reset+2 \
+	@$(cov_start) for s in $(BLOCK_SEEDS); do \
+	  $(BLOCK_BUILD)/Valp_block_tb +verilator+seed+$$s +verilator+rand+reset+2 $(call cov_file,block_$$s) \
 	    > $(BLOCK_BUILD)/run_$$s.log 2>&1 || true; \
 	  grep -E '^(FAIL|PASS|clean|faults|timeouts|backpressure|after|held|silent|block)' $(BLOCK_BUILD)/run_$$s.log \
 	    | head -40; \
-	  grep -q '^PASS block' $(BLOCK_BUILD)/run_$$s.log || exit 1; \
+	  rc=0; grep -q '^PASS block' $(BLOCK_BUILD)/run_$$s.log || rc=1; \
+	  $(call cov_rc,block_$$s) [ $$rc -eq 0 ] || exit 1; \
 	done
 
 TEST_TARGETS += test-block
+COV_SUITES += test-block
+cov_runs_test-block = $(addprefix block_,$(BLOCK_SEEDS))

@@ -1,28 +1,31 @@
-# Line, branch and cover-point coverage. The unit testbenches and the reduced
-# cluster are built again with coverage counters from the same sources and
-# flags as their own fragments, every run writes its own data file, and the
-# report merges them per RTL file. Not part of TEST_TARGETS.
+# Line, branch and cover-point coverage. With COV_DATA set, the suites of COV_SUITES build
+# their testbenches and the top-level models with coverage counters, run exactly their usual
+# runs and write one data file per run. The report merges the files per RTL file. CI runs
+# each suite once this way as its own job and reports from their folders at the end.
 COV_BUILD := $(BUILD)/coverage
-COV_DAT := $(COV_BUILD)/dat
-COV_LOG := $(COV_BUILD)/log
 COV_JOBS ?= $(shell nproc)
 COV_MIN ?= 90
-COV_FLAGS := --coverage-line --coverage-user
 COV_DIR := dv/coverage
 COV_DUMP_SV := $(COV_DIR)/alp_cov_dump.sv
 COV_DUMP_CPP := $(abspath $(COV_DIR)/alp_cov_dump.cpp)
 COV_CLUSTER_SV := $(COV_DUMP_SV) $(COV_DIR)/alp_cov_cluster.sv $(COV_DIR)/alp_cov_bind_cluster.sv
 
-.PHONY: coverage
+# folders that hold the data files, and every run that must have written one
+COV_FROM ?= $(COV_BUILD)/dat
+COV_EXPECT = $(foreach t,$(COV_SUITES),$(addprefix $(t):,$(cov_runs_$(t))))
 
-# The rules need the source lists of fragments that are read after this one,
-# so a second make reads them last.
-COV_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f $(COV_DIR)/alp_coverage.mk
+.PHONY: coverage coverage-report print-cov-suites
 
-# A failed run shows up in the report as missing data, so the report always runs.
-# Every model is built before the first run starts, because in one parallel make the
-# runs of finished models were seen waiting behind the other builds for half an hour.
+# A failed run shows up in the report, so the report always runs.
 coverage:
-	@$(COV_MAKE) -k -j$(COV_JOBS) coverage-builds || true
-	@$(COV_MAKE) -k -j$(COV_JOBS) coverage-runs || true
-	@$(COV_MAKE) coverage-report
+	@rm -rf $(COV_BUILD)/dat
+	@$(MAKE) --no-print-directory -k -j$(COV_JOBS) COV_DATA=$(COV_BUILD)/dat $(COV_SUITES) || true
+	@$(MAKE) --no-print-directory coverage-report COV_FROM=$(COV_BUILD)/dat
+
+coverage-report:
+	$(shell mkdir -p $(COV_BUILD))$(file >$(COV_BUILD)/expected.txt,$(COV_EXPECT))
+	@python3 $(COV_DIR)/alp_cov_report.py --min $(COV_MIN) --exclusions $(COV_DIR)/exclusions.txt \
+	  --out $(COV_BUILD) --expected $(COV_BUILD)/expected.txt $(addprefix --data ,$(wildcard $(COV_FROM)))
+
+print-cov-suites:
+	@echo $(COV_SUITES)

@@ -7,7 +7,7 @@ MODEL_HDRS := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CXXFLAGS := -std=c++20 -O1 -Wall -Wextra
 
 SLICE_TB_DIR := dv/units/slice
-SLICE_TB_OBJ := $(MODEL_BUILD)/slice_obj
+SLICE_TB_OBJ := $(MODEL_BUILD)/slice_obj$(COV_TAG)
 SLICE_TB_BIN := $(SLICE_TB_OBJ)/alp_slice_tb
 SLICE_TB_SEEDS ?= $(shell seq 1 16) 1012
 SLICE_TB_CYCLES ?= 40000
@@ -46,7 +46,7 @@ test-refmodel: $(MODEL_BUILD)/alp_refmodel_selftest $(ECC_TB_BIN)
 $(SLICE_TB_BIN): $(SLICE_RTL) $(SLICE_RTL_F) $(SLICE_TB_DIR)/alp_slice_tb_top.sv \
     $(SLICE_TB_DIR)/alp_slice_tb.cpp $(MODEL_LIB_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(SLICE_TB_OBJ)
-	$(VERILATOR) --cc --exe --build --build-jobs 2 -j 2 --assert \
+	$(VERILATOR) --cc --exe --build --build-jobs 2 -j 2 --assert $(if $(COV_DATA),$(COV_FLAGS)) \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module alp_slice_tb_top -Mdir $(SLICE_TB_OBJ) -o alp_slice_tb \
 	  -CFLAGS "-std=c++20 -O1 -I$(CURDIR)/$(MODEL_DIR)" \
@@ -56,8 +56,13 @@ $(SLICE_TB_BIN): $(SLICE_RTL) $(SLICE_RTL_F) $(SLICE_TB_DIR)/alp_slice_tb_top.sv
 	  || { tail -40 $(SLICE_TB_OBJ)/build.log; exit 1; }
 
 test-slice: $(SLICE_TB_BIN)
-	$(SLICE_TB_BIN) +verilator+seed+7 +verilator+rand+reset+2 +cycles=$(SLICE_TB_CYCLES) \
-	  $(addprefix +seed=,$(SLICE_TB_SEEDS))
-	$(SLICE_TB_BIN) +verilator+seed+7 +verilator+rand+reset+2 +cbo_order +seed=3
+	@$(cov_start) rc=0; $(SLICE_TB_BIN) +verilator+seed+7 +verilator+rand+reset+2 +cycles=$(SLICE_TB_CYCLES) \
+	  $(addprefix +seed=,$(SLICE_TB_SEEDS)) $(if $(COV_DATA),+coverage_file=$(COV_DATA)/slice.dat) \
+	  || rc=$$?; $(call cov_rc,slice) exit $$rc
+	@rc=0; $(SLICE_TB_BIN) +verilator+seed+7 +verilator+rand+reset+2 +cbo_order +seed=3 \
+	  $(if $(COV_DATA),+coverage_file=$(COV_DATA)/slice_cbo_order.dat) || rc=$$?; \
+	  $(call cov_rc,slice_cbo_order) exit $$rc
 
 TEST_TARGETS += test-refmodel test-slice
+COV_SUITES += test-slice
+cov_runs_test-slice = slice slice_cbo_order

@@ -1,4 +1,4 @@
-THREAD_BUILD := $(BUILD)/thread
+THREAD_BUILD := $(BUILD)/thread$(COV_TAG)
 THREAD_TB := $(THREAD_BUILD)/tb/tb
 THREAD_QUAD_TB := $(THREAD_BUILD)/quad/tb
 THREAD_PKG := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv
@@ -10,7 +10,7 @@ THREAD_QUAD_PROGS := fp muldiv csr_fp random_1 random_2
 # Kept at -O1: without optimization the build takes a quarter less, but a mutant that hangs
 # runs its programs to the 200,000-cycle limit, five times slower.
 THREAD_VFLAGS := --cc --exe --build --build-jobs 2 --assert -O2 -Wno-fatal \
-  -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique
+  -CFLAGS "-O1 -std=c++17" --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
 THREAD_CC := riscv64-unknown-elf-gcc
 THREAD_CFLAGS := -march=rv64imafd_zicsr_zifencei_zicbom -mabi=lp64d -nostdlib -nostartfiles \
   -mcmodel=medany -Tdv/units/thread/isa.ld -Idv/tests/cases/isa -Wl,--no-warn-rwx-segments
@@ -62,11 +62,13 @@ thread-tb: $(THREAD_TB) $(THREAD_QUAD_TB)
 thread-progs: $(THREAD_PROGS)
 
 test-thread: $(THREAD_TB) $(THREAD_QUAD_TB) $(THREAD_PROGS)
-	@fails=0; runs=0; \
+	@$(cov_start) fails=0; runs=0; \
 	for n in $(THREAD_QUAD_PROGS); do \
 	  p=$(THREAD_BUILD)/isa/$$n.bin; runs=$$((runs + 1)); \
 	  if [ ! -f $$p ]; then fails=$$((fails + 1)); echo "FAIL quad $$n: no program"; continue; fi; \
-	  if $(THREAD_QUAD_TB) +image=$$p +seed=1 > $(THREAD_BUILD)/quad_$$n.log 2>&1; then \
+	  rc=0; $(THREAD_QUAD_TB) +image=$$p +seed=1 $(call cov_file,quad_$$n) > $(THREAD_BUILD)/quad_$$n.log 2>&1 || rc=$$?; \
+	  $(call cov_rc,quad_$$n) \
+	  if [ $$rc -eq 0 ]; then \
 	    echo "PASS quad $$n: $$(tail -1 $(THREAD_BUILD)/quad_$$n.log)"; \
 	  else \
 	    fails=$$((fails + 1)); \
@@ -80,7 +82,10 @@ test-thread: $(THREAD_TB) $(THREAD_QUAD_TB) $(THREAD_PROGS)
 	    m=; case $$n in load_use) m=+load_use;; spin_loop) m=+spin;; reset) m=+reset=$$((300 + 37 * s));; \
       store_saturate) m=+saturate;; late_answer) m=+late;; stale_answer) m=+stale;; \
 	      random_*) [ $$s = 2 ] && m=+irq=40;; esac; \
-	    if $(THREAD_TB) +image=$$p +seed=$$s $$m > $(THREAD_BUILD)/$$n.$$s.log 2>&1; then \
+	    rc=0; $(THREAD_TB) +image=$$p +seed=$$s $$m $(call cov_file,thread_$${n}_$$s) \
+	      > $(THREAD_BUILD)/$$n.$$s.log 2>&1 || rc=$$?; \
+	    $(call cov_rc,thread_$${n}_$$s) \
+	    if [ $$rc -eq 0 ]; then \
 	      echo "PASS $$n seed $$s: $$(tail -1 $(THREAD_BUILD)/$$n.$$s.log)"; \
 	    else \
 	      fails=$$((fails + 1)); \
@@ -93,3 +98,6 @@ test-thread: $(THREAD_TB) $(THREAD_QUAD_TB) $(THREAD_PROGS)
 	test $$fails -eq 0
 
 TEST_TARGETS += test-thread
+COV_SUITES += test-thread
+cov_runs_test-thread = $(addprefix quad_,$(THREAD_QUAD_PROGS)) \
+  $(foreach p,$(THREAD_PROGS),$(foreach s,$(THREAD_SEEDS),thread_$(basename $(notdir $(p)))_$(s)))

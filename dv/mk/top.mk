@@ -21,24 +21,50 @@ TOP_TB_HDRS += $(wildcard dv/model/*.h dv/model/alp_model_*.cpp)
 TOP_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 TOP_SW_DEPS := $(wildcard dv/sw/*) $(TOP_SCRIPTS)/alp_build_prog.sh
 
-# Random flop and RAM contents on a fixed seed. C++ at -O1 keeps the build of
-# the full cluster near ten minutes on two jobs.
+# Random flop and RAM contents on a fixed seed. TOP_OPT is the C++ optimization of the
+# model and the harness.
+TOP_OPT ?= -O1
 TOP_VERILATOR_FLAGS := --cc --exe --build --top-module $(TOP) --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs $(MODEL_JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
-  -CFLAGS "-std=c++20 -O1 -I$(CURDIR)/dv/tb"
+  --build-jobs $(MODEL_JOBS) -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=$(TOP_OPT) OPT_GLOBAL=$(TOP_OPT)" \
+  -CFLAGS "-std=c++20 -I$(CURDIR)/dv/tb"
 TOP_SIM_FLAGS := +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +seed=$(TOP_SEED)
 
-TOP_MODEL_full := $(TOP_MODEL_DIR)/model_full/V$(TOP)
-TOP_MODEL_reduced := $(TOP_MODEL_DIR)/model_reduced/V$(TOP)
+# With COV_DATA set the tests run on models with coverage counters and the cluster cover
+# points, and every run writes its data file and exit code into that folder.
+#
+# The function that declares the coverage points holds one statement per point, which
+# the compiler had not finished after twelve minutes at -O1 and took 20 seconds for at
+# -O0. It runs once at start-up, so the start-up code is built at -O0. The package
+# functions are measured here: Verilator removes a package whose functions are all
+# inlined, and their points with it, unless its parameters are public.
+TOP_COV_FLAGS := $(COV_FLAGS) --public-params -MAKEFLAGS "OPT_SLOW=-O0"
+TOP_COV_SV := $(COV_CLUSTER_SV)
+TOP_COV_CPP := $(COV_DUMP_CPP)
 
-$(TOP_MODEL_DIR)/model_%/V$(TOP): $(TOP_RTL_DEPS) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_SV)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) -Mdir $(@D) \
-	  -f $(if $(filter reduced,$*),$(RTL_REDUCED_F),$(RTL_F)) -f $(MACROS_F) $(TOP_TB_SV) \
-	  $(abspath $(TOP_TB_SRCS)) >$(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+TOP_MODEL_full := $(TOP_MODEL_DIR)/model_full$(COV_TAG)/V$(TOP)
+TOP_MODEL_reduced := $(TOP_MODEL_DIR)/model_reduced$(COV_TAG)/V$(TOP)
 
-.PRECIOUS: $(TOP_MODEL_DIR)/model_%/V$(TOP) $(TOP_PROG)/full/%.elf $(TOP_PROG)/reduced/%.elf
+# model build: $(1) build, $(2) _cov for the instrumented model or nothing
+define top_model
+$$(TOP_MODEL_DIR)/model_$(1)$(2)/V$$(TOP): $$(TOP_RTL_DEPS) $$(TOP_TB_SRCS) $$(TOP_TB_HDRS) $$(TOP_TB_SV) \
+    $(if $(2),$$(TOP_COV_SV) $$(TOP_COV_CPP))
+	@mkdir -p $$(@D)
+	$$(VERILATOR) $$(TOP_VERILATOR_FLAGS) $(if $(2),$$(TOP_COV_FLAGS)) -Mdir $$(@D) \
+	  -f $(if $(filter reduced,$(1)),$$(RTL_REDUCED_F),$$(RTL_F)) -f $$(MACROS_F) $$(TOP_TB_SV) \
+	  $(if $(2),$$(TOP_COV_SV)) $$(abspath $$(TOP_TB_SRCS)) $(if $(2),$$(TOP_COV_CPP)) \
+	  >$$(@D)/build.log 2>&1 || { tail -40 $$(@D)/build.log; exit 1; }
+endef
+
+$(foreach b,full reduced,$(foreach c,_cov,$(eval $(call top_model,$(b),$(c)))))
+$(foreach b,full reduced,$(eval $(call top_model,$(b),)))
+
+# data file and exit code of one run when COV_DATA is set: $(1) run name
+top_cov_file = $(if $(COV_DATA),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+top_cov_start = $(if $(COV_DATA),mkdir -p $(COV_DATA); rm -f $(COV_DATA)/$(1).dat $(COV_DATA)/$(1).rc;)
+top_cov_rc = $(if $(COV_DATA),echo $$$$rc >$(COV_DATA)/$(1).rc;)
+
+.PRECIOUS: $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(TOP_PROG)/full/%.elf $(TOP_PROG)/reduced/%.elf
 
 # programs, with 32 thread stacks for the full build and 8 for the reduced one
 $(TOP_PROG)/full/%.elf: dv/tests/cases/%.c $(TOP_SW_DEPS)
@@ -52,13 +78,14 @@ define top_run
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
 	@mkdir -p $$(TOP_RUN)/$(1)
+	@$(call top_cov_start,top-$(1))
 	@python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
 	  --out $$(TOP_RUN)/$(1)/checks.txt
-	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) +config=$(2) \
+	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1)) +config=$(2) \
 	  +image=$$(TOP_PROG)/$(2)/$(3).bin +checks=$$(TOP_RUN)/$(1)/checks.txt $(4) \
 	  >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1)) exit $$$$rc
 endef
 
 # a program run whose result has more than one right answer: the harness writes
@@ -67,17 +94,18 @@ define top_run_dump
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
 	@mkdir -p $$(TOP_RUN)/$(1)
+	@$(call top_cov_start,top-$(1))
 	@rm -f $$(TOP_RUN)/$(1)/memory.txt
 	@python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
 	  --out $$(TOP_RUN)/$(1)/checks.txt --regions-out $$(TOP_RUN)/$(1)/regions.txt
-	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) +config=$(2) \
+	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1)) +config=$(2) \
 	  +image=$$(TOP_PROG)/$(2)/$(3).bin +checks=$$(TOP_RUN)/$(1)/checks.txt $(4) \
 	  +dump=$$(TOP_RUN)/$(1)/regions.txt +dump_out=$$(TOP_RUN)/$(1)/memory.txt \
 	  >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; \
 	  python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
-	    --verify-dump $$(TOP_RUN)/$(1)/memory.txt --name top-$(1) || rc=1; exit $$$$rc
+	    --verify-dump $$(TOP_RUN)/$(1)/memory.txt --name top-$(1) || rc=1; $(call top_cov_rc,top-$(1)) exit $$$$rc
 endef
 
 # reset scenario: $(1) name, $(2) scenario, $(3) seed, $(4) build if not full
@@ -85,11 +113,12 @@ define top_reset
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_$(or $(4),full))
 	@mkdir -p $$(TOP_RUN)/$(1)
-	@$$(TOP_MODEL_$(or $(4),full)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) \
+	@$(call top_cov_start,top-$(1))
+	@$$(TOP_MODEL_$(or $(4),full)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) $(call top_cov_file,top-$(1)) \
 	  +config=$(or $(4),full) \
 	  +scenario=$(2) +max_cycles=600000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|cluster|fabric|block throughput)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1)) exit $$$$rc
 endef
 
 TOP_DEFECT := +bank_defect=0x10 +quad_defect=0x08
@@ -143,10 +172,11 @@ define top_figures
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_full) $(if $(2),$$(TOP_PROG)/full/$(2).elf)
 	@mkdir -p $$(TOP_RUN)/$(1)
-	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=top-$(1) +config=full +scenario=$(1) \
+	@$(call top_cov_start,top-$(1))
+	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1)) +config=full +scenario=$(1) \
 	  $(if $(2),+image=$$(TOP_PROG)/full/$(2).bin) $(3) >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|$(4))' $$(TOP_RUN)/$(1)/sim.log | head -16 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1)) exit $$$$rc
 endef
 
 $(eval $(call top_figures,axi_timeout,,+max_cycles=600000,axi timeout))
@@ -188,15 +218,16 @@ define top_corner_seed
 .PHONY: top-corner-$(1)-s$(2)
 top-corner-$(1)-s$(2): $$(TOP_MODEL_full) $$(TOP_PROG)/full/$$(corner_prog_$(1)).elf
 	@mkdir -p $$(TOP_RUN)/corner-$(1)-s$(2)
+	@$(call top_cov_start,top-corner-$(1)-s$(2))
 	@python3 $$(TOP_SCRIPTS)/alp_expect.py $$(corner_prog_$(1)) --sym $$(TOP_PROG)/full/$$(corner_prog_$(1)).sym \
 	  --config full $$(corner_expect_$(1)) --out $$(TOP_RUN)/corner-$(1)-s$(2)/checks.txt
 	@TIMEFORMAT="time: top-corner-$(1)-s$(2) %R s, %U s user"; time { \
-	  $$(TOP_MODEL_full) +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2) +name=top-corner-$(1)-s$(2) \
+	  $$(TOP_MODEL_full) +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2) +name=top-corner-$(1)-s$(2) $(call top_cov_file,top-corner-$(1)-s$(2)) \
 	  +config=full +image=$$(TOP_PROG)/full/$$(corner_prog_$(1)).bin \
 	  +checks=$$(TOP_RUN)/corner-$(1)-s$(2)/checks.txt $$(TOP_CORNER) $$(corner_opts_$(1)) \
 	  >$$(TOP_RUN)/corner-$(1)-s$(2)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
 	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log; exit $$$$rc
+	  tail -1 $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log; $(call top_cov_rc,top-corner-$(1)-s$(2)) exit $$$$rc
 endef
 
 $(foreach c,$(TOP_CORNERS),$(eval $(call top_run,corner-$(c),full,$(corner_prog_$(c)),$(TOP_CORNER) $(corner_opts_$(c)),$(corner_expect_$(c)))))
@@ -210,10 +241,11 @@ define top_regs
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_$(2))
 	@mkdir -p $$(TOP_RUN)/$(1)
-	@$$(TOP_MODEL_$(2)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) +config=$(2) \
+	@$(call top_cov_start,top-$(1))
+	@$$(TOP_MODEL_$(2)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) $(call top_cov_file,top-$(1)) +config=$(2) \
 	  +scenario=regs +max_cycles=400000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|regs)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)/sim.log; exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1)) exit $$$$rc
 endef
 
 $(eval $(call top_regs,regs,full,$(TOP_SEED)))
@@ -247,12 +279,13 @@ define top_seeded
 .PHONY: top-$(1)-s$(5)
 top-$(1)-s$(5): $$(TOP_MODEL_$(2)) $(if $(3),$$(TOP_PROG)/$(2)/$(3).elf)
 	@mkdir -p $$(TOP_RUN)/$(1)-s$(5)
+	@$(call top_cov_start,top-$(1)-s$(5))
 	@TIMEFORMAT="time: top-$(1)-s$(5) %R s, %U s user"; time { \
-	  $$(TOP_MODEL_$(2)) +verilator+seed+$(5) +verilator+rand+reset+2 +seed=$(5) +name=top-$(1)-s$(5) \
+	  $$(TOP_MODEL_$(2)) +verilator+seed+$(5) +verilator+rand+reset+2 +seed=$(5) +name=top-$(1)-s$(5) $(call top_cov_file,top-$(1)-s$(5)) \
 	  +config=$(2) $(if $(3),+image=$$(TOP_PROG)/$(2)/$(3).bin) $(4) \
 	  >$$(TOP_RUN)/$(1)-s$(5)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
 	  grep -E '^(ERROR|mesh|cluster|fabric|regs|run control)' $$(TOP_RUN)/$(1)-s$(5)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)-s$(5)/sim.log; exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)-s$(5)/sim.log; $(call top_cov_rc,top-$(1)-s$(5)) exit $$$$rc
 endef
 
 TOP_SHORT := mesh_remote-reduced mesh_inject mesh_reset_cluster mesh_reset_fabric regs-reduced \
@@ -270,8 +303,10 @@ CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner
 $(foreach b,full reduced,$(addprefix $(TOP_PROG)/$(b)/,$(addsuffix .elf,$(CORNER_TRAP_PROGS)))): \
   dv/tests/cases/corner_trap.h
 
-.PHONY: test-top top-model
+.PHONY: test-top top-model top-model-full top-model-reduced
 top-model: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
+top-model-full: $(TOP_MODEL_full)
+top-model-reduced: $(TOP_MODEL_reduced)
 
 # the models are prerequisites here so that one make builds each of them once
 test-top: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
@@ -286,19 +321,21 @@ define top_isa
 .PHONY: isa-qemu-$(1)
 isa-qemu-$(1): $$(TOP_MODEL_full)
 	@mkdir -p $$(TOP_ISA)/$(1)/logs
+	@$(call top_cov_start,isa-qemu-$(1))
 	@python3 $$(TOP_SCRIPTS)/alp_gen_random.py --seed $(1) --out $$(TOP_ISA)/$(1)/random.S \
 	  --report $$(TOP_ISA)/$(1)/mix.txt
 	@$$(TOP_SCRIPTS)/alp_build_prog.sh $$(TOP_ISA)/$(1)/random 32 $$(TOP_ISA)/$(1)/random.S
 	@python3 $$(TOP_SCRIPTS)/alp_qemu_compare.py --elf $$(TOP_ISA)/$(1)/random.elf \
 	  --sym $$(TOP_ISA)/$(1)/random.sym --work $$(TOP_ISA)/$(1) --regions-out $$(TOP_ISA)/$(1)/regions.txt
-	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=isa-cluster-$(1) +config=full +max_cycles=400000 \
+	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=isa-cluster-$(1) $(call top_cov_file,isa-qemu-$(1)) +config=full +max_cycles=400000 \
 	  +image=$$(TOP_ISA)/$(1)/random.bin +commitlog=$$(TOP_ISA)/$(1)/logs \
 	  +dump=$$(TOP_ISA)/$(1)/regions.txt +dump_out=$$(TOP_ISA)/$(1)/memory.txt \
 	  >$$(TOP_ISA)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^ERROR' $$(TOP_ISA)/$(1)/sim.log | head -8 || true; tail -1 $$(TOP_ISA)/$(1)/sim.log; \
 	  python3 $$(TOP_SCRIPTS)/alp_qemu_compare.py --elf $$(TOP_ISA)/$(1)/random.elf \
 	    --sym $$(TOP_ISA)/$(1)/random.sym --work $$(TOP_ISA)/$(1) --rtl-logs $$(TOP_ISA)/$(1)/logs \
-	    --rtl-dump $$(TOP_ISA)/$(1)/memory.txt && exit $$$$rc
+	    --rtl-dump $$(TOP_ISA)/$(1)/memory.txt || rc=1; \
+	  $(call top_cov_rc,isa-qemu-$(1)) exit $$$$rc
 endef
 
 # the expected values of the kernels and atomics, held against the reference alone
@@ -328,3 +365,6 @@ test-isa-qemu: $(TOP_MODEL_full)
 	  echo "test-isa-qemu: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
 
 TEST_TARGETS += test-top test-isa-qemu
+COV_SUITES += test-top test-isa-qemu
+cov_runs_test-top = $(TOP_TESTS)
+cov_runs_test-isa-qemu = $(addprefix isa-qemu-,$(TOP_ISA_SEEDS))

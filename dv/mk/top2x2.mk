@@ -16,8 +16,9 @@ MESH_SW_DEPS := $(wildcard dv/sw/*) $(MESH_SRC)/alp_mesh.h dv/scripts/alp_build_
 MESH_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 
 # the models that CI builds once before its parallel jobs
-.PHONY: models
+.PHONY: models top2x2-model
 models: $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(MESH_TB)
+top2x2-model: $(MESH_TB)
 
 # scenario and the program it runs
 MESH_SCENARIOS := global local reset_waiting reset_arrived reset_forwarder traffic fabric latency held \

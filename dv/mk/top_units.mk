@@ -1,6 +1,6 @@
-TOP_UNITS_BUILD := $(BUILD)/top_units
+TOP_UNITS_BUILD := $(BUILD)/top_units$(COV_TAG)
 TOP_UNITS_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O1" --x-assign unique --x-initial unique
+  -CFLAGS "-O1" --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
 TOP_UNITS_COMMON := $(shell cat rtl/common/alp_common.f rtl/macros/alp_macros.f)
 TOP_UNITS_MEM := $(TOP_UNITS_COMMON) $(shell cat rtl/mem/alp_mem.f)
 TOP_UNITS_CTRL := $(TOP_UNITS_MEM) $(shell cat rtl/ctrl/alp_ctrl.f)
@@ -24,11 +24,14 @@ $(eval $(call top_units_build,axi_iso,full,alp_axi_iso_tb,$(TOP_UNITS_CTRL) dv/u
 $(eval $(call top_units_build,barrier,full,alp_barrier_tb,$(TOP_UNITS_BARRIER) dv/units/barrier/alp_barrier_tb.sv))
 $(eval $(call top_units_build,barrier_tree,full,alp_barrier_tree_tb,$(TOP_UNITS_BARRIER) dv/units/barrier/alp_barrier_tree_tb.sv))
 
-# run one model with a fixed seed and look for its pass line
+# run one model with a fixed seed and look for its pass line; the data file is named by the
+# model's folder
 define top_units_run
-	$(1) +verilator+seed+$(2) > $(dir $(1))run.log 2>&1 || true
+	@$(cov_start) $(1) +verilator+seed+$(2) $(call cov_file,$(notdir $(patsubst %/,%,$(dir $(1))))) \
+	  > $(dir $(1))run.log 2>&1 || true
 	@grep -v '^-' $(dir $(1))run.log | tail -12
-	@grep -q "^PASS $(3)" $(dir $(1))run.log
+	@rc=0; grep -q "^PASS $(3)" $(dir $(1))run.log || rc=1; \
+	  $(call cov_rc,$(notdir $(patsubst %/,%,$(dir $(1))))) exit $$rc
 endef
 
 test-mem: $(TOP_UNITS_BUILD)/mem_full/Valp_mem_tb $(TOP_UNITS_BUILD)/mem_reduced/Valp_mem_tb
@@ -45,3 +48,7 @@ test-barrier: $(TOP_UNITS_BUILD)/barrier_full/Valp_barrier_tb \
 	$(call top_units_run,$(TOP_UNITS_BUILD)/barrier_tree_full/Valp_barrier_tree_tb,17,barrier_tree)
 
 TEST_TARGETS += test-mem test-ctrl test-barrier
+COV_SUITES += test-mem test-ctrl test-barrier
+cov_runs_test-mem = mem_full mem_reduced
+cov_runs_test-ctrl = ctrl_full axi_iso_full
+cov_runs_test-barrier = barrier_full barrier_tree_full
