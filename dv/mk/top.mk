@@ -153,6 +153,27 @@ $(eval $(call top_reset,block_reset-reduced,block_reset,$(TOP_SEED),reduced))
 $(eval $(call top_reset,block_remote_down-reduced,block_remote_down,$(TOP_SEED),reduced))
 $(eval $(call top_run,block_boot-reduced,reduced,e2e,+scenario=block_boot +max_cycles=600000,))
 
+# With a bank removed the reduced build has 16 KB of memory, which holds a program only
+# with the stacks of the four threads that remain.
+TOP_DEFECT_REDUCED := +bank_defect=0x2 +quad_defect=0x2
+
+$(TOP_PROG)/half/%.elf: dv/tests/cases/%.c $(TOP_SW_DEPS)
+	$(TOP_SCRIPTS)/alp_build_prog.sh $(basename $@) 4 $<
+
+.PRECIOUS: $(TOP_PROG)/half/%.elf
+.PHONY: top-e2e-defect-reduced
+top-e2e-defect-reduced: $(TOP_MODEL_reduced) $(TOP_PROG)/half/e2e.elf
+	@mkdir -p $(TOP_RUN)/e2e-defect-reduced
+	@$(call top_cov_start,top-e2e-defect-reduced)
+	@python3 $(TOP_SCRIPTS)/alp_expect.py e2e --sym $(TOP_PROG)/half/e2e.sym --config reduced $(TOP_DEFECT_REDUCED) \
+	  --out $(TOP_RUN)/e2e-defect-reduced/checks.txt
+	@$(TOP_MODEL_reduced) $(TOP_SIM_FLAGS) +name=top-e2e-defect-reduced \
+	  $(call top_cov_file,top-e2e-defect-reduced) +config=reduced +image=$(TOP_PROG)/half/e2e.bin \
+	  +checks=$(TOP_RUN)/e2e-defect-reduced/checks.txt +max_cycles=300000 $(TOP_DEFECT_REDUCED) \
+	  >$(TOP_RUN)/e2e-defect-reduced/sim.log 2>&1; rc=$$?; \
+	  grep -E '^(ERROR|result|barrier|run:)' $(TOP_RUN)/e2e-defect-reduced/sim.log | head -12 || true; \
+	  tail -1 $(TOP_RUN)/e2e-defect-reduced/sim.log; $(call cov_rc,top-e2e-defect-reduced) exit $$rc
+
 # window writes racing block engine row writes to the same rows
 $(eval $(call top_reset,window_race,window_race,$(TOP_SEED),reduced))
 
@@ -164,7 +185,7 @@ TOP_TESTS += top-remote_stream
 TOP_TESTS += top-mesh_remote top-mesh_remote-reduced top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric
 TOP_TESTS += top-block_moves top-block_reset top-block_remote_down top-block_boot
 TOP_TESTS += top-block_moves-reduced top-block_reset-reduced top-block_remote_down-reduced top-block_boot-reduced
-TOP_TESTS += top-window_race
+TOP_TESTS += top-window_race top-e2e-defect-reduced
 
 # a scenario that prints its own figures: $(1) scenario, $(2) program or nothing, $(3) harness
 # options, $(4) prefix of the lines to show
