@@ -1,22 +1,36 @@
 Coverage
 ========
 
-Line, branch and cover-point coverage is measured by Verilator on the same
-testbenches that ``make test`` runs. ``make coverage`` builds each testbench a
-second time with ``--coverage-line --coverage-user``, from the source lists and
-options of its own make fragment, runs it with the same programs, seeds and
-plusargs, and writes one data file per run. ``dv/coverage/alp_cov_report.py``
-merges the files with ``verilator_coverage``, folds every instance of a module
-onto its source file and reports the RTL under ``rtl/`` without the macro
-models. The target is not part of ``make test``.
+Line, branch and cover-point coverage is measured by Verilator on the runs of
+the test suites themselves. A suite given ``COV_DATA`` builds its testbench,
+or the top-level models, a second way with ``--coverage-line
+--coverage-user``, in a folder of its own beside the plain build, and runs
+exactly its usual programs, seeds and plusargs. Each run writes
+``<run>.dat`` and its exit code ``<run>.rc`` into the ``COV_DATA`` folder.
+The suites that take part are listed in ``COV_SUITES``, and each fragment
+names the runs it must deliver. ``dv/coverage/alp_cov_report.py`` merges the
+files with ``verilator_coverage``, folds every instance of a module onto its
+source file and reports the RTL under ``rtl/`` without the macro models.
+
+``make coverage-report`` reads the folders given in ``COV_FROM`` (a pattern,
+by default ``build/coverage/dat``). CI runs every suite once this way as its
+own job and runs the report as the last job, over the data folders of all
+suites (chapter Top-level verification, section Continuous integration). ``make
+coverage`` does both in one build folder: it runs the suites with
+``COV_DATA=build/coverage/dat`` and then the report. Without ``COV_DATA`` a
+suite builds and runs its plain testbench as before. Neither target is part of
+``make test``.
 
 The goal is 90% of the lines and 90% of the branches, for every unit and in
 total, and every cover point hit. A figure below the goal is printed as MISSED
-with its value and the target then exits non-zero. So does a run that wrote no
-data. A run that fails its own checks is named and left out of the merge,
-because what it exercised was not shown to work, and the target fails. A
-testbench that exits with 0 whatever its result (the mesh interface's and the
-block engine's) must also print its pass line.
+with its value and the target then exits non-zero. So does an expected run
+that wrote no data or no exit code, and a run whose data lies in two folders.
+A run that fails its own checks is named and left out of the merge, because
+what it exercised was not shown to work, and the target fails. A testbench
+that exits with 0 whatever its result (the mesh interface's and the block
+engine's) must also print its pass line. A run of a suite or a top-level test
+listed in ``dv/known_failures.txt`` that fails or wrote no data is named with
+the listed reason and left out, and does not fail the report.
 
 What is counted
 ---------------
@@ -62,7 +76,7 @@ Builds and runs
    * - data cache slice, random and directed (``test-slice``,
        ``test-slice-directed``)
      - full package
-     - the 17 random seeds, the directed cases
+     - the 17 random seeds, the CBO order run, the directed cases
    * - cache switch and instruction cache (``test-switch``, ``test-icache``)
      - full and reduced switch, 8- and 4-port cache
      - seeds 7 and 21
@@ -79,26 +93,23 @@ Builds and runs
        ``test-barrier``)
      - as in their fragment
      - one seed each
-   * - cluster with the top-level harness
-     - reduced build
-     - ``e2e`` plain and with a bank and a quad removed, ``stream``,
-       ``atomics``, ``barrier``, ``latency``, cluster and fabric reset, the
-       corner programs ``hitmiss``, ``repart``, ``lrsc``, ``barscope``,
-       ``poison``, ``pmp``, ``subword``, ``cbo``, ``remote`` and ``icache``,
-       the mesh scenarios ``mesh_remote``, ``mesh_inject``,
-       ``mesh_reset_cluster`` and ``mesh_reset_fabric``, and the block
-       scenarios ``block_moves``, ``block_reset``, ``block_remote_down`` and
-       ``block_boot``
+   * - cluster with the top-level harness (``test-top``,
+       ``test-isa-qemu``)
+     - full and reduced build
+     - every test of ``TOP_TESTS``, including the tests that other
+       fragments add, and the instruction-set comparison runs
 
-Every cluster run uses the reduced build, whose memory is 32 KB. The mesh
-scenarios place their scratch areas (incoming traffic, injected packets and
-line writes, poisoned load results) in the upper quarter of local memory and
-scale them with ``MEM_SIZE``, and the words that the mesh program keeps in the
-neighbor clusters lie below 24 KB, so the same scenarios run on both builds.
-With a bank removed the reduced build has 16 KB, and the defect run of ``e2e``
-uses a build of the program with the four stacks of the quad that remains. The block
-scenarios read ``MEM_SIZE`` and keep their local blocks between 4 KB and 18 KB when it is
-below 128 KB, and mark the top bank of the build defective for their ``MEM_SIZE`` check.
+The cluster runs are those of ``test-top`` on both builds, so the pass and
+fail results and the target figures of ``test-top`` come from the same runs
+as the coverage data. The mesh scenarios place their scratch areas (incoming
+traffic, injected packets and line writes, poisoned load results) in the upper
+quarter of local memory and scale them with ``MEM_SIZE``, and the words that
+the mesh program keeps in the neighbor clusters lie below 24 KB, so the same
+scenarios run on both builds. With a bank removed the reduced build has 16 KB,
+so ``top-e2e-defect-reduced`` runs a build of ``e2e`` with the four stacks of
+the quad that remains. The block scenarios read ``MEM_SIZE`` and keep their
+local blocks between 4 KB and 18 KB when it is below 128 KB, and mark the top
+bank of the build defective for their ``MEM_SIZE`` check.
 
 The mesh scenarios inject packets with a bad header parity, a bad return
 parity, an unknown kind, the undeliverable bit set, a destination behind a down
@@ -107,23 +118,26 @@ checks the outcome: the packet is dropped and counted in ``ERR_MESH``, an error
 response is sent where the return parity is good, and the memory is left
 unwritten. The package's parity functions are reached through these runs.
 
-The full cluster and the 2 x 2 top are not built for coverage. The barrier
-tree, which is all that the 2 x 2 top adds to a cluster, is measured through
-the tree testbench of ``test-barrier``. Logic that only exists at full size
-(eight quads, eight slices, eight banks) is measured by the unit testbenches,
-which are built at full size. Data files, logs, the merged file, an annotated
-copy of every source (``annotated/``) and the list of every missed point
-(``uncovered.txt``) are written to ``build/coverage/``.
+The 2 x 2 top is not built for coverage, because its instrumented model
+compiled for over half an hour in one compiler process. The barrier tree,
+which is all that it adds to a cluster, is measured through the tree
+testbench of ``test-barrier``. Each suite keeps its logs beside its own
+build. The report writes the merged file, an annotated copy of every source
+(``annotated/``), the list of every missed point (``uncovered.txt``) and the
+figures (``coverage.txt``) to ``build/coverage/``, and in CI to
+``build/ci/coverage/coverage/``.
 
 Run time
 --------
 
-Runs are started ``COV_JOBS`` at a time, by default as many as the machine
-has cores. The cluster model takes longest to build and is started first. Its
-start-up code is compiled at ``-O0``, because the function that declares the
-coverage points holds one statement per point. The compiler had not finished
-it after twelve minutes of processor time at ``-O1``, and took 20 seconds at
-``-O0``.
+An instrumented build is built once and its runs are the suite's only runs,
+so coverage adds the counters' cost to each run and no run of its own. The
+start-up code of the instrumented cluster models is compiled at ``-O0``,
+because the function that declares the coverage points holds one statement
+per point. The compiler had not finished it after twelve minutes of
+processor time at ``-O1``, and took 20 seconds at ``-O0``. ``make coverage``
+runs the suites ``COV_JOBS`` at a time, by default as many as the machine has
+cores.
 
 Exclusions
 ----------

@@ -663,6 +663,57 @@ trapped instruction, ``cycle L reg`` for a result that will come late, and
 ``cycle W0|W1 reg value [P]`` for a register write on port 0 or 1, with P when
 the value is poisoned.
 
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on a fresh clone. It installs the tools, puts softfloatpy
+into a virtual environment under ``build/``, and runs every target of
+``make print-ci-targets`` as its own job, in its own build folder under
+``build/ci/``. A job reads the outputs of jobs that have finished and never
+writes into them. The jobs are scheduled by make. On a machine of up to seven
+cores one job runs per core, each on one core. From eight cores on, each job
+gets a quarter of the cores for its own parallel steps (``TOP_JOBS``,
+``COV_JOBS``, ``MODEL_JOBS``, ``FORMAL_JOBS`` and ``MUTANT_JOBS``), and as
+many jobs run as there are such shares. The longest jobs are started first.
+
+.. list-table:: CI jobs
+   :header-rows: 1
+
+   * - job
+     - runs
+     - waits for
+   * - ``model-full``, ``model-reduced``
+     - the top-level models with coverage counters, in ``build/models``
+     -
+   * - ``model-top2x2``
+     - the plain 2 x 2 model, in ``build/models``
+     -
+   * - ``test-top``, ``test-isa-qemu``
+     - the suites on the instrumented models, with their data in
+       ``build/ci/<job>/cov``
+     - the models they run
+   * - the unit suites of ``COV_SUITES``
+     - the suites on instrumented testbenches, with their data in
+       ``build/ci/<job>/cov``
+     -
+   * - ``test-top2x2``
+     - the 2 x 2 scenarios on the plain model
+     - ``model-top2x2``
+   * - ``coverage``
+     - ``make coverage-report`` over every data folder
+     - every suite of ``COV_SUITES``
+   * - every other target
+     - the target as a developer runs it
+     -
+
+A suite whose model did not build fails without running. Each job's log,
+result, wall time and processor time go to ``build/ci/``, and the closing
+lines give the times of every job and of the whole run, and the number of
+jobs passed and failed. A failing job fails CI unless it is listed in
+``dv/known_failures.txt`` or ``tools/known_failures.txt``. A single top-level
+test in that list fails neither ``test-top`` nor the coverage report. Every
+C++ compile of the run goes through one ccache folder under ``build/``.
+
 Results
 -------
 
