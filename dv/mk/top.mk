@@ -9,6 +9,7 @@ TOP_RUN := $(TOP_DIR)/run
 TOP_ISA := $(TOP_DIR)/isa
 TOP_SCRIPTS := dv/scripts
 TOP_SEED ?= 7
+# with TOP_JOBS empty, test-top takes its job slots from the make that started it
 TOP_JOBS ?= 4
 TOP_ISA_SEEDS ?= 1 2 3 4
 
@@ -332,7 +333,8 @@ top-model-reduced: $(TOP_MODEL_reduced)
 # the models are prerequisites here so that one make builds each of them once
 test-top: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
 	@mkdir -p $(TOP_DIR)
-	@{ $(MAKE) --no-print-directory -k -j$(TOP_JOBS) --output-sync=target $(TOP_TESTS) 2>&1 || true; } \
+	@{ $(MAKE) --no-print-directory -k $(if $(TOP_JOBS),-j$(TOP_JOBS)) --output-sync=target $(TOP_TESTS) 2>&1 \
+	  || true; } \
 	  | tee $(TOP_DIR)/test-top.log; \
 	  python3 $(TOP_SCRIPTS)/alp_targets.py $(TOP_RUN) | tee -a $(TOP_DIR)/test-top.log; \
 	  python3 $(TOP_SCRIPTS)/alp_summary.py $(TOP_DIR)/test-top.log $(TOP_TESTS)
