@@ -675,6 +675,8 @@ cores one job runs per core, each on one core. From eight cores on, each job
 gets a quarter of the cores for its own parallel steps (``TOP_JOBS``,
 ``COV_JOBS``, ``MODEL_JOBS``, ``FORMAL_JOBS`` and ``MUTANT_JOBS``), and as
 many jobs run as there are such shares. The longest jobs are started first.
+``test-top`` runs with ``TOP_JOBS`` empty, so that its tests take the job
+slots of the scheduler and spread over the cores that the shorter jobs free.
 
 .. list-table:: CI jobs
    :header-rows: 1
