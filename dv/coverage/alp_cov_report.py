@@ -183,6 +183,7 @@ def main():
         print("coverage: FAIL, no expected runs")
         return 1
     print(f"coverage: {len(expected)} runs expected in {len(args.data)} data folders")
+    os.makedirs(args.out, exist_ok=True)
 
     # A run that failed its own checks is left out unless asked for, because what it
     # exercised was not shown to work, and it fails the target either way. A run of a
@@ -193,6 +194,7 @@ def main():
     for suite, name, found, rc in find_runs(expected, args.data):
         listed = known.get(name, known.get(suite)) if (name in known or suite in known) else None
         if len(found) > 1:
+            print(f"note: run {name} has data in {len(found)} folders")
             failures.append(f"run {name} has data in {len(found)} folders")
             continue
         if not found:
