@@ -25,7 +25,7 @@ TOP_SW_DEPS := $(wildcard dv/sw/*) $(TOP_SCRIPTS)/alp_build_prog.sh
 # Random flop and RAM contents on a fixed seed. The model and the harness are compiled at
 # -O1, which costs least in build and runs together: at -O0 the instrumented reduced model
 # built in 4.7 instead of 6.7 processor minutes but ran top-e2e-reduced five times slower,
-# and at -O2 one of its two files had not compiled after 10 minutes.
+# and at -O2 its evaluation code alone had not compiled after 10 processor minutes.
 TOP_OPT ?= -O1
 TOP_VERILATOR_FLAGS := --cc --exe --build --top-module $(TOP) --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
