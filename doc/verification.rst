@@ -716,6 +716,42 @@ jobs passed and failed. A failing job fails CI unless it is listed in
 test in that list fails neither ``test-top`` nor the coverage report. Every
 C++ compile of the run goes through one ccache folder under ``build/``.
 
+The top-level models are compiled at ``-O1``. The figures below were measured
+on the reduced build, on two cores of a shared machine, in processor time
+(user and system).
+
+.. list-table:: Build and run cost of the reduced model
+   :header-rows: 1
+
+   * - measurement
+     - ``-O0``
+     - ``-O1``
+     - ``-O2``
+   * - instrumented build (``make top-model-reduced`` with ``COV_DATA``)
+     - 4.7 min
+     - 6.7 min
+     - not finished, evaluation code alone over 10.5 min
+   * - ``top-e2e-reduced``, instrumented
+     - 83 s
+     - 15.6 s
+     - not run
+   * - ``top-e2e-reduced``, plain
+     -
+     - 8.9 s
+     -
+   * - ``top-block_moves-reduced``, plain and instrumented
+     -
+     - 9.4 s and 19.0 s
+     -
+   * - ``top-regs-reduced``, plain and instrumented
+     -
+     - 9.9 s and 19.8 s
+     -
+
+The coverage counters about double the run time of a top-level test. The 24
+tests of ``test-top`` on the reduced build took 4.7 minutes instrumented, and
+the report over their data took 6 seconds.
+
 Results
 -------
 
