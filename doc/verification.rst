@@ -718,7 +718,9 @@ C++ compile of the run goes through one ccache folder under ``build/``.
 
 The top-level models are compiled at ``-O1``. The figures below were measured
 on the reduced build, on two cores of a shared machine, in processor time
-(user and system).
+(user and system). The ``-O0`` and ``-O2`` builds ran with ``MODEL_JOBS=1``,
+which compiles the model as one file, and the ``-O1`` build with
+``MODEL_JOBS=2``, which splits it in two.
 
 .. list-table:: Build and run cost of the reduced model
    :header-rows: 1
