@@ -237,7 +237,9 @@ Measured figures
 ----------------
 
 The figures below are from the ``make coverage`` job of the last CI run of this release,
-on the RTL of the release. Every run passed its own checks, every unit is at 90% or more,
+on the RTL of the release, when that job still ran its own selection of the cluster programs
+on the reduced build alone. They have not been measured again from the suites' own runs on
+both builds. Every run passed its own checks, every unit is at 90% or more,
 and all 121 cover points were hit. 20 line points and 12 branch points are excluded, each
 with its reason in ``dv/coverage/exclusions.txt``.
 
