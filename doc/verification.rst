@@ -752,7 +752,11 @@ which compiles the model as one file, and the ``-O1`` build with
 
 The coverage counters about double the run time of a top-level test. The 24
 tests of ``test-top`` on the reduced build took 4.7 minutes instrumented, and
-the report over their data took 6 seconds. The instrumented full model took
+the report over their data took 6 seconds. Seven tests on the full build
+(``top-e2e``, ``top-latency``, ``top-fairness``, ``top-barrier``,
+``top-triad``, ``top-corner-hitmiss`` and ``top-mesh_inject``) took 13.0
+minutes instrumented, ``top-e2e`` the most. The whole instrumented
+``test-top`` has not been timed in one run. The instrumented full model took
 23.7 minutes to build at ``-O1`` with ``MODEL_JOBS=1`` (``make
 top-model-full`` with ``COV_DATA``).
 
