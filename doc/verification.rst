@@ -738,6 +738,103 @@ trapped instruction, ``cycle L reg`` for a result that will come late, and
 ``cycle W0|W1 reg value [P]`` for a register write on port 0 or 1, with P when
 the value is poisoned.
 
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on a fresh clone. It installs the tools, puts softfloatpy
+into a virtual environment under ``build/``, and runs every target of
+``make print-ci-targets`` as its own job, in its own build folder under
+``build/ci/``. A job reads the outputs of jobs that have finished and never
+writes into them. The jobs are scheduled by make. On a machine of up to seven
+cores one job runs per core, each on one core. From eight cores on, each job
+gets a quarter of the cores for its own parallel steps (``TOP_JOBS``,
+``COV_JOBS``, ``MODEL_JOBS``, ``FORMAL_JOBS`` and ``MUTANT_JOBS``), and as
+many jobs run as there are such shares. The longest jobs are started first.
+``test-top`` runs with ``TOP_JOBS`` empty, so that its tests take the job
+slots of the scheduler and spread over the cores that the shorter jobs free.
+
+.. list-table:: CI jobs
+   :header-rows: 1
+
+   * - job
+     - runs
+     - waits for
+   * - ``model-full``, ``model-reduced``
+     - the top-level models with coverage counters, in ``build/models``
+     -
+   * - ``model-top2x2``
+     - the plain 2 x 2 model, in ``build/models``
+     -
+   * - ``test-top``, ``test-isa-qemu``
+     - the suites on the instrumented models, with their data in
+       ``build/ci/<job>/cov``
+     - the models they run
+   * - the unit suites of ``COV_SUITES``
+     - the suites on instrumented testbenches, with their data in
+       ``build/ci/<job>/cov``
+     -
+   * - ``test-top2x2``
+     - the 2 x 2 scenarios on the plain model
+     - ``model-top2x2``
+   * - ``coverage``
+     - ``make coverage-report`` over every data folder
+     - every suite of ``COV_SUITES``
+   * - every other target
+     - the target as a developer runs it
+     -
+
+A suite whose model did not build fails without running. Each job's log,
+result, wall time and processor time go to ``build/ci/``, and the closing
+lines give the times of every job and of the whole run, and the number of
+jobs passed and failed. A failing job fails CI unless it is listed in
+``dv/known_failures.txt`` or ``tools/known_failures.txt``. A single top-level
+test in that list fails neither ``test-top`` nor the coverage report. Every
+C++ compile of the run goes through one ccache folder under ``build/``.
+
+The top-level models are compiled at ``-O1``. The figures below were measured
+on the reduced build, on two cores of a shared machine, in processor time
+(user and system). The ``-O0`` and ``-O2`` builds ran with ``MODEL_JOBS=1``,
+which compiles the model as one file, and the ``-O1`` build with
+``MODEL_JOBS=2``, which splits it in two.
+
+.. list-table:: Build and run cost of the reduced model
+   :header-rows: 1
+
+   * - measurement
+     - ``-O0``
+     - ``-O1``
+     - ``-O2``
+   * - instrumented build (``make top-model-reduced`` with ``COV_DATA``)
+     - 4.7 min
+     - 6.7 min
+     - not finished, evaluation code alone over 10.5 min
+   * - ``top-e2e-reduced``, instrumented
+     - 83 s
+     - 15.6 s
+     - not run
+   * - ``top-e2e-reduced``, plain
+     -
+     - 8.9 s
+     -
+   * - ``top-block_moves-reduced``, plain and instrumented
+     -
+     - 9.4 s and 19.0 s
+     -
+   * - ``top-regs-reduced``, plain and instrumented
+     -
+     - 9.9 s and 19.8 s
+     -
+
+The coverage counters about double the run time of a top-level test. The 24
+tests of ``test-top`` on the reduced build took 4.7 minutes instrumented, and
+the report over their data took 6 seconds. Seven tests on the full build
+(``top-e2e``, ``top-latency``, ``top-fairness``, ``top-barrier``,
+``top-triad``, ``top-corner-hitmiss`` and ``top-mesh_inject``) took 13.0
+minutes instrumented, ``top-e2e`` the most. The whole instrumented
+``test-top`` has not been timed in one run. The instrumented full model took
+23.7 minutes to build at ``-O1`` with ``MODEL_JOBS=1`` (``make
+top-model-full`` with ``COV_DATA``).
+
 Results
 -------
 
