@@ -3,6 +3,13 @@
 
 /* plain integer constants, so that assembly sources can include this file too */
 
+/* an unsigned constant in C and C++, a plain number in assembly */
+#ifdef __ASSEMBLER__
+#define ALP_UNSIGNED(x) x
+#else
+#define ALP_UNSIGNED(x) x##u
+#endif
+
 /* address map */
 #define ALP_LOCAL_BASE          0x80000000
 #define ALP_REMOTE_BASE         0xC0000000
@@ -127,7 +134,7 @@
 /* far: the AXI4 byte address, or the destination as a remote address (cluster and offset) */
 #define ALP_BLK_CMD_LO(far)     ((far) & 0xFFFFFC00)
 #define ALP_BLK_CMD_HI(kind, local_offset, far_hi) \
-  (((kind) << ALP_BLK_KIND_SHIFT) | ((((local_offset) >> 10) & ALP_BLK_LOCAL_MASK) << ALP_BLK_LOCAL_SHIFT) | \
+  (((ALP_UNSIGNED(0) + (kind)) << ALP_BLK_KIND_SHIFT) | ((((local_offset) >> 10) & ALP_BLK_LOCAL_MASK) << ALP_BLK_LOCAL_SHIFT) | \
    ((far_hi) & ALP_BLK_FAR_HI_MASK))
 #define ALP_BLK_STATUS_TAG(s)   ((s) & 0xF)
 #define ALP_BLK_STATUS_QUEUED(s) (((s) >> 4) & 0x7)
