@@ -8,11 +8,25 @@ for the harness to compare through the memory window.
 import argparse
 import cmath
 import math
+import os
+import re
 import struct
 import sys
 
 MASK64 = (1 << 64) - 1
-OFFSET_MASK = (1 << 21) - 1
+REGS_H = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "sw", "alp_regs.h")
+
+
+def header_value(name):
+    """A plain value of the register header that software is given."""
+    with open(REGS_H) as f:
+        m = re.search(r"^#define %s\s+(0x[0-9A-Fa-f]+|\d+)\s*$" % name, f.read(), re.M)
+    if not m:
+        sys.exit("%s: no plain value for %s" % (REGS_H, name))
+    return int(m.group(1), 0)
+
+
+OFFSET_MASK = header_value("ALP_OFFSET_MASK")
 CONFIGS = {"full": (8, 8, 262144), "reduced": (2, 2, 16384)}
 
 

@@ -14,7 +14,19 @@ import struct
 import subprocess
 import sys
 
-OFFSET_MASK = (1 << 21) - 1
+REGS_H = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "sw", "alp_regs.h")
+
+
+def header_value(name):
+    """A plain value of the register header that software is given."""
+    with open(REGS_H) as f:
+        m = re.search(r"^#define %s\s+(0x[0-9A-Fa-f]+|\d+)\s*$" % name, f.read(), re.M)
+    if not m:
+        sys.exit("%s: no plain value for %s" % (REGS_H, name))
+    return int(m.group(1), 0)
+
+
+OFFSET_MASK = header_value("ALP_OFFSET_MASK")
 TRACE = re.compile(r"^Trace (\d+): \S+ \[[0-9a-f]+/([0-9a-f]+)/")
 REGISTER = re.compile(r"\b([xf])(\d+)/\S+\s+([0-9a-f]{16})")
 

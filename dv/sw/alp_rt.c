@@ -30,16 +30,16 @@ ALP_RT int alp_on_qemu(void) {
 }
 
 ALP_RT uint32_t alp_ctrl_read(unsigned offset) {
-  return *(volatile uint32_t *)(ALP_CTRL_BASE + offset);
+  return *(volatile uint32_t *)(uintptr_t)ALP_CTRL_REG((uint64_t)offset);
 }
 
 ALP_RT void alp_ctrl_write(unsigned offset, uint32_t value) {
-  *(volatile uint32_t *)(ALP_CTRL_BASE + offset) = value;
+  *(volatile uint32_t *)(uintptr_t)ALP_CTRL_REG((uint64_t)offset) = value;
 }
 
 ALP_RT uint32_t alp_thread_mask(void) {
   if (alp_on_qemu()) return 0xffffffffu;
-  uint32_t quads = alp_ctrl_read(ALP_REG_CONFIG) & 0xf;
+  uint32_t quads = (alp_ctrl_read(ALP_REG_CONFIG) >> ALP_CONFIG_QUADS_SHIFT) & ALP_CONFIG_FIELD_MASK;
   uint32_t defect = alp_ctrl_read(ALP_REG_QUAD_DEFECT);
   uint32_t mask = 0;
   for (unsigned q = 0; q < quads; q++)
@@ -57,13 +57,13 @@ ALP_RT unsigned alp_rank(unsigned tid) {
 
 ALP_RT unsigned alp_num_slices(void) {
   if (alp_on_qemu()) return 8;
-  return (alp_ctrl_read(ALP_REG_CONFIG) >> 4) & 0xf;
+  return (alp_ctrl_read(ALP_REG_CONFIG) >> ALP_CONFIG_SLICES_SHIFT) & ALP_CONFIG_FIELD_MASK;
 }
 
 ALP_RT int alp_slice_enabled(unsigned slice) {
   if (alp_on_qemu()) return 1;
   uint32_t subst = alp_ctrl_read(ALP_REG_SLICE_SUBST);
-  return slice < alp_num_slices() && ((subst >> (3 * slice)) & 7) == slice;
+  return slice < alp_num_slices() && ALP_SLICE_SUBST(subst, slice) == slice;
 }
 
 ALP_RT uint64_t alp_mem_size(void) {
@@ -74,8 +74,8 @@ ALP_RT uint64_t alp_mem_size(void) {
 ALP_RT uint64_t alp_image_end(void) { return alp_offset(__image_end); }
 
 ALP_RT static void qemu_barrier(unsigned k) {
-  volatile uint64_t *count = alp_tag(&qemu_bar_count[k][0], ALP_TAG_ALL);
-  volatile uint64_t *sense = alp_tag(&qemu_bar_sense[k][0], ALP_TAG_ALL);
+  volatile uint64_t *count = alp_tag(&qemu_bar_count[k][0], ALP_PTAG_ALL);
+  volatile uint64_t *sense = alp_tag(&qemu_bar_sense[k][0], ALP_PTAG_ALL);
   uint64_t my_sense = tcb()->phase[k] ^ 1;
   tcb()->phase[k] = my_sense;
   uint64_t n = alp_num_threads();
@@ -107,12 +107,12 @@ ALP_RT static void barrier_arrive(unsigned k) {
       "j 1f\n"
       ".balign 32\n"
       "1:\n"
-      "csrw 0x7c0, %1\n"
+      "csrw " ALP_STR(ALP_CSR_MBAR) ", %1\n"
       "2:\n"
-      "csrr t0, 0x7c0\n"
-      "csrr t1, 0x7c0\n"
-      "csrr t2, 0x7c0\n"
-      "csrr t3, 0x7c0\n"
+      "csrr t0, " ALP_STR(ALP_CSR_MBAR) "\n"
+      "csrr t1, " ALP_STR(ALP_CSR_MBAR) "\n"
+      "csrr t2, " ALP_STR(ALP_CSR_MBAR) "\n"
+      "csrr t3, " ALP_STR(ALP_CSR_MBAR) "\n"
       "and t2, t2, %0\n"
       "bnez t2, 2b\n"
       :
@@ -142,12 +142,12 @@ ALP_RT void alp_flush_range(const volatile void *p, size_t bytes) {
 
 ALP_RT void alp_slice_flush(unsigned slice) {
   if (alp_on_qemu()) return;
-  *(volatile uint64_t *)(ALP_SLICE_REG_BASE + ((uint64_t)slice << 12) + ALP_SLICE_FLUSH) = 1;
+  *(volatile uint64_t *)(uintptr_t)(ALP_SLICE_REG((uint64_t)slice) + ALP_SLICE_FLUSH) = 1;
   alp_fence();
 }
 
 ALP_RT void alp_result(unsigned index, uint64_t value) {
-  volatile uint64_t *r = alp_tag((volatile void *)ALP_RESULTS_ADDR, ALP_TAG_ALL);
+  volatile uint64_t *r = alp_tag((volatile void *)ALP_RESULTS_ADDR, ALP_PTAG_ALL);
   r[index] = value;
   alp_flush_range(&r[index], 8);
 }
@@ -160,9 +160,9 @@ ALP_RT static void uart_hex(uint64_t v, int digits) {
 
 // hart 0 prints every result region and ends the run once all harts have reported
 ALP_RT static void qemu_finish(unsigned tid, uint32_t value) {
-  volatile uint64_t *done = alp_tag(&qemu_done[0], ALP_TAG_ALL);
-  volatile uint64_t *failed = alp_tag(&qemu_failed[0], ALP_TAG_ALL);
-  if (value != ALP_PASS) __atomic_fetch_or(failed, 1, __ATOMIC_ACQ_REL);
+  volatile uint64_t *done = alp_tag(&qemu_done[0], ALP_PTAG_ALL);
+  volatile uint64_t *failed = alp_tag(&qemu_failed[0], ALP_PTAG_ALL);
+  if (value != ALP_MAILBOX_PASS) __atomic_fetch_or(failed, 1, __ATOMIC_ACQ_REL);
   __atomic_fetch_add(done, 1, __ATOMIC_ACQ_REL);
   if (tid != 0)
     for (;;) __asm__ volatile("wfi");
@@ -185,13 +185,13 @@ ALP_RT void alp_report(uint32_t value) {
   unsigned tid = alp_thread_id();
   if (alp_on_qemu()) qemu_finish(tid, value);
   alp_fence();
-  alp_ctrl_write(ALP_REG_MAILBOX + 4 * tid, value);
+  alp_ctrl_write(ALP_REG_MAILBOX(tid), value);
 }
 
 ALP_RT void alp_trap_report(uint64_t cause, uint64_t epc, uint64_t tval) {
   (void)epc;
   (void)tval;
-  alp_report((uint32_t)(ALP_FAIL | ALP_FAIL_TRAP | (cause & 0xff)));
+  alp_report((uint32_t)ALP_MAILBOX_FAIL(ALP_FAIL_TRAP | (cause & 0xff)));
 }
 
 ALP_RT void alp_start(unsigned tid) {
@@ -199,5 +199,5 @@ ALP_RT void alp_start(unsigned tid) {
   t->mbar = 0x55;
   for (unsigned k = 0; k < 4; k++) t->phase[k] = 0;
   int code = alp_main(tid);
-  alp_report(code == 0 ? ALP_PASS : (uint32_t)(ALP_FAIL | (code & 0xffff)));
+  alp_report(code == 0 ? ALP_MAILBOX_PASS : (uint32_t)ALP_MAILBOX_FAIL(code & 0xffff));
 }

@@ -6,14 +6,12 @@
 
 #include "alp_rt_defs.h"
 
-// placement tags
-#define ALP_TAG_PRIVATE 0u
-#define ALP_TAG_ALL 1u
-#define ALP_TAG_FOUR(f) (2u | ((f) & 1u))
-#define ALP_TAG_PAIR(p) (4u | ((p) & 3u))
-#define ALP_TAG_SLICE(s) (8u | ((s) & 7u))
+#define ALP_LINE ((unsigned)ALP_LINE_BYTES)
+#define ALP_TAG_BITS ((uint64_t)ALP_PTAG_MASK << ALP_PTAG_SHIFT)
 
-#define ALP_LINE 64u
+// a constant of the register header inside an asm string
+#define ALP_STR(x) ALP_STR_(x)
+#define ALP_STR_(x) #x
 
 struct alp_region {
   uint64_t addr;
@@ -24,14 +22,14 @@ struct alp_region {
 #define ALP_REGION(name, tag)                                            \
   static const struct alp_region alp_region_##name                       \
       __attribute__((section(".alp_regions"), used)) = {                 \
-          (uint64_t)(uintptr_t) & name + ((uint64_t)(tag) << ALP_TAG_SHIFT), \
+          (uint64_t)(uintptr_t) & name + ((uint64_t)(tag) << ALP_PTAG_SHIFT), \
           sizeof(name)}
 
 #define ALP_RT __attribute__((section(".text.alp_rt"), noinline))
 
 static inline void *alp_tag(const volatile void *p, unsigned tag) {
   uint64_t a = (uint64_t)(uintptr_t)p;
-  a = (a & ~ALP_TAG_MASK) | ((uint64_t)tag << ALP_TAG_SHIFT);
+  a = (a & ~ALP_TAG_BITS) | ((uint64_t)tag << ALP_PTAG_SHIFT);
   return (void *)(uintptr_t)a;
 }
 

@@ -10,7 +10,7 @@
 
 // position in the 2 x 2 top, from the cluster id in CONFIG
 static inline unsigned mesh_cluster(void) {
-  uint32_t id = (alp_ctrl_read(ALP_REG_CONFIG) >> 12) & 0xf;
+  uint32_t id = (alp_ctrl_read(ALP_REG_CONFIG) >> ALP_CONFIG_CLUSTER_SHIFT) & ALP_CONFIG_FIELD_MASK;
   return (id >> 2) * MESH_W + (id & 3);
 }
 
@@ -26,7 +26,7 @@ static inline int mesh_check_round(volatile uint64_t (*arrived)[8], uint32_t mas
   int errors = 0;
   for (unsigned t = 0; t < ALP_MAX_THREADS; t++) {
     if (!((mask >> t) & 1)) continue;
-    volatile uint64_t *other = alp_tag(&arrived[t][0], ALP_TAG_ALL);
+    volatile uint64_t *other = alp_tag(&arrived[t][0], ALP_PTAG_ALL);
     if (*other < round) errors++;
   }
   return errors;
@@ -40,19 +40,18 @@ static inline uint64_t mesh_barrier(unsigned k, unsigned phase, uint64_t own) {
   uint64_t view;
   own = (own & ~current) | next;
   alp_fence();
-  __asm__ volatile("csrw 0x7c0, %0" ::"r"(own) : "memory");
+  __asm__ volatile("csrw " ALP_STR(ALP_CSR_MBAR) ", %0" ::"r"(own) : "memory");
   do {
-    __asm__ volatile("csrr %0, 0x7c0" : "=r"(view)::"memory");
+    __asm__ volatile("csrr %0, " ALP_STR(ALP_CSR_MBAR) : "=r"(view)::"memory");
   } while (view & current);
   alp_fence();
   return own;
 }
 
 // the remote address of offset off in the memory of cluster c of the wrapper
-#define MESH_REMOTE_BASE 0xc0000000UL
 static inline volatile uint64_t *mesh_remote(unsigned c, uint64_t off) {
   uint64_t id = (c / MESH_W) * 4 + c % MESH_W;
-  return (volatile uint64_t *)(uintptr_t)(MESH_REMOTE_BASE + (id << 26) + ((uint64_t)ALP_TAG_ALL << 21) + off);
+  return (volatile uint64_t *)(uintptr_t)ALP_REMOTE_ADDR((uint64_t)id, (uint64_t)ALP_PTAG_ALL, off);
 }
 
 #define MESH_AMO(op, p, v)                                                        \
@@ -88,7 +87,7 @@ static inline void mesh_load_to(volatile uint64_t *from, volatile uint64_t *to) 
 
 static inline unsigned mesh_take_store_error(void) {
   uint64_t v;
-  __asm__ volatile("csrr %0, 0x7c1\n\tcsrw 0x7c1, zero" : "=r"(v)::"memory");
+  __asm__ volatile("csrr %0, " ALP_STR(ALP_CSR_MSTERR) "\n\tcsrw " ALP_STR(ALP_CSR_MSTERR) ", zero" : "=r"(v)::"memory");
   return (unsigned)(v & 1);
 }
 

@@ -22,14 +22,14 @@ static int involves(unsigned victim, unsigned from, unsigned to) {
 }
 
 static void wait_gate(unsigned phase) {
-  while (alp_ctrl_read(ALP_REG_MAILBOX + 4 * GATE_MAILBOX) < phase) mesh_wait(50);
+  while (alp_ctrl_read(ALP_REG_MAILBOX(GATE_MAILBOX)) < phase) mesh_wait(50);
 }
 
 // stores and loads to every other cluster while the victim is down; what
 // crosses it may fail, and with the victim held it must
 static int disturbed(unsigned c, unsigned tid, unsigned mode, unsigned victim) {
   unsigned me = c * ALP_THREADS + tid;
-  volatile uint64_t *sink = alp_tag((void *)(uintptr_t)(ALP_LOCAL_BASE + SINK_OFF + 32 * tid), ALP_TAG_ALL);
+  volatile uint64_t *sink = alp_tag((void *)((uintptr_t)ALP_LOCAL_BASE + SINK_OFF + 32 * tid), ALP_PTAG_ALL);
   int errors = mesh_take_store_error();
   for (unsigned i = 0; i < ITERATIONS; i++) {
     for (unsigned k = 0; k < CLUSTERS; k++) {
@@ -56,13 +56,13 @@ static int disturbed(unsigned c, unsigned tid, unsigned mode, unsigned victim) {
 
 int alp_main(unsigned tid) {
   unsigned c = mesh_cluster();
-  unsigned mode = alp_ctrl_read(ALP_REG_MAILBOX + 4 * MODE_MAILBOX);
-  unsigned victim = alp_ctrl_read(ALP_REG_MAILBOX + 4 * VICTIM_MAILBOX);
+  unsigned mode = alp_ctrl_read(ALP_REG_MAILBOX(MODE_MAILBOX));
+  unsigned victim = alp_ctrl_read(ALP_REG_MAILBOX(VICTIM_MAILBOX));
   int errors = 0;
   if (c != victim) {
     wait_gate(1);
     errors = disturbed(c, tid, mode, victim);
-    alp_ctrl_write(ALP_REG_MAILBOX + 4 * (DONE_MAILBOX + tid), 1);
+    alp_ctrl_write(ALP_REG_MAILBOX(DONE_MAILBOX + tid), 1);
     if (errors) return 0x100 | (errors > 255 ? 255 : errors);
   }
 

@@ -15,7 +15,7 @@ int alp_main(unsigned tid) {
     unsigned delay = (tid * 7 + round * 13 + cluster * 29) % 41;
     if (round % 4 == cluster) delay += LATE_CYCLES;
     mesh_wait(delay);
-    volatile uint64_t *mine = alp_tag(&arrived[tid][0], ALP_TAG_ALL);
+    volatile uint64_t *mine = alp_tag(&arrived[tid][0], ALP_PTAG_ALL);
     *mine = round;
     alp_barrier_dense(0);
     errors += mesh_check_round(arrived, mask, round);

@@ -23,9 +23,9 @@ int alp_main(unsigned tid) {
   if (mesh_cluster() != 0 || tid != 0) return 0;
   uint64_t one = chase(1), two = chase(3), a, b;
   __asm__ volatile("rdcycle %0\n\trdcycle %1" : "=r"(a), "=r"(b));
-  alp_ctrl_write(ALP_REG_MAILBOX + 4 * LATENCY_MAILBOX, (uint32_t)one);
-  alp_ctrl_write(ALP_REG_MAILBOX + 4 * (LATENCY_MAILBOX + 1), (uint32_t)two);
-  alp_ctrl_write(ALP_REG_MAILBOX + 4 * (LATENCY_MAILBOX + 2), (uint32_t)(b - a));
-  alp_ctrl_write(ALP_REG_MAILBOX + 4 * (LATENCY_MAILBOX + 3), CHAIN);
+  alp_ctrl_write(ALP_REG_MAILBOX(LATENCY_MAILBOX), (uint32_t)one);
+  alp_ctrl_write(ALP_REG_MAILBOX(LATENCY_MAILBOX + 1), (uint32_t)two);
+  alp_ctrl_write(ALP_REG_MAILBOX(LATENCY_MAILBOX + 2), (uint32_t)(b - a));
+  alp_ctrl_write(ALP_REG_MAILBOX(LATENCY_MAILBOX + 3), CHAIN);
   return 0;
 }

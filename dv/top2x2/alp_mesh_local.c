@@ -11,7 +11,7 @@ int alp_main(unsigned tid) {
   int errors = 0;
   for (unsigned round = 1; round <= rounds; round++) {
     mesh_wait((tid * 11 + round * 7 + cluster * 5) % 37);
-    volatile uint64_t *mine = alp_tag(&arrived[tid][0], ALP_TAG_ALL);
+    volatile uint64_t *mine = alp_tag(&arrived[tid][0], ALP_PTAG_ALL);
     *mine = round;
     alp_barrier_dense(1);
     errors += mesh_check_round(arrived, mask, round);

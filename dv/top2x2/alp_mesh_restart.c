@@ -11,7 +11,7 @@ static volatile uint64_t arrived[4][ALP_MAX_THREADS] __attribute__((aligned(64))
 
 int alp_main(unsigned tid) {
   unsigned cluster = mesh_cluster();
-  uint64_t run = alp_ctrl_read(ALP_REG_MAILBOX + 4 * MESH_RUN_MAILBOX);
+  uint64_t run = alp_ctrl_read(ALP_REG_MAILBOX(MESH_RUN_MAILBOX));
   uint32_t mask = alp_thread_mask();
   uint64_t own = 0x55;
   int errors = 0;
@@ -25,7 +25,7 @@ int alp_main(unsigned tid) {
     for (unsigned c = 0; c < 4; c++)
       for (unsigned t = 0; t < ALP_MAX_THREADS; t++) {
         if (!((mask >> t) & 1)) continue;
-        volatile uint64_t *other = alp_tag(&arrived[c][t], ALP_TAG_ALL);
+        volatile uint64_t *other = alp_tag(&arrived[c][t], ALP_PTAG_ALL);
         if (*other < stamp) errors++;
       }
   }

@@ -18,7 +18,7 @@ static const uint64_t initial_d[9] = {0, 0, 0, ~0ull, 0, 0x7fffffffffffffffull, 
 static const uint32_t initial_w[9] = {0, 0, 0, ~0u, 0, 0x7fffffffu, 0x80000000u, ~0u, 0};
 static uint64_t swapped[ALP_MAX_THREADS][ITERS] __attribute__((aligned(64)));
 
-ALP_REGION(counters, ALP_TAG_ALL);
+ALP_REGION(counters, ALP_PTAG_ALL);
 
 #define AMO_D(op, p, v)                                                               \
   ({                                                                                  \
@@ -43,8 +43,8 @@ static uint64_t mix(uint64_t x) {
 }
 
 int alp_main(unsigned tid) {
-  struct counters *c = alp_tag(&counters, ALP_TAG_ALL);
-  uint64_t *mine = alp_tag(&swapped[tid][0], ALP_TAG_ALL);
+  struct counters *c = alp_tag(&counters, ALP_PTAG_ALL);
+  uint64_t *mine = alp_tag(&swapped[tid][0], ALP_PTAG_ALL);
   if (alp_rank(tid) == 0) {
     for (unsigned k = 0; k < 9; k++) {
       c->d[k] = initial_d[k];
@@ -104,7 +104,7 @@ int alp_main(unsigned tid) {
     uint64_t sum_in = 0, xor_in = 0;
     for (unsigned t = 0; t < ALP_MAX_THREADS; t++) {
       if (!((mask >> t) & 1)) continue;
-      uint64_t *r = alp_tag(&swapped[t][0], ALP_TAG_ALL);
+      uint64_t *r = alp_tag(&swapped[t][0], ALP_PTAG_ALL);
       for (unsigned k = 0; k < ITERS; k++) {
         uint64_t v = mix((uint64_t)t << 8 | k);
         sum_in += v;

@@ -14,13 +14,13 @@ int alp_main(unsigned tid) {
     uint64_t until = alp_rdcycle() + delay;
     while (alp_rdcycle() < until) {
     }
-    volatile uint64_t *mine = alp_tag(&arrived[tid][0], ALP_TAG_ALL);
+    volatile uint64_t *mine = alp_tag(&arrived[tid][0], ALP_PTAG_ALL);
     *mine = round;
     unsigned k = (round % 3 == 0) ? 2 : 0;
     alp_barrier_dense(k);
     for (unsigned t = 0; t < ALP_MAX_THREADS; t++) {
       if (!((mask >> t) & 1)) continue;
-      volatile uint64_t *other = alp_tag(&arrived[t][0], ALP_TAG_ALL);
+      volatile uint64_t *other = alp_tag(&arrived[t][0], ALP_PTAG_ALL);
       if (*other < round) errors++;
     }
   }

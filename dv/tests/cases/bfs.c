@@ -8,11 +8,11 @@
 #define ROOT 0u
 #define NONE 0xffffffffu
 
-#define GRAPH_TAG ALP_TAG_FOUR(0)
-#define PARENT_TAG ALP_TAG_ALL
-#define LEVEL_TAG ALP_TAG_SLICE(5)
-#define QUEUE_TAG ALP_TAG_PAIR(1)
-#define STATS_TAG ALP_TAG_ALL
+#define GRAPH_TAG ALP_PTAG_FOUR(0)
+#define PARENT_TAG ALP_PTAG_ALL
+#define LEVEL_TAG ALP_PTAG_SLICE(5)
+#define QUEUE_TAG ALP_PTAG_PAIR(1)
+#define STATS_TAG ALP_PTAG_ALL
 
 struct stats {
   uint64_t edges;

@@ -21,11 +21,11 @@ int alp_main(unsigned tid) {
       uint64_t until = alp_rdcycle() + delay;
       while (alp_rdcycle() < until) {
       }
-      volatile uint64_t *mine = alp_tag(&arrived[k][tid], ALP_TAG_ALL);
+      volatile uint64_t *mine = alp_tag(&arrived[k][tid], ALP_PTAG_ALL);
       *mine = round;
       alp_barrier(k);
       for (unsigned t = 0; t < ALP_MAX_THREADS; t++) {
-        volatile uint64_t *slot = alp_tag(&arrived[k][t], ALP_TAG_ALL);
+        volatile uint64_t *slot = alp_tag(&arrived[k][t], ALP_PTAG_ALL);
         uint64_t seen = *slot;
         if ((mask >> t) & 1) {
           if (seen < round) errors++;

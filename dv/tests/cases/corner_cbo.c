@@ -16,8 +16,8 @@ int alp_main(unsigned tid) {
   uint64_t base = 0xc0b0000000000000ull | ((uint64_t)tid << 32);
 
   for (unsigned i = 0; i < 2; i++) {
-    volatile uint64_t *a = alp_tag(&lines[tid][i][0], ALP_TAG_SLICE(first));
-    volatile uint64_t *b = alp_tag(&lines[tid][i][0], ALP_TAG_SLICE(second));
+    volatile uint64_t *a = alp_tag(&lines[tid][i][0], ALP_PTAG_SLICE(first));
+    volatile uint64_t *b = alp_tag(&lines[tid][i][0], ALP_PTAG_SLICE(second));
     uint64_t v1 = base + 0x10 * i + 1, v2 = base + 0x10 * i + 2, v3 = base + 0x10 * i + 3;
 
     // clean: the bank holds the data and the first slice keeps its copy

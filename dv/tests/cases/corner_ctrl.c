@@ -1,7 +1,5 @@
 #include "corner_trap.h"
 
-#define REG_ERR_ACCESS 0x094
-#define REG_BLK_CMD_LO 0x0a0
 #define CAUSE_LOAD_MISALIGNED 4
 #define CAUSE_STORE_MISALIGNED 6
 
@@ -56,11 +54,11 @@ int alp_main(unsigned tid) {
   if (tid != (unsigned)__builtin_ctz(mask)) return 0;
   int errors = 0;
   corner_trap_install(tid);
-  volatile void *cmd = ctrl(REG_BLK_CMD_LO);
-  uint32_t errs = alp_ctrl_read(REG_ERR_ACCESS);
+  volatile void *cmd = ctrl(ALP_REG_BLK_CMD_LO);
+  uint32_t errs = alp_ctrl_read(ALP_REG_ERR_ACCESS);
 
   // lw sign-extends and lwu zero-extends
-  alp_ctrl_write(REG_BLK_CMD_LO, 0x80000401u);
+  alp_ctrl_write(ALP_REG_BLK_CMD_LO, 0x80000401u);
   alp_fence();
   int64_t word = *(volatile int32_t *)cmd;
   uint64_t uword = *(volatile uint32_t *)cmd;
@@ -82,9 +80,9 @@ int alp_main(unsigned tid) {
 
   // misaligned 32-bit accesses take the misaligned exception instead
   uint64_t before = corner_trap_count(tid);
-  if (!trapped(tid, before, try_lw(ctrl(REG_BLK_CMD_LO + 2)), CAUSE_LOAD_MISALIGNED)) errors |= 1 << 12;
+  if (!trapped(tid, before, try_lw(ctrl(ALP_REG_BLK_CMD_LO + 2)), CAUSE_LOAD_MISALIGNED)) errors |= 1 << 12;
   before = corner_trap_count(tid);
-  if (!trapped(tid, before, try_sw(ctrl(REG_BLK_CMD_LO + 1)), CAUSE_STORE_MISALIGNED)) errors |= 1 << 13;
+  if (!trapped(tid, before, try_sw(ctrl(ALP_REG_BLK_CMD_LO + 1)), CAUSE_STORE_MISALIGNED)) errors |= 1 << 13;
 
   // a cbo is acknowledged and does nothing
   before = corner_trap_count(tid);
@@ -92,7 +90,7 @@ int alp_main(unsigned tid) {
   alp_fence();
   if (corner_trap_count(tid) != before) errors |= 1 << 14;
 
-  if (alp_ctrl_read(REG_BLK_CMD_LO) != 0x80000401u || alp_ctrl_read(REG_ERR_ACCESS) != errs) errors |= 1 << 15;
-  alp_ctrl_write(REG_BLK_CMD_LO, 0);
+  if (alp_ctrl_read(ALP_REG_BLK_CMD_LO) != 0x80000401u || alp_ctrl_read(ALP_REG_ERR_ACCESS) != errs) errors |= 1 << 15;
+  alp_ctrl_write(ALP_REG_BLK_CMD_LO, 0);
   return errors;
 }

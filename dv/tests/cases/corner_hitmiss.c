@@ -34,7 +34,7 @@ int alp_main(unsigned tid) {
   int errors = 0;
 
   for (unsigned round = 0; round < ROUNDS; round++) {
-    volatile uint64_t *line = alp_tag(&corner_race[round][0], ALP_TAG_SLICE(0));
+    volatile uint64_t *line = alp_tag(&corner_race[round][0], ALP_PTAG_SLICE(0));
     int remote_writes = round & 1;
     uint64_t seen = 0;
     alp_barrier_dense(1);

@@ -25,8 +25,8 @@ int alp_main(unsigned tid) {
   unsigned holder = (unsigned)__builtin_ctz(mask);
   unsigned other = holder + 4;
   if (!((mask >> other) & 1)) return 0x51;
-  volatile uint64_t *word = alp_tag(&target[0][0], ALP_TAG_ALL);
-  volatile uint64_t *far = alp_tag(&target[1][0], ALP_TAG_ALL);
+  volatile uint64_t *word = alp_tag(&target[0][0], ALP_PTAG_ALL);
+  volatile uint64_t *far = alp_tag(&target[1][0], ALP_PTAG_ALL);
   int errors = 0;
 
   for (unsigned round = 0; round < ROUNDS; round++) {

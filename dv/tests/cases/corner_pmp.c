@@ -44,8 +44,8 @@ static int expect_store_fault(unsigned tid, uint64_t count_before, uint64_t at, 
 int alp_main(unsigned tid) {
   unsigned slices = alp_num_slices();
   unsigned other = (tid / 4 + 1) % slices;
-  volatile uint64_t *line = alp_tag(&target[tid][0], ALP_TAG_SLICE(other));
-  volatile uint32_t *mailbox = (volatile uint32_t *)(uintptr_t)(ALP_CTRL_BASE + ALP_REG_MAILBOX + 4 * tid);
+  volatile uint64_t *line = alp_tag(&target[tid][0], ALP_PTAG_SLICE(other));
+  volatile uint32_t *mailbox = (volatile uint32_t *)(uintptr_t)ALP_CTRL_REG(ALP_REG_MAILBOX((uint64_t)tid));
   uint64_t seed = 0x9e3700000000ull | tid;
   int errors = 0;
   corner_trap_install(tid);
@@ -64,7 +64,7 @@ int alp_main(unsigned tid) {
   uint64_t at = store_d(line, ~seed);
   errors += expect_store_fault(tid, traps, at, (uint64_t)(uintptr_t)line);
   traps = corner_trap_count(tid);
-  at = store_w(mailbox, 0xbad000aau);
+  at = store_w(mailbox, ALP_MAILBOX_FAIL(0xaa));
   errors += expect_store_fault(tid, traps, at, (uint64_t)(uintptr_t)mailbox);
   if (line[0] != seed) errors++;
   if (*mailbox != 0) errors++;

@@ -55,7 +55,7 @@ int alp_main(unsigned tid) {
     uint64_t wait = alp_rdcycle() + 40;
     while (alp_rdcycle() < wait) {
     }
-    volatile double *poisoned = alp_tag(&corner_poisoned[0], ALP_TAG_ALL);
+    volatile double *poisoned = alp_tag(&corner_poisoned[0], ALP_PTAG_ALL);
     uint64_t sentinel = 0x7ff4000000000123ull;
     uint64_t after = poisoned_fma(poisoned, sentinel);
     struct corner_trap *t = &corner_traps[tid];
@@ -67,7 +67,7 @@ int alp_main(unsigned tid) {
     // the rest of the poisoned line, and the word with the corrected error
     for (unsigned i = 1; i < 8; i++)
       if (poisoned[i] != 1.25 * (double)(i + 1)) errors++;
-    volatile double *corrected = alp_tag(&corner_corrected[0], ALP_TAG_ALL);
+    volatile double *corrected = alp_tag(&corner_corrected[0], ALP_PTAG_ALL);
     for (unsigned i = 0; i < 8; i++)
       if (corrected[i] != 1.5 * (double)(i + 1)) errors++;
   } else if (tid / 4 == quad) {

@@ -1,13 +1,11 @@
 #include "corner_trap.h"
 
-#define REMOTE_BASE 0xc0000000ull
-#define CLUSTER_SHIFT 26
 
 static uint64_t shared[8] __attribute__((aligned(64)));
 
 static volatile uint64_t *remote(unsigned cluster, unsigned tag, const volatile void *p) {
-  return (volatile uint64_t *)(uintptr_t)(REMOTE_BASE + ((uint64_t)cluster << CLUSTER_SHIFT) +
-                                          ((uint64_t)tag << ALP_TAG_SHIFT) + alp_offset(p));
+  return (volatile uint64_t *)(uintptr_t)((uint64_t)ALP_REMOTE_BASE + ((uint64_t)cluster << ALP_CLUSTER_SHIFT) +
+                                          ((uint64_t)tag << ALP_PTAG_SHIFT) + alp_offset(p));
 }
 
 // a load whose answer must be poisoned, and the use that must fault; returns the use's address
@@ -30,23 +28,23 @@ static uint64_t poisoned_use(volatile void *p) {
 int alp_main(unsigned tid) {
   uint32_t mask = alp_thread_mask();
   if (tid != (unsigned)__builtin_ctz(mask)) return 0;
-  unsigned own = (alp_ctrl_read(ALP_REG_CONFIG) >> 12) & 0xf;
+  unsigned own = (alp_ctrl_read(ALP_REG_CONFIG) >> ALP_CONFIG_CLUSTER_SHIFT) & ALP_CONFIG_FIELD_MASK;
   unsigned far = own ^ 1;
   int errors = 0;
   corner_trap_install(tid);
 
-  volatile uint64_t *near = remote(own, ALP_TAG_ALL, &shared[0]);
+  volatile uint64_t *near = remote(own, ALP_PTAG_ALL, &shared[0]);
   near[2] = 0x0e1e0000ull + own;
   alp_fence();
-  if (*(volatile uint64_t *)alp_tag(&shared[2], ALP_TAG_ALL) != 0x0e1e0000ull + own) errors++;
+  if (*(volatile uint64_t *)alp_tag(&shared[2], ALP_PTAG_ALL) != 0x0e1e0000ull + own) errors++;
   if (near[2] != 0x0e1e0000ull + own) errors++;
 
-  uint64_t at = poisoned_use(remote(far, ALP_TAG_ALL, &shared[0]));
+  uint64_t at = poisoned_use(remote(far, ALP_PTAG_ALL, &shared[0]));
   struct corner_trap *t = &corner_traps[tid];
   if (corner_trap_count(tid) != 1 || t->cause != CORNER_CAUSE_LOAD_FAULT || t->epc != at || t->tval != 0) errors++;
 
   corner_msterr_clear();
-  *remote(far, ALP_TAG_ALL, &shared[1]) = 1;
+  *remote(far, ALP_PTAG_ALL, &shared[1]) = 1;
   alp_fence();
   if ((corner_msterr() & 1) != 1) errors++;
   corner_msterr_clear();

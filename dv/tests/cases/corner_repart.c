@@ -21,19 +21,19 @@ static uint64_t mix(uint64_t x) {
 static uint64_t area_base(void) { return (alp_image_end() + PAGE - 1) & ~(uint64_t)(PAGE - 1); }
 
 static volatile uint64_t *local_word(uint64_t offset, unsigned tag) {
-  return (volatile uint64_t *)(uintptr_t)(ALP_LOCAL_BASE + ((uint64_t)tag << ALP_TAG_SHIFT) + offset);
+  return (volatile uint64_t *)(uintptr_t)(ALP_LOCAL_BASE + ((uint64_t)tag << ALP_PTAG_SHIFT) + offset);
 }
 
 static volatile uint64_t *slice_reg(unsigned slice, unsigned reg) {
-  return (volatile uint64_t *)(uintptr_t)(ALP_SLICE_REG_BASE + ((uint64_t)slice << 12) + reg);
+  return (volatile uint64_t *)(uintptr_t)(ALP_SLICE_REG((uint64_t)slice) + reg);
 }
 
 static volatile uint64_t *scratch(unsigned slice, unsigned way, unsigned byte) {
-  return (volatile uint64_t *)(uintptr_t)(ALP_SCRATCH_BASE + ((uint64_t)slice << 15) + ((uint64_t)way << 12) + byte);
+  return (volatile uint64_t *)(uintptr_t)ALP_SCRATCH_ADDR((uint64_t)slice, (uint64_t)way, byte);
 }
 
 static volatile uint64_t *own_scratch(unsigned way, unsigned byte) {
-  return (volatile uint64_t *)(uintptr_t)(ALP_OWN_SCRATCH_BASE + ((uint64_t)way << 12) + byte);
+  return (volatile uint64_t *)(uintptr_t)ALP_OWN_SCRATCH_ADDR((uint64_t)way, byte);
 }
 
 // a load whose answer must be poisoned, and the use that must fault; returns the use's address
@@ -92,7 +92,7 @@ int alp_main(unsigned tid) {
     for (unsigned page = 0; page < PAGES; page++)
       for (unsigned set = 0; set < DIRTY_SETS; set++)
         for (unsigned w = 0; w < 8; w++)
-          *local_word(base + page * PAGE + set * 64 + w * 8, ALP_TAG_SLICE(0)) = dirty_value(page, set, w);
+          *local_word(base + page * PAGE + set * 64 + w * 8, ALP_PTAG_SLICE(0)) = dirty_value(page, set, w);
     alp_fence();
   }
   alp_barrier(0);
@@ -102,8 +102,8 @@ int alp_main(unsigned tid) {
     uint64_t sum = 0;
     for (unsigned i = 0; i < MISS_LINES; i += 4) {
       const uint64_t *at = &miss_at[tid - 4][i];
-      sum += *local_word(at[0], ALP_TAG_SLICE(0)) + *local_word(at[1], ALP_TAG_SLICE(0)) +
-             *local_word(at[2], ALP_TAG_SLICE(0)) + *local_word(at[3], ALP_TAG_SLICE(0));
+      sum += *local_word(at[0], ALP_PTAG_SLICE(0)) + *local_word(at[1], ALP_PTAG_SLICE(0)) +
+             *local_word(at[2], ALP_PTAG_SLICE(0)) + *local_word(at[3], ALP_PTAG_SLICE(0));
     }
     if (sum != 0) errors |= 1 << 0;
   }
@@ -115,15 +115,15 @@ int alp_main(unsigned tid) {
     *slice_reg(0, ALP_SLICE_PARTITION) = RAISED_K;
     alp_fence();
     uint64_t status = *slice_reg(0, ALP_SLICE_STATUS);
-    if ((status & 1) != 0 || ((status >> 4) & 7) != RAISED_K) errors |= 1 << 1;
-    if ((*slice_reg(0, ALP_SLICE_PARTITION) & 7) != RAISED_K) errors |= 1 << 2;
+    if ((status & ALP_STATUS_BUSY) != 0 || ((status >> ALP_STATUS_K_SHIFT) & ALP_STATUS_K_MASK) != RAISED_K) errors |= 1 << 1;
+    if ((*slice_reg(0, ALP_SLICE_PARTITION) & ALP_PARTITION_K_MASK) != RAISED_K) errors |= 1 << 2;
 
     // dirty lines, from the remaining way or refetched from the bank; then, once flushed,
     // through another slice
-    if (check_dirty(base, ALP_TAG_SLICE(0))) errors |= 1 << 3;
+    if (check_dirty(base, ALP_PTAG_SLICE(0))) errors |= 1 << 3;
     for (unsigned page = 0; page < PAGES; page++)
-      alp_flush_range(local_word(base + page * PAGE, ALP_TAG_SLICE(0)), DIRTY_SETS * 64);
-    if (other != 0 && check_dirty(base, ALP_TAG_SLICE(other))) errors |= 1 << 4;
+      alp_flush_range(local_word(base + page * PAGE, ALP_PTAG_SLICE(0)), DIRTY_SETS * 64);
+    if (other != 0 && check_dirty(base, ALP_PTAG_SLICE(other))) errors |= 1 << 4;
 
     // taken ways read zero, then hold data through both windows
     for (unsigned way = 8 - RAISED_K; way < 8; way++) {
@@ -147,10 +147,10 @@ int alp_main(unsigned tid) {
     *slice_reg(0, ALP_SLICE_PARTITION) = 0;
     alp_fence();
     uint64_t status_low = *slice_reg(0, ALP_SLICE_STATUS);
-    if ((status_low & 1) != 0 || ((status_low >> 4) & 7) != 0) errors |= 1 << 10;
+    if ((status_low & ALP_STATUS_BUSY) != 0 || ((status_low >> ALP_STATUS_K_SHIFT) & ALP_STATUS_K_MASK) != 0) errors |= 1 << 10;
     traps = corner_trap_count(tid);
     if (expect_fault(tid, traps, poisoned_use(scratch(0, 7, 0)))) errors |= 1 << 11;
-    if (check_dirty(base, ALP_TAG_SLICE(0))) errors |= 1 << 12;
+    if (check_dirty(base, ALP_PTAG_SLICE(0))) errors |= 1 << 12;
     if (corner_trap_count(tid) != 2) errors |= 1 << 13;
 
   } else if (corner_trap_count(tid) != 0) {

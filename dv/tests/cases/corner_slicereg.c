@@ -1,7 +1,7 @@
 #include "corner_trap.h"
 
 static volatile void *slice_reg(unsigned slice, unsigned reg) {
-  return (volatile void *)(uintptr_t)(ALP_SLICE_REG_BASE + ((uint64_t)slice << 12) + reg);
+  return (volatile void *)(uintptr_t)(ALP_SLICE_REG((uint64_t)slice) + reg);
 }
 
 // loads whose answer must be poisoned, each followed by the use that must fault

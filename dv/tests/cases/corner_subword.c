@@ -46,7 +46,7 @@ static uint64_t extend(uint64_t v, unsigned size, int sign) {
   return v;
 }
 
-static const unsigned tags[] = {ALP_TAG_PRIVATE, ALP_TAG_ALL, ALP_TAG_PAIR(0), ALP_TAG_SLICE(1)};
+static const unsigned tags[] = {ALP_PTAG_PRIVATE, ALP_PTAG_ALL, ALP_PTAG_PAIR(0), ALP_PTAG_SLICE(1)};
 
 // every size at every aligned position of a word, checked against a shadow copy of the word
 int alp_main(unsigned tid) {

@@ -4,8 +4,6 @@
 #define TAGPAR_STEP 20
 #define TAGPAR_GO 21
 #define TAGPAR_OFFSET 22
-#define REG_ERR_UNCORRECTED 0x084
-#define REG_ERR_TAG 0x088
 
 #define CLEAN_OLD 0x0c1ea40000000001ull
 #define CLEAN_WINDOW 0x7a6e0001u
@@ -37,9 +35,9 @@ static uint64_t poisoned_use(volatile void *p) {
 // every store is acknowledged before the harness looks at the tags
 static void ask(unsigned step, const volatile void *line) {
   alp_fence();
-  alp_ctrl_write(ALP_REG_MAILBOX + 4 * TAGPAR_OFFSET, (uint32_t)alp_offset(line));
-  alp_ctrl_write(ALP_REG_MAILBOX + 4 * TAGPAR_STEP, step);
-  while (alp_ctrl_read(ALP_REG_MAILBOX + 4 * TAGPAR_GO) != step) {
+  alp_ctrl_write(ALP_REG_MAILBOX(TAGPAR_OFFSET), (uint32_t)alp_offset(line));
+  alp_ctrl_write(ALP_REG_MAILBOX(TAGPAR_STEP), step);
+  while (alp_ctrl_read(ALP_REG_MAILBOX(TAGPAR_GO)) != step) {
   }
 }
 
@@ -50,11 +48,11 @@ int alp_main(unsigned tid) {
   if (tid != 0) return 0;
   int errors = 0;
   corner_trap_install(tid);
-  volatile uint64_t *clean = alp_tag(clean_line, ALP_TAG_SLICE(5));
-  volatile uint64_t *dirty = alp_tag(dirty_line, ALP_TAG_SLICE(5));
-  volatile uint64_t *lost = alp_tag(lost_line, ALP_TAG_SLICE(5));
-  uint32_t tag_errors = alp_ctrl_read(REG_ERR_TAG);
-  uint32_t uncorrected = alp_ctrl_read(REG_ERR_UNCORRECTED);
+  volatile uint64_t *clean = alp_tag(clean_line, ALP_PTAG_SLICE(5));
+  volatile uint64_t *dirty = alp_tag(dirty_line, ALP_PTAG_SLICE(5));
+  volatile uint64_t *lost = alp_tag(lost_line, ALP_PTAG_SLICE(5));
+  uint32_t tag_errors = alp_ctrl_read(ALP_REG_ERR_TAG);
+  uint32_t uncorrected = alp_ctrl_read(ALP_REG_ERR_UNCORRECTED);
 
   // clean line: the harness also changes the bank word, which only a refetch can return
   if (clean[0] != CLEAN_OLD) errors |= 1 << 0;
@@ -81,7 +79,7 @@ int alp_main(unsigned tid) {
   if (lost[2] != LOST_OLD) errors |= 1 << 7;
   if (lost[3] != 19) errors |= 1 << 8;
 
-  if (alp_ctrl_read(REG_ERR_UNCORRECTED) != uncorrected + 1) errors |= 1 << 9;
-  if (alp_ctrl_read(REG_ERR_TAG) < tag_errors + 3) errors |= 1 << 10;
+  if (alp_ctrl_read(ALP_REG_ERR_UNCORRECTED) != uncorrected + 1) errors |= 1 << 9;
+  if (alp_ctrl_read(ALP_REG_ERR_TAG) < tag_errors + 3) errors |= 1 << 10;
   return errors;
 }

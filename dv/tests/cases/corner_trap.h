@@ -53,11 +53,11 @@ static inline uint64_t corner_trap_count(unsigned tid) {
 
 static inline uint64_t corner_msterr(void) {
   uint64_t v;
-  __asm__ volatile("csrr %0, 0x7c1" : "=r"(v));
+  __asm__ volatile("csrr %0, " ALP_STR(ALP_CSR_MSTERR) : "=r"(v));
   return v;
 }
 
-static inline void corner_msterr_clear(void) { __asm__ volatile("csrw 0x7c1, zero" ::: "memory"); }
+static inline void corner_msterr_clear(void) { __asm__ volatile("csrw " ALP_STR(ALP_CSR_MSTERR) ", zero" ::: "memory"); }
 
 #define CORNER_CAUSE_LOAD_FAULT 5
 #define CORNER_CAUSE_STORE_FAULT 7

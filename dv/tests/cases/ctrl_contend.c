@@ -1,9 +1,6 @@
 #include "alp_rt.h"
 
 #define WRITES 12
-#define REG_ERR_ACCESS 0x094
-#define REG_BLK_CMD_LO 0x0a0
-#define CSR_MSTERR 0x7c1
 #define MIP_MSIP (1u << 3)
 #define POLL_LIMIT 2000
 // the harness writes this to BLK_CMD_LO after its own refused writes
@@ -11,11 +8,11 @@
 
 static uint64_t msterr(void) {
   uint64_t v;
-  __asm__ volatile("csrr %0, 0x7c1" : "=r"(v));
+  __asm__ volatile("csrr %0, " ALP_STR(ALP_CSR_MSTERR) : "=r"(v));
   return v;
 }
 
-static void msterr_clear(void) { __asm__ volatile("csrw 0x7c1, zero" ::: "memory"); }
+static void msterr_clear(void) { __asm__ volatile("csrw " ALP_STR(ALP_CSR_MSTERR) ", zero" ::: "memory"); }
 
 static int mip_msip_becomes(int set) {
   for (unsigned i = 0; i < POLL_LIMIT; i++) {
@@ -39,7 +36,7 @@ int alp_main(unsigned tid) {
     alp_fence();
     if ((msterr() & 1) == 0) errors |= 1 << 0;
     msterr_clear();
-    uint32_t count = alp_ctrl_read(REG_ERR_ACCESS);
+    uint32_t count = alp_ctrl_read(ALP_REG_ERR_ACCESS);
     if (count < seen) errors |= 1 << 1;
     seen = count;
   }
@@ -56,9 +53,9 @@ int alp_main(unsigned tid) {
   if (!mip_msip_becomes(0)) errors |= 1 << 6;
   if (msterr() & 1) errors |= 1 << 7;
 
-  while (alp_ctrl_read(REG_BLK_CMD_LO) != RELEASE)
+  while (alp_ctrl_read(ALP_REG_BLK_CMD_LO) != RELEASE)
     for (volatile int k = 0; k < 8; k++) {
     }
-  if (alp_ctrl_read(REG_ERR_ACCESS) < seen) errors |= 1 << 8;
+  if (alp_ctrl_read(ALP_REG_ERR_ACCESS) < seen) errors |= 1 << 8;
   return errors;
 }

@@ -23,10 +23,10 @@ static uint64_t value(unsigned t, unsigned i, unsigned kind) {
   return mix(((uint64_t)kind << 40) ^ ((uint64_t)t << 20) ^ i ^ 0x5eed0000000000ull);
 }
 
-static unsigned named_tag(unsigned t) { return ALP_TAG_SLICE((t + 3) & 7); }
+static unsigned named_tag(unsigned t) { return ALP_PTAG_SLICE((t + 3) & 7); }
 
 static unsigned grouped_tag(unsigned t) {
-  return (t & 1) ? ALP_TAG_PAIR(t >> 1) : ALP_TAG_FOUR(t >> 1);
+  return (t & 1) ? ALP_PTAG_PAIR(t >> 1) : ALP_PTAG_FOUR(t >> 1);
 }
 
 static uint64_t *row(uint64_t (*a)[WORDS], unsigned t, unsigned tag) {
@@ -41,7 +41,7 @@ static void probes(unsigned rank, unsigned n, int check, int *errors) {
     uint64_t offs[2] = {page + 64 * ((page / PAGE) % 64), page + PAGE - 8};
     for (unsigned k = 0; k < 2; k++) {
       volatile uint64_t *w =
-          (volatile uint64_t *)(uintptr_t)(ALP_LOCAL_BASE + ((uint64_t)ALP_TAG_ALL << ALP_TAG_SHIFT) +
+          (volatile uint64_t *)(uintptr_t)(ALP_LOCAL_BASE + ((uint64_t)ALP_PTAG_ALL << ALP_PTAG_SHIFT) +
                                            offs[k]);
       if (check) {
         if (*w != mix(offs[k])) (*errors)++;
@@ -60,10 +60,10 @@ int alp_main(unsigned tid) {
   int errors = 0;
 
   // results at four placements
-  uint64_t *p = row(priv, tid, ALP_TAG_PRIVATE);
+  uint64_t *p = row(priv, tid, ALP_PTAG_PRIVATE);
   uint64_t *m = row(named, tid, named_tag(tid));
   uint64_t *g = row(grouped, tid, grouped_tag(tid));
-  uint64_t *h = row(hashed, tid, ALP_TAG_ALL);
+  uint64_t *h = row(hashed, tid, ALP_PTAG_ALL);
   for (unsigned i = 0; i < WORDS; i++) {
     p[i] = value(tid, i, 0);
     m[i] = value(tid, i, 1);
@@ -78,10 +78,10 @@ int alp_main(unsigned tid) {
   if (rank == 0) {
     for (unsigned t = 0; t < ALP_MAX_THREADS; t++) {
       if (!((mask >> t) & 1)) continue;
-      uint64_t *pt = row(priv, t, ALP_TAG_PRIVATE);
+      uint64_t *pt = row(priv, t, ALP_PTAG_PRIVATE);
       uint64_t *mt = row(named, t, named_tag(t));
       uint64_t *gt = row(grouped, t, grouped_tag(t));
-      uint64_t *ht = row(hashed, t, ALP_TAG_ALL);
+      uint64_t *ht = row(hashed, t, ALP_PTAG_ALL);
       for (unsigned i = 0; i < WORDS; i++) {
         if (pt[i] != value(t, i, 0)) errors++;
         if (mt[i] != value(t, i, 1)) errors++;
@@ -92,9 +92,9 @@ int alp_main(unsigned tid) {
   }
   unsigned next = (tid + 1) & ALP_THREAD_MASK;
   while (!((mask >> next) & 1)) next = (next + 1) & ALP_THREAD_MASK;
-  uint64_t *hn = row(hashed, next, ALP_TAG_ALL);
+  uint64_t *hn = row(hashed, next, ALP_PTAG_ALL);
   uint64_t *mn = row(named, next, named_tag(next));
-  uint64_t *c = alp_tag(&cross[tid][0], ALP_TAG_ALL);
+  uint64_t *c = alp_tag(&cross[tid][0], ALP_PTAG_ALL);
   for (unsigned i = 0; i < 8; i++) c[i] = hn[i] + mn[i + 8] * 3;
   alp_barrier(1);
 
@@ -103,7 +103,7 @@ int alp_main(unsigned tid) {
       if (!((mask >> t) & 1)) continue;
       unsigned u = (t + 1) & ALP_THREAD_MASK;
       while (!((mask >> u) & 1)) u = (u + 1) & ALP_THREAD_MASK;
-      uint64_t *ct = alp_tag(&cross[t][0], ALP_TAG_ALL);
+      uint64_t *ct = alp_tag(&cross[t][0], ALP_PTAG_ALL);
       for (unsigned i = 0; i < 8; i++)
         if (ct[i] != value(u, i, 3) + value(u, i + 8, 1) * 3) errors++;
     }

@@ -27,8 +27,8 @@ static void hammer(volatile uint64_t *line) {
 }
 
 int alp_main(unsigned tid) {
-  volatile uint64_t *line = alp_tag(&hot[tid][0], ALP_TAG_SLICE(0));
-  volatile uint64_t *stop = alp_tag(stop_flag, ALP_TAG_SLICE(2));
+  volatile uint64_t *line = alp_tag(&hot[tid][0], ALP_PTAG_SLICE(0));
+  volatile uint64_t *stop = alp_tag(stop_flag, ALP_PTAG_SLICE(2));
   line[0] = tid;
   alp_barrier(0);
 

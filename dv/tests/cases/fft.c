@@ -12,11 +12,11 @@
 #define INPUT_SCALE 2147483648.0
 
 // each array is reached through one tag only
-#define INPUT_TAG ALP_TAG_FOUR(1)
-#define OCTANT_TAG ALP_TAG_SLICE(3)
-#define TWIDDLE_TAG ALP_TAG_PAIR(2)
-#define DATA_TAG ALP_TAG_ALL
-#define ENERGY_TAG ALP_TAG_ALL
+#define INPUT_TAG ALP_PTAG_FOUR(1)
+#define OCTANT_TAG ALP_PTAG_SLICE(3)
+#define TWIDDLE_TAG ALP_PTAG_PAIR(2)
+#define DATA_TAG ALP_PTAG_ALL
+#define ENERGY_TAG ALP_PTAG_ALL
 
 struct complex {
   double re;

@@ -40,20 +40,20 @@ int alp_main(unsigned tid) {
   uint64_t overhead;
 
   // local hits: the chain is read once to bring it into the own slice
-  link(local_chain, ALP_TAG_PRIVATE, 1);
+  link(local_chain, ALP_PTAG_PRIVATE, 1);
   chase((uint64_t)(uintptr_t)local_chain, &overhead);
   alp_result(R_LOCAL, chase((uint64_t)(uintptr_t)local_chain, &overhead));
   alp_result(R_LOCAL + 1, overhead);
 
   // remote hits in slice 1, which belongs to quad 1
-  link(remote_chain, ALP_TAG_SLICE(1), 1);
-  uint64_t remote = (uint64_t)(uintptr_t)alp_tag(remote_chain, ALP_TAG_SLICE(1));
+  link(remote_chain, ALP_PTAG_SLICE(1), 1);
+  uint64_t remote = (uint64_t)(uintptr_t)alp_tag(remote_chain, ALP_PTAG_SLICE(1));
   chase(remote, &overhead);
   alp_result(R_REMOTE, chase(remote, &overhead));
   alp_result(R_REMOTE + 1, overhead);
 
   // misses to the own bank
-  uint64_t *m = alp_tag(miss_chain, ALP_TAG_PRIVATE);
+  uint64_t *m = alp_tag(miss_chain, ALP_PTAG_PRIVATE);
   for (unsigned i = 0; i < CHAIN; i++) m[i * STRIDE] = (uint64_t)(uintptr_t)&m[((i + 1) % CHAIN) * STRIDE];
   alp_flush_range(m, sizeof(miss_chain));
   alp_result(R_MISS, chase((uint64_t)(uintptr_t)m, &overhead));

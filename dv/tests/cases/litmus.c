@@ -50,11 +50,11 @@ static uint64_t mp_value(unsigned pair, unsigned round, unsigned word) {
 // Set s keeps its data on slice s and its flag on the other slice. Rounds alternate
 // between the sets, and every second pair of rounds uses the other ordering form.
 static struct mp_set *mp_data(unsigned pair, unsigned set) {
-  return alp_tag(&mp_sets[pair][set].data[0][0], ALP_TAG_SLICE(set));
+  return alp_tag(&mp_sets[pair][set].data[0][0], ALP_PTAG_SLICE(set));
 }
 
 static volatile uint32_t *mp_flag(unsigned pair, unsigned set) {
-  return alp_tag(&mp_sets[pair][set].flag[0], ALP_TAG_SLICE(set ^ 1));
+  return alp_tag(&mp_sets[pair][set].flag[0], ALP_PTAG_SLICE(set ^ 1));
 }
 
 static inline void release_swap(volatile uint32_t *flag, uint32_t value) {
@@ -109,7 +109,7 @@ static inline void pause(unsigned steps) {
 }
 
 static void mp_produce(unsigned pair) {
-  volatile uint32_t *ack = alp_tag(&mp_ack[pair][0], ALP_TAG_ALL);
+  volatile uint32_t *ack = alp_tag(&mp_ack[pair][0], ALP_PTAG_ALL);
   for (unsigned round = 1; round <= MP_ROUNDS; round++) {
     unsigned set = round & 1;
     volatile struct mp_set *s = mp_data(pair, set);
@@ -128,7 +128,7 @@ static void mp_produce(unsigned pair) {
 // The data loads follow the flag access in the same iteration and nothing but the
 // acquire orders them, because the loop branch waits only for the flag.
 static int mp_consume(unsigned pair) {
-  volatile uint32_t *ack = alp_tag(&mp_ack[pair][0], ALP_TAG_ALL);
+  volatile uint32_t *ack = alp_tag(&mp_ack[pair][0], ALP_PTAG_ALL);
   uint32_t stale = 0, data_first = 0, both_old = 0;
   for (unsigned round = 1; round <= MP_ROUNDS; round++) {
     unsigned set = round & 1;
@@ -156,7 +156,7 @@ static int mp_consume(unsigned pair) {
     *ack = round;
   }
 
-  volatile uint32_t *out = alp_tag(&mp_outcome[pair][0], ALP_TAG_ALL);
+  volatile uint32_t *out = alp_tag(&mp_outcome[pair][0], ALP_PTAG_ALL);
   out[MP_ROUNDS_DONE] = MP_ROUNDS;
   out[MP_STALE] = stale;
   out[MP_DATA_FIRST] = data_first;
@@ -172,8 +172,8 @@ static void sb_run(unsigned tid, unsigned pair, int first) {
   uint64_t old[SB_MASKS] = {0};
   for (unsigned round = 1; round <= SB_ROUNDS; round++) {
     unsigned set = round & 1;
-    volatile uint32_t *x = alp_tag(&sb_x[pair][set][0], ALP_TAG_SLICE(set ^ 1));
-    volatile uint32_t *y = alp_tag(&sb_y[pair][set][0], ALP_TAG_SLICE(set));
+    volatile uint32_t *x = alp_tag(&sb_x[pair][set][0], ALP_PTAG_SLICE(set ^ 1));
+    volatile uint32_t *y = alp_tag(&sb_y[pair][set][0], ALP_PTAG_SLICE(set));
     volatile uint32_t *mine = first ? x : y;
     volatile uint32_t *other = first ? y : x;
     alp_barrier(1);
@@ -183,13 +183,13 @@ static void sb_run(unsigned tid, unsigned pair, int first) {
     if (seen != round) old[(round - 1) / 64] |= 1ull << ((round - 1) % 64);
   }
 
-  volatile uint64_t *record = alp_tag(&sb_seen[tid][0], ALP_TAG_ALL);
+  volatile uint64_t *record = alp_tag(&sb_seen[tid][0], ALP_PTAG_ALL);
   for (unsigned k = 0; k < SB_MASKS; k++) record[k] = old[k];
 }
 
 static int sb_tally(unsigned tid, unsigned pair) {
-  volatile uint64_t *mine = alp_tag(&sb_seen[tid][0], ALP_TAG_ALL);
-  volatile uint64_t *other = alp_tag(&sb_seen[tid + 4][0], ALP_TAG_ALL);
+  volatile uint64_t *mine = alp_tag(&sb_seen[tid][0], ALP_PTAG_ALL);
+  volatile uint64_t *other = alp_tag(&sb_seen[tid + 4][0], ALP_PTAG_ALL);
   uint32_t count[5] = {SB_ROUNDS, 0, 0, 0, 0};
   for (unsigned k = 0; k < SB_MASKS; k++) {
     uint64_t a = mine[k], b = other[k];
@@ -199,7 +199,7 @@ static int sb_tally(unsigned tid, unsigned pair) {
     count[SB_BOTH_NEW] += __builtin_popcountll(~a & ~b);
   }
 
-  volatile uint32_t *out = alp_tag(&sb_outcome[pair][0], ALP_TAG_ALL);
+  volatile uint32_t *out = alp_tag(&sb_outcome[pair][0], ALP_PTAG_ALL);
   for (unsigned k = 0; k < 5; k++) out[k] = count[k];
   alp_flush_range(out, 64);
   return count[SB_BOTH_OLD] != 0;
@@ -208,8 +208,8 @@ static int sb_tally(unsigned tid, unsigned pair) {
 static void report(void) {
   uint64_t sum[8] = {0};
   for (unsigned p = 0; p < PAIRS; p++) {
-    volatile uint32_t *mp = alp_tag(&mp_outcome[p][0], ALP_TAG_ALL);
-    volatile uint32_t *sb = alp_tag(&sb_outcome[p][0], ALP_TAG_ALL);
+    volatile uint32_t *mp = alp_tag(&mp_outcome[p][0], ALP_PTAG_ALL);
+    volatile uint32_t *sb = alp_tag(&sb_outcome[p][0], ALP_PTAG_ALL);
     sum[0] += mp[MP_STALE];
     sum[1] += mp[MP_DATA_FIRST];
     sum[2] += mp[MP_BOTH_OLD];
@@ -234,11 +234,11 @@ int alp_main(unsigned tid) {
           for (unsigned w = 0; w < DATA_WORDS; w++) s->data[w][0] = 0;
           *mp_flag(p, set) = 0;
         }
-      if (tid == mp_consumer[p]) *(volatile uint32_t *)alp_tag(&mp_ack[p][0], ALP_TAG_ALL) = 0;
+      if (tid == mp_consumer[p]) *(volatile uint32_t *)alp_tag(&mp_ack[p][0], ALP_PTAG_ALL) = 0;
     }
     for (unsigned set = 0; set < 2; set++) {
-      if (tid < 4) *(volatile uint32_t *)alp_tag(&sb_x[tid][set][0], ALP_TAG_SLICE(set ^ 1)) = 0;
-      if (tid >= 4) *(volatile uint32_t *)alp_tag(&sb_y[tid - 4][set][0], ALP_TAG_SLICE(set)) = 0;
+      if (tid < 4) *(volatile uint32_t *)alp_tag(&sb_x[tid][set][0], ALP_PTAG_SLICE(set ^ 1)) = 0;
+      if (tid >= 4) *(volatile uint32_t *)alp_tag(&sb_y[tid - 4][set][0], ALP_PTAG_SLICE(set)) = 0;
     }
   }
   alp_barrier(0);

@@ -4,12 +4,11 @@
 static uint64_t hot[ALP_MAX_THREADS][8] __attribute__((aligned(64)));
 
 static volatile uint64_t *remote(unsigned cluster, uint64_t off) {
-  uint64_t addr = HOL_REMOTE_BASE + ((uint64_t)cluster << HOL_CLUSTER_SHIFT) +
-                  ((uint64_t)ALP_TAG_ALL << HOL_TAG_SHIFT) + off;
+  uint64_t addr = (uint64_t)ALP_REMOTE_ADDR((uint64_t)cluster, (uint64_t)ALP_PTAG_ALL, off);
   return (volatile uint64_t *)(uintptr_t)addr;
 }
 
-static unsigned mailbox(unsigned index) { return alp_ctrl_read(ALP_REG_MAILBOX + 4 * index); }
+static unsigned mailbox(unsigned index) { return alp_ctrl_read(ALP_REG_MAILBOX(index)); }
 
 static void pause(unsigned cycles) {
   uint64_t until = alp_rdcycle() + cycles;
@@ -133,7 +132,7 @@ int alp_main(unsigned tid) {
   done(tid, HOL_PHASE_FLOOD);
 
   wait_gate(HOL_PHASE_HAMMER);
-  volatile uint64_t *line = alp_tag(&hot[tid][0], ALP_TAG_SLICE(0));
+  volatile uint64_t *line = alp_tag(&hot[tid][0], ALP_PTAG_SLICE(0));
   while (mailbox(HOL_GATE_MAILBOX) < HOL_PHASE_QUIET)
     for (unsigned i = 0; i < 8; i++) hammer(line);
   done(tid, HOL_PHASE_HAMMER);

@@ -3,9 +3,6 @@
 
 // shared by the head-of-line program and its harness scenario
 
-#define HOL_REMOTE_BASE 0xc0000000UL
-#define HOL_CLUSTER_SHIFT 26
-#define HOL_TAG_SHIFT 21
 
 // the harness writes the phase and the thread roles into mailboxes of threads that never run
 #define HOL_THREADS 0x0fffffffu

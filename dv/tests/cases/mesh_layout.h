@@ -6,9 +6,6 @@
 // The harness's clusters have the memory of the build under test, so every fixed
 // offset stays below 24 KB to fit the reduced build's 32 KB.
 
-#define MESH_REMOTE_BASE 0xc0000000UL
-#define MESH_CLUSTER_SHIFT 26
-#define MESH_TAG_SHIFT 21
 
 // the harness raises the gate word, every thread writes its phase into its done word
 #define MESH_GATE_CLUSTER 4

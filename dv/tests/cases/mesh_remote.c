@@ -14,8 +14,7 @@
 static const unsigned own_clusters[MESH_OWN_CLUSTERS] = {1, 4, 5};
 
 static inline volatile uint64_t *remote(unsigned cluster, uint64_t off) {
-  return (volatile uint64_t *)(uintptr_t)(MESH_REMOTE_BASE + ((uint64_t)cluster << MESH_CLUSTER_SHIFT) +
-                                          ((uint64_t)ALP_TAG_ALL << MESH_TAG_SHIFT) + off);
+  return (volatile uint64_t *)(uintptr_t)ALP_REMOTE_ADDR((uint64_t)cluster, (uint64_t)ALP_PTAG_ALL, off);
 }
 
 static uint64_t mix(uint64_t x) {
@@ -60,7 +59,7 @@ static void load_to(volatile uint64_t *from, volatile uint64_t *to) {
 
 static unsigned take_store_error(void) {
   uint64_t v;
-  __asm__ volatile("csrr %0, 0x7c1\n\tcsrw 0x7c1, zero" : "=r"(v)::"memory");
+  __asm__ volatile("csrr %0, " ALP_STR(ALP_CSR_MSTERR) "\n\tcsrw " ALP_STR(ALP_CSR_MSTERR) ", zero" : "=r"(v)::"memory");
   return (unsigned)(v & 1);
 }
 
@@ -174,7 +173,7 @@ static int failed(unsigned phase, int errors) { return (int)(phase << 8 | (error
 
 int alp_main(unsigned tid) {
   uint64_t poison_off = MESH_POISON_OFF(alp_mem_size()) + 64 * tid;
-  volatile uint64_t *poison = alp_tag((void *)(uintptr_t)(ALP_LOCAL_BASE + poison_off), ALP_TAG_ALL);
+  volatile uint64_t *poison = alp_tag((void *)(uintptr_t)(ALP_LOCAL_BASE + poison_off), ALP_PTAG_ALL);
   unsigned report = 0;
   int errors;
 

@@ -74,7 +74,7 @@ static void stamp(volatile uint64_t *s, unsigned slot, uint64_t start) {
 static uint64_t report(unsigned slot, unsigned index) {
   uint64_t first = ~0ull, last = 0;
   for (unsigned j = 0; j < 4; j++) {
-    volatile uint64_t *s = alp_tag(stamps[j], ALP_TAG_SLICE(3));
+    volatile uint64_t *s = alp_tag(stamps[j], ALP_PTAG_SLICE(3));
     if (s[2 * slot] < first) first = s[2 * slot];
     if (s[2 * slot + 1] > last) last = s[2 * slot + 1];
   }
@@ -89,8 +89,8 @@ static uint64_t report(unsigned slot, unsigned index) {
 int alp_main(unsigned tid) {
   int mine = (tid / 4 == QUAD);
   unsigned j = tid % 4;
-  volatile uint64_t *p = alp_tag(block[j], ALP_TAG_SLICE(SLICE));
-  volatile uint64_t *s = alp_tag(stamps[j], ALP_TAG_SLICE(3));
+  volatile uint64_t *p = alp_tag(block[j], ALP_PTAG_SLICE(SLICE));
+  volatile uint64_t *s = alp_tag(stamps[j], ALP_PTAG_SLICE(3));
   int errors = 0;
 
   // first pass brings the lines into the slice and the code into the I-cache

@@ -1,7 +1,6 @@
 #include "alp_rt.h"
 
 #define ROUNDS 48
-#define REG_BLK_CMD_LO 0x0a0
 // the harness writes this to BLK_CMD_LO after its last restart
 #define RELEASE 0x5afe0001u
 
@@ -27,10 +26,10 @@ static void lrsc_add(volatile uint64_t *p) {
 // the update of that round. Each total therefore ends at or above ROUNDS per thread, and the
 // harness bounds the excess by the number of stops.
 int alp_main(unsigned tid) {
-  volatile uint64_t *amo = alp_tag(amo_total, ALP_TAG_ALL);
-  volatile uint32_t *word = alp_tag(word_total, ALP_TAG_FOUR(1));
-  volatile uint64_t *lrsc = alp_tag(lrsc_total, ALP_TAG_SLICE(3));
-  volatile uint64_t *mine = alp_tag(&progress[tid][0], ALP_TAG_ALL);
+  volatile uint64_t *amo = alp_tag(amo_total, ALP_PTAG_ALL);
+  volatile uint32_t *word = alp_tag(word_total, ALP_PTAG_FOUR(1));
+  volatile uint64_t *lrsc = alp_tag(lrsc_total, ALP_PTAG_SLICE(3));
+  volatile uint64_t *mine = alp_tag(&progress[tid][0], ALP_PTAG_ALL);
 
   for (uint64_t i = *mine; i < ROUNDS; i = *mine) {
     __atomic_fetch_add(amo, 1, __ATOMIC_RELAXED);
@@ -40,7 +39,7 @@ int alp_main(unsigned tid) {
     alp_fence();
   }
 
-  while (alp_ctrl_read(REG_BLK_CMD_LO) != RELEASE)
+  while (alp_ctrl_read(ALP_REG_BLK_CMD_LO) != RELEASE)
     for (volatile int k = 0; k < 8; k++) {
     }
 
@@ -48,7 +47,7 @@ int alp_main(unsigned tid) {
   if (tid != (unsigned)__builtin_ctz(mask)) return 0;
   for (unsigned t = 0; t < ALP_MAX_THREADS; t++)
     if ((mask >> t) & 1)
-      while (*(volatile uint64_t *)alp_tag(&progress[t][0], ALP_TAG_ALL) != ROUNDS) {
+      while (*(volatile uint64_t *)alp_tag(&progress[t][0], ALP_PTAG_ALL) != ROUNDS) {
       }
   uint64_t expect = (uint64_t)ROUNDS * alp_num_threads();
   uint64_t a = *amo, w = *word, l = *lrsc;

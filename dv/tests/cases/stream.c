@@ -8,9 +8,9 @@ static double stream_a[STREAM_N] __attribute__((aligned(64)));
 static double stream_b[STREAM_N] __attribute__((aligned(64)));
 static double stream_c[STREAM_N] __attribute__((aligned(64)));
 
-ALP_REGION(stream_a, ALP_TAG_PRIVATE);
-ALP_REGION(stream_b, ALP_TAG_PRIVATE);
-ALP_REGION(stream_c, ALP_TAG_PRIVATE);
+ALP_REGION(stream_a, ALP_PTAG_PRIVATE);
+ALP_REGION(stream_b, ALP_PTAG_PRIVATE);
+ALP_REGION(stream_c, ALP_PTAG_PRIVATE);
 
 // every thread works on its own lines, placed in its own quad's slice
 int alp_main(unsigned tid) {
