@@ -94,8 +94,8 @@ endef
 
 TOP_DEFECT := +bank_defect=0x10 +quad_defect=0x08
 
-$(eval $(call top_run,e2e,full,e2e,+max_cycles=400000,))
-$(eval $(call top_run,e2e-reduced,reduced,e2e,+max_cycles=300000,))
+$(eval $(call top_run,e2e,full,e2e,+max_cycles=400000 +load=window,))
+$(eval $(call top_run,e2e-reduced,reduced,e2e,+max_cycles=300000 +load=window,))
 $(eval $(call top_run,e2e-defect,full,e2e,+max_cycles=400000 $(TOP_DEFECT),$(TOP_DEFECT)))
 $(eval $(call top_run,stream,full,stream,+max_cycles=400000,))
 $(eval $(call top_run,atomics,full,atomics,+max_cycles=400000,))

@@ -9,8 +9,8 @@ MESH_TB_SRCS := $(wildcard $(MESH_SRC)/*.cpp)
 MESH_SV := $(MESH_SRC)/alp_top2x2_axi_mem.sv $(MESH_SRC)/alp_top2x2.sv
 # the reference-model scoreboard of the single-cluster harness, bound into every cluster
 MESH_SB_SV := $(wildcard dv/tb/alp_scoreboard*.sv)
-MESH_SB_SRCS := dv/tb/alp_scoreboard.cpp
-MESH_SB_DEPS := dv/tb/alp_scoreboard.h $(wildcard dv/model/*.h dv/model/alp_model_*.cpp)
+MESH_SB_SRCS := dv/tb/alp_scoreboard.cpp dv/tb/alp_bank_access.cpp
+MESH_SB_DEPS := dv/tb/alp_scoreboard.h dv/tb/alp_bank_access.h $(wildcard dv/model/*.h dv/model/alp_model_*.cpp)
 MESH_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 MESH_SW_DEPS := $(wildcard dv/sw/*) $(MESH_SRC)/alp_mesh.h dv/scripts/alp_build_prog.sh
 MESH_VROOT = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)

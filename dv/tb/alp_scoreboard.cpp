@@ -737,6 +737,10 @@ void set_error_sink(std::function<void(const std::string &)> sink) { sink_ = std
 
 void set_access_watch(std::function<void(const Access &)> watch) { watch_ = std::move(watch); }
 
+void loaded(unsigned instance, uint32_t offset, uint64_t data, uint8_t byte_mask) {
+  instances_.at(instance).model->window_write(offset & ~7u, data, byte_mask);
+}
+
 void inject_bank_poison(unsigned instance, uint32_t offset) { instances_.at(instance).model->inject_bank_poison(offset); }
 
 void forget(unsigned instance, uint32_t offset, uint32_t bytes) {

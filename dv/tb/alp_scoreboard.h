@@ -62,6 +62,8 @@ void set_access_watch(std::function<void(const Access &)> watch);
 // not step the model
 void set_ctrl_watch(std::function<void(const CtrlWrite &)> watch);
 
+// words that the harness placed in the banks past the window, learned as window writes
+void loaded(unsigned instance, uint32_t offset, uint64_t data, uint8_t byte_mask);
 // a double-bit error or poison that a test placed in a bank word by the backdoor
 void inject_bank_poison(unsigned instance, uint32_t offset);
 // bank words written past the slices and the window (mesh line writes, the block engine),

@@ -194,7 +194,7 @@ uint32_t expected_subst(const Config &cfg, uint32_t quad_defect) {
         break;
       }
     }
-    table |= serve << (3 * s);
+    table |= serve << (ALP_SLICE_SUBST_BITS * s);
   }
   return table;
 }
@@ -217,7 +217,8 @@ bool check_identity(Tb &tb) {
     return false;
   }
   uint32_t config = tb.reg_read(REG_CONFIG);
-  uint32_t expect = tb.cfg.quads | tb.cfg.slices << 4 | tb.cfg.banks << 8;
+  uint32_t expect = tb.cfg.quads << ALP_CONFIG_QUADS_SHIFT | tb.cfg.slices << ALP_CONFIG_SLICES_SHIFT |
+                    tb.cfg.banks << ALP_CONFIG_BANKS_SHIFT;
   if (config != expect) tb.error("CONFIG read %#x, expected %#x", config, expect);
   return true;
 }
@@ -248,6 +249,17 @@ std::vector<uint32_t> read_words(const std::string &path) {
 }
 
 bool load_image(Tb &tb, const std::vector<uint32_t> &words) {
+  if (!tb.window_load) {
+    if (!direct_write(tb, 0, words)) return false;
+    std::vector<uint32_t> back = direct_read(tb, 0, (unsigned)words.size());
+    for (size_t i = 0; i < words.size(); i++)
+      if (back[i] != words[i]) {
+        tb.error("image word at %#zx reads %#x straight from the banks, loaded %#x", 4 * i, back[i], words[i]);
+        return false;
+      }
+    return true;
+  }
+
   std::vector<LiteOpP> ops;
   for (size_t i = 0; i < words.size(); i++) ops.push_back(tb.lite.write(kWindowBit | (uint32_t)(4 * i), words[i]));
   if (!tb.run_until([&] { return tb.lite.idle(); }, 40 * words.size() + 1000, "the image load")) return false;
@@ -286,15 +298,15 @@ int check_memory(Tb &tb, const std::string &path) {
     ls >> a >> v;
     expect.push_back({(uint32_t)std::stoul(a, nullptr, 16), (uint32_t)std::stoul(v, nullptr, 16)});
   }
-  std::vector<LiteOpP> ops;
-  for (auto &e : expect) ops.push_back(tb.lite.read(kWindowBit | e.first));
-  tb.run_until([&] { return tb.lite.idle(); }, 40 * expect.size() + 1000, "the final memory reads");
-  int bad = 0;
+  std::vector<uint32_t> offsets;
+  for (auto &e : expect) offsets.push_back(e.first);
+  int errors_before = tb.errors;
+  std::vector<uint32_t> values = memory_read(tb, offsets);
+  int bad = tb.errors - errors_before;
   for (size_t i = 0; i < expect.size(); i++) {
-    if (ops[i]->done && ops[i]->resp == kRespOkay && ops[i]->rdata == expect[i].second) continue;
+    if (values[i] == expect[i].second) continue;
     bad++;
-    tb.error("memory at offset %#x reads %#x resp %u, expected %#x", expect[i].first, ops[i]->rdata, ops[i]->resp,
-             expect[i].second);
+    tb.error("memory at offset %#x reads %#x, expected %#x", expect[i].first, values[i], expect[i].second);
   }
   tb.note("memory check: %zu words, %d wrong", expect.size(), bad);
   return (int)expect.size();
@@ -315,12 +327,12 @@ void dump_memory(Tb &tb, const std::string &regions, const std::string &out_path
     if (!(ls >> a >> n)) continue;
     uint32_t base = (uint32_t)std::stoul(a, nullptr, 16);
     uint32_t bytes = (uint32_t)std::stoul(n, nullptr, 16);
-    std::vector<LiteOpP> ops;
-    for (uint32_t b = 0; b < bytes; b += 4) ops.push_back(tb.lite.read(kWindowBit | (base + b)));
-    tb.run_until([&] { return tb.lite.idle(); }, 40 * ops.size() + 1000, "a memory dump");
-    for (size_t i = 0; i < ops.size(); i++) {
+    std::vector<uint32_t> offsets;
+    for (uint32_t b = 0; b < bytes; b += 4) offsets.push_back(base + b);
+    std::vector<uint32_t> values = memory_read(tb, offsets);
+    for (size_t i = 0; i < values.size(); i++) {
       char text[40];
-      snprintf(text, sizeof text, "%08x %08x\n", base + (uint32_t)(4 * i), ops[i]->rdata);
+      snprintf(text, sizeof text, "%08x %08x\n", offsets[i], values[i]);
       out << text;
     }
   }
@@ -412,11 +424,11 @@ int scenario_run(Tb &tb) {
   tb.retire.finish();
 
   unsigned results = (unsigned)plusarg_u64("results", 0);
-  for (unsigned i = 0; i < results; i++) {
-    uint32_t lo = tb.window_read(kResultsOffset + 8 * i);
-    uint32_t hi = tb.window_read(kResultsOffset + 8 * i + 4);
-    printf("result[%u] = %" PRIu64 "\n", i, (uint64_t)hi << 32 | lo);
-  }
+  std::vector<uint32_t> result_offsets;
+  for (unsigned i = 0; i < 2 * results; i++) result_offsets.push_back(kResultsOffset + 4 * i);
+  std::vector<uint32_t> result_words = memory_read(tb, result_offsets);
+  for (unsigned i = 0; i < results; i++)
+    printf("result[%u] = %" PRIu64 "\n", i, (uint64_t)result_words[2 * i + 1] << 32 | result_words[2 * i]);
   std::string checks = plusarg_str("checks", "");
   if (!checks.empty()) check_memory(tb, checks);
   std::string dump = plusarg_str("dump", "");
@@ -556,6 +568,9 @@ int scenario_reset(Tb &tb, bool cluster) {
   return tb.errors ? 1 : 0;
 }
 
+ScenarioRegistration run_entry("run", scenario_run);
+ScenarioRegistration reset_cluster_entry("reset_cluster", [](Tb &tb) { return scenario_reset(tb, true); });
+ScenarioRegistration reset_fabric_entry("reset_fabric", [](Tb &tb) { return scenario_reset(tb, false); });
 
 }  // namespace alp
 
@@ -570,6 +585,9 @@ int main(int argc, char **argv) {
   tb.retire.keep_logs = !plusarg_str("commitlog", "").empty();
   tb.neighbors.configure((uint32_t)plusarg_u64("mesh_up", 0));
   tb.retire.order_check = plusarg_u64("order_check", 1) != 0;
+  std::string load = plusarg_str("load", "direct");
+  tb.window_load = load == "window";
+  if (load != "window" && load != "direct") tb.error("+load=%s, expected direct or window", load.c_str());
   std::string scenario = plusarg_str("scenario", "run");
 
   // settle the model once so that the public scopes exist
@@ -583,13 +601,7 @@ int main(int argc, char **argv) {
   for (auto &fn : attach_table()) fn(tb);
 
   int rc = 1;
-  if (scenario == "run")
-    rc = scenario_run(tb);
-  else if (scenario == "reset_cluster")
-    rc = scenario_reset(tb, true);
-  else if (scenario == "reset_fabric")
-    rc = scenario_reset(tb, false);
-  else if (scenario_table().count(scenario))
+  if (scenario_table().count(scenario))
     rc = scenario_table()[scenario](tb);
   else
     tb.error("unknown scenario %s", scenario.c_str());

@@ -10,44 +10,62 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/alp_regs.h"
 #include "Valp_cluster.h"
 #include "verilated.h"
 
 namespace alp {
 
-constexpr uint32_t kClusterMagic = 0x414C0100;
-constexpr uint32_t kWindowBit = 1u << 21;
+constexpr uint32_t kClusterMagic = ALP_ID_VALUE;
+constexpr uint32_t kWindowBit = ALP_LITE_WINDOW;
 constexpr uint32_t kRespOkay = 0;
 constexpr uint32_t kRespSlverr = 2;
-constexpr uint64_t kLocalBase = 0x80000000ull;
+constexpr uint64_t kLocalBase = ALP_LOCAL_BASE;
 
+// control register offsets, from the header that software is given
 enum Reg : uint32_t {
-  REG_ID = 0x000,
-  REG_CONFIG = 0x004,
-  REG_BOOT_PC = 0x008,
-  REG_MEM_STATUS = 0x00C,
-  REG_RUN_START = 0x010,
-  REG_RUN_STOP = 0x014,
-  REG_RUNNING = 0x018,
-  REG_STOPPED = 0x01C,
-  REG_MSIP_SET = 0x020,
-  REG_MSIP_CLEAR = 0x024,
-  REG_MSIP = 0x028,
-  REG_BANK_DEFECT = 0x030,
-  REG_QUAD_DEFECT = 0x034,
-  REG_MEM_SIZE = 0x038,
-  REG_SLICE_SUBST = 0x03C,
-  REG_BAR_SCOPE = 0x040,
-  REG_BAR_PRESET = 0x044,
-  REG_TICK_PERIOD = 0x048,
-  REG_IRQ_ENABLE = 0x050,
-  REG_IRQ_STATUS = 0x054,
-  REG_MAILBOX = 0x100,
+  REG_ID = ALP_REG_ID,
+  REG_CONFIG = ALP_REG_CONFIG,
+  REG_BOOT_PC = ALP_REG_BOOT_PC,
+  REG_MEM_STATUS = ALP_REG_MEM_STATUS,
+  REG_RUN_START = ALP_REG_RUN_START,
+  REG_RUN_STOP = ALP_REG_RUN_STOP,
+  REG_RUNNING = ALP_REG_RUNNING,
+  REG_STOPPED = ALP_REG_STOPPED,
+  REG_MSIP_SET = ALP_REG_MSIP_SET,
+  REG_MSIP_CLEAR = ALP_REG_MSIP_CLEAR,
+  REG_MSIP = ALP_REG_MSIP,
+  REG_BANK_DEFECT = ALP_REG_BANK_DEFECT,
+  REG_QUAD_DEFECT = ALP_REG_QUAD_DEFECT,
+  REG_MEM_SIZE = ALP_REG_MEM_SIZE,
+  REG_SLICE_SUBST = ALP_REG_SLICE_SUBST,
+  REG_BAR_SCOPE = ALP_REG_BAR_SCOPE,
+  REG_BAR_PRESET = ALP_REG_BAR_PRESET,
+  REG_TICK_PERIOD = ALP_REG_TICK_PERIOD,
+  REG_IRQ_ENABLE = ALP_REG_IRQ_ENABLE,
+  REG_IRQ_STATUS = ALP_REG_IRQ_STATUS,
+  REG_ERR_CORRECTED = ALP_REG_ERR_CORRECTED,
+  REG_ERR_UNCORRECTED = ALP_REG_ERR_UNCORRECTED,
+  REG_ERR_TAG = ALP_REG_ERR_TAG,
+  REG_ERR_MESH = ALP_REG_ERR_MESH,
+  REG_ERR_AXI = ALP_REG_ERR_AXI,
+  REG_ERR_ACCESS = ALP_REG_ERR_ACCESS,
+  REG_BLK_CMD_LO = ALP_REG_BLK_CMD_LO,
+  REG_BLK_CMD_HI = ALP_REG_BLK_CMD_HI,
+  REG_BLK_STATUS = ALP_REG_BLK_STATUS,
+  REG_BLK_DONE = ALP_REG_BLK_DONE,
+  REG_BLK_ERROR = ALP_REG_BLK_ERROR,
+  REG_MAILBOX = ALP_REG_MAILBOX(0),
 };
 
-constexpr uint32_t kMailboxPass = 0x600D;
+constexpr uint32_t kMailboxPass = ALP_MAILBOX_PASS;
 constexpr uint32_t kMailboxFailMask = 0xFFFF0000;
-constexpr uint32_t kMailboxFail = 0xBAD00000;
+constexpr uint32_t kMailboxFail = ALP_MAILBOX_FAIL(0);
+
+// the upper word of a block command, as the register header encodes it
+inline uint32_t block_command_hi(unsigned kind, uint32_t local, uint64_t far) {
+  return (uint32_t)ALP_BLK_CMD_HI((uint32_t)kind, local, (uint32_t)(far >> 32));
+}
 
 // sizes of one build, as the specification gives them
 struct Config {
@@ -295,6 +313,8 @@ class Tb {
 
   VerilatedContext *ctx;
   Valp_cluster *dut;
+  // image loads and memory read-back go through the window (+load=window) or straight to the banks
+  bool window_load = false;
   Config cfg;
   std::mt19937_64 rng;
   uint64_t cycle = 0;
@@ -339,6 +359,14 @@ bool wait_memory(Tb &tb);
 std::vector<uint32_t> read_words(const std::string &path);
 bool load_image(Tb &tb, const std::vector<uint32_t> &words);
 int check_memory(Tb &tb, const std::string &path);
+
+// local memory straight through the bank macros, once the power-up sweep is done; reads
+// report an uncorrectable or poisoned word as an error and return 0 for it
+bool direct_write(Tb &tb, uint32_t offset, const std::vector<uint32_t> &words);
+std::vector<uint32_t> direct_read(Tb &tb, uint32_t offset, unsigned count);
+std::vector<uint32_t> direct_read(Tb &tb, const std::vector<uint32_t> &offsets);
+// through the window or straight to the banks, as tb.window_load selects
+std::vector<uint32_t> memory_read(Tb &tb, const std::vector<uint32_t> &offsets);
 
 uint64_t plusarg_u64(const char *name, uint64_t dflt);
 std::string plusarg_str(const char *name, const std::string &dflt);

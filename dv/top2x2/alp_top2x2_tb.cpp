@@ -1,5 +1,8 @@
 #include "alp_top2x2_tb.h"
 
+#include "alp_bank_access.h"
+#include "alp_scoreboard.h"
+
 #include <cinttypes>
 #include <cstdarg>
 #include <cstdio>
@@ -15,10 +18,12 @@ constexpr uint64_t kRegTimeout = 4000;
 constexpr unsigned kPrintedErrors = 30;
 constexpr uint8_t kPreset = 0x55;
 constexpr uint32_t kAllThreads = (1u << kThreads) - 1;
-constexpr uint32_t kMagic = 0x414C0100;
-constexpr uint32_t kPass = 0x600D;
+constexpr uint32_t kMagic = ALP_ID_VALUE;
+constexpr uint32_t kPass = ALP_MAILBOX_PASS;
 constexpr uint32_t kFailMask = 0xFFFF0000;
-constexpr uint32_t kFail = 0xBAD00000;
+constexpr uint32_t kFail = ALP_MAILBOX_FAIL(0);
+// bank size of the reduced build, which every cluster of the wrapper has
+constexpr uint32_t kBankBytes = 16384;
 constexpr unsigned kClusterReset = 16;
 constexpr int kLinkUpDelay = 16;
 constexpr int kGlobalTarget = 24;
@@ -250,7 +255,59 @@ bool wait_memory(Tb &tb, unsigned c) {
   return false;
 }
 
+namespace {
+
+// the memory of cluster c straight through its bank macros, after its power-up sweep
+bool direct_load(Tb &tb, unsigned c, const std::vector<uint32_t> &words) {
+  int found = -1;
+  for (unsigned i = 0; i < alp::bank::clusters(); i++)
+    if (alp::bank::cluster_path(i).find("g_cluster[" + std::to_string(c) + "]") != std::string::npos) found = (int)i;
+  if (found < 0) {
+    tb.error("cluster %u: no bank macros found", c);
+    return false;
+  }
+  if (!tb.rst_n[c] || !(tb.reg_read(c, REG_MEM_STATUS) & ALP_MEM_STATUS_READY)) {
+    tb.error("cluster %u: direct load before the power-up sweep has finished", c);
+    return false;
+  }
+  alp::bank::Map map;
+  map.banks = (tb.reg_read(c, REG_CONFIG) >> ALP_CONFIG_BANKS_SHIFT) & ALP_CONFIG_FIELD_MASK;
+  map.bank_rows = kBankBytes / ALP_ROW_BYTES;
+  map.bank_defect = (uint8_t)tb.reg_read(c, REG_BANK_DEFECT);
+  std::string why = alp::bank::check((unsigned)found, map);
+  if (!why.empty()) {
+    tb.error("cluster %u: %s", c, why.c_str());
+    return false;
+  }
+  if (alp::bank::write((unsigned)found, map, 0, words)) tb.error("cluster %u: the image met uncorrectable words", c);
+
+  int instance = alp::scoreboard::instance_by_cluster(y_of(c) * 4 + x_of(c));
+  if (instance < 0) tb.error("cluster %u: no scoreboard instance", c);
+  for (size_t i = 0; i < words.size() && instance >= 0; i++) {
+    unsigned half = (4 * i) & 4;
+    alp::scoreboard::loaded((unsigned)instance, (uint32_t)(4 * i) & ~7u, uint64_t{words[i]} << (8 * half),
+                            (uint8_t)(0xF << half));
+  }
+  for (size_t i = 0; i < words.size(); i++) {
+    alp::bank::Word w = alp::bank::read((unsigned)found, map, (uint32_t)(4 * i));
+    if (w.uncorrectable || w.poison || w.value != words[i]) {
+      tb.error("cluster %u: image word at %#zx reads %#x straight from the banks%s, loaded %#x", c, 4 * i, w.value,
+               w.uncorrectable || w.poison ? " (uncorrectable)" : "", words[i]);
+      return false;
+    }
+  }
+  return tb.errors == 0;
+}
+
+}  // namespace
+
 bool load_image(Tb &tb, uint32_t clusters, const std::vector<uint32_t> &words) {
+  if (!tb.window_load) {
+    for (unsigned c = 0; c < kClusters; c++)
+      if (((clusters >> c) & 1) && !direct_load(tb, c, words)) return false;
+    return true;
+  }
+
   std::vector<LiteOpP> ops;
   for (size_t i = 0; i < words.size(); i++)
     for (unsigned c = 0; c < kClusters; c++)
@@ -409,8 +466,10 @@ void report_release(Tb &tb, const Monitor::Figure &f, const char *what, int targ
 constexpr unsigned kGlobalRounds = 16;
 constexpr unsigned kResetRounds = 12;
 
+// the one scenario that boots through the memory window
 int scenario_global(Tb &tb, const std::vector<uint32_t> &image) {
   const uint32_t scope[kClusters] = {1, 1, 1, 1};
+  tb.window_load = true;
   if (!boot(tb, image, scope)) return 1;
   participate(tb, 0, 0xF, true);
   start(tb, 0xF);
@@ -590,6 +649,12 @@ int scenario_reset_forwarder(Tb &tb, const std::vector<uint32_t> &image) {
   return tb.errors ? 1 : 0;
 }
 
+ScenarioEntry global_entry("global", scenario_global);
+ScenarioEntry local_entry("local", scenario_local);
+ScenarioEntry reset_waiting_entry("reset_waiting", scenario_reset_waiting);
+ScenarioEntry reset_arrived_entry("reset_arrived", scenario_reset_arrived);
+ScenarioEntry reset_forwarder_entry("reset_forwarder", scenario_reset_forwarder);
+
 }  // namespace
 
 }  // namespace mesh
@@ -615,16 +680,6 @@ int main(int argc, char **argv) {
   int rc = 1;
   if (image.empty())
     tb.error("no program image (+image=%s)", path.c_str());
-  else if (scenario == "global")
-    rc = scenario_global(tb, image);
-  else if (scenario == "local")
-    rc = scenario_local(tb, image);
-  else if (scenario == "reset_waiting")
-    rc = scenario_reset_waiting(tb, image);
-  else if (scenario == "reset_arrived")
-    rc = scenario_reset_arrived(tb, image);
-  else if (scenario == "reset_forwarder")
-    rc = scenario_reset_forwarder(tb, image);
   else if (scenarios().count(scenario))
     rc = scenarios()[scenario](tb, image);
   else

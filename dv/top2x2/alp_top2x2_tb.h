@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/alp_regs.h"
 #include "Valp_top2x2.h"
 #include "verilated.h"
 
@@ -22,19 +23,20 @@ constexpr unsigned kDirs = 4;
 constexpr unsigned kThreads = 8;
 constexpr unsigned kBarriers = 4;
 
-constexpr uint32_t kWindowBit = 1u << 21;
+constexpr uint32_t kWindowBit = ALP_LITE_WINDOW;
 constexpr uint32_t kRespOkay = 0;
 
 enum Reg : uint32_t {
-  REG_ID = 0x000,
-  REG_CONFIG = 0x004,
-  REG_MEM_STATUS = 0x00C,
-  REG_RUN_START = 0x010,
-  REG_RUN_STOP = 0x014,
-  REG_STOPPED = 0x01C,
-  REG_BAR_SCOPE = 0x040,
-  REG_BAR_PRESET = 0x044,
-  REG_MAILBOX = 0x100,
+  REG_ID = ALP_REG_ID,
+  REG_CONFIG = ALP_REG_CONFIG,
+  REG_MEM_STATUS = ALP_REG_MEM_STATUS,
+  REG_RUN_START = ALP_REG_RUN_START,
+  REG_RUN_STOP = ALP_REG_RUN_STOP,
+  REG_STOPPED = ALP_REG_STOPPED,
+  REG_BANK_DEFECT = ALP_REG_BANK_DEFECT,
+  REG_BAR_SCOPE = ALP_REG_BAR_SCOPE,
+  REG_BAR_PRESET = ALP_REG_BAR_PRESET,
+  REG_MAILBOX = ALP_REG_MAILBOX(0),
 };
 
 // bit fields of the wrapper's packed per-cluster ports
@@ -184,6 +186,8 @@ class Tb {
   unsigned rnd(unsigned n) { return n ? (unsigned)(rng() % n) : 0; }
   bool checking = false;
   bool links_checked = false;
+  // image loads go through the window, or else straight to the bank macros
+  bool window_load = false;
 
   VerilatedContext *ctx;
   Valp_top2x2 *dut;
