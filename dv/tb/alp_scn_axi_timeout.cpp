@@ -8,17 +8,10 @@
 namespace alp {
 
 namespace {
-
-constexpr uint32_t kRegErrAxi = 0x090;
-constexpr uint32_t kRegBlkCmdLo = 0x0A0;
-constexpr uint32_t kRegBlkCmdHi = 0x0A4;
-constexpr uint32_t kRegBlkStatus = 0x0A8;
-constexpr uint32_t kRegBlkDone = 0x0AC;
-constexpr uint32_t kRegBlkError = 0x0B0;
 constexpr uint32_t kIrqBlockError = 0x8;
 
 constexpr unsigned kToAxi = 0;
-constexpr unsigned kFromAxi = 1;
+constexpr unsigned kFromAxi = ALP_BLK_AXI_TO_BANK;
 constexpr uint32_t kBlockBytes = 1024;
 constexpr unsigned kBursts = 4;
 constexpr unsigned kBurstBytes = 256;
@@ -120,18 +113,17 @@ struct Engine {
   explicit Engine(Tb &t) : tb(t) {}
 
   int issue(unsigned kind, uint32_t local, uint64_t far) {
-    uint64_t bits = (uint64_t)kind << 62 | (uint64_t)(local >> 10) << 48 | (far & 0xFFFFFFFFFFFFull);
-    uint32_t tag = tb.reg_read(kRegBlkStatus) & 0xF;
-    tb.reg_write(kRegBlkCmdLo, (uint32_t)bits);
-    if (tb.reg_write(kRegBlkCmdHi, (uint32_t)(bits >> 32)) != kRespOkay) {
+    uint32_t tag = ALP_BLK_STATUS_TAG(tb.reg_read(REG_BLK_STATUS));
+    tb.reg_write(REG_BLK_CMD_LO, (uint32_t)far);
+    if (tb.reg_write(REG_BLK_CMD_HI, block_command_hi(kind, local, far)) != kRespOkay) {
       tb.error("axi timeout: command refused");
       return -1;
     }
     return (int)tag;
   }
 
-  bool done(int tag) { return tag >= 0 && ((tb.reg_read(kRegBlkDone) >> tag) & 1); }
-  bool failed(int tag) { return tag >= 0 && ((tb.reg_read(kRegBlkError) >> tag) & 1); }
+  bool done(int tag) { return tag >= 0 && ((tb.reg_read(REG_BLK_DONE) >> tag) & 1); }
+  bool failed(int tag) { return tag >= 0 && ((tb.reg_read(REG_BLK_ERROR) >> tag) & 1); }
 
   // polls BLK_DONE and returns the cycle that saw the completion, 0 when none came in time
   uint64_t wait(int tag, uint64_t limit, const char *what) {
@@ -144,7 +136,7 @@ struct Engine {
     return 0;
   }
 
-  bool idle() { return !((tb.reg_read(kRegBlkStatus) >> 8) & 1); }
+  bool idle() { return !(tb.reg_read(REG_BLK_STATUS) & ALP_BLK_STATUS_BUSY); }
 };
 
 void fill_axi(Tb &tb, uint64_t addr, uint32_t bytes) {
@@ -199,7 +191,7 @@ struct Status {
 };
 
 Status status(Tb &tb) {
-  return {tb.reg_read(kRegBlkDone), tb.reg_read(kRegBlkError), tb.reg_read(kRegErrAxi), tb.reg_read(REG_IRQ_STATUS)};
+  return {tb.reg_read(REG_BLK_DONE), tb.reg_read(REG_BLK_ERROR), tb.reg_read(REG_ERR_AXI), tb.reg_read(REG_IRQ_STATUS)};
 }
 
 bool drain(Tb &tb, Engine &e, const char *what) {
@@ -317,7 +309,7 @@ void run_case(Tb &tb, Engine &e, Bus &bus, const Case &c, unsigned index) {
 // a fabric that stops answering: every new command must still end, with an error
 void dead_fabric(Tb &tb, Engine &e, Bus &bus) {
   const unsigned commands = 8;
-  uint32_t err_axi = tb.reg_read(kRegErrAxi);
+  uint32_t err_axi = tb.reg_read(REG_ERR_AXI);
   bus.hold(Channel::kAw, true);
   bus.hold(Channel::kW, true);
   bus.hold(Channel::kB, true);
@@ -334,7 +326,7 @@ void dead_fabric(Tb &tb, Engine &e, Bus &bus) {
     if (seen - start < kTickPeriod) at_once++;
   }
   if (e.idle()) tb.error("dead fabric: BLK_STATUS[8] clear with answers still owed");
-  uint32_t counted = tb.reg_read(kRegErrAxi) - err_axi;
+  uint32_t counted = tb.reg_read(REG_ERR_AXI) - err_axi;
   printf("axi timeout: dead fabric: %u commands failed, %u of them at once, ERR_AXI counted %u\n", commands, at_once,
          counted);
   if (counted != commands) tb.error("dead fabric: ERR_AXI counted %u for %u failed commands", counted, commands);

@@ -11,20 +11,8 @@ namespace alp {
 
 namespace {
 
-constexpr uint32_t kRegErrCorrected = 0x080;
-constexpr uint32_t kRegErrUncorrected = 0x084;
-constexpr uint32_t kRegErrTag = 0x088;
-constexpr uint32_t kRegErrMesh = 0x08C;
-constexpr uint32_t kRegErrAxi = 0x090;
-constexpr uint32_t kRegErrAccess = 0x094;
-constexpr uint32_t kRegBlkCmdLo = 0x0A0;
-constexpr uint32_t kRegBlkCmdHi = 0x0A4;
-constexpr uint32_t kRegBlkStatus = 0x0A8;
-constexpr uint32_t kRegBlkDone = 0x0AC;
-constexpr uint32_t kRegBlkError = 0x0B0;
-
 constexpr unsigned kToAxi = 0;
-constexpr unsigned kFromAxi = 1;
+constexpr unsigned kFromAxi = ALP_BLK_AXI_TO_BANK;
 constexpr unsigned kRemote = 2;
 constexpr unsigned kReservedKind = 3;
 constexpr uint32_t kBlockBytes = 1024;
@@ -36,8 +24,8 @@ constexpr uint64_t kRemoteBase = 0xC0000000ull;
 constexpr unsigned kClusterShift = 26;
 
 // counters in the order of the control block's counter array
-const uint32_t kCounters[] = {kRegErrCorrected, kRegErrUncorrected, kRegErrTag,
-                              kRegErrMesh,       kRegErrAxi,         kRegErrAccess};
+const uint32_t kCounters[] = {REG_ERR_CORRECTED, REG_ERR_UNCORRECTED, REG_ERR_TAG,
+                              REG_ERR_MESH,       REG_ERR_AXI,         REG_ERR_ACCESS};
 
 // Local blocks of the scenarios. The full build keeps them at 64 KB and up, and a build with
 // less than 128 KB of memory, such as the reduced build's 32 KB, packs them from 4 KB.
@@ -59,10 +47,8 @@ struct Command {
   uint32_t hi;
 };
 
-// kind in bits 63:62, local block in 58:48, far byte address in 47:0
 Command make_command(unsigned kind, uint32_t local_offset, uint64_t far) {
-  uint64_t bits = (uint64_t)kind << 62 | (uint64_t)(local_offset >> 10) << 48 | (far & 0xFFFFFFFFFFFFull);
-  return {(uint32_t)bits, (uint32_t)(bits >> 32)};
+  return {(uint32_t)far, block_command_hi(kind, local_offset, far)};
 }
 
 struct Engine {
@@ -72,9 +58,9 @@ struct Engine {
   // returns the tag the command got, or -1 when it was refused
   int issue(unsigned kind, uint32_t local_offset, uint64_t far, uint32_t *resp_out = nullptr) {
     Command c = make_command(kind, local_offset, far);
-    uint32_t tag = tb.reg_read(kRegBlkStatus) & 0xF;
-    tb.reg_write(kRegBlkCmdLo, c.lo);
-    uint32_t resp = tb.reg_write(kRegBlkCmdHi, c.hi);
+    uint32_t tag = ALP_BLK_STATUS_TAG(tb.reg_read(REG_BLK_STATUS));
+    tb.reg_write(REG_BLK_CMD_LO, c.lo);
+    uint32_t resp = tb.reg_write(REG_BLK_CMD_HI, c.hi);
     if (resp_out) *resp_out = resp;
     return resp == kRespOkay ? (int)tag : -1;
   }
@@ -86,14 +72,14 @@ struct Engine {
     }
     uint64_t start = tb.cycle;
     while (tb.cycle - start < kDoneTimeout && !tb.watchdog_fired) {
-      if ((tb.reg_read(kRegBlkDone) >> tag) & 1) return true;
+      if ((tb.reg_read(REG_BLK_DONE) >> tag) & 1) return true;
       for (int i = 0; i < 8; i++) tb.step();
     }
     tb.error("%s: command with tag %d never completed", what, tag);
     return false;
   }
 
-  bool error_bit(int tag) { return tag >= 0 && ((tb.reg_read(kRegBlkError) >> tag) & 1); }
+  bool error_bit(int tag) { return tag >= 0 && ((tb.reg_read(REG_BLK_ERROR) >> tag) & 1); }
 
   bool run(unsigned kind, uint32_t local_offset, uint64_t far, bool expect_err, const char *what) {
     int tag = issue(kind, local_offset, far);
@@ -220,7 +206,7 @@ void register_sweep(Tb &tb) {
   tb.reg_write(REG_IRQ_STATUS, 0xF);
   const Rw rw[] = {{REG_BOOT_PC, 0x80004000, 0xFFFFFFFF}, {REG_BAR_SCOPE, 0x5, 0xF},
                    {REG_TICK_PERIOD, 0x1234, 0xFFFFFFFF}, {REG_IRQ_ENABLE, 0xA, 0xF},
-                   {kRegBlkCmdLo, 0x12345400, 0xFFFFFFFF}};
+                   {REG_BLK_CMD_LO, 0x12345400, 0xFFFFFFFF}};
   for (const Rw &r : rw) {
     uint32_t old = tb.reg_read(r.reg);
     tb.reg_write(r.reg, r.write);
@@ -232,8 +218,8 @@ void register_sweep(Tb &tb) {
 
   // read-only registers ignore writes
   const uint32_t ro[] = {REG_ID,          REG_CONFIG,       REG_MEM_STATUS, REG_RUNNING, REG_STOPPED,
-                         REG_MSIP,        REG_MEM_SIZE,     REG_SLICE_SUBST, kRegBlkStatus, kRegBlkDone,
-                         kRegBlkError};
+                         REG_MSIP,        REG_MEM_SIZE,     REG_SLICE_SUBST, REG_BLK_STATUS, REG_BLK_DONE,
+                         REG_BLK_ERROR};
   for (uint32_t reg : ro) {
     uint32_t old = tb.reg_read(reg);
     if (tb.reg_write(reg, ~old) != kRespOkay) tb.error("write to read-only %#x not answered OKAY", reg);
@@ -261,10 +247,10 @@ void register_sweep(Tb &tb) {
   expect_reg(tb, REG_QUAD_DEFECT, quads, "QUAD_DEFECT");
 
   // a period of zero is refused and counted
-  uint32_t access = tb.reg_read(kRegErrAccess);
+  uint32_t access = tb.reg_read(REG_ERR_ACCESS);
   if (tb.reg_write(REG_TICK_PERIOD, 0) != kRespSlverr) tb.error("TICK_PERIOD 0 not refused");
   expect_reg(tb, REG_TICK_PERIOD, 4096, "TICK_PERIOD after a refused 0");
-  expect_reg(tb, kRegErrAccess, access + 1, "ERR_ACCESS after a refused TICK_PERIOD");
+  expect_reg(tb, REG_ERR_ACCESS, access + 1, "ERR_ACCESS after a refused TICK_PERIOD");
 }
 
 // each counter counts up to the top and stays there; a write clears it
@@ -300,9 +286,9 @@ int block_moves(Tb &tb) {
   const uint64_t axi_b = 0x200000000ull;
   const uint32_t local = area.local;
 
-  expect_reg(tb, kRegBlkStatus, 0, "BLK_STATUS after reset");
-  expect_reg(tb, kRegBlkDone, 0, "BLK_DONE after reset");
-  expect_reg(tb, kRegBlkError, 0, "BLK_ERROR after reset");
+  expect_reg(tb, REG_BLK_STATUS, 0, "BLK_STATUS after reset");
+  expect_reg(tb, REG_BLK_DONE, 0, "BLK_DONE after reset");
+  expect_reg(tb, REG_BLK_ERROR, 0, "BLK_ERROR after reset");
   register_sweep(tb);
 
   // AXI4 to bank and back, word for word
@@ -319,7 +305,7 @@ int block_moves(Tb &tb) {
   for (uint32_t i = 0; i < kBlockBytes; i += 4) old.push_back(axi_word(tb, axi_b + i));
   int tag = e.issue(kToAxi, local, axi_b);
   Command sent = make_command(kToAxi, local, axi_b);
-  expect_reg(tb, kRegBlkCmdHi, sent.hi, "BLK_CMD_HI after a command");
+  expect_reg(tb, REG_BLK_CMD_HI, sent.hi, "BLK_CMD_HI after a command");
   e.wait(tag, "bank to AXI4");
   check_axi_from_block(tb, axi_b, source, old, std::vector<bool>(128, false), "bank to AXI4");
 
@@ -333,7 +319,7 @@ int block_moves(Tb &tb) {
       uint64_t start = tb.cycle;
       std::vector<int> tags;
       for (unsigned i = 0; i < 8; i++) {
-        while (((tb.reg_read(kRegBlkStatus) >> 4) & 7) >= 4) tb.step();
+        while (ALP_BLK_STATUS_QUEUED(tb.reg_read(REG_BLK_STATUS)) >= ALP_BLK_QUEUE_DEPTH) tb.step();
         tags.push_back(e.issue(kind, area.stream + i * kBlockBytes, (dir ? axi_b : axi_a) + i * kBlockBytes));
       }
       for (int t : tags) e.wait(t, "throughput move");
@@ -367,8 +353,8 @@ int block_moves(Tb &tb) {
   tb.axi.beat_gap_max = 3;
 
   // a DECERR on the second read burst poisons its 256 bytes in the bank
-  uint32_t axi_errs = tb.reg_read(kRegErrAxi);
-  uint32_t uncorrected = tb.reg_read(kRegErrUncorrected);
+  uint32_t axi_errs = tb.reg_read(REG_ERR_AXI);
+  uint32_t uncorrected = tb.reg_read(REG_ERR_UNCORRECTED);
   const uint64_t axi_c = 0x300000000ull;
   const uint32_t poisoned_local = area.poisoned;
   fill_axi(tb, axi_c, kBlockBytes);
@@ -376,7 +362,7 @@ int block_moves(Tb &tb) {
   e.run(kFromAxi, poisoned_local, axi_c, true, "AXI4 to bank with DECERR");
   tb.axi.forced_resp.clear();
   check_block_from_axi(tb, poisoned_local, axi_c, {axi_c + 256}, "AXI4 to bank with DECERR");
-  expect_reg(tb, kRegErrAxi, axi_errs + 1, "ERR_AXI after a DECERR burst");
+  expect_reg(tb, REG_ERR_AXI, axi_errs + 1, "ERR_AXI after a DECERR burst");
   irq = tb.reg_read(REG_IRQ_STATUS);
   if ((irq & kIrqBlockError) == 0) tb.error("IRQ_STATUS %#x lacks the block error bit", irq);
   tb.reg_write(REG_IRQ_STATUS, 0xF);
@@ -392,10 +378,10 @@ int block_moves(Tb &tb) {
   for (unsigned w = 32; w < 64; w++) bad[w] = true;
   e.run(kToAxi, poisoned_local, axi_d, true, "bank to AXI4 from poison");
   check_axi_from_block(tb, axi_d, c_words, d_old, bad, "bank to AXI4 from poison");
-  expect_reg(tb, kRegErrUncorrected, uncorrected, "ERR_UNCORRECTED after poison read back");
+  expect_reg(tb, REG_ERR_UNCORRECTED, uncorrected, "ERR_UNCORRECTED after poison read back");
 
   // corrected and uncorrectable words in the source
-  uint32_t corrected = tb.reg_read(kRegErrCorrected);
+  uint32_t corrected = tb.reg_read(REG_ERR_CORRECTED);
   const uint32_t ecc_local = area.ecc;
   e.run(kFromAxi, ecc_local, axi_a, false, "ECC source load");
   std::vector<uint32_t> ecc_source = read_block(tb, ecc_local, nullptr);
@@ -409,27 +395,27 @@ int block_moves(Tb &tb) {
     ecc_bad[0x210 / 8] = true;
     e.run(kToAxi, ecc_local, axi_e, true, "bank to AXI4 with ECC errors");
     check_axi_from_block(tb, axi_e, ecc_source, e_old, ecc_bad, "bank to AXI4 with ECC errors");
-    expect_reg(tb, kRegErrCorrected, corrected + 1, "ERR_CORRECTED after one single-bit error");
-    expect_reg(tb, kRegErrUncorrected, uncorrected + 1, "ERR_UNCORRECTED after one double-bit error");
+    expect_reg(tb, REG_ERR_CORRECTED, corrected + 1, "ERR_CORRECTED after one single-bit error");
+    expect_reg(tb, REG_ERR_UNCORRECTED, uncorrected + 1, "ERR_UNCORRECTED after one double-bit error");
   }
 
   // a SLVERR on a write burst
-  axi_errs = tb.reg_read(kRegErrAxi);
+  axi_errs = tb.reg_read(REG_ERR_AXI);
   const uint64_t axi_f = 0x600000000ull;
   tb.axi.forced_resp[axi_f + 512] = kRespSlverr;
   e.run(kToAxi, local, axi_f, true, "bank to AXI4 with SLVERR");
   tb.axi.forced_resp.clear();
-  expect_reg(tb, kRegErrAxi, axi_errs + 1, "ERR_AXI after a SLVERR write");
+  expect_reg(tb, REG_ERR_AXI, axi_errs + 1, "ERR_AXI after a SLVERR write");
 
   // a full queue, a reserved kind and a block beyond MEM_SIZE are refused and counted
-  uint32_t access = tb.reg_read(kRegErrAccess);
+  uint32_t access = tb.reg_read(REG_ERR_ACCESS);
   tb.axi.ready_percent = 0;
   std::vector<int> held;
   for (unsigned i = 0; i < 4; i++) held.push_back(e.issue(kToAxi, local, axi_b + i * kBlockBytes));
   for (int t : held)
     if (t < 0) tb.error("command refused with fewer than four in the queue");
-  uint32_t status = tb.reg_read(kRegBlkStatus);
-  if (((status >> 4) & 7) != 4 || !((status >> 8) & 1)) tb.error("BLK_STATUS %#x with four commands queued", status);
+  uint32_t status = tb.reg_read(REG_BLK_STATUS);
+  if (ALP_BLK_STATUS_QUEUED(status) != ALP_BLK_QUEUE_DEPTH || !(status & ALP_BLK_STATUS_BUSY)) tb.error("BLK_STATUS %#x with four commands queued", status);
   uint32_t resp = 0;
   if (e.issue(kFromAxi, local, axi_a, &resp) >= 0 || resp != kRespSlverr)
     tb.error("fifth command answered %u, expected SLVERR", resp);
@@ -443,7 +429,7 @@ int block_moves(Tb &tb) {
   uint32_t mem_size = tb.reg_read(REG_MEM_SIZE);
   if (e.issue(kFromAxi, mem_size, axi_a, &resp) >= 0) tb.error("block at MEM_SIZE accepted");
   tb.reg_write(REG_BANK_DEFECT, banks);
-  expect_reg(tb, kRegErrAccess, access + 4, "ERR_ACCESS after four refusals");
+  expect_reg(tb, REG_ERR_ACCESS, access + 4, "ERR_ACCESS after four refusals");
 
   // every error counter from just below the top, each ECC event on a clean word of its own
   e.run(kFromAxi, ecc_local, axi_a, false, "ECC block restored");
@@ -489,7 +475,7 @@ int block_boot(Tb &tb) {
   uint64_t start = tb.cycle;
   std::vector<int> tags;
   for (uint32_t b = 0; b < blocks; b++) {
-    while (((tb.reg_read(kRegBlkStatus) >> 4) & 7) >= 4) tb.step();
+    while (ALP_BLK_STATUS_QUEUED(tb.reg_read(REG_BLK_STATUS)) >= ALP_BLK_QUEUE_DEPTH) tb.step();
     tags.push_back(e.issue(kFromAxi, b * kBlockBytes, image_axi + b * kBlockBytes));
   }
   for (int t : tags) {
@@ -566,7 +552,7 @@ void reset_in_burst(Tb &tb, Engine &e, bool cluster, bool read_burst, uint32_t l
   watching = false;
   tb.committers.pop_back();
   if (read_burst ? tb.dut->i_axi_rlast : tb.dut->o_axi_wlast) tb.step();
-  uint32_t axi_errs = tb.reg_read(kRegErrAxi);
+  uint32_t axi_errs = tb.reg_read(REG_ERR_AXI);
   tb.note("%s after %u beats", what, beats);
 
   // the command is written so that it reaches the control block in the first cycle after the reset
@@ -577,7 +563,7 @@ void reset_in_burst(Tb &tb, Engine &e, bool cluster, bool read_burst, uint32_t l
     if (next.lo != 0) tb.error("%s: probe command needs a low word", what);
     unsigned saved = tb.lite.valid_delay_max;
     tb.lite.valid_delay_max = 0;
-    LiteOpP op = tb.lite.write(kRegBlkCmdHi, next.hi);
+    LiteOpP op = tb.lite.write(REG_BLK_CMD_HI, next.hi);
     tb.step();
     tb.rst_n = true;
     uint64_t release = tb.cycle;
@@ -587,13 +573,13 @@ void reset_in_burst(Tb &tb, Engine &e, bool cluster, bool read_burst, uint32_t l
     if (op->accept_cycle > release + 1)
       tb.error("%s: first command accepted %" PRIu64 " cycles after the reset", what, op->accept_cycle - release);
   } else {
-    tb.reg_write(kRegBlkCmdLo, next.lo);
+    tb.reg_write(REG_BLK_CMD_LO, next.lo);
     tb.axi_rst_n = false;
     for (int i = 0; i < 12; i++) tb.step();
     unsigned saved = tb.lite.valid_delay_max;
     tb.lite.valid_delay_max = 0;
     tb.axi_rst_n = true;
-    LiteOpP op = tb.lite.write(kRegBlkCmdHi, next.hi);
+    LiteOpP op = tb.lite.write(REG_BLK_CMD_HI, next.hi);
     tb.step();
     if (!tb.dut->i_lite_awvalid && !op->accepted) tb.error("%s: command not presented in the first cycle", what);
     tb.lite.valid_delay_max = saved;
@@ -601,7 +587,7 @@ void reset_in_burst(Tb &tb, Engine &e, bool cluster, bool read_burst, uint32_t l
     if (!op->done || op->resp != kRespOkay) tb.error("%s: first command refused", what);
     if (!e.wait(tag, what)) return;
     if (!e.error_bit(tag)) tb.error("%s: the interrupted move ended without an error", what);
-    if (tb.reg_read(kRegErrAxi) <= axi_errs) tb.error("%s: ERR_AXI did not count the failed burst", what);
+    if (tb.reg_read(REG_ERR_AXI) <= axi_errs) tb.error("%s: ERR_AXI did not count the failed burst", what);
   }
   int next_tag = cluster ? 0 : (tag + 1) & 0xF;
   e.wait(next_tag, what);
@@ -624,11 +610,11 @@ int block_reset(Tb &tb) {
 int block_remote_down(Tb &tb) {
   if (!start_cluster(tb)) return 1;
   Engine e(tb);
-  uint32_t mesh = tb.reg_read(kRegErrMesh);
+  uint32_t mesh = tb.reg_read(REG_ERR_MESH);
   uint64_t far = kRemoteBase | (uint64_t)1 << kClusterShift | 0x8000;
   const uint32_t local = layout_for(tb).local;
   e.run(kRemote, local, far, true, "bank to a cluster behind a down link");
-  uint32_t counted = tb.reg_read(kRegErrMesh) - mesh;
+  uint32_t counted = tb.reg_read(REG_ERR_MESH) - mesh;
   printf("block remote: ERR_MESH counted %u for 16 undeliverable line writes\n", counted);
   if (counted != 32) tb.error("ERR_MESH counted %u, expected 16 drops and 16 failed line writes", counted);
 
@@ -638,7 +624,7 @@ int block_remote_down(Tb &tb) {
     storage[3] = 0xFFFFFFF0u;
     tb.step();
     e.run(kRemote, local, far, true, "line writes into a saturating ERR_MESH");
-    expect_reg(tb, kRegErrMesh, 0xFFFFFFFFu, "ERR_MESH saturated");
+    expect_reg(tb, REG_ERR_MESH, 0xFFFFFFFFu, "ERR_MESH saturated");
   } else {
     tb.error("the error counters are not visible to the harness");
   }

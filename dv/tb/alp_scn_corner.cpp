@@ -11,9 +11,6 @@
 namespace alp {
 
 namespace {
-
-constexpr uint32_t kRegErrCorrected = 0x080;
-constexpr uint32_t kRegErrUncorrected = 0x084;
 constexpr uint32_t kOffsetMask = (1u << 21) - 1;
 
 std::map<std::string, uint64_t> program_symbols(Tb &tb) {
@@ -91,12 +88,12 @@ int corner_poison(Tb &tb) {
     if (!poisoned || !corrected) return;
     if (!place_error(tb, corrected, 1) || !place_error(tb, poisoned, 2)) return;
     scoreboard::inject_bank_poison(0, poisoned);
-    tb.reg_write(kRegErrCorrected, 0);
-    tb.reg_write(kRegErrUncorrected, 0);
+    tb.reg_write(REG_ERR_CORRECTED, 0);
+    tb.reg_write(REG_ERR_UNCORRECTED, 0);
   });
   int rc = scenario_run(tb);
-  uint32_t corrected = tb.reg_read(kRegErrCorrected);
-  uint32_t uncorrected = tb.reg_read(kRegErrUncorrected);
+  uint32_t corrected = tb.reg_read(REG_ERR_CORRECTED);
+  uint32_t uncorrected = tb.reg_read(REG_ERR_UNCORRECTED);
   printf("error counters: ERR_CORRECTED %u, ERR_UNCORRECTED %u\n", corrected, uncorrected);
   if (corrected != 1) tb.error("ERR_CORRECTED reads %u, expected 1", corrected);
   if (uncorrected != 1) tb.error("ERR_UNCORRECTED reads %u, expected 1", uncorrected);
@@ -190,7 +187,6 @@ int corner_pmp(Tb &tb) {
 // Each hit on a flipped row must be caught by its parity, invalidated and fetched again, so
 // the program still passes and ERR_TAG counts at least one error.
 int corner_icache(Tb &tb) {
-  constexpr uint32_t kRegErrTag = 0x088;
   uint64_t delay = plusarg_u64("flip_after", 4000);
   auto flipped = std::make_shared<unsigned>(0);
   tb.before_start.push_back([&tb, delay, flipped] {
@@ -206,7 +202,7 @@ int corner_icache(Tb &tb) {
     });
   });
   int rc = scenario_run(tb);
-  uint32_t tag_errors = tb.reg_read(kRegErrTag);
+  uint32_t tag_errors = tb.reg_read(REG_ERR_TAG);
   printf("error counters: ERR_TAG %u\n", tag_errors);
   if (*flipped == 0) tb.error("no instruction cache macro was found to flip");
   if (tag_errors == 0) tb.error("ERR_TAG reads 0 after parity errors were placed in the instruction cache");

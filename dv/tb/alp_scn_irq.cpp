@@ -9,15 +9,6 @@ namespace alp {
 
 namespace {
 
-constexpr uint32_t kRegErrUncorrected = 0x084;
-constexpr uint32_t kRegErrMesh = 0x08C;
-constexpr uint32_t kRegErrAxi = 0x090;
-constexpr uint32_t kRegBlkCmdLo = 0x0A0;
-constexpr uint32_t kRegBlkCmdHi = 0x0A4;
-constexpr uint32_t kRegBlkStatus = 0x0A8;
-constexpr uint32_t kRegBlkDone = 0x0AC;
-constexpr uint32_t kRegBlkError = 0x0B0;
-
 constexpr uint32_t kIrqUncorrected = 1u << 0;
 constexpr uint32_t kIrqMeshDrop = 1u << 1;
 constexpr uint32_t kIrqBlockDone = 1u << 2;
@@ -109,7 +100,7 @@ struct IrqTest {
 
   // a move from the banks to the AXI4 memory, whose first burst may be answered SLVERR
   bool block_move(bool fail) {
-    uint32_t tag = tb.reg_read(kRegBlkStatus) & 0xF;
+    uint32_t tag = ALP_BLK_STATUS_TAG(tb.reg_read(REG_BLK_STATUS));
     uint64_t far = kBlockAxi + (uint64_t)commands * kBlockBytes;
     uint32_t local = kBlockLocal + commands * kBlockBytes;
     commands++;
@@ -117,21 +108,21 @@ struct IrqTest {
       tb.axi.forced_resp[far] = kRespSlverr;
       axi_errors++;
     }
-    tb.reg_write(kRegBlkCmdLo, (uint32_t)far);
-    uint32_t resp = tb.reg_write(kRegBlkCmdHi, (local >> 10) << 16 | (uint32_t)(far >> 32));
+    tb.reg_write(REG_BLK_CMD_LO, (uint32_t)far);
+    uint32_t resp = tb.reg_write(REG_BLK_CMD_HI, block_command_hi(ALP_BLK_BANK_TO_AXI, local, far));
     if (resp != kRespOkay) {
       tb.error("irq: block command refused (%u)", resp);
       return false;
     }
     uint64_t start = tb.cycle;
-    while (!((tb.reg_read(kRegBlkDone) >> tag) & 1)) {
+    while (!((tb.reg_read(REG_BLK_DONE) >> tag) & 1)) {
       if (tb.cycle - start > kEventLimit || tb.watchdog_fired) {
         tb.error("irq: block command %u never completed", tag);
         return false;
       }
       for (int i = 0; i < 16; i++) tb.step();
     }
-    bool error = (tb.reg_read(kRegBlkError) >> tag) & 1;
+    bool error = (tb.reg_read(REG_BLK_ERROR) >> tag) & 1;
     if (error != fail) tb.error("irq: BLK_ERROR bit %u reads %d, expected %d", tag, error, fail);
     return true;
   }
@@ -173,9 +164,9 @@ struct IrqTest {
       const char *name;
       uint32_t reg;
       unsigned expect;
-    } table[] = {{"ERR_UNCORRECTED", kRegErrUncorrected, uncorrected},
-                 {"ERR_MESH", kRegErrMesh, mesh_drops},
-                 {"ERR_AXI", kRegErrAxi, axi_errors}};
+    } table[] = {{"ERR_UNCORRECTED", REG_ERR_UNCORRECTED, uncorrected},
+                 {"ERR_MESH", REG_ERR_MESH, mesh_drops},
+                 {"ERR_AXI", REG_ERR_AXI, axi_errors}};
     for (auto &c : table) {
       uint32_t v = tb.reg_read(c.reg);
       printf("irq: %s %u\n", c.name, v);

@@ -7,8 +7,6 @@
 namespace alp {
 
 namespace {
-
-constexpr uint32_t kRegErrMesh = 0x08C;
 constexpr uint32_t kTickPeriod = 256;
 constexpr uint64_t kLinkUpLimit = 2000;
 constexpr uint64_t kPhaseLimit = 300000;
@@ -314,7 +312,7 @@ bool links_up(Tb &tb, MeshWorld &w) {
 
 bool check_err_mesh(Tb &tb, MeshWorld &w, const char *when) {
   uint32_t resp;
-  uint32_t count = tb.reg_read(kRegErrMesh, &resp);
+  uint32_t count = tb.reg_read(REG_ERR_MESH, &resp);
   if (resp != kRespOkay || count != w.expected_err_mesh) {
     tb.error("%s: ERR_MESH reads %u (resp %u), expected %" PRIu64, when, count, resp, w.expected_err_mesh);
     return false;
@@ -329,7 +327,7 @@ bool boot(Tb &tb, MeshWorld &w) {
   uint32_t id = tb.reg_read(REG_ID);
   uint32_t config = tb.reg_read(REG_CONFIG);
   if (id != kClusterMagic) tb.error("ID reads %#x", id);
-  w.own = (config >> 12) & 0xF;
+  w.own = (config >> ALP_CONFIG_CLUSTER_SHIFT) & ALP_CONFIG_FIELD_MASK;
   if (!wait_memory(tb)) return false;
   w.mem_size = tb.reg_read(REG_MEM_SIZE);
   tb.reg_write(REG_TICK_PERIOD, kTickPeriod);

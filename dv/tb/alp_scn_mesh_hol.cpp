@@ -9,8 +9,6 @@ namespace alp {
 
 namespace {
 
-constexpr uint32_t kRegTickPeriod = 0x048;
-
 // remote timeouts must not fire while a VC is held, so the tick is slowed far down
 constexpr uint32_t kSlowTick = 0x10000;
 
@@ -163,7 +161,7 @@ int scenario_mesh_hol(Tb &tb) {
     return 1;
   }
   if (!boot(tb, w) || !load_image(tb, words)) return 1;
-  tb.reg_write(kRegTickPeriod, kSlowTick);
+  tb.reg_write(REG_TICK_PERIOD, kSlowTick);
   Hol hol(tb, w);
   tb.samplers.push_back([&] { hol.watch.sample(); });
   w.latency_min = w.latency_max = kWorldLatency;

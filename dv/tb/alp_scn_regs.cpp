@@ -11,25 +11,16 @@ bool check_identity(Tb &tb);
 uint32_t expected_subst(const Config &cfg, uint32_t quad_defect);
 
 namespace {
-
-constexpr uint32_t kRegTickPeriod = 0x048;
-constexpr uint32_t kRegErrCorrected = 0x080;
-constexpr uint32_t kRegErrAccess = 0x094;
-constexpr uint32_t kRegBlkCmdLo = 0x0A0;
-constexpr uint32_t kRegBlkCmdHi = 0x0A4;
-constexpr uint32_t kRegBlkStatus = 0x0A8;
-constexpr uint32_t kRegBlkDone = 0x0AC;
-constexpr uint32_t kRegBlkError = 0x0B0;
 constexpr uint32_t kRegSpace = 0x1000;
 constexpr uint32_t kMailboxes = 32;
 
 constexpr uint32_t kTickReset = 0x1000;
 constexpr uint32_t kAllSubstIdentity = 0x00FAC688;
-constexpr unsigned kKindToAxi = 0;
-constexpr unsigned kKindFromAxi = 1;
+constexpr unsigned kKindToAxi = ALP_BLK_BANK_TO_AXI;
+constexpr unsigned kKindFromAxi = ALP_BLK_AXI_TO_BANK;
 constexpr unsigned kKindReserved = 3;
 constexpr uint32_t kBlockBytes = 1024;
-constexpr unsigned kQueueDepth = 4;
+constexpr unsigned kQueueDepth = ALP_BLK_QUEUE_DEPTH;
 constexpr uint64_t kFarBase = 0x100000;
 constexpr uint64_t kDoneLimit = 60000;
 
@@ -53,7 +44,8 @@ struct RegTest {
     std::map<uint32_t, uint32_t> m;
     for (uint32_t off = 0; off < kRegSpace; off += 4) m[off] = 0;
     m[REG_ID] = kClusterMagic;
-    m[REG_CONFIG] = tb.cfg.quads | tb.cfg.slices << 4 | tb.cfg.banks << 8;
+    m[REG_CONFIG] = tb.cfg.quads << ALP_CONFIG_QUADS_SHIFT | tb.cfg.slices << ALP_CONFIG_SLICES_SHIFT |
+                    tb.cfg.banks << ALP_CONFIG_BANKS_SHIFT;
     m[REG_BOOT_PC] = (uint32_t)kLocalBase;
     m[REG_MEM_STATUS] = 1;
     m[REG_STOPPED] = 0xFFFFFFFF;
@@ -61,7 +53,7 @@ struct RegTest {
     m[REG_QUAD_DEFECT] = absent_quads();
     m[REG_MEM_SIZE] = mem_size(0);
     m[REG_SLICE_SUBST] = expected_subst(tb.cfg, 0);
-    m[kRegTickPeriod] = kTickReset;
+    m[REG_TICK_PERIOD] = kTickReset;
     return m;
   }
 
@@ -90,7 +82,7 @@ struct RegTest {
   }
 
   void count_check(const char *when) {
-    uint32_t got = tb.reg_read(kRegErrAccess);
+    uint32_t got = tb.reg_read(REG_ERR_ACCESS);
     probes++;
     if (got != access_errors) tb.error("regs: ERR_ACCESS reads %u %s, expected %u", got, when, access_errors);
   }
@@ -124,16 +116,16 @@ struct RegTest {
       case REG_QUAD_DEFECT:
       case REG_BAR_SCOPE:
       case REG_BAR_PRESET:
-      case kRegTickPeriod:
+      case REG_TICK_PERIOD:
       case REG_IRQ_ENABLE:
       case REG_IRQ_STATUS:
-      case kRegBlkCmdLo:
-      case kRegBlkCmdHi:
+      case REG_BLK_CMD_LO:
+      case REG_BLK_CMD_HI:
         return false;
       default:
         break;
     }
-    if (off >= kRegErrCorrected && off <= kRegErrAccess) return false;
+    if (off >= REG_ERR_CORRECTED && off <= REG_ERR_ACCESS) return false;
     if (off >= REG_MAILBOX && off < REG_MAILBOX + 4 * kMailboxes) return false;
     return true;
   }
@@ -158,18 +150,18 @@ struct RegTest {
       uint32_t read;
     };
     const Rw rw[] = {{REG_BOOT_PC, 0xC0DE0004, 0xC0DE0004}, {REG_BAR_SCOPE, 0xFFFFFFFF, 0xF},
-                     {REG_BAR_SCOPE, 0xFFFFFFF0, 0x0},         {kRegTickPeriod, 0xFFFFFFFF, 0xFFFFFFFF},
-                     {kRegTickPeriod, 0x1, 0x1},               {REG_IRQ_ENABLE, 0xFFFFFFF0, 0x0},
-                     {REG_IRQ_ENABLE, 0xFFFFFFFF, 0xF},        {kRegBlkCmdLo, 0xFFFFFFFF, 0xFFFFFFFF},
+                     {REG_BAR_SCOPE, 0xFFFFFFF0, 0x0},         {REG_TICK_PERIOD, 0xFFFFFFFF, 0xFFFFFFFF},
+                     {REG_TICK_PERIOD, 0x1, 0x1},               {REG_IRQ_ENABLE, 0xFFFFFFF0, 0x0},
+                     {REG_IRQ_ENABLE, 0xFFFFFFFF, 0xF},        {REG_BLK_CMD_LO, 0xFFFFFFFF, 0xFFFFFFFF},
                      {REG_MAILBOX + 4 * 31, 0xFFFFFFFF, 0xFFFFFFFF}};
     for (const Rw &r : rw) {
       write_ok(r.reg, r.write, "read/write field");
       expect(r.reg, r.read, "read/write field");
     }
     write_ok(REG_BOOT_PC, (uint32_t)kLocalBase, "restore");
-    write_ok(kRegTickPeriod, kTickReset, "restore");
+    write_ok(REG_TICK_PERIOD, kTickReset, "restore");
     write_ok(REG_IRQ_ENABLE, 0, "restore");
-    write_ok(kRegBlkCmdLo, 0, "restore");
+    write_ok(REG_BLK_CMD_LO, 0, "restore");
     write_ok(REG_MAILBOX + 4 * 31, 0, "restore");
     for (uint32_t t = 0; t < kMailboxes; t++) write_ok(REG_MAILBOX + 4 * t, 0x3C000000u ^ (t * 0x01010101u), "mailbox");
     for (uint32_t t = 0; t < kMailboxes; t++) expect(REG_MAILBOX + 4 * t, 0x3C000000u ^ (t * 0x01010101u), "mailbox");
@@ -238,9 +230,9 @@ struct RegTest {
     refused(tb.lite.write(kWindowBit | (top + 4), 0xDEADBEEF), "window write above MEM_SIZE");
     refused(tb.lite.write(kWindowBit | 0x1FFFFC, 0xDEADBEEF), "window write at the top offset");
     refused(tb.lite.read(kWindowBit | 0x1FFFFC), "window read at the top offset");
-    uint32_t block_hi = kKindFromAxi << 30 | (top >> 10) << 16;
-    write_ok(kRegBlkCmdLo, (uint32_t)kFarBase, "BLK_CMD_LO");
-    refused(tb.lite.write(kRegBlkCmdHi, block_hi), "block command at MEM_SIZE");
+    uint32_t block_hi = block_command_hi(kKindFromAxi, top, 0);
+    write_ok(REG_BLK_CMD_LO, (uint32_t)kFarBase, "BLK_CMD_LO");
+    refused(tb.lite.write(REG_BLK_CMD_HI, block_hi), "block command at MEM_SIZE");
     count_check("after the accesses at MEM_SIZE");
     if (defect) write_ok(REG_BANK_DEFECT, 0, "BANK_DEFECT restore");
     expect(REG_MEM_SIZE, mem_size(0), "MEM_SIZE restored");
@@ -286,27 +278,27 @@ struct RegTest {
                word);
 
     // a period of zero and the reserved kind
-    refused(tb.lite.write(kRegTickPeriod, 0), "TICK_PERIOD write of 0");
-    expect(kRegTickPeriod, kTickReset, "TICK_PERIOD after a refused 0");
-    uint32_t status = tb.reg_read(kRegBlkStatus);
-    refused(tb.lite.write(kRegBlkCmdHi, kKindReserved << 30 | 1u << 16), "block command of the reserved kind");
-    expect(kRegBlkStatus, status, "BLK_STATUS after refused commands");
-    expect(kRegBlkCmdHi, 0, "BLK_CMD_HI before any accepted command");
+    refused(tb.lite.write(REG_TICK_PERIOD, 0), "TICK_PERIOD write of 0");
+    expect(REG_TICK_PERIOD, kTickReset, "TICK_PERIOD after a refused 0");
+    uint32_t status = tb.reg_read(REG_BLK_STATUS);
+    refused(tb.lite.write(REG_BLK_CMD_HI, block_command_hi(kKindReserved, 1u << 10, 0)), "block command of the reserved kind");
+    expect(REG_BLK_STATUS, status, "BLK_STATUS after refused commands");
+    expect(REG_BLK_CMD_HI, 0, "BLK_CMD_HI before any accepted command");
     count_check("after the access rule probes");
 
     // a write of any value clears a counter
-    write_ok(kRegErrAccess, 0x12345678, "ERR_ACCESS clear");
-    expect(kRegErrAccess, 0, "ERR_ACCESS after a write");
+    write_ok(REG_ERR_ACCESS, 0x12345678, "ERR_ACCESS clear");
+    expect(REG_ERR_ACCESS, 0, "ERR_ACCESS after a write");
     access_errors = 0;
   }
 
   uint32_t block_hi(unsigned kind, uint32_t local, uint64_t far) const {
-    return kind << 30 | (local >> 10) << 16 | (uint32_t)(far >> 32);
+    return block_command_hi(kind, local, far);
   }
 
   bool wait_done(uint32_t mask) {
     uint64_t start = tb.cycle;
-    while ((tb.reg_read(kRegBlkDone) & mask) != mask) {
+    while ((tb.reg_read(REG_BLK_DONE) & mask) != mask) {
       if (tb.cycle - start > kDoneLimit || tb.watchdog_fired) {
         tb.error("regs: block commands %#x not done after %" PRIu64 " cycles", mask, tb.cycle - start);
         return false;
@@ -318,9 +310,9 @@ struct RegTest {
 
   bool wait_idle() {
     uint64_t start = tb.cycle;
-    while (tb.reg_read(kRegBlkStatus) & 0x1F0) {
+    while (tb.reg_read(REG_BLK_STATUS) & 0x1F0) {
       if (tb.cycle - start > kDoneLimit || tb.watchdog_fired) {
-        tb.error("regs: BLK_STATUS %#x never idle", tb.reg_read(kRegBlkStatus));
+        tb.error("regs: BLK_STATUS %#x never idle", tb.reg_read(REG_BLK_STATUS));
         return false;
       }
       for (int i = 0; i < 16; i++) tb.step();
@@ -341,7 +333,7 @@ struct RegTest {
     uint32_t area = size / 2;
     uint32_t others = area + kQueueDepth * kBlockBytes;
     const unsigned kOtherWords = 64;
-    write_ok(kRegTickPeriod, 0x100000, "a long tick");
+    write_ok(REG_TICK_PERIOD, 0x100000, "a long tick");
 
     std::vector<uint32_t> old_words(kQueueDepth * kBlockBytes / 4);
     std::vector<LiteOpP> ops;
@@ -363,15 +355,15 @@ struct RegTest {
     uint32_t last_hi = 0;
     for (unsigned k = 0; k < kQueueDepth; k++) {
       uint64_t far = kFarBase + k * kBlockBytes;
-      write_ok(kRegBlkCmdLo, (uint32_t)far, "BLK_CMD_LO");
+      write_ok(REG_BLK_CMD_LO, (uint32_t)far, "BLK_CMD_LO");
       last_hi = block_hi(kKindFromAxi, area + k * kBlockBytes, far);
-      write_ok(kRegBlkCmdHi, last_hi, "a block command with room in the queue");
+      write_ok(REG_BLK_CMD_HI, last_hi, "a block command with room in the queue");
     }
-    expect(kRegBlkStatus, kQueueDepth | kQueueDepth << 4 | 1u << 8, "BLK_STATUS with four commands open");
-    write_ok(kRegBlkCmdLo, (uint32_t)(kFarBase + 8 * kBlockBytes), "BLK_CMD_LO");
-    refused(tb.lite.write(kRegBlkCmdHi, block_hi(kKindToAxi, area, kFarBase + 8 * kBlockBytes)),
+    expect(REG_BLK_STATUS, kQueueDepth | kQueueDepth << 4 | ALP_BLK_STATUS_BUSY, "BLK_STATUS with four commands open");
+    write_ok(REG_BLK_CMD_LO, (uint32_t)(kFarBase + 8 * kBlockBytes), "BLK_CMD_LO");
+    refused(tb.lite.write(REG_BLK_CMD_HI, block_hi(kKindToAxi, area, kFarBase + 8 * kBlockBytes)),
             "a fifth block command");
-    expect(kRegBlkCmdHi, last_hi, "BLK_CMD_HI after a refused command");
+    expect(REG_BLK_CMD_HI, last_hi, "BLK_CMD_HI after a refused command");
     refused(tb.lite.write(REG_BANK_DEFECT, 0x01), "BANK_DEFECT write while the engine is busy");
     refused(tb.lite.write(REG_QUAD_DEFECT, 0x01), "QUAD_DEFECT write while the engine is busy");
     expect(REG_BANK_DEFECT, absent_banks(), "BANK_DEFECT after a refused write");
@@ -415,7 +407,7 @@ struct RegTest {
                    area + 4 * r.first, v, r.second->resp, old_words[r.first], fresh);
         }
       }
-      done = tb.reg_read(kRegBlkDone);
+      done = tb.reg_read(REG_BLK_DONE);
       rounds++;
     }
     tb.axi.ready_percent = 70;
@@ -424,9 +416,9 @@ struct RegTest {
     if (!wait_done(0xF)) return;
     tb.note("regs: %u rounds of window traffic while four moves ran", rounds);
     if (rounds < 4) tb.error("regs: only %u rounds of window traffic overlapped the moves", rounds);
-    expect(kRegBlkError, 0, "BLK_ERROR after four good moves");
+    expect(REG_BLK_ERROR, 0, "BLK_ERROR after four good moves");
     wait_idle();
-    expect(kRegBlkStatus, kQueueDepth, "BLK_STATUS after four moves");
+    expect(REG_BLK_STATUS, kQueueDepth, "BLK_STATUS after four moves");
 
     // each block now holds its AXI4 bytes, and the other words their last values
     ops.clear();
@@ -450,15 +442,15 @@ struct RegTest {
 
     // a move back to AXI4 while the window writes beside it
     uint64_t back = kFarBase + 16 * kBlockBytes;
-    write_ok(kRegBlkCmdLo, (uint32_t)back, "BLK_CMD_LO");
-    write_ok(kRegBlkCmdHi, block_hi(kKindToAxi, area, back), "a move to AXI4");
+    write_ok(REG_BLK_CMD_LO, (uint32_t)back, "BLK_CMD_LO");
+    write_ok(REG_BLK_CMD_HI, block_hi(kKindToAxi, area, back), "a move to AXI4");
     for (uint32_t i = 0; i < kOtherWords; i++) {
       other_words[i] ^= 0xFFFF0000u;
       tb.lite.write(kWindowBit | (others + 36 * i), other_words[i]);
     }
     tb.run_until([&] { return tb.lite.idle(); }, 40 * kOtherWords + 2000, "window writes during a move");
     if (!wait_done(1u << kQueueDepth)) return;
-    expect(kRegBlkError, 0, "BLK_ERROR after a move to AXI4");
+    expect(REG_BLK_ERROR, 0, "BLK_ERROR after a move to AXI4");
     wrong = 0;
     for (uint32_t i = 0; i < kBlockBytes / 4; i++) {
       probes++;
@@ -466,7 +458,7 @@ struct RegTest {
         tb.error("regs: AXI4 word %#llx holds %#x after the move, expected %#x", (unsigned long long)(back + 4 * i),
                  axi_word(back + 4 * i), axi_word(kFarBase + 4 * i));
     }
-    expect(kRegBlkCmdHi, block_hi(kKindToAxi, area, back), "BLK_CMD_HI after an accepted command");
+    expect(REG_BLK_CMD_HI, block_hi(kKindToAxi, area, back), "BLK_CMD_HI after an accepted command");
     count_check("after the moves");
 
     // IRQ_STATUS is write-one-to-clear
@@ -476,7 +468,7 @@ struct RegTest {
     expect(REG_IRQ_STATUS, kIrqBlockDone, "IRQ_STATUS after writes that clear nothing");
     write_ok(REG_IRQ_STATUS, 0xFFFFFFFF, "IRQ_STATUS clear");
     expect(REG_IRQ_STATUS, 0, "IRQ_STATUS after its clear");
-    write_ok(kRegTickPeriod, kTickReset, "restore");
+    write_ok(REG_TICK_PERIOD, kTickReset, "restore");
     wait_idle();
   }
 };

@@ -7,16 +7,8 @@
 namespace alp {
 
 namespace {
-
-constexpr uint32_t kRegTickPeriod = 0x048;
-constexpr uint32_t kRegErrAxi = 0x090;
-constexpr uint32_t kRegBlkCmdLo = 0x0A0;
-constexpr uint32_t kRegBlkCmdHi = 0x0A4;
-constexpr uint32_t kRegBlkStatus = 0x0A8;
-constexpr uint32_t kRegBlkDone = 0x0AC;
-constexpr uint32_t kRegBlkError = 0x0B0;
-constexpr unsigned kKindToAxi = 0;
-constexpr unsigned kKindFromAxi = 1;
+constexpr unsigned kKindToAxi = ALP_BLK_BANK_TO_AXI;
+constexpr unsigned kKindFromAxi = ALP_BLK_AXI_TO_BANK;
 constexpr uint32_t kBlockBytes = 1024;
 constexpr unsigned kMoves = 4;
 constexpr uint64_t kFarBase = 0x200000;
@@ -33,9 +25,9 @@ struct ResetBusy {
   uint32_t area() const { return (uint32_t)(w.mem_size / 4); }
 
   bool issue(unsigned kind, uint32_t local, uint64_t far) {
-    tb.reg_write(kRegBlkCmdLo, (uint32_t)far);
-    uint32_t hi = kind << 30 | (local >> 10) << 16 | (uint32_t)(far >> 32);
-    uint32_t resp = tb.reg_write(kRegBlkCmdHi, hi);
+    tb.reg_write(REG_BLK_CMD_LO, (uint32_t)far);
+    uint32_t hi = block_command_hi(kind, local, far);
+    uint32_t resp = tb.reg_write(REG_BLK_CMD_HI, hi);
     if (resp != kRespOkay) tb.error("reset busy: block command %#x refused (%u)", hi, resp);
     return resp == kRespOkay;
   }
@@ -43,7 +35,7 @@ struct ResetBusy {
   bool wait_idle(const char *what) {
     uint64_t start = tb.cycle;
     uint32_t status = 0;
-    while (((status = tb.reg_read(kRegBlkStatus)) & 0x1F0) != 0) {
+    while (((status = tb.reg_read(REG_BLK_STATUS)) & 0x1F0) != 0) {
       if (tb.cycle - start > kIdleLimit || tb.watchdog_fired) {
         tb.error("reset busy: BLK_STATUS %#x %s, never idle", status, what);
         return false;
@@ -68,18 +60,18 @@ struct ResetBusy {
   void moves_after() {
     uint64_t in = kFarBase + 8 * kBlockBytes, out = kFarBase + 12 * kBlockBytes;
     for (uint32_t b = 0; b < kBlockBytes; b++) tb.axi.poke(in + b, (uint8_t)tb.rng());
-    uint32_t tag = tb.reg_read(kRegBlkStatus) & 0xF;
+    uint32_t tag = ALP_BLK_STATUS_TAG(tb.reg_read(REG_BLK_STATUS));
     if (!issue(kKindFromAxi, area(), in) || !issue(kKindToAxi, area(), out)) return;
     uint32_t both = 1u << tag | 1u << ((tag + 1) & 0xF);
     uint64_t start = tb.cycle;
-    while ((tb.reg_read(kRegBlkDone) & both) != both) {
+    while ((tb.reg_read(REG_BLK_DONE) & both) != both) {
       if (tb.cycle - start > kIdleLimit || tb.watchdog_fired) {
         tb.error("reset busy: the moves after the reset never completed");
         return;
       }
       for (int i = 0; i < 16; i++) tb.step();
     }
-    if (tb.reg_read(kRegBlkError) & both) tb.error("reset busy: a move after the reset ended with an error");
+    if (tb.reg_read(REG_BLK_ERROR) & both) tb.error("reset busy: a move after the reset ended with an error");
     unsigned wrong = 0;
     for (uint32_t i = 0; i < kBlockBytes / 4; i++) {
       uint32_t resp = 0;
@@ -162,13 +154,13 @@ int scenario_reset_busy(Tb &tb) {
   r.expect_reg(REG_STOPPED, 0xFFFFFFFF, "STOPPED");
   r.expect_reg(REG_RUNNING, 0, "RUNNING");
   r.expect_reg(REG_BOOT_PC, (uint32_t)kLocalBase, "BOOT_PC");
-  r.expect_reg(kRegTickPeriod, 0x1000, "TICK_PERIOD");
-  r.expect_reg(kRegBlkDone, 0, "BLK_DONE");
-  r.expect_reg(kRegBlkError, 0, "BLK_ERROR");
-  r.expect_reg(kRegErrAxi, 0, "ERR_AXI");
+  r.expect_reg(REG_TICK_PERIOD, 0x1000, "TICK_PERIOD");
+  r.expect_reg(REG_BLK_DONE, 0, "BLK_DONE");
+  r.expect_reg(REG_BLK_ERROR, 0, "BLK_ERROR");
+  r.expect_reg(REG_ERR_AXI, 0, "ERR_AXI");
   r.expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS");
   if (!r.wait_idle("after the reset")) return 1;
-  r.expect_reg(kRegBlkStatus, 0, "BLK_STATUS");
+  r.expect_reg(REG_BLK_STATUS, 0, "BLK_STATUS");
 
   // the sweep cleared the blocks, and no late AXI4 answer may land in them
   unsigned dirty = 0;

@@ -8,10 +8,6 @@
 namespace alp {
 
 namespace {
-
-constexpr uint32_t kRegQuadDefect = 0x034;
-constexpr uint32_t kRegErrAccess = 0x094;
-constexpr uint32_t kRegBlkCmdLo = 0x0A0;
 constexpr uint32_t kResultsOffset = 0x100;
 constexpr uint32_t kStopRelease = 0x5AFE0001;
 constexpr uint32_t kContendRelease = 0x5AFE0002;
@@ -96,7 +92,7 @@ struct StopStart {
         return;
       case State::kReleasing:
         if (tb.cycle < next) return;
-        tb.lite.write(kRegBlkCmdLo, kStopRelease);
+        tb.lite.write(REG_BLK_CMD_LO, kStopRelease);
         state = State::kDone;
         return;
     }
@@ -143,12 +139,12 @@ struct Contend {
   void tick() {
     if (!armed || released || tb.cycle < next) return;
     if (issued == wanted) {
-      tb.lite.write(kRegBlkCmdLo, kContendRelease);
+      tb.lite.write(REG_BLK_CMD_LO, kContendRelease);
       released = true;
       return;
     }
-    writes.push_back(tb.lite.write(kRegQuadDefect, 0x10u << (issued & 3)));
-    reads.push_back(tb.lite.read(kRegErrAccess));
+    writes.push_back(tb.lite.write(REG_QUAD_DEFECT, 0x10u << (issued & 3)));
+    reads.push_back(tb.lite.read(REG_ERR_ACCESS));
     issued++;
     next = tb.cycle + tb.rnd(24);
   }
@@ -180,8 +176,8 @@ int scenario_ctrl_contend(Tb &tb) {
                total);
     last = r->rdata;
   }
-  uint32_t counted = tb.reg_read(kRegErrAccess);
-  uint32_t quads = tb.reg_read(kRegQuadDefect);
+  uint32_t counted = tb.reg_read(REG_ERR_ACCESS);
+  uint32_t quads = tb.reg_read(REG_QUAD_DEFECT);
   uint32_t absent = 0xFFu & ~((1u << tb.cfg.quads) - 1);
   uint32_t msip = tb.reg_read(REG_MSIP);
   printf("run control: ERR_ACCESS %u for %" PRIu64 " refused writes (%u from the host), QUAD_DEFECT %#x, MSIP %#x\n",

@@ -8,10 +8,6 @@
 namespace alp {
 
 namespace {
-
-constexpr uint32_t kRegErrCorrected = 0x080;
-constexpr uint32_t kRegErrUncorrected = 0x084;
-constexpr uint32_t kRegErrTag = 0x088;
 constexpr uint32_t kMailboxStep = REG_MAILBOX + 4 * 20;
 constexpr uint32_t kMailboxGo = REG_MAILBOX + 4 * 21;
 constexpr uint32_t kMailboxOffset = REG_MAILBOX + 4 * 22;
@@ -124,14 +120,14 @@ int corner_tagpar(Tb &tb) {
   tb.before_start.push_back([&tb] {
     if (tags::slices() != tb.cfg.slices) tb.error("tag parity: %u slice tag backdoors, expected %u", tags::slices(),
                                                   tb.cfg.slices);
-    tb.reg_write(kRegErrTag, 0);
-    tb.reg_write(kRegErrUncorrected, 0);
+    tb.reg_write(REG_ERR_TAG, 0);
+    tb.reg_write(REG_ERR_UNCORRECTED, 0);
   });
   int rc = scenario_run(tb);
 
-  uint32_t tag_errors = tb.reg_read(kRegErrTag);
-  uint32_t uncorrected = tb.reg_read(kRegErrUncorrected);
-  uint32_t corrected = tb.reg_read(kRegErrCorrected);
+  uint32_t tag_errors = tb.reg_read(REG_ERR_TAG);
+  uint32_t uncorrected = tb.reg_read(REG_ERR_UNCORRECTED);
+  uint32_t corrected = tb.reg_read(REG_ERR_CORRECTED);
   printf("tag parity: %u of %u steps, ERR_TAG %u, ERR_UNCORRECTED %u, ERR_CORRECTED %u\n", t->done, kSteps,
          tag_errors, uncorrected, corrected);
   if (t->done != kSteps) tb.error("tag parity: the program asked for %u of %u steps", t->done, kSteps);

@@ -7,15 +7,7 @@
 namespace alp {
 
 namespace {
-
-constexpr uint32_t kRegErrCorrected = 0x080;
-constexpr uint32_t kRegErrUncorrected = 0x084;
-constexpr uint32_t kRegBlkCmdLo = 0x0A0;
-constexpr uint32_t kRegBlkCmdHi = 0x0A4;
-constexpr uint32_t kRegBlkStatus = 0x0A8;
-constexpr uint32_t kRegBlkDone = 0x0AC;
-constexpr uint32_t kRegBlkError = 0x0B0;
-constexpr uint64_t kFromAxi = 1;
+constexpr unsigned kFromAxi = ALP_BLK_AXI_TO_BANK;
 constexpr uint32_t kBlockBytes = 1024;
 constexpr uint32_t kRowBytes = 32;
 constexpr uint64_t kDoneTimeout = 60000;
@@ -55,10 +47,9 @@ int window_race(Tb &tb) {
     for (uint32_t i = 0; i < source.size(); i++) put_word(tb, far + 4 * i, source[i]);
 
     // command and window writes, the writes starting at a random point of the move
-    uint32_t tag = tb.reg_read(kRegBlkStatus) & 0xF;
-    uint64_t bits = kFromAxi << 62 | (uint64_t)(local >> 10) << 48 | (far & 0xFFFFFFFFFFFFull);
-    tb.reg_write(kRegBlkCmdLo, (uint32_t)bits);
-    if (tb.reg_write(kRegBlkCmdHi, (uint32_t)(bits >> 32)) != kRespOkay) {
+    uint32_t tag = ALP_BLK_STATUS_TAG(tb.reg_read(REG_BLK_STATUS));
+    tb.reg_write(REG_BLK_CMD_LO, (uint32_t)far);
+    if (tb.reg_write(REG_BLK_CMD_HI, block_command_hi(kFromAxi, local, far)) != kRespOkay) {
       tb.error("round %u: block command refused", round);
       break;
     }
@@ -74,14 +65,14 @@ int window_race(Tb &tb) {
     tb.run_until([&] { return tb.lite.idle(); }, 60 * window_word.size() + 4000, "window writes of a round");
 
     uint64_t start = tb.cycle;
-    while (!((tb.reg_read(kRegBlkDone) >> tag) & 1)) {
+    while (!((tb.reg_read(REG_BLK_DONE) >> tag) & 1)) {
       if (tb.cycle - start > kDoneTimeout || tb.watchdog_fired) {
         tb.error("round %u: block command with tag %u never completed", round, tag);
         return 1;
       }
       for (int i = 0; i < 8; i++) tb.step();
     }
-    if ((tb.reg_read(kRegBlkError) >> tag) & 1) tb.error("round %u: block command ended with an error", round);
+    if ((tb.reg_read(REG_BLK_ERROR) >> tag) & 1) tb.error("round %u: block command ended with an error", round);
 
     // The reference model holds only the window's half of each code word it wrote after the
     // block command, so it is told to forget the block and the reads below check it instead.
@@ -101,7 +92,7 @@ int window_race(Tb &tb) {
     }
   }
 
-  if (tb.reg_read(kRegErrCorrected) != 0 || tb.reg_read(kRegErrUncorrected) != 0)
+  if (tb.reg_read(REG_ERR_CORRECTED) != 0 || tb.reg_read(REG_ERR_UNCORRECTED) != 0)
     tb.error("ECC counters changed during the window race");
   printf("window race: %u rounds, %u window writes, %u words checked, %u wrong\n", kRounds, window_writes,
          checked, wrong);

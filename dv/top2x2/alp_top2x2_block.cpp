@@ -7,18 +7,9 @@ namespace mesh {
 
 namespace {
 
-constexpr uint32_t kRegMemSize = 0x038;
-constexpr uint32_t kRegErrMesh = 0x08C;
-constexpr uint32_t kRegCmdLo = 0x0A0;
-constexpr uint32_t kRegCmdHi = 0x0A4;
-constexpr uint32_t kRegBlkStatus = 0x0A8;
-constexpr uint32_t kRegBlkDone = 0x0AC;
-constexpr uint32_t kRegBlkError = 0x0B0;
 
 constexpr uint32_t kAllClusters = 0xF;
-constexpr uint32_t kKindRemote = 2;
-constexpr uint32_t kRemoteBase = 0xC0000000u;
-constexpr unsigned kBlockBytes = 1024;
+constexpr unsigned kBlockBytes = ALP_BLK_BYTES;
 constexpr unsigned kBlockWords = kBlockBytes / 4;
 constexpr unsigned kLines = 16;
 constexpr uint64_t kMoveLimit = 20000;
@@ -49,7 +40,7 @@ uint32_t checked_read(Tb &tb, unsigned c, uint32_t offset, const char *what) {
   return v;
 }
 
-uint32_t err_mesh(Tb &tb, unsigned c) { return checked_read(tb, c, kRegErrMesh, "ERR_MESH"); }
+uint32_t err_mesh(Tb &tb, unsigned c) { return checked_read(tb, c, ALP_REG_ERR_MESH, "ERR_MESH"); }
 
 bool drain(Tb &tb, const std::vector<LiteOpP> &ops, const char *what) {
   if (!tb.wait_ops(ops, what)) return false;
@@ -112,23 +103,24 @@ struct Move {
 // queue one remote move and poll until its tag completes
 Move remote_move(Tb &tb, unsigned from, uint32_t local, unsigned to, uint32_t dest, uint64_t limit) {
   Move m;
-  uint32_t status = checked_read(tb, from, kRegBlkStatus, "BLK_STATUS");
-  m.tag = status & 0xF;
-  if ((status >> 4 & 7) != 0) tb.error("cluster %u: %u block commands open before the move", from, status >> 4 & 7);
+  uint32_t status = checked_read(tb, from, ALP_REG_BLK_STATUS, "BLK_STATUS");
+  m.tag = ALP_BLK_STATUS_TAG(status);
+  if (ALP_BLK_STATUS_QUEUED(status) != 0)
+    tb.error("cluster %u: %u block commands open before the move", from, ALP_BLK_STATUS_QUEUED(status));
 
-  uint64_t far = kRemoteBase | (uint64_t)cluster_id(to) << 26 | dest;
-  uint32_t high = kKindRemote << 30 | (local >> 10 & 0x7FF) << 16 | (uint32_t)(far >> 32 & 0xFFFF);
+  uint64_t far = (uint64_t)ALP_REMOTE_BASE | (uint64_t)cluster_id(to) << ALP_CLUSTER_SHIFT | dest;
+  uint32_t high = (uint32_t)ALP_BLK_CMD_HI(ALP_BLK_BANK_TO_REMOTE, local, far >> 32);
   uint64_t start = tb.cycle;
-  if (tb.reg_write(from, kRegCmdLo, (uint32_t)far) != kRespOkay) tb.error("cluster %u: BLK_CMD_LO refused", from);
-  if (tb.reg_write(from, kRegCmdHi, high) != kRespOkay) {
+  if (tb.reg_write(from, ALP_REG_BLK_CMD_LO, (uint32_t)far) != kRespOkay) tb.error("cluster %u: BLK_CMD_LO refused", from);
+  if (tb.reg_write(from, ALP_REG_BLK_CMD_HI, high) != kRespOkay) {
     tb.error("cluster %u: BLK_CMD_HI %#x refused", from, high);
     return m;
   }
-  uint32_t next = checked_read(tb, from, kRegBlkStatus, "BLK_STATUS") & 0xF;
+  uint32_t next = ALP_BLK_STATUS_TAG(checked_read(tb, from, ALP_REG_BLK_STATUS, "BLK_STATUS"));
   if (next != ((m.tag + 1) & 0xF)) tb.error("cluster %u: tag %u after the command, expected %u", from, next, (m.tag + 1) & 0xF);
 
   while (!tb.watchdog_fired) {
-    if (checked_read(tb, from, kRegBlkDone, "BLK_DONE") >> m.tag & 1) {
+    if (checked_read(tb, from, ALP_REG_BLK_DONE, "BLK_DONE") >> m.tag & 1) {
       m.done = true;
       break;
     }
@@ -140,8 +132,8 @@ Move remote_move(Tb &tb, unsigned from, uint32_t local, unsigned to, uint32_t de
     tb.error("cluster %u: move with tag %u not done after %" PRIu64 " cycles", from, m.tag, m.cycles);
     return m;
   }
-  m.failed = checked_read(tb, from, kRegBlkError, "BLK_ERROR") >> m.tag & 1;
-  uint32_t open = checked_read(tb, from, kRegBlkStatus, "BLK_STATUS") >> 4 & 7;
+  m.failed = checked_read(tb, from, ALP_REG_BLK_ERROR, "BLK_ERROR") >> m.tag & 1;
+  uint32_t open = checked_read(tb, from, ALP_REG_BLK_STATUS, "BLK_STATUS") >> 4 & 7;
   if (open) tb.error("cluster %u: %u commands open after the last completion", from, open);
   return m;
 }
@@ -149,8 +141,8 @@ Move remote_move(Tb &tb, unsigned from, uint32_t local, unsigned to, uint32_t de
 int scenario_block_remote(Tb &tb, const std::vector<uint32_t> &image) {
   const uint32_t scope[kClusters] = {1, 1, 1, 1};
   if (!boot(tb, image, scope)) return 1;
-  uint32_t near_size = checked_read(tb, kNear, kRegMemSize, "MEM_SIZE");
-  uint32_t far_size = checked_read(tb, kFar, kRegMemSize, "MEM_SIZE");
+  uint32_t near_size = checked_read(tb, kNear, ALP_REG_MEM_SIZE, "MEM_SIZE");
+  uint32_t far_size = checked_read(tb, kFar, ALP_REG_MEM_SIZE, "MEM_SIZE");
   if (near_size <= kReturnBlock || far_size <= kReturnBlock || far_size % kBlockBytes) {
     tb.error("MEM_SIZE %#x and %#x leave no room for the blocks", near_size, far_size);
     return 1;

@@ -10,7 +10,6 @@ namespace {
 constexpr uint8_t kPreset = 0x55;
 constexpr uint32_t kAllThreads = (1u << kThreads) - 1;
 constexpr uint32_t kAllClusters = 0xF;
-constexpr uint32_t kRegTickPeriod = 0x048;
 constexpr uint32_t kTickPeriod = 256;
 constexpr unsigned kRunMailbox = 30;
 constexpr unsigned kRounds = 16;
@@ -31,7 +30,7 @@ int scenario_restart(Tb &tb, const std::vector<uint32_t> &image) {
   each_write(tb, kAllClusters, REG_MAILBOX + 4 * kRunMailbox, 1);
 
   // stores toward the reset cluster time out soon, so that the stop drains quickly
-  each_write(tb, kAllClusters, kRegTickPeriod, kTickPeriod);
+  each_write(tb, kAllClusters, ALP_REG_TICK_PERIOD, kTickPeriod);
   start(tb, kAllClusters);
 
   if (!tb.run_until([&] { return tb.monitor.released_reads(0) >= kReleasesBeforeReset; }, 100000,
@@ -51,7 +50,7 @@ int scenario_restart(Tb &tb, const std::vector<uint32_t> &image) {
     }
   if (!wait_memory(tb, kVictim) || !load_image(tb, 1u << kVictim, image)) return 1;
   each_write(tb, 1u << kVictim, REG_BAR_SCOPE, 1);
-  each_write(tb, 1u << kVictim, kRegTickPeriod, kTickPeriod);
+  each_write(tb, 1u << kVictim, ALP_REG_TICK_PERIOD, kTickPeriod);
   if (tb.reg_read(kVictim, REG_BAR_SCOPE) != 1) tb.error("BAR_SCOPE of (1,0) does not read back");
 
   // every preset is written before any thread starts

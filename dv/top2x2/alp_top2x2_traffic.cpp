@@ -7,13 +7,11 @@ namespace mesh {
 
 namespace {
 
-constexpr uint32_t kRegTickPeriod = 0x048;
-constexpr uint32_t kRegErrMesh = 0x08C;
 constexpr uint32_t kAllClusters = 0xF;
 constexpr uint32_t kThreadMask = (1u << kThreads) - 1;
-constexpr uint32_t kPass = 0x600D;
+constexpr uint32_t kPass = ALP_MAILBOX_PASS;
 constexpr uint32_t kFailMask = 0xFFFF0000;
-constexpr uint32_t kFail = 0xBAD00000;
+constexpr uint32_t kFail = ALP_MAILBOX_FAIL(0);
 constexpr uint32_t kRespSlverr = 2;
 constexpr uint32_t kTick = 256;
 constexpr uint64_t kRunLimit = 400000;
@@ -33,7 +31,7 @@ unsigned ypos(unsigned c) { return c / kMeshW; }
 
 uint32_t err_mesh(Tb &tb, unsigned c) {
   uint32_t resp;
-  uint32_t v = tb.reg_read(c, kRegErrMesh, &resp);
+  uint32_t v = tb.reg_read(c, ALP_REG_ERR_MESH, &resp);
   if (resp != kRespOkay) tb.error("cluster %u: ERR_MESH read answered %u", c, resp);
   return v;
 }
@@ -139,7 +137,7 @@ bool phase_done(Tb &tb, uint32_t clusters) {
 }
 
 void set_program(Tb &tb, uint32_t clusters, unsigned mode, unsigned victim, unsigned gate) {
-  each_write(tb, clusters, kRegTickPeriod, kTick);
+  each_write(tb, clusters, ALP_REG_TICK_PERIOD, kTick);
   each_write(tb, clusters, REG_MAILBOX + 4 * kModeMailbox, mode);
   each_write(tb, clusters, REG_MAILBOX + 4 * kVictimMailbox, victim);
   each_write(tb, clusters, REG_MAILBOX + 4 * kGateMailbox, gate);
