@@ -126,6 +126,7 @@ $(eval $(call top_run,block_boot-reduced,reduced,e2e,+scenario=block_boot +max_c
 
 # window writes racing block engine row writes to the same rows
 $(eval $(call top_reset,window_race,window_race,$(TOP_SEED),reduced))
+$(foreach b,full reduced,$(eval $(call top_reset,load_check-$(b),load_check,$(TOP_SEED),$(b))))
 
 TOP_TESTS := top-e2e top-e2e-reduced top-e2e-defect top-stream top-atomics top-latency \
   top-fairness top-barrier top-triad top-reset_cluster top-reset_fabric top-reset_cluster-s2 \
@@ -135,7 +136,7 @@ TOP_TESTS += top-remote_stream
 TOP_TESTS += top-mesh_remote top-mesh_remote-reduced top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric
 TOP_TESTS += top-block_moves top-block_reset top-block_remote_down top-block_boot
 TOP_TESTS += top-block_moves-reduced top-block_reset-reduced top-block_remote_down-reduced top-block_boot-reduced
-TOP_TESTS += top-window_race
+TOP_TESTS += top-window_race top-load_check-full top-load_check-reduced
 
 # a scenario that prints its own figures: $(1) scenario, $(2) program or nothing, $(3) harness
 # options, $(4) prefix of the lines to show
