@@ -5,8 +5,8 @@ The cluster is verified at its ports by a C++ testbench under Verilator. The
 testbench drives the AXI4-Lite slave as the chip fabric would, answers the AXI4
 master with a memory model, holds the mesh links and barrier tree wires as
 neighbors, and reads every thread's retire trace. Test programs are written in
-C and assembly, built with the RISC-V GCC at test time, loaded into local memory
-through the memory window and started through the control registers. Expected
+C and assembly, built with the RISC-V GCC at test time, placed in local memory
+and started through the control registers. Expected
 values come from Python scripts that recompute each program's results, or from
 QEMU running the same program. The transaction-level reference model and the
 unit testbenches are described in their own chapters.
@@ -63,11 +63,16 @@ and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
 
 Apart from the retire trace, the harness reads only the slice entry and
 response nets and the control block's thread port at the cache switch, which
-the scoreboard watches. It writes only the bank and instruction cache macros and
-the slice tag copies, in the tests that place ECC and parity errors
-(``top-corner-poison``, ``top-corner-icache``, ``top-corner-tagpar`` and
-``top-irq``), and the error counters of the control block, which
-``top-block_remote_down`` starts just below saturation.
+the scoreboard watches, and the bank macros, from which it reads results back.
+It writes the bank macros when it loads an image (section Loading memory), the
+bank and instruction cache macros and the slice tag copies in the tests that
+place ECC and parity errors (``top-corner-poison``, ``top-corner-icache``,
+``top-corner-tagpar`` and ``top-irq``), and the error counters of the control
+block, which ``top-block_remote_down`` starts just below saturation.
+
+The harness, the test programs and the expected-value scripts take register
+offsets, fields and the ID value from ``sw/alp_regs.h``, the header that
+software is given, so a wrong value there fails the tests.
 
 Program flow
 ------------
@@ -88,8 +93,8 @@ Data that more than one quad reads must be reached through a non-private tag
 (``alp_tag(p, tag)``), because private copies are not coherent. Each array of a
 program is reached through exactly one tag. Everything the harness reads back
 is flushed first with ``cbo.flush`` per line (``alp_flush_range``) or with the
-slice FLUSH register (``alp_slice_flush``), because the window bypasses the
-slices.
+slice FLUSH register (``alp_slice_flush``), because the harness reads the
+banks, past the slices.
 
 The barrier helper keeps, per thread and barrier, the thread's own mbar value
 and phase in its control block. An arrival writes mbar with the current-phase
@@ -106,13 +111,67 @@ A run proceeds as follows:
 #. BANK_DEFECT and QUAD_DEFECT are written if the test asks for it, and
    MEM_SIZE and SLICE_SUBST are checked against values computed in the
    testbench,
-#. the image is written 32 bits at a time through the window and both ends
-   are read back,
+#. the image is loaded (section Loading memory) and read back,
 #. BOOT_PC, BAR_PRESET and RUN_START are written for every enabled thread,
 #. every started thread's MAILBOX is polled until it holds 0x600D, or a
    failure code ends the run,
 #. RUN_STOP is written and STOPPED polled, the retire monitor checks that no
-   result is still owed, and final memory is compared through the window.
+   result is still owed, and the results and final memory are read back and
+   compared.
+
+Loading memory
+--------------
+
+A test loads its image and reads back results and memory in one of three ways.
+
+.. list-table:: Load paths
+   :header-rows: 1
+
+   * - path
+     - used by
+     - how
+   * - direct
+     - every program run by default, the 2 x 2 top except ``top2x2-global``
+     - The harness writes the image into the bank macro models through the
+       DPI backdoor that the testbench binds into them, and reads results
+       and memory back the same way. It takes no cycles.
+   * - memory window
+     - ``top-e2e`` and ``top-e2e-reduced`` (``+load=window``), ``top2x2-global``
+     - One AXI4-Lite access per 32-bit word, 14 to 20 cycles each, with both
+       ends of the image read back.
+   * - block engine
+     - ``top-block_boot``, ``top-block_boot-reduced``
+     - Blocks of 1 KB from the AXI4 memory, read back through the window.
+
+The direct path must leave memory exactly as the window would. For every
+32-bit word it finds the bank and bank row with the defect remap of the build
+and of the BANK_DEFECT value the register reads, merges the word into the
+corrected old 64-bit word and writes the (72,64) SECDED code word in its place
+of the 288-bit row, and it writes an uncorrectable old word back as poison.
+Code and remap are those of the reference model. The rows of a bank are
+split into parts of 2048 rows and the macros of a part are stacked and placed
+side by side, as ``alp_bank`` and ``alp_ram_sp`` build them. The harness finds
+each macro by its hierarchy name and checks at the first access that every
+row of every bank has its macros. It writes only while the cluster is out of
+reset and MEM_STATUS[0] is set, because the power-up sweep clears every row
+after a cluster reset, and it hands every loaded word to the scoreboard as a
+window write. A read decodes the code word and reports an uncorrectable or
+poisoned word as an error.
+
+``top-load_check-full`` and ``top-load_check-reduced`` check the mapping
+against the window. Under every defect map of the list below, words placed
+directly at lines at both ends of memory, on both sides of every bank-sized
+boundary and at random are read through the window, and words written through
+the window at other lines are read directly. Every word must match, the
+window must count no corrected or uncorrectable word, the direct read must
+find every code word clean, and every good bank must have been reached.
+
+=============  ====================================
+Build          BANK_DEFECT values
+=============  ====================================
+full           00, 10, 6B, FE
+reduced        00, 01, 02 (absent banks added)
+=============  ====================================
 
 Tests
 -----
@@ -656,6 +715,7 @@ A run takes ``+image``, ``+checks`` (offset and value pairs), ``+dump`` and
 up but returns no credit), ``+mesh_live`` (mask of directions whose neighbor is the
 flit-level model of the 2 x 2 top chapter, section Single-cluster mesh neighbors),
 ``+mesh_watch`` (a word whose packets are printed, in the same section),
+``+load=window`` (image load and read-back through the memory window, section Loading memory),
 ``+race_bytes`` and ``+flip_after`` (the span of ``top-corner-hitmiss`` and the delay of
 ``top-corner-icache``) and ``+scenario`` (``run``, ``reset_cluster``, ``reset_fabric`` or a scenario registered by
 its own file, such as the mesh scenarios of that section). Commit log lines are ``cycle R|T pc insn`` for a retired or
