@@ -14,10 +14,6 @@
 #include <tuple>
 
 #include "alp_scoreboard.h"
-#include "svdpi.h"
-
-extern "C" long long alp_bd_peek(int index, int chunk);
-extern "C" void alp_bd_poke(int index, int chunk, long long value);
 
 namespace alp::bank {
 
@@ -30,7 +26,7 @@ constexpr unsigned kCodeBits = 72;
 constexpr unsigned kPartRowsMax = 2048;
 
 struct Macro {
-  svScope scope = nullptr;
+  unsigned ram = 0;
   unsigned depth = 0;
   unsigned width = 0;
 };
@@ -47,6 +43,7 @@ using Row = std::array<uint64_t, 5>;
 
 std::vector<Cluster> clusters_;
 bool found_ = false;
+unsigned rams_seen_ = 0;
 
 // index of a generate block such as g_part[2], or 0 if the name has none
 bool index_of(const std::string &path, const std::string &block, unsigned &index) {
@@ -60,6 +57,7 @@ void find() {
   if (found_) return;
   found_ = true;
   std::map<std::string, Cluster> by_path;
+  rams_seen_ = backdoor::rams();
   for (unsigned r = 0; r < backdoor::rams(); r++) {
     std::string path = backdoor::ram_path(r);
     size_t bank_at = path.find(".g_bank[");
@@ -69,14 +67,13 @@ void find() {
     index_of(path, "g_part", part);
     index_of(path, "g_row", row);
     index_of(path, "g_col", col);
-    size_t kind = path.find(".g_", path.find(".g_col["));
+    size_t col_at = path.find(".g_col[");
+    size_t kind = col_at == std::string::npos ? col_at : path.find(".g_", col_at + 1);
     if (kind == std::string::npos || sscanf(path.c_str() + kind, ".g_%ux%u", &depth, &width) != 2) continue;
     std::string prefix = path.substr(0, bank_at);
-    svScope scope = svGetScopeFromName(path.c_str());
-    if (!scope) continue;
     Cluster &c = by_path[prefix];
     c.path = prefix;
-    c.banks[bank][{part, row, col}] = {scope, depth, width};
+    c.banks[bank][{part, row, col}] = {r, depth, width};
   }
   for (auto &entry : by_path) clusters_.push_back(entry.second);
 }
@@ -136,12 +133,11 @@ bool read_row(const Place &p, Row &row) {
   row.fill(0);
   unsigned lsb = 0;
   for (auto &[m, col] : p.columns) {
-    svSetScope(m->scope);
     for (unsigned chunk = 0; chunk * 64 < m->width; chunk++) {
       unsigned width = std::min(64u, m->width - chunk * 64);
       unsigned at = lsb + chunk * 64;
       if (at >= 320) break;
-      uint64_t v = (uint64_t)alp_bd_peek((int)p.address, (int)chunk);
+      uint64_t v = backdoor::peek(m->ram, p.address, chunk);
       set_bits(row, at, std::min(width, 320 - at), v);
     }
     lsb += m->width;
@@ -152,13 +148,12 @@ bool read_row(const Place &p, Row &row) {
 void write_row(const Place &p, const Row &row) {
   unsigned lsb = 0;
   for (auto &[m, col] : p.columns) {
-    svSetScope(m->scope);
     for (unsigned chunk = 0; chunk * 64 < m->width; chunk++) {
       unsigned width = std::min(64u, m->width - chunk * 64);
       unsigned at = lsb + chunk * 64;
       // the padding above the row is written 0, as alp_ram_sp does
       uint64_t v = at < kRowBits ? bits(row, at, std::min(width, kRowBits - at)) : 0;
-      alp_bd_poke((int)p.address, (int)chunk, (long long)v);
+      backdoor::poke(m->ram, p.address, chunk, v);
     }
     lsb += m->width;
   }
@@ -192,7 +187,9 @@ std::string cluster_path(unsigned cluster) {
 
 std::string check(unsigned cluster, const Map &map) {
   find();
-  if (cluster >= clusters_.size()) return "no bank macros found for cluster " + std::to_string(cluster);
+  if (cluster >= clusters_.size())
+    return "no bank macros of cluster " + std::to_string(cluster) + " among " + std::to_string(rams_seen_) +
+           " macro backdoors" + (rams_seen_ ? ", the first " + backdoor::ram_path(0) : std::string());
   const Cluster &c = clusters_[cluster];
   if (c.banks.size() != map.banks)
     return c.path + ": macros of " + std::to_string(c.banks.size()) + " banks, the build has " +

@@ -26,7 +26,7 @@ bool memory_ready(Tb &tb, const char *what) {
 bool layout_checked(Tb &tb, const bank::Map &map) {
   static bool checked = false;
   if (checked) return true;
-  std::string why = bank::clusters() == 1 ? bank::check(0, map) : "bank macros of " +
+  std::string why = bank::clusters() <= 1 ? bank::check(0, map) : "bank macros of " +
                                                                       std::to_string(bank::clusters()) +
                                                                       " clusters found, expected 1";
   if (!why.empty()) {

@@ -1082,6 +1082,10 @@ std::vector<BitRef> changed(const std::vector<uint64_t> &before, const std::vect
   return refs;
 }
 
+uint64_t peek(unsigned ram, unsigned index, unsigned chunk) { return peek(rams_.at(ram), index, chunk); }
+
+void poke(unsigned ram, unsigned index, unsigned chunk, uint64_t value) { poke(rams_.at(ram), index, chunk, value); }
+
 void flip(const BitRef &ref) {
   const Ram &r = rams_.at(ref.ram);
   unsigned chunk = ref.bit / 64;

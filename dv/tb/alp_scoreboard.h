@@ -93,6 +93,9 @@ std::string ram_path(unsigned ram);
 std::vector<uint64_t> snapshot();
 std::vector<BitRef> changed(const std::vector<uint64_t> &before, const std::vector<uint64_t> &after);
 void flip(const BitRef &ref);
+// one 64-bit chunk of one macro word
+uint64_t peek(unsigned ram, unsigned index, unsigned chunk);
+void poke(unsigned ram, unsigned index, unsigned chunk, uint64_t value);
 
 }  // namespace alp::backdoor
 
