@@ -62,7 +62,7 @@ void check_map(Tb &tb, uint32_t bank_defect, std::set<unsigned> &banks_seen) {
   std::map<uint32_t, uint32_t> expect;
   for (uint32_t at : direct) {
     expect[at] = (uint32_t)tb.rng();
-    direct_write(tb, at, {expect[at]});
+    if (!direct_write(tb, at, {expect[at]})) return;
   }
   std::vector<LiteOpP> ops;
   for (uint32_t at : direct) ops.push_back(tb.lite.read(kWindowBit | at));
@@ -97,7 +97,7 @@ void check_map(Tb &tb, uint32_t bank_defect, std::set<unsigned> &banks_seen) {
   if (corrected || uncorrected)
     tb.error("map %#x: the window found %u corrected and %u uncorrectable words", map.bank_defect, corrected,
              uncorrected);
-  printf("load check, map %#04x: %zu words placed and read through the window, %zu written through the window and "
+  printf("load check, map %02x: %zu words placed and read through the window, %zu written through the window and "
          "read straight, %u wrong\n",
          map.bank_defect, direct.size(), window.size(), wrong);
 }
