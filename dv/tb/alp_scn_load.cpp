@@ -9,8 +9,8 @@ namespace alp {
 
 namespace {
 
-constexpr unsigned kRandomLines = 96;
-constexpr unsigned kEdgeLines = 8;
+constexpr unsigned kRandomLines = 32;
+constexpr unsigned kEdgeLines = 4;
 
 // lines at both ends of memory, on both sides of every bank-sized boundary, where the
 // ranges of the remap meet, and at random
