@@ -1,5 +1,5 @@
-// The code and the remap come from the reference model, which the scoreboard compiles into
-// the harness under this namespace; only their declarations are read here.
+// The code and the remap are the reference model's, which the scoreboard compiles into the
+// harness under this namespace. Only their declarations are read here.
 #define alp alp_ref
 #include "../model/alp_model_ecc.h"
 #include "../model/alp_model_place.h"
@@ -45,7 +45,7 @@ std::vector<Cluster> clusters_;
 bool found_ = false;
 unsigned rams_seen_ = 0;
 
-// index of a generate block such as g_part[2], or 0 if the name has none
+// index of a generate block such as g_part[2]
 bool index_of(const std::string &path, const std::string &block, unsigned &index) {
   size_t at = path.find("." + block + "[");
   if (at == std::string::npos) return false;
@@ -102,8 +102,8 @@ ref::Config model_config(const Map &map) {
   return cfg;
 }
 
-// the macros that hold one bank row, with the macro address; alp_bank splits its rows into
-// parts of at most 2048, and alp_ram_sp stacks and places macros side by side in a part
+// The macros of one bank row and their address. alp_bank splits its rows into parts of at
+// most 2048, and alp_ram_sp stacks macros and places them side by side in a part.
 struct Place {
   std::vector<std::pair<const Macro *, unsigned>> columns;
   unsigned address = 0;

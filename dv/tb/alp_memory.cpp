@@ -69,7 +69,7 @@ std::vector<uint32_t> direct_read(Tb &tb, uint32_t offset, unsigned count) {
 
 std::vector<uint32_t> direct_read(Tb &tb, const std::vector<uint32_t> &offsets) {
   std::vector<uint32_t> values(offsets.size(), 0);
-  if (!memory_ready(tb, "direct read")) return values;
+  if (offsets.empty() || !memory_ready(tb, "direct read")) return values;
   bank::Map map = bank_map(tb);
   if (!layout_checked(tb, map)) return values;
   for (size_t i = 0; i < offsets.size(); i++) {
