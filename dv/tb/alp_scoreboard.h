@@ -62,6 +62,8 @@ void set_access_watch(std::function<void(const Access &)> watch);
 // not step the model
 void set_ctrl_watch(std::function<void(const CtrlWrite &)> watch);
 
+// words that the harness placed in the banks past the window, learned as window writes
+void loaded(unsigned instance, uint32_t offset, uint64_t data, uint8_t byte_mask);
 // a double-bit error or poison that a test placed in a bank word by the backdoor
 void inject_bank_poison(unsigned instance, uint32_t offset);
 // bank words written past the slices and the window (mesh line writes, the block engine),
@@ -91,6 +93,9 @@ std::string ram_path(unsigned ram);
 std::vector<uint64_t> snapshot();
 std::vector<BitRef> changed(const std::vector<uint64_t> &before, const std::vector<uint64_t> &after);
 void flip(const BitRef &ref);
+// one 64-bit chunk of one macro word
+uint64_t peek(unsigned ram, unsigned index, unsigned chunk);
+void poke(unsigned ram, unsigned index, unsigned chunk, uint64_t value);
 
 }  // namespace alp::backdoor
 
