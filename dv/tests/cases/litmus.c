@@ -1,7 +1,8 @@
 #include "alp_rt.h"
 
 #define PAIRS 4
-#define DATA_WORDS 4
+#define DATA_WORDS 2
+#define NOISE_LINES 8
 #define MP_ROUNDS 128
 #define SB_ROUNDS 128
 #define SB_MASKS (SB_ROUNDS / 64)
@@ -24,6 +25,7 @@ struct mp_set {
 };
 
 static struct mp_set mp_sets[PAIRS][2] __attribute__((aligned(64)));
+static uint64_t mp_noise[PAIRS][NOISE_LINES][8] __attribute__((aligned(64)));
 static volatile uint32_t mp_ack[PAIRS][16] __attribute__((aligned(64)));
 static volatile uint32_t sb_x[PAIRS][2][16] __attribute__((aligned(64)));
 static volatile uint32_t sb_y[PAIRS][2][16] __attribute__((aligned(64)));
@@ -47,14 +49,24 @@ static uint64_t mp_value(unsigned pair, unsigned round, unsigned word) {
   return mix(0x11700000000ull ^ ((uint64_t)pair << 24) ^ ((uint64_t)round << 8) ^ word);
 }
 
-// Set s keeps its data on slice s and its flag on the other slice. Rounds alternate
-// between the sets, and every second pair of rounds uses the other ordering form.
+// The data lives on the consumer's own slice and the flag on the producer's, so the
+// producer's data stores take the switch while its flag store and the consumer's data
+// loads take the direct path. Rounds alternate between two sets of lines, and every second
+// pair of rounds uses the other ordering form.
 static struct mp_set *mp_data(unsigned pair, unsigned set) {
-  return alp_tag(&mp_sets[pair][set].data[0][0], ALP_TAG_SLICE(set));
+  return alp_tag(&mp_sets[pair][set].data[0][0], ALP_TAG_SLICE(mp_consumer[pair] / 4));
 }
 
 static volatile uint32_t *mp_flag(unsigned pair, unsigned set) {
-  return alp_tag(&mp_sets[pair][set].flag[0], ALP_TAG_SLICE(set ^ 1));
+  return alp_tag(&mp_sets[pair][set].flag[0], ALP_TAG_SLICE(mp_producer[pair] / 4));
+}
+
+// Lines of the data's slice that the producer stores to just ahead of the data. They were
+// flushed in the round before, so every store misses, and while the slice owes eight
+// answers to other quads it holds its switched ports (switch chapter, request path). The
+// data stores then wait in the switch for the fills while the flag store goes straight in.
+static volatile uint64_t *mp_busy(unsigned pair) {
+  return alp_tag(&mp_noise[pair][0][0], ALP_TAG_SLICE(mp_consumer[pair] / 4));
 }
 
 static inline void release_swap(volatile uint32_t *flag, uint32_t value) {
@@ -110,6 +122,7 @@ static inline void pause(unsigned steps) {
 
 static void mp_produce(unsigned pair) {
   volatile uint32_t *ack = alp_tag(&mp_ack[pair][0], ALP_TAG_ALL);
+  volatile uint64_t *busy = mp_busy(pair);
   for (unsigned round = 1; round <= MP_ROUNDS; round++) {
     unsigned set = round & 1;
     volatile struct mp_set *s = mp_data(pair, set);
@@ -117,11 +130,13 @@ static void mp_produce(unsigned pair) {
     }
     pause(round % 16);
 
+    for (unsigned n = 0; n < NOISE_LINES; n++) busy[8 * n] = round;
     for (unsigned w = 0; w < DATA_WORDS; w++) s->data[w][0] = mp_value(pair, round, w);
     if ((round >> 1) & 1)
       release_store(mp_flag(pair, set), round);
     else
       release_swap(mp_flag(pair, set), round);
+    for (unsigned n = 0; n < NOISE_LINES; n++) __asm__ volatile("cbo.flush (%0)" : : "r"(&busy[8 * n]) : "memory");
   }
 }
 
@@ -129,7 +144,7 @@ static void mp_produce(unsigned pair) {
 // acquire orders them, because the loop branch waits only for the flag.
 static int mp_consume(unsigned pair) {
   volatile uint32_t *ack = alp_tag(&mp_ack[pair][0], ALP_TAG_ALL);
-  uint32_t stale = 0, data_first = 0, both_old = 0;
+  uint32_t stale_rounds = 0, data_first = 0, both_old = 0;
   for (unsigned round = 1; round <= MP_ROUNDS; round++) {
     unsigned set = round & 1;
     volatile struct mp_set *s = mp_data(pair, set);
@@ -151,18 +166,20 @@ static int mp_consume(unsigned pair) {
         both_old++;
     }
 
+    unsigned stale = 0;
     for (unsigned w = 0; w < DATA_WORDS; w++) stale += data[w] != fresh_value[w];
+    stale_rounds += stale != 0;
     alp_fence();
     *ack = round;
   }
 
   volatile uint32_t *out = alp_tag(&mp_outcome[pair][0], ALP_TAG_ALL);
   out[MP_ROUNDS_DONE] = MP_ROUNDS;
-  out[MP_STALE] = stale;
+  out[MP_STALE] = stale_rounds;
   out[MP_DATA_FIRST] = data_first;
   out[MP_BOTH_OLD] = both_old;
   alp_flush_range(out, 64);
-  return stale != 0;
+  return stale_rounds != 0;
 }
 
 // Pair p runs thread p on quad 0 against thread p + 4 on quad 1. Set s keeps x on
