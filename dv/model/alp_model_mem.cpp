@@ -4,27 +4,64 @@
 
 namespace alp {
 
+namespace {
+
+uint64_t byte_mask(uint8_t bytes) {
+  uint64_t mask = 0;
+  for (unsigned b = 0; b < 8; b++) {
+    if ((bytes >> b) & 1) {
+      mask |= uint64_t{0xFF} << (8 * b);
+    }
+  }
+  return mask;
+}
+
+Value known_part(Value v, uint8_t wild) {
+  if (v.poison) {
+    return Value{0, true};
+  }
+  return Value{v.data & ~byte_mask(wild), false};
+}
+
+}  // namespace
+
 void ValueSet::assign(Value v) {
   values_.assign(1, v);
-  any_ = false;
+  wild_ = 0;
 }
 
 void ValueSet::add(Value v) {
-  if (any_ || contains(v)) {
+  if (wild_ == 0xFF) {
+    return;
+  }
+  v = known_part(v, wild_);
+  if (contains(v)) {
     return;
   }
   if (values_.size() >= kLimit) {
-    any_ = true;
-    values_.clear();
+    set_any();
     return;
   }
   values_.push_back(v);
 }
 
+void ValueSet::set_wild(uint8_t bytes) {
+  uint8_t wild = wild_ | bytes;
+  if (wild == 0xFF) {
+    set_any();
+    return;
+  }
+  std::vector<Value> old;
+  old.swap(values_);
+  wild_ = wild;
+  for (const Value &v : old) {
+    add(v);
+  }
+}
+
 void ValueSet::merge(const ValueSet &other) {
-  if (other.any_) {
-    any_ = true;
-    values_.clear();
+  set_wild(other.wild_);
+  if (wild_ == 0xFF) {
     return;
   }
   for (const Value &v : other.values_) {
@@ -33,9 +70,10 @@ void ValueSet::merge(const ValueSet &other) {
 }
 
 bool ValueSet::contains(Value v) const {
-  if (any_) {
+  if (wild_ == 0xFF) {
     return true;
   }
+  v = known_part(v, wild_);
   return std::find(values_.begin(), values_.end(), v) != values_.end();
 }
 
@@ -121,7 +159,8 @@ void add_outcome(Expect &e, const Outcome &o) {
 
 // the data outcomes of reading `size` bytes at `byte` of every candidate
 void read_outcomes(Expect &e, const ValueSet &set, unsigned byte, unsigned size) {
-  if (set.any()) {
+  uint8_t touched = static_cast<uint8_t>(((1u << (1u << size)) - 1) << byte);
+  if (set.wild() & touched) {
     Outcome clean;
     clean.check_data = false;
     add_outcome(e, clean);
@@ -309,6 +348,12 @@ Expect MemModel::apply_mem(unsigned slice, const Request &req) {
   Cell &cell = state.words[index];
   Expect e;
   e.ack = is_ack_op(req.op);
+
+  // a partly known word is given up by any write of some of its bytes
+  bool partial_write = (req.op == Op::kStore && size != kSizeD) || req.op == Op::kSc || req.op == Op::kAmo;
+  if (partial_write && cell.cur.any()) {
+    cell.cur.set_any();
+  }
 
   switch (req.op) {
     case Op::kLoad:
@@ -598,13 +643,16 @@ void MemModel::window_write(uint32_t offset, uint64_t data, uint8_t byte_mask) {
       mask |= uint64_t{0xFF} << (8 * b);
     }
   }
+
+  // bytes that nothing fixed before stay unknown outside the written ones
   ValueSet next;
-  bool first = true;
-  ValueSet old = cell.bank;
-  if (old.any()) {
-    old = ValueSet{};
+  uint8_t wild = cell.bank.wild() & static_cast<uint8_t>(~byte_mask);
+  std::vector<Value> old = cell.bank.values();
+  if (old.empty()) {
+    old.push_back(Value{});
   }
-  for (const Value &v : old.values()) {
+  bool first = true;
+  for (const Value &v : old) {
     Value w = mask == ~uint64_t{0} ? Value{data, false}
               : v.poison           ? v
                                    : Value{(v.data & ~mask) | (data & mask), false};
@@ -615,6 +663,7 @@ void MemModel::window_write(uint32_t offset, uint64_t data, uint8_t byte_mask) {
       next.add(w);
     }
   }
+  next.set_wild(wild);
   if (state.holders == 0) {
     cell.cur = next;
     cell.bank = next;

@@ -11,7 +11,7 @@
 
 namespace alp {
 
-// the values a word may hold when timing leaves a choice
+// the values a word may hold when timing leaves a choice, and the bytes that no member fixes
 class ValueSet {
  public:
   static constexpr size_t kLimit = 64;
@@ -23,17 +23,22 @@ class ValueSet {
   void add(Value v);
   void merge(const ValueSet &other);
   bool contains(Value v) const;
-  bool any() const { return any_; }
+  // some byte unknown; every byte unknown
+  bool any() const { return wild_ != 0; }
+  bool all_wild() const { return wild_ == 0xFF; }
+  uint8_t wild() const { return wild_; }
   void set_any() {
-    any_ = true;
+    wild_ = 0xFF;
     values_.clear();
   }
-  bool single() const { return !any_ && values_.size() == 1; }
+  // these bytes may hold anything from now on; members keep zero in them
+  void set_wild(uint8_t bytes);
+  bool single() const { return wild_ == 0 && values_.size() == 1; }
   const std::vector<Value> &values() const { return values_; }
 
  private:
   std::vector<Value> values_;
-  bool any_ = false;
+  uint8_t wild_ = 0;
 };
 
 enum class Resv : uint8_t { kNone, kValid, kMaybe };

@@ -573,6 +573,44 @@ void test_tag_lost() {
   expect_data(m, 2, make(Op::kLoad, 3, a + 0x40), 0, "and not performed");
 }
 
+// a word written past the model is unknown, and a window write of half of it fixes that half
+void test_forget() {
+  MemModel m(Config::full());
+  const uint32_t a = 0x7000;
+  m.window_write(a, 0x1111'2222'3333'4444ull);
+  m.forget(a);
+  check(m.window_read(a).all_wild(), "forgotten word allows any value");
+  m.window_write(a, 0x5555'6666ull, 0x0F);
+  ValueSet low = m.window_read(a);
+  check(low.wild() == 0xF0, "window write fixes its own half only");
+  check(low.contains(Value{0xDEAD'BEEF'5555'6666ull, false}) && !low.contains(Value{0x1111'2222'5555'6667ull, false}),
+        "unwritten half open, written half exact");
+  check(!low.contains(Value{0, true}), "a clean window write leaves no poison");
+
+  Request half = make(Op::kLoad, 2, a);
+  Expect e = m.apply(0, half);
+  check(e.matches(data_rsp(half, 0x5555'6666), half, nullptr) && !e.matches(data_rsp(half, 0x5555'6667), half, nullptr),
+        "load of the known half is checked");
+  Request whole = make(Op::kLoad, 3, a);
+  e = m.apply(0, whole);
+  check(e.matches(data_rsp(whole, 0x1234'5678'5555'6666ull), whole, nullptr) &&
+            e.matches(data_rsp(whole, 0), whole, nullptr),
+        "load that touches an unknown byte is open");
+
+  m.apply(0, make(Op::kStore, 0, a, 0x77));
+  e = m.apply(0, half);
+  check(e.matches(data_rsp(half, 0x1234), half, nullptr), "a sub-word store gives the partly known word up");
+  m.apply(0, make(Op::kStore, 3, a, 0x0A0B'0C0D'0E0F'1011ull));
+  expect_data(m, 0, make(Op::kLoad, 3, a), 0x0A0B'0C0D'0E0F'1011ull, "a full store makes the word exact");
+
+  const uint32_t b = 0x7040;
+  m.forget(b);
+  m.window_write(b, 0x0102'0304'0000'0000ull, 0xF0);
+  m.window_write(b, 0x0000'0000'0506'0708ull, 0x0F);
+  ValueSet both = m.window_read(b);
+  check(both.single() && both.values()[0].data == 0x0102'0304'0506'0708ull, "both halves written: exact");
+}
+
 Request amo_on(Request r, Amo kind) {
   r.amo = kind;
   return r;
@@ -761,6 +799,7 @@ int main() {
       {"lr/sc", test_lrsc},
       {"poison", test_poison},
       {"tag loss", test_tag_lost},
+      {"forgotten words", test_forget},
       {"scratchpad", test_scratch},
       {"private copies", test_private_copies},
       {"barrier", test_barrier},
