@@ -187,5 +187,7 @@ Counter saturation is checked from a count that the testbench places just below 
 a 1 KB block from AXI4 memory into local memory while the host writes one 32-bit word of every
 row of that block through the window, from a random point of the move and in either row order.
 The block carries the same value in that word, so both orders of the two writes leave the same
-row. Every word of the block is then read back through the window and compared with its AXI4
-source, and the ECC counters must stay at zero.
+row. Once the command has completed, the host writes the other half of each of those code words,
+which the reference-model scoreboard then checks while it accepts any value in the half written
+during the move. Every word of the block is then read back through the window and compared
+with its AXI4 source or its late write, and the ECC counters must stay at zero.

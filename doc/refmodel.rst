@@ -68,6 +68,13 @@ A full 8-byte store makes a word exact again. A flush or clean of a line that on
 holds makes the bank value equal to the slice value. Sets are limited to 64 members, past
 which the word is unchecked until the next full store.
 
+A set also names the bytes that no member fixes. A word written past the model
+(``forget``) is unknown in all eight bytes. A window write fixes the bytes it writes and leaves
+the others unknown, so a read of the other half of the code word accepts any value while the
+written half is checked. A load is checked when it touches no unknown byte. A store of fewer
+than eight bytes, an SC or an AMO makes a partly known word wholly unknown, because the model
+keeps no per-byte history of the slice's copy.
+
 ======================================== ===============================================================
 Call                                     Use
 ======================================== ===============================================================
@@ -76,9 +83,9 @@ Call                                     Use
 ``walker_done(slice, partition)``        The acknowledgment of a ``PARTITION`` or ``FLUSH`` write arrived
 ``answered(slice, request)``             The answer to an applied request arrived
 ``window_write(offset, data, mask)``     A write through the memory window (boot load), straight to the bank
-``window_read(offset)``                  Values a memory-window read may return
+``window_read(offset)``                  Values a memory-window read may return, and the bytes it leaves open
 ``inject_bank_poison(offset)``           A double-bit error or poison was written into a bank word
-``forget(offset)``                       A bank word was written past the slices and the window, so any value is allowed
+``forget(offset)``                       A bank word was written past the slices and the window, so any value is allowed until bytes of it are written again
 ``tag_lost(slice, offset)``              Both tag copies of the dirty way holding the line failed in that slice
 ``word(offset)``, ``bank_word(offset)``  Values a slice may return, and values the bank may hold
 ``thread_access(thread, addr, request)`` Placement decode of a thread access, then ``apply`` at its home slice
@@ -189,6 +196,7 @@ AMO            Every operation in 32 and 64 bits, with signed and unsigned bound
 LR/SC          Success, failure, breaking by store and AMO, races, per-slice reservations, mesh entries and expiry
 Poison         Injected bank errors, full and partial stores, AMO on poison, ``wpoison``
 Tag loss       The next access to the set refused (load and store), then the bank's data
+Forgotten      A window write into a forgotten word fixes its half only, loads of the known half checked, partial stores give the word up
 Scratchpad     Stale accesses, k raised and lowered, zeroed ways, kept ways, ``STATUS``
 Private copies Copies of two quads, exact values again after flushes
 Barrier        OR delay, held view, re-arm after release, stop and preset
@@ -298,13 +306,25 @@ model too), seen as accepted ``BLK_CMD_HI`` writes from either master. A window 
 response a fabric reset dropped may or may not have been performed, so its word is let go as
 well.
 
+A block command writes its rows between its acceptance and its completion, and a window write
+to the same row is performed before or after each row write. The scoreboard numbers accepted
+commands from 0 after a cluster reset, as ``BLK_STATUS[3:0]`` does, and takes a command as
+complete when a read of ``BLK_DONE`` with the command's bit set, or of ``BLK_STATUS`` with bit 8
+clear, was accepted from either master after the command's write was answered. A window write
+into the block that was accepted before that read was answered is forgotten, because a later row
+write may have replaced it with data that the model does not know. A window write accepted after
+it fixes the bytes it writes. Incoming line writes are forgotten at their head flit only, so the
+scoreboard does not allow for a window write into a line whose line write is still in progress.
+
 Window reads and register reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A window read answered OKAY must return the 32-bit half of a value that the model's bank
-allowed when the read was accepted or allows when it is answered. A word that may be poisoned
-may be answered SLVERR, and an offset at or above ``MEM_SIZE`` must be. A read is not checked
-while a window write to the same word waits for its response, or when a reset cut it.
+allowed when the read was accepted or allows when it is answered, compared in the bytes that
+the model knows. A read of a half with no known byte is not counted as checked. A word that may
+be poisoned may be answered SLVERR, and an offset at or above ``MEM_SIZE`` must be. A read is
+not checked while a window write to the same word waits for its response, or when a reset cut
+it.
 
 Register reads from AXI4-Lite and from threads are checked against the register map of the
 interface chapter.
@@ -334,7 +354,7 @@ harness at boot.
 
 The model runs in the harness under the namespace ``alp_ref``, because the harness has its own
 ``alp::Config``. Tests reach the scoreboard through ``dv/tb/alp_scoreboard.h``: an access
-watch, a watch of the register writes that threads send to the control block, the open loads of
+watch, a watch of the requests killed at a slice entry, a watch of the register writes that threads send to the control block, the open loads of
 a slice, ``inject_bank_poison`` for an error that a test placed in a bank word, and
 ``tag_lost`` when a test has broken both tag copies of a dirty line. ``alp_scoreboard_ram.sv``
 and ``alp_scoreboard_ram256.sv`` give read and write access to the bank macros of the full and

@@ -33,7 +33,9 @@ void put_word(Tb &tb, uint64_t addr, uint32_t value) {
 // Moves AXI4 blocks into local memory while the host writes one 32-bit word of every row of
 // the same block through the window. The block carries the same value in that word, so both
 // orders of the two writes end alike, and a row that holds older words after the round can
-// only come from a window write-back that straddled the block engine's row write.
+// only come from a window write-back that straddled the block engine's row write. After the
+// completion the host writes the other half of each of those code words, which the scoreboard
+// then knows while the half written during the move stays open to it.
 int window_race(Tb &tb) {
   reset_all(tb);
   if (!wait_memory(tb)) return 1;
@@ -83,9 +85,14 @@ int window_race(Tb &tb) {
     }
     if ((tb.reg_read(kRegBlkError) >> tag) & 1) tb.error("round %u: block command ended with an error", round);
 
-    // The reference model holds only the window's half of each code word it wrote after the
-    // block command, so it is told to forget the block and the reads below check it instead.
-    scoreboard::forget(0, local, kBlockBytes);
+    // the other half of each written code word, now that the block is complete
+    for (uint32_t row = 0; row < window_word.size(); row++) {
+      uint32_t word = window_word[row] ^ 1;
+      source[word] = (uint32_t)tb.rng();
+      tb.lite.write(kWindowBit | (local + 4 * word), source[word]);
+      window_writes++;
+    }
+    tb.run_until([&] { return tb.lite.idle(); }, 60 * window_word.size() + 4000, "late window writes of a round");
 
     // every word of the block, read back through the window
     std::vector<LiteOpP> reads;

@@ -48,7 +48,19 @@ struct LiteWrite {
   uint32_t data = 0;
   uint8_t strb = 0;
   uint64_t serial = 0;
+  uint64_t accept = 0;
   bool cut = false;
+};
+
+// A block command of kind 1 or 2 writes its rows between its acceptance and its completion.
+// The completion is known from a read of BLK_DONE or BLK_STATUS that shows it.
+struct BlockWrite {
+  unsigned tag = 0;
+  int target = -1;
+  uint32_t offset = 0;
+  uint64_t answered = 0;
+  uint64_t closed = 0;
+  bool open = true;
 };
 
 struct LiteRead {
@@ -91,6 +103,8 @@ struct Instance {
   std::deque<CtrlAccess> ctrl_open;
   std::map<uint32_t, std::deque<RegWrite>> regs;
   uint64_t reg_serial = 0;
+  unsigned next_tag = 0;
+  std::deque<BlockWrite> blocks;
   Totals totals;
   unsigned reported = 0;
 };
@@ -98,6 +112,7 @@ struct Instance {
 std::vector<Instance> instances_;
 std::function<void(const std::string &)> sink_;
 std::function<void(const Access &)> watch_;
+std::function<void(const Access &)> kill_watch_;
 std::function<void(const CtrlWrite &)> ctrl_watch_;
 
 constexpr unsigned kReportLimit = 20;
@@ -174,21 +189,25 @@ void check_route(Instance &inst, unsigned slice, const ref::Request &req) {
   }
 }
 
+Access access_of(const Instance &inst, unsigned slice, const ref::Request &req) {
+  Access a;
+  a.cluster = inst.cluster;
+  a.slice = slice;
+  a.op = unsigned(req.op);
+  a.size = req.size;
+  a.space = unsigned(req.space);
+  a.addr = req.addr;
+  a.wdata = req.wdata;
+  a.mesh = req.src.mesh;
+  a.source = req.src.id;
+  a.cycle = req.cycle;
+  return a;
+}
+
 void apply(Instance &inst, unsigned slice, const ref::Request &req) {
   check_route(inst, slice, req);
   if (watch_) {
-    Access a;
-    a.cluster = inst.cluster;
-    a.slice = slice;
-    a.op = unsigned(req.op);
-    a.size = req.size;
-    a.space = unsigned(req.space);
-    a.addr = req.addr;
-    a.wdata = req.wdata;
-    a.mesh = req.src.mesh;
-    a.source = req.src.id;
-    a.cycle = req.cycle;
-    watch_(a);
+    watch_(access_of(inst, slice, req));
   }
   Pending p;
   p.req = req;
@@ -291,6 +310,7 @@ constexpr uint32_t kMailboxes = 32;
 constexpr uint32_t kClusterMagic = 0x414C0100;
 constexpr size_t kRegHistory = 64;
 constexpr uint32_t kBlockBytes = 1024;
+constexpr uint64_t kBlockHistory = 200000;
 
 // registers whose value is the last write: reset value and the bits a read returns
 struct Stored {
@@ -466,14 +486,53 @@ void block_command(Instance &inst, uint32_t high) {
   }
   unsigned kind = high >> 30;
   uint32_t local = ((high >> 16) & 0x7FF) << 10;
+  BlockWrite b;
+  b.tag = inst.next_tag;
+  b.answered = inst.cycle;
+  inst.next_tag = (inst.next_tag + 1) % 16;
   if (kind == 1) {
-    forget(static_cast<unsigned>(&inst - instances_.data()), local, kBlockBytes);
+    b.target = static_cast<int>(&inst - instances_.data());
+    b.offset = local;
   } else if (kind == 2) {
-    int dest = instance_by_cluster((low >> 26) & 0xF);
-    if (dest >= 0) {
-      forget(static_cast<unsigned>(dest), low & 0x1FFC00, kBlockBytes);
+    b.target = instance_by_cluster((low >> 26) & 0xF);
+    b.offset = low & 0x1FFC00;
+  }
+  if (b.target < 0) {
+    return;
+  }
+  forget(static_cast<unsigned>(b.target), b.offset, kBlockBytes);
+  while (!inst.blocks.empty() && !inst.blocks.front().open && inst.blocks.front().closed + kBlockHistory < inst.cycle) {
+    inst.blocks.pop_front();
+  }
+  inst.blocks.push_back(b);
+}
+
+// a read of BLK_DONE or BLK_STATUS granted after a command was written shows its completion
+void block_status_read(Instance &inst, uint32_t reg, uint32_t value, uint64_t accept) {
+  for (BlockWrite &b : inst.blocks) {
+    if (!b.open || b.answered >= accept) {
+      continue;
+    }
+    bool done = reg == kRegBlkDone ? ((value >> b.tag) & 1) != 0 : (value & 0x100) == 0;
+    if (done) {
+      b.open = false;
+      b.closed = inst.cycle;
     }
   }
+}
+
+// a window write that may have been performed before a block command's last row write
+bool inside_block_write(const Instance &inst, uint32_t offset, uint64_t accept) {
+  int self = static_cast<int>(&inst - instances_.data());
+  for (const Instance &source : instances_) {
+    for (const BlockWrite &b : source.blocks) {
+      bool inside = b.target == self && offset >= b.offset && offset < b.offset + kBlockBytes;
+      if (inside && (b.open || accept <= b.closed)) {
+        return true;
+      }
+    }
+  }
+  return false;
 }
 
 void register_written(Instance &inst, uint32_t reg, uint32_t data) {
@@ -497,7 +556,12 @@ void lite_write(Instance &inst, const LiteWrite &w, bool okay) {
     }
     uint32_t offset = w.addr & ref::kOffsetMask;
     unsigned half = offset & 4;
-    inst.model->window_write(offset & ~7u, uint64_t{w.data} << (8 * half), static_cast<uint8_t>(w.strb << half));
+    if (inside_block_write(inst, offset, w.accept)) {
+      // the engine may write the row after the window, with data the model does not know
+      inst.model->forget(offset & ~7u);
+    } else {
+      inst.model->window_write(offset & ~7u, uint64_t{w.data} << (8 * half), static_cast<uint8_t>(w.strb << half));
+    }
     inst.totals.window_writes++;
     return;
   }
@@ -530,8 +594,14 @@ void window_read(Instance &inst, const LiteRead &r, uint32_t data, unsigned resp
   }
   ref::ValueSet allowed = r.before;
   allowed.merge(inst.model->window_read(offset & ~7u));
-  if (allowed.any()) {
+  unsigned shift = 8 * (offset & 4);
+  uint8_t known = static_cast<uint8_t>((0xFu << (offset & 4)) & ~allowed.wild()) >> (offset & 4);
+  if (known == 0) {
     return;
+  }
+  uint32_t compare = 0;
+  for (unsigned b = 0; b < 4; b++) {
+    compare |= ((known >> b) & 1u) ? 0xFFu << (8 * b) : 0;
   }
   bool pending = false;
   for (const LiteWrite &w : inst.lite_writes) {
@@ -541,11 +611,10 @@ void window_read(Instance &inst, const LiteRead &r, uint32_t data, unsigned resp
     return;
   }
   inst.totals.window_reads++;
-  unsigned shift = 8 * (offset & 4);
   bool ok = false;
   std::string seen;
   for (const ref::Value &v : allowed.values()) {
-    ok |= v.poison ? resp == 2 : resp == 0 && static_cast<uint32_t>(v.data >> shift) == data;
+    ok |= v.poison ? resp == 2 : resp == 0 && ((static_cast<uint32_t>(v.data >> shift) ^ data) & compare) == 0;
     if (seen.size() < 80) {
       if (v.poison) {
         std::snprintf(text, sizeof text, "%sSLVERR", seen.empty() ? "" : ", ");
@@ -588,11 +657,16 @@ void lite_read(Instance &inst, const LiteRead &r, uint32_t data, unsigned resp) 
   if (!why.empty()) {
     report(inst, "AXI4-Lite " + why);
   }
+  if (reg == kRegBlkDone || reg == kRegBlkStatus) {
+    block_status_read(inst, reg, data, r.accept);
+  }
 }
 
 // a cluster reset returns every register to its reset value and cuts what was open
 void registers_reset(Instance &inst) {
   inst.regs.clear();
+  inst.next_tag = 0;
+  inst.blocks.clear();
   inst.ctrl_open.clear();
   for (LiteRead &r : inst.lite_reads) {
     r.cut = true;
@@ -683,6 +757,9 @@ void ctrl_response(Instance &inst, unsigned id, bool ack, uint64_t data, bool po
   if (!why.empty()) {
     report(inst, "thread " + std::to_string(id) + " " + why);
   }
+  if (a.reg == kRegBlkDone || a.reg == kRegBlkStatus) {
+    block_status_read(inst, a.reg, static_cast<uint32_t>(data), a.accept);
+  }
 }
 
 Instance *find(int handle) {
@@ -736,6 +813,8 @@ unsigned open_loads(unsigned instance, unsigned slice) {
 void set_error_sink(std::function<void(const std::string &)> sink) { sink_ = std::move(sink); }
 
 void set_access_watch(std::function<void(const Access &)> watch) { watch_ = std::move(watch); }
+
+void set_kill_watch(std::function<void(const Access &)> watch) { kill_watch_ = std::move(watch); }
 
 void inject_bank_poison(unsigned instance, uint32_t offset) { instances_.at(instance).model->inject_bank_poison(offset); }
 
@@ -835,6 +914,9 @@ extern "C" void alp_sb_cycle(int handle, svBit rst_n, svBit axi_rst_n, int kill)
     }
     if ((kill >> s) & 1) {
       inst->totals.killed++;
+      if (kill_watch_) {
+        kill_watch_(access_of(*inst, s, *inst->entered[s]));
+      }
     } else {
       apply(*inst, s, *inst->entered[s]);
     }
@@ -932,6 +1014,7 @@ extern "C" void alp_sb_lite(int handle, int kind, int value, int strb) {
     w.addr = inst->lite_addr.front().first;
     w.data = inst->lite_data.front().first;
     w.strb = inst->lite_data.front().second;
+    w.accept = inst->lite_addr.front().second;
     inst->lite_addr.pop_front();
     inst->lite_data.pop_front();
     if (!(w.addr & kWindowBit) && (w.addr & 3) == 0 && w.strb == 0xF) {

@@ -58,6 +58,8 @@ unsigned open_loads(unsigned instance, unsigned slice);
 // where errors go, and a line for every accepted request a test wants to follow
 void set_error_sink(std::function<void(const std::string &)> sink);
 void set_access_watch(std::function<void(const Access &)> watch);
+// a request that a slice accepted and that was killed in the following cycle
+void set_kill_watch(std::function<void(const Access &)> watch);
 // called in the cycle a thread's register write reaches the control block; the callee must
 // not step the model
 void set_ctrl_watch(std::function<void(const CtrlWrite &)> watch);
