@@ -3,3 +3,23 @@
 # own mesh traffic
 $(eval $(call top_run,mesh_forward-reduced,reduced,mesh_remote,+scenario=mesh_forward +max_cycles=600000,))
 TOP_TESTS += top-mesh_forward-reduced
+
+# Seed sweep, outside CI: every target of TOP_SWEEP_TESTS on every seed of TOP_SWEEP_SEEDS, each
+# run in its own folder under build/sweep, against the models of this build. One line per run
+# goes to results.txt and one per target to summary.txt.
+TOP_SWEEP_SEEDS ?= 3 5 9 11 13 17 19 23 29 31 37 41 43 47 53 59
+TOP_SWEEP_DIR := $(BUILD)/sweep
+TOP_SWEEP_RANDOM := top-mesh_remote-reduced top-mesh_forward-reduced top-mesh_inject \
+  top-mesh_reset_cluster top-mesh_reset_fabric top-regs-reduced top-stop_atomics-reduced \
+  top-ctrl_contend-reduced top-window_race top-block_moves top-block_reset top-reset_busy \
+  isa-qemu-@SEED@
+TOP_SWEEP_CORNERS := $(addprefix top-corner-,$(TOP_CORNERS) ctrl)
+TOP_SWEEP_MESH := $(addprefix top2x2-,$(MESH_SCENARIOS))
+TOP_SWEEP_TESTS ?= $(TOP_SWEEP_RANDOM) $(TOP_SWEEP_CORNERS) $(TOP_SWEEP_MESH)
+# the models are built once here, because the runs of one seed would otherwise build them side by side
+TOP_SWEEP_MODELS ?= $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(MESH_TB)
+
+.PHONY: top-sweep
+top-sweep: $(TOP_SWEEP_MODELS)
+	@dv/scripts/alp_sweep.sh $(TOP_SWEEP_DIR) $(TOP_JOBS) "$(TOP_SWEEP_SEEDS)" "$(TOP_SWEEP_TESTS)" \
+	  TOP_MODEL_BUILD=$(TOP_MODEL_BUILD)

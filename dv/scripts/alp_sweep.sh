@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# usage: alp_sweep.sh OUT_DIR JOBS "SEEDS" "TARGETS" [MAKE_ARGS...]
+# Runs every target on every seed, each run in a build folder of its own, and writes one
+# line per run to OUT_DIR/results.txt and one line per target to OUT_DIR/summary.txt.
+# @SEED@ in a target name stands for the seed of the run.
+set -uo pipefail
+out=$1
+jobs=$2
+seeds=$3
+targets=$4
+shift 4
+export SWEEP_OUT=$out
+export SWEEP_MAKE="${MAKE:-make} --no-print-directory $*"
+
+mkdir -p "$out"
+: >"$out/results.txt"
+
+run_one() {
+  local seed=$1 target=${2//@SEED@/$1}
+  local dir="$SWEEP_OUT/s$seed/$target"
+  mkdir -p "$dir"
+  local start end rc cpu
+  start=$(date +%s.%N)
+  TIMEFORMAT="%U %S"
+  # shellcheck disable=SC2086
+  { time $SWEEP_MAKE BUILD="$dir" TOP_SEED="$seed" MESH_SEED="$seed" TOP_ISA_SEEDS="$seed" TOP_JOBS=1 \
+      "$target" >"$dir/make.log" 2>&1; } 2>"$dir/time.txt"
+  rc=$?
+  end=$(date +%s.%N)
+  cpu=$(awk 'NF == 2 { printf "%.1f", $1 + $2 }' "$dir/time.txt")
+  [ -n "$cpu" ] || cpu=unknown
+  local verdict=PASS
+  [ "$rc" -eq 0 ] || verdict=FAIL
+  awk -v s="$seed" -v t="$target" -v v="$verdict" -v c="$cpu" -v a="$start" -v b="$end" \
+    'BEGIN { printf "sweep: seed %s %s %s, %s s processor, %.1f s wall\n", s, t, v, c, b - a }' \
+    >>"$SWEEP_OUT/results.txt"
+}
+export -f run_one
+
+for seed in $seeds; do
+  for target in $targets; do
+    echo "$seed $target"
+  done
+done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
+
+sort -k3,3n -k4,4 -o "$out/results.txt" "$out/results.txt"
+nseeds=$(wc -w <<<"$seeds")
+runs=$(grep -c '^sweep:' "$out/results.txt" || true)
+failed=$(grep -c ' FAIL,' "$out/results.txt" || true)
+expected=$((nseeds * $(wc -w <<<"$targets")))
+{
+  for target in $targets; do
+    pick='{ name = t; gsub("@SEED@", $3, name) } $4 == name'
+    pass=$(awk -v t="$target" "$pick"' && $5 == "PASS," { n++ } END { print n + 0 }' "$out/results.txt")
+    fails=$(awk -v t="$target" "$pick"' && $5 == "FAIL," { printf " %s", $3 }' "$out/results.txt")
+    cpu=$(awk -v t="$target" "$pick"' { s += $6 } END { printf "%.0f", s }' "$out/results.txt")
+    echo "sweep: $target passed $pass of $nseeds seeds, $cpu s processor${fails:+, failed on seeds$fails}"
+  done
+  echo "sweep: $runs of $expected runs finished, $failed failed"
+} | tee "$out/summary.txt"
+[ "$runs" -eq "$expected" ] && [ "$failed" -eq 0 ]
