@@ -1,3 +1,12 @@
+# PMP-killed stores, AMOs and SCs beside legal traffic to the same lines, on the default seed
+# and on every seed of TOP_CORNER_SEEDS
+corner_prog_pmpkill := corner_pmpkill
+corner_opts_pmpkill := +scenario=corner_pmpkill
+$(eval $(call top_run,corner-pmpkill,full,corner_pmpkill,$(TOP_CORNER) $(corner_opts_pmpkill),))
+$(foreach s,$(TOP_CORNER_SEEDS),$(eval $(call top_corner_seed,pmpkill,$(s))))
+TOP_TESTS += top-corner-pmpkill $(addprefix top-corner-pmpkill-s,$(TOP_CORNER_SEEDS))
+$(foreach b,full reduced,$(TOP_PROG)/$(b)/corner_pmpkill.elf): dv/tests/cases/corner_trap.h
+
 # several thousand packets through the router of the reduced cluster, on both networks and
 # both VCs, under neighbor backpressure and a neighbor's link-up held low, beside the threads'
 # own mesh traffic
@@ -13,7 +22,7 @@ TOP_SWEEP_RANDOM := top-mesh_remote-reduced top-mesh_forward-reduced top-mesh_in
   top-mesh_reset_cluster top-mesh_reset_fabric top-regs-reduced top-stop_atomics-reduced \
   top-ctrl_contend-reduced top-window_race top-block_moves top-block_reset top-reset_busy \
   isa-qemu-@SEED@
-TOP_SWEEP_CORNERS := $(addprefix top-corner-,$(TOP_CORNERS) ctrl)
+TOP_SWEEP_CORNERS := $(addprefix top-corner-,$(TOP_CORNERS) pmpkill ctrl)
 TOP_SWEEP_MESH := $(addprefix top2x2-,$(MESH_SCENARIOS))
 TOP_SWEEP_TESTS ?= $(TOP_SWEEP_RANDOM) $(TOP_SWEEP_CORNERS) $(TOP_SWEEP_MESH)
 # the models are built once here, because the runs of one seed would otherwise build them side by side
