@@ -242,6 +242,21 @@ Tests
        block read-only through PMP with ``mstatus.MPRV`` and MPP = U, then
        stores to both. Each store must fault with cause 7, its PC and its
        address in ``mtval``, and change nothing. Loads stay allowed.
+   * - ``top-corner-pmpkill``
+     - full
+     - Thread 4q of every quad may only read two lines through PMP (``mstatus.MPRV``, MPP =
+       U), one on its own slice and one on slice q + 1. In each of 32 rounds it sends to both
+       lines a store, an ``amoadd.d``, an ``sc.d`` after an allowed ``lr.d`` and a store to
+       the reserved word, each of which must fault with cause 7 at its own PC, with the address
+       in ``mtval`` and the destination unchanged. Two other threads use each line at the same
+       time, one through the direct path and one through the switch. In even rounds one of
+       them holds an LR across the killer's requests while the other loads, and its SC must
+       succeed. In odd rounds both add to a count with ``amoadd.d`` and store their own word
+       at times that move across the killer's sequence. Counts, reserved words and stores must
+       end exact and the words that only the killer stores to unchanged. The scenario fails if
+       a refused write of a killer is applied at a slice, if a request from any other thread
+       is killed, or if no killed request reached a slice entry within two cycles of a legal
+       request to its line.
    * - ``top-corner-subword``
      - full
      - Byte, halfword and word stores at every aligned position of a word,
@@ -340,18 +355,36 @@ Tests
    * - ``top-litmus-reduced``
      - reduced
      - Four pairs of threads on different quads run 128 rounds of message passing and then
-       128 rounds of store buffering. In message passing the producer writes four data
-       words and then the flag with ``amoswap.w.rl`` or with ``fence rw,w`` and ``sw``. The
-       consumer reads the flag with ``amoor.w.aq`` or ``lr.w.aq`` and loads the data in the
-       same loop iteration, so that only the acquire orders the loads. After seeing the
-       round's flag it must read every data word of that round. In store buffering both
-       threads start each round from a barrier, store their own word and load the other's
-       across ``fence rw,rw`` or ``amoswap.w.aqrl``, and both must never read the old value.
-       Data and flag, and the two words, change slices every round. The expected values
-       require every round and no forbidden outcome, and ``result[0]`` to ``result[6]``
-       give the totals of stale data words, spins that saw the new data before the flag,
-       spins that saw neither, both-old rounds, the two one-sided outcomes and both-new
-       rounds.
+       128 rounds of store buffering. In message passing the producer writes two data words and
+       then the flag with ``amoswap.w.rl`` or with ``fence rw,w`` and ``sw``. The data lies on
+       the consumer's own slice and the flag on the producer's. Just ahead of the data the
+       producer stores to eight lines of the data's slice that it flushed in the round before,
+       so that the slice owes eight answers to the producer's quad and holds its switched ports
+       (switch chapter, section Request path). The data stores can then wait in the switch,
+       while the flag store and the consumer's loads take the direct path. The consumer reads the
+       flag with ``amoor.w.aq`` or ``lr.w.aq`` and loads the data in the same loop iteration,
+       so that only the acquire orders the loads. After seeing the round's flag it must read
+       every data word of that round. Rounds alternate between two sets of lines. In store
+       buffering both threads start each round from a barrier, store their own word and load
+       the other's across ``fence rw,rw`` or ``amoswap.w.aqrl``, and both must never read the
+       old value. The two words change slices every round. The expected values require every
+       round and no forbidden outcome, and ``result[0]`` to ``result[6]`` give the rounds with
+       stale data, spins that saw the new data before the flag, spins that saw neither,
+       both-old rounds, the two one-sided outcomes and both-new rounds.
+   * - ``top-mesh_forward-reduced``
+     - reduced
+     - The neighbor models of the 2 x 2 top chapter (section Single-cluster mesh neighbors)
+       send random requests while the threads run the traffic phase of ``mesh_remote``. From
+       (0,0) only the west neighbor's requests can pass the cluster on XY turns both ways, so
+       it sends 3,600 requests on both VCs, nine in ten of them to clusters east of the
+       cluster, straight through, with their answers turning from east to south on the
+       response network. The other neighbors send 300 requests each into the cluster. Each
+       neighbor returns credits late and holds back the credits of a random VC for 8 to 160
+       cycles at a time, and the north neighbor holds its link-up low for 2,500 cycles. Every
+       forwarded request must arrive once, unchanged, on its XY link and in order per source,
+       VC and link, every answer must match its request, at least 3,000 requests must pass,
+       ``ERR_MESH`` must stay 0, and at the end every credit must be back on both sides of
+       every link.
    * - ``top-reset_busy``
      - full
      - A cluster reset while four block moves wait on a slow AXI4 memory and the mesh
@@ -455,6 +488,8 @@ Cover points
      - ``top-corner-poison``, ``top-corner-icache``
    * - PMP faults of stores to another slice and to the control block
      - ``top-corner-pmp``
+   * - PMP-killed stores, AMOs and SCs at a slice entry beside legal traffic to the line
+     - ``top-corner-pmpkill``
    * - byte and halfword accesses at every position, ``cbo.clean`` and
        ``cbo.inval``, remote addresses
      - ``top-corner-subword``, ``top-corner-cbo``, ``top-corner-remote``
@@ -463,6 +498,9 @@ Cover points
      - ``top-corner-tagpar``
    * - every interrupt source masked, enabled, raised and cleared
      - ``top-irq``
+   * - requests and answers on both VCs passing the router under neighbor backpressure and a
+       neighbor's link-up held low
+     - ``top-mesh_forward-reduced``
 
 Outside the block engine and mesh scenarios, the AXI4 master carries no
 traffic, and the mesh and barrier tree neighbors are held with their links down.
@@ -646,6 +684,16 @@ Running
        comparison on the seeds in ``TOP_ISA_SEEDS``
    * - ``top-model``
      - both testbench builds
+   * - ``top-sweep``
+     - outside CI: every target of ``TOP_SWEEP_TESTS`` on every seed of ``TOP_SWEEP_SEEDS``
+       (16 seeds by default), ``TOP_JOBS`` at a time. The default list holds the random
+       top-level scenarios (the mesh scenarios, ``regs``, ``stop_atomics``,
+       ``ctrl_contend``, ``window_race``, the block moves, ``reset_busy`` and an
+       ``isa-qemu`` random stream on the seed), every corner test and every 2 x 2 scenario.
+       Each run has its own folder under ``build/sweep``, ``results.txt`` holds one line per
+       run with its verdict and processor time, and ``summary.txt`` one line per target. The
+       target fails if any run fails. ``TOP_SWEEP_MODELS`` names the models to build first,
+       all three by default
 
 A run takes ``+image``, ``+checks`` (offset and value pairs), ``+dump`` and
 ``+dump_out`` (regions to write out), ``+results``, ``+threads`` (mask),
@@ -680,6 +728,28 @@ cleared, and ERR_UNCORRECTED, ERR_MESH and ERR_AXI read 2 each. ``top-corner-tag
 21,529 cycles with ERR_TAG 3, ERR_UNCORRECTED 1 and ERR_CORRECTED 0, and passed on seeds 11, 23
 and 31 as well. In its run of ``top-block_boot`` the scoreboard checked 6,596 window reads and
 6,588 register reads, 272 of them from threads.
+
+``top-corner-pmpkill`` passed on seeds 7, 11, 23 and 31. Of the 1,024 killed requests of each
+run that took the direct path, 958 to 964 reached a slice entry and were killed there (the rest
+waited in the launch register and were never offered), 87 to 99 of them within two cycles of a
+legal request to the same line, beside 10,496 legal requests to the lines. Each run took 55,300
+cycles and 35 to 52 s of processor time.
+
+``top-mesh_forward-reduced`` passed on its seed 7, and its model passed with the same options on
+seeds 3, 5 and 9, with 3,217, 3,254, 3,236 and 3,256 requests through the cluster (645 to 882 of them while the north link-up was low) in 33,500 to
+35,700 cycles, 5.3 s of processor time on seed 7. ``top-window_race`` passed with 1,536 window
+writes, and the scoreboard checked the 768 window reads of halves written after the moves.
+``make top-sweep`` was run on seeds 3 and 5 with ``TOP_SWEEP_TESTS`` set to
+``top-window_race``, ``top-mesh_forward-reduced`` and ``top-litmus-reduced`` and only the
+reduced model, and passed all six runs. The full sweep has not been run.
+
+``top-litmus-reduced`` passed on its seed 7, and with its options on seeds 3 and 11, with no
+stale round and no both-old round,
+in 11.7 to 12.4 s of processor time (13.5 s for the program before the data moved behind the
+store misses). A copy of the program with the ``aq`` and ``rl`` bits and every fence removed,
+which is not kept, was built and run with the options of ``top-litmus-reduced`` on the same seeds. It failed every time: 32, 36 and 32 of the 512 message-passing rounds read stale data,
+and 8 of the 512 store-buffering rounds read both old values. The program before the change,
+stripped the same way, had no stale round on seed 7.
 
 Not yet covered at the top level: answers from a real peer cluster to the
 corner tests' remote accesses, interrupts raised by a thread's own traffic
