@@ -313,8 +313,12 @@ complete when a read of ``BLK_DONE`` with the command's bit set, or of ``BLK_STA
 clear, was accepted from either master after the command's write was answered. A window write
 into the block that was accepted before that read was answered is forgotten, because a later row
 write may have replaced it with data that the model does not know. A window write accepted after
-it fixes the bytes it writes. Incoming line writes are forgotten at their head flit only, so the
-scoreboard does not allow for a window write into a line whose line write is still in progress.
+it fixes the bytes it writes. A ``BLK_CMD_HI`` write whose response a fabric reset dropped may
+have been accepted, so its block is forgotten and stays open until an idle ``BLK_STATUS`` read.
+The tags are then unknown, and ``BLK_DONE`` reads close nothing until an idle ``BLK_STATUS`` read
+with no command write open or answered since its acceptance gives the next tag again. Incoming
+line writes are forgotten at their head flit only, so the scoreboard does not allow for a window
+write into a line whose line write is still in progress.
 
 Window reads and register reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -104,6 +104,7 @@ struct Instance {
   std::map<uint32_t, std::deque<RegWrite>> regs;
   uint64_t reg_serial = 0;
   unsigned next_tag = 0;
+  bool tag_unknown = false;
   std::deque<BlockWrite> blocks;
   Totals totals;
   unsigned reported = 0;
@@ -478,8 +479,9 @@ std::string check_register(const Instance &inst, uint32_t reg, uint32_t value, u
   return fail(("expected one of " + allowed).c_str());
 }
 
-// block commands that write the banks past the slices
-void block_command(Instance &inst, uint32_t high) {
+// Block commands that write the banks past the slices. A command whose write response a fabric
+// reset dropped may or may not have been accepted, so the tags are unknown from then on.
+void block_command(Instance &inst, uint32_t high, bool maybe = false) {
   uint32_t low = 0;
   if (auto it = inst.regs.find(kRegBlkCmdLo); it != inst.regs.end() && !it->second.empty()) {
     low = it->second.back().value;
@@ -487,9 +489,10 @@ void block_command(Instance &inst, uint32_t high) {
   unsigned kind = high >> 30;
   uint32_t local = ((high >> 16) & 0x7FF) << 10;
   BlockWrite b;
-  b.tag = inst.next_tag;
+  b.tag = maybe || inst.tag_unknown ? 16 : inst.next_tag;
   b.answered = inst.cycle;
   inst.next_tag = (inst.next_tag + 1) % 16;
+  inst.tag_unknown |= maybe;
   if (kind == 1) {
     b.target = static_cast<int>(&inst - instances_.data());
     b.offset = local;
@@ -507,13 +510,26 @@ void block_command(Instance &inst, uint32_t high) {
   inst.blocks.push_back(b);
 }
 
-// a read of BLK_DONE or BLK_STATUS granted after a command was written shows its completion
+// A read of BLK_DONE or BLK_STATUS granted after a command was written shows its completion.
+// An idle BLK_STATUS read with no command write near it gives the next tag again.
 void block_status_read(Instance &inst, uint32_t reg, uint32_t value, uint64_t accept) {
+  if (reg == kRegBlkStatus && inst.tag_unknown && (value & 0x100) == 0) {
+    bool quiet = true;
+    if (auto it = inst.regs.find(kRegBlkCmdHi); it != inst.regs.end()) {
+      for (const RegWrite &w : it->second) {
+        quiet &= !w.open && w.done < accept;
+      }
+    }
+    if (quiet) {
+      inst.next_tag = value & 0xF;
+      inst.tag_unknown = false;
+    }
+  }
   for (BlockWrite &b : inst.blocks) {
     if (!b.open || b.answered >= accept) {
       continue;
     }
-    bool done = reg == kRegBlkDone ? ((value >> b.tag) & 1) != 0 : (value & 0x100) == 0;
+    bool done = reg == kRegBlkDone ? b.tag < 16 && ((value >> b.tag) & 1) != 0 : (value & 0x100) == 0;
     if (done) {
       b.open = false;
       b.closed = inst.cycle;
@@ -666,6 +682,7 @@ void lite_read(Instance &inst, const LiteRead &r, uint32_t data, unsigned resp) 
 void registers_reset(Instance &inst) {
   inst.regs.clear();
   inst.next_tag = 0;
+  inst.tag_unknown = false;
   inst.blocks.clear();
   inst.ctrl_open.clear();
   for (LiteRead &r : inst.lite_reads) {
@@ -691,6 +708,9 @@ void fabric_reset(Instance &inst) {
       r->open = false;
       r->maybe = true;
       r->done = inst.cycle;
+      if ((w.addr & 0xFFF) == kRegBlkCmdHi) {
+        block_command(inst, w.data, true);
+      }
     }
   }
   inst.lite_writes.clear();
