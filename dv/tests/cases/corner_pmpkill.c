@@ -27,7 +27,7 @@ uint64_t pmpkill_lines[QUADS][2][8] __attribute__((aligned(64)));
 static uint64_t sc_wins[ALP_MAX_THREADS][8] __attribute__((aligned(64)));
 
 static volatile uint64_t *line_of(unsigned quad, unsigned which) {
-  return alp_tag(&pmpkill_lines[quad][which][0], ALP_TAG_SLICE((quad + which) % QUADS));
+  return alp_tag(&pmpkill_lines[quad][which][0], ALP_PTAG_SLICE((quad + which) % QUADS));
 }
 
 static uint64_t napot(uint64_t base, uint64_t bytes) { return (base >> 2) | ((bytes >> 3) - 1); }
