@@ -8,6 +8,7 @@ drive no port), applies the mutant to gate/ only and runs the proof named after 
 not finish fails the run.
 """
 import argparse
+import fnmatch
 import os
 import pathlib
 import re
@@ -62,13 +63,24 @@ def prepare(row, work):
     return applied
 
 
-def prove(ident, work, timeout):
+def cuts_mutant(eqy, row):
+    """True when the proof cuts out as a black box a module that the mutated file defines."""
+    patterns = [word for line in eqy.read_text().splitlines() if line.split()[:1] == ["blackbox"]
+                for word in line.split()[1:]]
+    defined = re.findall(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), flags=re.M)
+    return any(fnmatch.fnmatchcase(name, pattern) for name in defined for pattern in patterns)
+
+
+def prove(ident, row, work, timeout):
     eqy = HERE / f"{ident}.eqy"
     sby = HERE / f"{ident}.sby"
     if eqy.exists():
+        # a black box stands for a module only where both copies hold the same text of it
+        if cuts_mutant(eqy, row):
+            return "mutated module cut out"
         shutil.copy(eqy, work)
-        # M19 has several hundred partitions, so the checker gets half the cores
-        jobs = max(2, (os.cpu_count() or 2) // 2)
+        # the checker gets half of the cores this job may use
+        jobs = max(1, len(os.sched_getaffinity(0)) // 2)
         command = ["eqy", "-f", "-j", str(jobs), eqy.name]
     elif sby.exists():
         shutil.copy(sby, work)
@@ -81,8 +93,12 @@ def prove(ident, work, timeout):
         result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
-    (work / "proof.log").write_text(result.stdout + result.stderr)
-    return "proved" if result.returncode == 0 else "not proved"
+    log = result.stdout + result.stderr
+    (work / "proof.log").write_text(log)
+    # the checker can end with status 0 on an undecided partition, so the verdict is read too
+    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", log):
+        return "proved"
+    return "not proved"
 
 
 def main():
@@ -101,8 +117,8 @@ def main():
         elif not prepare(rows[ident], work):
             outcome = "line gone"
         else:
-            outcome = prove(ident, work, args.timeout)
-        print(f"{ident} {outcome}")
+            outcome = prove(ident, rows[ident], work, args.timeout)
+        print(f"{ident} {outcome}", flush=True)
         failed += outcome != "proved"
     print("PASS equivalence" if failed == 0 else f"FAIL equivalence: {failed} not proved")
     return 1 if failed else 0
