@@ -153,11 +153,11 @@ def main():
         operator, new = result
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": str(number), "kind": kind,
                      "operator": operator, "old": code.strip(), "new": new.strip(), "test": FILE_TESTS.get(file, UNITS[unit]),
-                     "status": "not run"})
+                     "earlier_test": "", "status": "not run"})
         next_id += 1
         per_kind[kind] += 1
 
-    fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
+    fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "earlier_test", "status"]
     with TABLE.open("w", newline="") as handle:
         handle.write(NOTE + "\n")
         writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")

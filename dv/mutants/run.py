@@ -13,14 +13,15 @@ import signal
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 BUILD_ERROR_MARKS = ("%Error:", "error: ", "make: *** No rule", "Cannot find file")
 # rows settled without their test: proved equivalent, or waived with a reason
 SETTLED = ("proved equivalent", "waived")
-# relative build and run times of the slowest tests
-LONG_TESTS = {"test-thread": 3, "test-slice": 2, "test-csr": 2, "test-slice-directed": 1, "test-fpu": 1}
+# relative build and run times of the slowest units
+LONG_UNITS = {"thread": 3, "slice": 2, "fpu": 1}
 
 
 def load():
@@ -67,29 +68,39 @@ def apply(row, tree):
 
 
 def run(row, timeout, build):
+    """Return the outcome and the processor seconds of the test and everything below it."""
     tree = build / row["id"]
     copy_tree(tree)
     if not apply(row, tree):
-        return "line gone"
+        return "line gone", 0.0
     # the test runs in a session of its own, so that a time-out also ends its compilers
     process = subprocess.Popen(["make", "-C", str(tree), row["test"], f"BUILD={tree / 'build'}"],
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
-    try:
-        log, _ = process.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
         os.killpg(process.pid, signal.SIGKILL)
-        log, _ = process.communicate()
-        (tree / "mutant.log").write_text(log)
-        return "time-out (not a kill)"
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    log = process.stdout.read()
+    # reaped here rather than by Popen, to read the processor time of the whole test
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
     (tree / "mutant.log").write_text(log)
+    if expired.is_set():
+        return "time-out (not a kill)", seconds
     if process.returncode == 0:
-        return "survived"
+        return "survived", seconds
     # a failed assertion comes from a test that built and ran
     if ("PASS" not in log and "FAIL" not in log and "Assertion failed" not in log
             and any(mark in log for mark in BUILD_ERROR_MARKS)):
-        return "build error (not a kill)"
-    return "killed"
+        return "build error (not a kill)", seconds
+    return "killed", seconds
 
 
 def main():
@@ -113,12 +124,13 @@ def main():
         return 1
     failed = 0
     done = {}
-    # The first row of each test builds alone, longest tests first, and the other rows of
-    # that test start only after it, so that they take its unchanged objects from the
+    seconds = {}
+    # The first row of each unit builds alone, longest units first, and the other rows of
+    # that unit start only after it, so that they take its unchanged objects from the
     # compiler cache where one is set up.
     waiting = {}
-    for row in sorted(selected, key=lambda row: -LONG_TESTS.get(row["test"], 0)):
-        waiting.setdefault(row["test"], []).append(row)
+    for row in sorted(selected, key=lambda row: -LONG_UNITS.get(row["unit"], 0)):
+        waiting.setdefault(row["unit"], []).append(row)
     build = args.build.resolve()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run, group[0], args.timeout, build): group[0] for group in waiting.values()}
@@ -126,20 +138,22 @@ def main():
             finished, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
                 row = futures.pop(future)
-                done[row["id"]] = future.result()
-                print(f"done {row['id']} {row['test']}: {done[row['id']]}", flush=True)
-                following = waiting.pop(row["test"], [])[1:]
+                done[row["id"]], seconds[row["id"]] = future.result()
+                print(f"done {row['id']} {row['test']}: {done[row['id']]}, {seconds[row['id']]:.0f} processor s",
+                      flush=True)
+                following = waiting.pop(row["unit"], [])[1:]
                 futures.update({pool.submit(run, other, args.timeout, build): other for other in following})
     outcomes = [done[row["id"]] for row in selected]
     for row, outcome in zip(selected, outcomes):
-        print(f"{row['id']} {row['unit']:8} {row['test']:20} {outcome}")
+        print(f"{row['id']} {row['unit']:8} {row['test']:32} {seconds[row['id']]:6.0f} s  {outcome}")
         if outcome != "killed" and not row["status"].startswith(SETTLED):
             failed += 1
         if args.record and not row["status"].startswith(SETTLED):
             row["status"] = outcome
     if args.record:
         save(rows)
-    print(f"mutants: {len(selected) - failed} killed, {failed} not killed")
+    print(f"mutants: {len(selected) - failed} killed, {failed} not killed, "
+          f"{sum(seconds.values()) / 60:.1f} processor minutes")
     return 1 if failed else 0
 
 
