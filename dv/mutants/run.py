@@ -67,14 +67,14 @@ def apply(row, tree):
     return True
 
 
-def run(row, timeout, build):
+def run(row, timeout, build, target):
     """Return the outcome and the processor seconds of the test and everything below it."""
     tree = build / row["id"]
     copy_tree(tree)
     if not apply(row, tree):
         return "line gone", 0.0
     # the test runs in a session of its own, so that a time-out also ends its compilers
-    process = subprocess.Popen(["make", "-C", str(tree), row["test"], f"BUILD={tree / 'build'}"],
+    process = subprocess.Popen(["make", "-C", str(tree), target, f"BUILD={tree / 'build'}"],
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
     expired = threading.Event()
@@ -112,6 +112,8 @@ def main():
     parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "mutants",
                         help="folder of the mutant copies")
     parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
+    parser.add_argument("--earlier", action="store_true",
+                        help="run each row against its earlier, wider test, to compare costs")
     args = parser.parse_args()
 
     rows = load()
@@ -132,23 +134,26 @@ def main():
     for row in sorted(selected, key=lambda row: -LONG_UNITS.get(row["unit"], 0)):
         waiting.setdefault(row["unit"], []).append(row)
     build = args.build.resolve()
+    target = {row["id"]: (args.earlier and row.get("earlier_test")) or row["test"] for row in selected}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run, group[0], args.timeout, build): group[0] for group in waiting.values()}
+        futures = {pool.submit(run, group[0], args.timeout, build, target[group[0]["id"]]): group[0]
+                   for group in waiting.values()}
         while futures:
             finished, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
                 row = futures.pop(future)
                 done[row["id"]], seconds[row["id"]] = future.result()
-                print(f"done {row['id']} {row['test']}: {done[row['id']]}, {seconds[row['id']]:.0f} processor s",
+                print(f"done {row['id']} {target[row['id']]}: {done[row['id']]}, {seconds[row['id']]:.0f} processor s",
                       flush=True)
                 following = waiting.pop(row["unit"], [])[1:]
-                futures.update({pool.submit(run, other, args.timeout, build): other for other in following})
+                futures.update({pool.submit(run, other, args.timeout, build, target[other["id"]]): other
+                                for other in following})
     outcomes = [done[row["id"]] for row in selected]
     for row, outcome in zip(selected, outcomes):
-        print(f"{row['id']} {row['unit']:8} {row['test']:32} {seconds[row['id']]:6.0f} s  {outcome}")
+        print(f"{row['id']} {row['unit']:8} {target[row['id']]:32} {seconds[row['id']]:6.0f} s  {outcome}")
         if outcome != "killed" and not row["status"].startswith(SETTLED):
             failed += 1
-        if args.record and not row["status"].startswith(SETTLED):
+        if args.record and not args.earlier and not row["status"].startswith(SETTLED):
             row["status"] = outcome
     if args.record:
         save(rows)
