@@ -39,13 +39,16 @@ mutant-slice-cbo: $$(SLICE_TB_BIN)
 	$(SLICE_TB_BIN) +verilator+seed+7 +verilator+rand+reset+2 +cbo_order +seed=3
 
 # Run a testbench and stop it at its first failure message, because several benches report
-# every later check too and run on to their watchdog: $(1) bench and plusargs, $(2) log,
-# $(3) pass line.
+# a failure and then run silently on to their watchdog: $(1) bench and plusargs, $(2) log,
+# $(3) pass line. The bench writes by lines, so that a failure is seen while it runs.
 define mutant_run
-	@( $(1) 2>&1 || echo "FAIL exit status $$?" ) \
-	  | awk '{ print > "$(2)" } /^FAIL|Assertion failed|%Fatal|%Error/ { print; exit 1 }'
-	@tail -3 $(2)
-	@grep -q "$(3)" $(2)
+	@: > $(2); stdbuf -oL $(1) >> $(2) 2>&1 & bench=$$!; \
+	if grep -m1 -qE '^FAIL|Assertion failed|%Fatal|%Error' <(tail --pid=$$bench -n +1 -f $(2)); then \
+	  kill $$bench 2> /dev/null || true; \
+	fi; \
+	wait $$bench || true; \
+	tail -3 $(2); \
+	! grep -qE '^FAIL|Assertion failed|%Fatal|%Error' $(2) && grep -q "$(3)" $(2)
 endef
 
 # switch and icache: one configuration on one seed, named <configuration>.<seed>
