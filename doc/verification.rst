@@ -715,8 +715,9 @@ its unit is proved equivalent instead, and ``make test-mutants`` runs those proo
 rows may be waived with neither a kill nor a proof, each with its reason in the table.
 
 The table below counts the lines of each unit that hold code, and all RTL lines including the
-packages, the common cells and the top. Every row of the table is killed or proved equivalent,
-and none is waived.
+packages, the common cells and the top. Every row but M44 is killed or proved equivalent, and
+none is waived. M44 (any register write clears the AXI error counter) survives ``mutant-ctrl``
+and has no test yet.
 
 =========== ========= ====== ====== ================== ======
 Unit        RTL lines Rows   Killed Proved equivalent  Waived
@@ -727,12 +728,12 @@ slice       2810      6      6      0                  0
 switch      918       2      2      0                  0
 icache      683       2      2      0                  0
 mem         484       2      2      0                  0
-ctrl        1631      4      4      0                  0
+ctrl        1631      4      3      0                  0
 barrier     225       1      1      0                  0
 router      560       3      2      1                  0
 mesh_if     1242      3      3      0                  0
 block       1444      3      3      0                  0
-all         17303     45     42     3                  0
+all         17303     45     41     3                  0
 =========== ========= ====== ====== ================== ======
 
 ``make mutants-ci`` runs every row that is neither proved equivalent nor waived against its
@@ -748,4 +749,4 @@ on any proof that is not decided.
 
 The CI budget for the two targets is about 20 processor minutes for ``make mutants-ci`` and
 about 6 for ``make test-mutants``. Measured on two cores (``taskset -c 0,1``, ``MUTANT_JOBS=1``)
-with an empty compiler cache, ``make mutants-ci`` killed 38 rows in 49 processor minutes (the rows M42, M44, M45 and M46 of the cache switch and the control block had not finished when these figures were taken). The three block engine rows took 13 of those minutes, because each rebuilds the block testbench, and M26 ran 358 seconds to its watchdog before a bench was stopped at its first failure message (2.4 seconds since). The budget of 20 processor minutes is not met with the present build flags. The proofs of ``make test-mutants`` took 48 seconds (M19), 70 seconds (M28) and 36 seconds (M38) of processor time when each was run on its own with the same set-up, about 2.6 processor minutes together. The per-row figures are in ``dv/mutants/README.rst``.
+with an empty compiler cache, ``make mutants-ci`` killed 41 of 42 rows in 51 processor minutes, and M44 survived. The three block engine rows took 13 of those minutes, because each rebuilds the block testbench, and M26 ran 358 seconds to its watchdog before a bench was stopped at its first failure message (2.4 seconds since). The budget of 20 processor minutes is not met with the present build flags. The proofs of ``make test-mutants`` took 48 seconds (M19), 70 seconds (M28) and 36 seconds (M38) of processor time when each was run on its own with the same set-up, about 2.6 processor minutes together. The per-row figures are in ``dv/mutants/README.rst``.
