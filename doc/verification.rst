@@ -749,4 +749,4 @@ on any proof that is not decided.
 
 The CI budget for the two targets is about 20 processor minutes for ``make mutants-ci`` and
 about 6 for ``make test-mutants``. Measured on two cores (``taskset -c 0,1``, ``MUTANT_JOBS=1``)
-with an empty compiler cache, ``make mutants-ci`` killed 41 of 42 rows in 51 processor minutes, and M44 survived. The three block engine rows took 13 of those minutes, because each rebuilds the block testbench, and M26 ran 358 seconds to its watchdog before a bench was stopped at its first failure message (2.4 seconds since). The budget of 20 processor minutes is not met with the present build flags. The proofs of ``make test-mutants`` took 48 seconds (M19), 70 seconds (M28) and 36 seconds (M38) of processor time when each was run on its own with the same set-up, about 2.6 processor minutes together. The per-row figures are in ``dv/mutants/README.rst``.
+with an empty compiler cache, ``make mutants-ci`` killed 41 of 42 rows in 51 processor minutes, and M44 survived. The three block engine rows took 13 of those minutes, because each rebuilds the block testbench, and M26 ran 358 seconds to its watchdog before a bench was stopped at its first failure message (2.4 seconds since). The budget of 20 processor minutes is not met with the present build flags. ``make test-mutants`` proved M19, M28 and M38 in 133 processor seconds (2.2 minutes, 2.2 minutes of wall time). The per-row figures are in ``dv/mutants/README.rst``.
