@@ -127,7 +127,6 @@ class MeshLink {
   bool idle() const;
   bool ready() const { return tx_live_; }
   bool can_send(unsigned vc) const;
-  unsigned credits(unsigned vc) const { return credits_[vc]; }
   unsigned dir() const { return dir_; }
   uint64_t flits_in = 0, flits_out = 0, cut_in = 0, cut_out = 0;
   uint64_t credits_ignored = 0, falls = 0, went_live = 0, late_flits = 0;
