@@ -282,6 +282,13 @@ task automatic case_counters();
   err_axi  = 1'b0;
   rd(22'(REG_ERR_MESH), 32'(NUM_THREADS + 2));
   rd(22'(REG_ERR_AXI), 32'd1);
+  // a write clears its own counter and no other
+  wr(22'(REG_ERR_MESH), 32'h0);
+  wr(22'(REG_IRQ_STATUS), 32'h0);
+  rd(22'(REG_ERR_MESH), 32'd0);
+  rd(22'(REG_ERR_AXI), 32'd1);
+  wr(22'(REG_ERR_AXI), 32'h0);
+  rd(22'(REG_ERR_AXI), 32'd0);
   wr(22'(REG_IRQ_ENABLE), 32'h4);
   check(!irq, "irq without status");
   wr(22'(REG_BLK_CMD_LO), 32'h0);
