@@ -1029,9 +1029,10 @@ its unit is proved equivalent instead, and ``make test-mutants`` runs those proo
 rows may be waived with neither a kill nor a proof, each with its reason in the table.
 
 The table below counts the lines of each unit that hold code, and all RTL lines including the
-packages, the common cells and the top. Every row but M44 is killed or proved equivalent, and
-none is waived. M44 (any register write clears the AXI error counter) survives ``mutant-ctrl``
-and has no test yet.
+packages, the common cells and the top. Every row is killed or proved equivalent, and none is
+waived. M44 (any register write clears the AXI error counter) survived the first run, and the
+control block testbench then gained a case in which a write clears its own error counter and no
+other, which kills it.
 
 =========== ========= ====== ====== ================== ======
 Unit        RTL lines Rows   Killed Proved equivalent  Waived
