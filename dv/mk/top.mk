@@ -45,8 +45,12 @@ TOP_COV_FLAGS := $(COV_FLAGS) --public-params -MAKEFLAGS "OPT_SLOW=-O0"
 TOP_COV_SV := $(COV_CLUSTER_SV)
 TOP_COV_CPP := $(COV_DUMP_CPP)
 
-TOP_MODEL_full := $(TOP_MODEL_DIR)/model_full$(COV_TAG)/V$(TOP)
-TOP_MODEL_reduced := $(TOP_MODEL_DIR)/model_reduced$(COV_TAG)/V$(TOP)
+# Coverage counters double the run time of a model, so CI instruments the reduced cluster
+# alone, where the top-level coverage has always been measured, and runs the full-build tests
+# on the plain model.
+TOP_COV_BUILDS ?= reduced
+TOP_MODEL_full := $(TOP_MODEL_DIR)/model_full$(if $(filter full,$(TOP_COV_BUILDS)),$(COV_TAG))/V$(TOP)
+TOP_MODEL_reduced := $(TOP_MODEL_DIR)/model_reduced$(if $(filter reduced,$(TOP_COV_BUILDS)),$(COV_TAG))/V$(TOP)
 
 # model build: $(1) build, $(2) _cov for the instrumented model or nothing
 define top_model
@@ -63,9 +67,10 @@ $(foreach b,full reduced,$(foreach c,_cov,$(eval $(call top_model,$(b),$(c)))))
 $(foreach b,full reduced,$(eval $(call top_model,$(b),)))
 
 # data file and exit code of one run when COV_DATA is set: $(1) run name
-top_cov_file = $(if $(COV_DATA),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
-top_cov_start = $(if $(COV_DATA),mkdir -p $(COV_DATA); rm -f $(COV_DATA)/$(1).dat $(COV_DATA)/$(1).rc;)
-top_cov_rc = $(if $(COV_DATA),echo $$$$rc >$(COV_DATA)/$(1).rc;)
+top_cov_on = $(and $(COV_DATA),$(filter $(1),$(TOP_COV_BUILDS)))
+top_cov_file = $(if $(call top_cov_on,$(2)),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+top_cov_start = $(if $(call top_cov_on,$(2)),mkdir -p $(COV_DATA); rm -f $(COV_DATA)/$(1).dat $(COV_DATA)/$(1).rc;)
+top_cov_rc = $(if $(call top_cov_on,$(2)),echo $$$$rc >$(COV_DATA)/$(1).rc;)
 
 .PRECIOUS: $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(TOP_PROG)/full/%.elf $(TOP_PROG)/reduced/%.elf
 
@@ -78,50 +83,53 @@ $(TOP_PROG)/reduced/%.elf: dv/tests/cases/%.c $(TOP_SW_DEPS)
 
 # one program run: $(1) name, $(2) build, $(3) program, $(4) harness options, $(5) expected-value options
 define top_run
+TOP_BUILD_top-$(1) := $(2)
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
 	@mkdir -p $$(TOP_RUN)/$(1)
-	@$(call top_cov_start,top-$(1))
+	@$(call top_cov_start,top-$(1),$(2))
 	@python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
 	  --out $$(TOP_RUN)/$(1)/checks.txt
-	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1)) +config=$(2) \
+	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1),$(2)) +config=$(2) \
 	  +image=$$(TOP_PROG)/$(2)/$(3).bin +checks=$$(TOP_RUN)/$(1)/checks.txt $(4) \
 	  >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1)) exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1),$(2)) exit $$$$rc
 endef
 
 # a program run whose result has more than one right answer: the harness writes
 # those regions out and the expected-value script checks them after the run
 define top_run_dump
+TOP_BUILD_top-$(1) := $(2)
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
 	@mkdir -p $$(TOP_RUN)/$(1)
-	@$(call top_cov_start,top-$(1))
+	@$(call top_cov_start,top-$(1),$(2))
 	@rm -f $$(TOP_RUN)/$(1)/memory.txt
 	@python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
 	  --out $$(TOP_RUN)/$(1)/checks.txt --regions-out $$(TOP_RUN)/$(1)/regions.txt
-	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1)) +config=$(2) \
+	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1),$(2)) +config=$(2) \
 	  +image=$$(TOP_PROG)/$(2)/$(3).bin +checks=$$(TOP_RUN)/$(1)/checks.txt $(4) \
 	  +dump=$$(TOP_RUN)/$(1)/regions.txt +dump_out=$$(TOP_RUN)/$(1)/memory.txt \
 	  >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; \
 	  python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
-	    --verify-dump $$(TOP_RUN)/$(1)/memory.txt --name top-$(1) || rc=1; $(call top_cov_rc,top-$(1)) exit $$$$rc
+	    --verify-dump $$(TOP_RUN)/$(1)/memory.txt --name top-$(1) || rc=1; $(call top_cov_rc,top-$(1),$(2)) exit $$$$rc
 endef
 
 # reset scenario: $(1) name, $(2) scenario, $(3) seed, $(4) build if not full
 define top_reset
+TOP_BUILD_top-$(1) := $(or $(4),full)
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_$(or $(4),full))
 	@mkdir -p $$(TOP_RUN)/$(1)
-	@$(call top_cov_start,top-$(1))
-	@$$(TOP_MODEL_$(or $(4),full)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) $(call top_cov_file,top-$(1)) \
+	@$(call top_cov_start,top-$(1),$(or $(4),full))
+	@$$(TOP_MODEL_$(or $(4),full)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) $(call top_cov_file,top-$(1),$(or $(4),full)) \
 	  +config=$(or $(4),full) \
 	  +scenario=$(2) +max_cycles=600000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|cluster|fabric|block throughput)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1)) exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1),$(or $(4),full)) exit $$$$rc
 endef
 
 TOP_DEFECT := +bank_defect=0x10 +quad_defect=0x08
@@ -164,18 +172,19 @@ $(TOP_PROG)/half/%.elf: dv/tests/cases/%.c $(TOP_SW_DEPS)
 	$(TOP_SCRIPTS)/alp_build_prog.sh $(basename $@) 4 $<
 
 .PRECIOUS: $(TOP_PROG)/half/%.elf
+TOP_BUILD_top-e2e-defect-reduced := reduced
 .PHONY: top-e2e-defect-reduced
 top-e2e-defect-reduced: $(TOP_MODEL_reduced) $(TOP_PROG)/half/e2e.elf
 	@mkdir -p $(TOP_RUN)/e2e-defect-reduced
-	@$(call top_cov_start,top-e2e-defect-reduced)
+	@$(call top_cov_start,top-e2e-defect-reduced,reduced)
 	@python3 $(TOP_SCRIPTS)/alp_expect.py e2e --sym $(TOP_PROG)/half/e2e.sym --config reduced $(TOP_DEFECT_REDUCED) \
 	  --out $(TOP_RUN)/e2e-defect-reduced/checks.txt
 	@$(TOP_MODEL_reduced) $(TOP_SIM_FLAGS) +name=top-e2e-defect-reduced \
-	  $(call top_cov_file,top-e2e-defect-reduced) +config=reduced +image=$(TOP_PROG)/half/e2e.bin \
+	  $(call top_cov_file,top-e2e-defect-reduced,reduced) +config=reduced +image=$(TOP_PROG)/half/e2e.bin \
 	  +checks=$(TOP_RUN)/e2e-defect-reduced/checks.txt +max_cycles=300000 $(TOP_DEFECT_REDUCED) \
 	  >$(TOP_RUN)/e2e-defect-reduced/sim.log 2>&1; rc=$$?; \
 	  grep -E '^(ERROR|result|barrier|run:)' $(TOP_RUN)/e2e-defect-reduced/sim.log | head -12 || true; \
-	  tail -1 $(TOP_RUN)/e2e-defect-reduced/sim.log; $(call cov_rc,top-e2e-defect-reduced) exit $$rc
+	  tail -1 $(TOP_RUN)/e2e-defect-reduced/sim.log; $(if $(filter reduced,$(TOP_COV_BUILDS)),$(call cov_rc,top-e2e-defect-reduced)) exit $$rc
 
 # window writes racing block engine row writes to the same rows
 $(eval $(call top_reset,window_race,window_race,$(TOP_SEED),reduced))
@@ -194,14 +203,15 @@ TOP_TESTS += top-window_race top-e2e-defect-reduced top-load_check-full top-load
 # a scenario that prints its own figures: $(1) scenario, $(2) program or nothing, $(3) harness
 # options, $(4) prefix of the lines to show
 define top_figures
+TOP_BUILD_top-$(1) := full
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_full) $(if $(2),$$(TOP_PROG)/full/$(2).elf)
 	@mkdir -p $$(TOP_RUN)/$(1)
-	@$(call top_cov_start,top-$(1))
-	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1)) +config=full +scenario=$(1) \
+	@$(call top_cov_start,top-$(1),full)
+	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1),full) +config=full +scenario=$(1) \
 	  $(if $(2),+image=$$(TOP_PROG)/full/$(2).bin) $(3) >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|$(4))' $$(TOP_RUN)/$(1)/sim.log | head -16 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1)) exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1),full) exit $$$$rc
 endef
 
 $(eval $(call top_figures,axi_timeout,,+max_cycles=600000,axi timeout))
@@ -240,19 +250,20 @@ corner_opts_tagpar := +scenario=corner_tagpar +threads=0x1 +order_check=0
 
 # a corner test on another seed of the random initial state, with its run time: $(1) name, $(2) seed
 define top_corner_seed
+TOP_BUILD_top-corner-$(1)-s$(2) := full
 .PHONY: top-corner-$(1)-s$(2)
 top-corner-$(1)-s$(2): $$(TOP_MODEL_full) $$(TOP_PROG)/full/$$(corner_prog_$(1)).elf
 	@mkdir -p $$(TOP_RUN)/corner-$(1)-s$(2)
-	@$(call top_cov_start,top-corner-$(1)-s$(2))
+	@$(call top_cov_start,top-corner-$(1)-s$(2),full)
 	@python3 $$(TOP_SCRIPTS)/alp_expect.py $$(corner_prog_$(1)) --sym $$(TOP_PROG)/full/$$(corner_prog_$(1)).sym \
 	  --config full $$(corner_expect_$(1)) --out $$(TOP_RUN)/corner-$(1)-s$(2)/checks.txt
 	@TIMEFORMAT="time: top-corner-$(1)-s$(2) %R s, %U s user"; time { \
-	  $$(TOP_MODEL_full) +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2) +name=top-corner-$(1)-s$(2) $(call top_cov_file,top-corner-$(1)-s$(2)) \
+	  $$(TOP_MODEL_full) +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2) +name=top-corner-$(1)-s$(2) $(call top_cov_file,top-corner-$(1)-s$(2),full) \
 	  +config=full +image=$$(TOP_PROG)/full/$$(corner_prog_$(1)).bin \
 	  +checks=$$(TOP_RUN)/corner-$(1)-s$(2)/checks.txt $$(TOP_CORNER) $$(corner_opts_$(1)) \
 	  >$$(TOP_RUN)/corner-$(1)-s$(2)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
 	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log; $(call top_cov_rc,top-corner-$(1)-s$(2)) exit $$$$rc
+	  tail -1 $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log; $(call top_cov_rc,top-corner-$(1)-s$(2),full) exit $$$$rc
 endef
 
 $(foreach c,$(TOP_CORNERS),$(eval $(call top_run,corner-$(c),full,$(corner_prog_$(c)),$(TOP_CORNER) $(corner_opts_$(c)),$(corner_expect_$(c)))))
@@ -263,14 +274,15 @@ TOP_TESTS += $(foreach s,$(TOP_CORNER_SEEDS),$(addsuffix -s$(s),$(addprefix top-
 # register space, access rules and window traffic beside block moves, on both builds: $(1) name,
 # $(2) build, $(3) seed
 define top_regs
+TOP_BUILD_top-$(1) := $(2)
 .PHONY: top-$(1)
 top-$(1): $$(TOP_MODEL_$(2))
 	@mkdir -p $$(TOP_RUN)/$(1)
-	@$(call top_cov_start,top-$(1))
-	@$$(TOP_MODEL_$(2)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) $(call top_cov_file,top-$(1)) +config=$(2) \
+	@$(call top_cov_start,top-$(1),$(2))
+	@$$(TOP_MODEL_$(2)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) $(call top_cov_file,top-$(1),$(2)) +config=$(2) \
 	  +scenario=regs +max_cycles=400000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
 	  grep -E '^(ERROR|regs)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1)) exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1),$(2)) exit $$$$rc
 endef
 
 $(eval $(call top_regs,regs,full,$(TOP_SEED)))
@@ -301,16 +313,17 @@ TOP_TESTS += top-reset_busy
 # options, $(5) seed
 TOP_SHORT_SEEDS ?= 3 5 9
 define top_seeded
+TOP_BUILD_top-$(1)-s$(5) := $(2)
 .PHONY: top-$(1)-s$(5)
 top-$(1)-s$(5): $$(TOP_MODEL_$(2)) $(if $(3),$$(TOP_PROG)/$(2)/$(3).elf)
 	@mkdir -p $$(TOP_RUN)/$(1)-s$(5)
-	@$(call top_cov_start,top-$(1)-s$(5))
+	@$(call top_cov_start,top-$(1)-s$(5),$(2))
 	@TIMEFORMAT="time: top-$(1)-s$(5) %R s, %U s user"; time { \
-	  $$(TOP_MODEL_$(2)) +verilator+seed+$(5) +verilator+rand+reset+2 +seed=$(5) +name=top-$(1)-s$(5) $(call top_cov_file,top-$(1)-s$(5)) \
+	  $$(TOP_MODEL_$(2)) +verilator+seed+$(5) +verilator+rand+reset+2 +seed=$(5) +name=top-$(1)-s$(5) $(call top_cov_file,top-$(1)-s$(5),$(2)) \
 	  +config=$(2) $(if $(3),+image=$$(TOP_PROG)/$(2)/$(3).bin) $(4) \
 	  >$$(TOP_RUN)/$(1)-s$(5)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
 	  grep -E '^(ERROR|mesh|cluster|fabric|regs|run control)' $$(TOP_RUN)/$(1)-s$(5)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/$(1)-s$(5)/sim.log; $(call top_cov_rc,top-$(1)-s$(5)) exit $$$$rc
+	  tail -1 $$(TOP_RUN)/$(1)-s$(5)/sim.log; $(call top_cov_rc,top-$(1)-s$(5),$(2)) exit $$$$rc
 endef
 
 TOP_SHORT := mesh_remote-reduced mesh_inject mesh_reset_cluster mesh_reset_fabric regs-reduced \
@@ -347,13 +360,13 @@ define top_isa
 .PHONY: isa-qemu-$(1)
 isa-qemu-$(1): $$(TOP_MODEL_full)
 	@mkdir -p $$(TOP_ISA)/$(1)/logs
-	@$(call top_cov_start,isa-qemu-$(1))
+	@$(call top_cov_start,isa-qemu-$(1),full)
 	@python3 $$(TOP_SCRIPTS)/alp_gen_random.py --seed $(1) --out $$(TOP_ISA)/$(1)/random.S \
 	  --report $$(TOP_ISA)/$(1)/mix.txt
 	@$$(TOP_SCRIPTS)/alp_build_prog.sh $$(TOP_ISA)/$(1)/random 32 $$(TOP_ISA)/$(1)/random.S
 	@python3 $$(TOP_SCRIPTS)/alp_qemu_compare.py --elf $$(TOP_ISA)/$(1)/random.elf \
 	  --sym $$(TOP_ISA)/$(1)/random.sym --work $$(TOP_ISA)/$(1) --regions-out $$(TOP_ISA)/$(1)/regions.txt
-	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=isa-cluster-$(1) $(call top_cov_file,isa-qemu-$(1)) +config=full +max_cycles=400000 \
+	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=isa-cluster-$(1) $(call top_cov_file,isa-qemu-$(1),full) +config=full +max_cycles=400000 \
 	  +image=$$(TOP_ISA)/$(1)/random.bin +commitlog=$$(TOP_ISA)/$(1)/logs \
 	  +dump=$$(TOP_ISA)/$(1)/regions.txt +dump_out=$$(TOP_ISA)/$(1)/memory.txt \
 	  >$$(TOP_ISA)/$(1)/sim.log 2>&1; rc=$$$$?; \
@@ -361,7 +374,7 @@ isa-qemu-$(1): $$(TOP_MODEL_full)
 	  python3 $$(TOP_SCRIPTS)/alp_qemu_compare.py --elf $$(TOP_ISA)/$(1)/random.elf \
 	    --sym $$(TOP_ISA)/$(1)/random.sym --work $$(TOP_ISA)/$(1) --rtl-logs $$(TOP_ISA)/$(1)/logs \
 	    --rtl-dump $$(TOP_ISA)/$(1)/memory.txt || rc=1; \
-	  $(call top_cov_rc,isa-qemu-$(1)) exit $$$$rc
+	  $(call top_cov_rc,isa-qemu-$(1),full) exit $$$$rc
 endef
 
 # the expected values of the kernels and atomics, held against the reference alone
@@ -392,5 +405,22 @@ test-isa-qemu: $(TOP_MODEL_full)
 
 TEST_TARGETS += test-top test-isa-qemu
 COV_SUITES += test-top test-isa-qemu
-cov_runs_test-top = $(TOP_TESTS)
-cov_runs_test-isa-qemu = $(addprefix isa-qemu-,$(TOP_ISA_SEEDS))
+# only the runs on an instrumented model write data
+cov_runs_test-top = $(foreach t,$(TOP_TESTS),$(if $(filter $(TOP_BUILD_$(t)),$(TOP_COV_BUILDS)),$(t)))
+cov_runs_test-isa-qemu = $(if $(filter full,$(TOP_COV_BUILDS)),$(addprefix isa-qemu-,$(TOP_ISA_SEEDS)))
+
+# The programs, corner cases and reset and mesh scenarios above also run on the reduced build,
+# whose model carries the coverage counters in CI, so that the top-level coverage sees them.
+# The defect, slice-register and tag-parity corners need memory or slices that the reduced
+# build lacks.
+TOP_REDUCED_CORNERS := hitmiss repart lrsc barscope poison pmp subword cbo remote icache
+$(foreach p,stream atomics,$(eval $(call top_run,$(p)-reduced,reduced,$(p),+max_cycles=400000,)))
+$(eval $(call top_run,barrier-reduced,reduced,barrier,+max_cycles=300000,))
+$(eval $(call top_run,latency-reduced,reduced,latency,+max_cycles=200000 +threads=0x1 +results=6,))
+$(foreach c,$(TOP_REDUCED_CORNERS),$(eval $(call top_run,corner-$(c)-reduced,reduced,$(corner_prog_$(c)),\
+  $(TOP_CORNER) $(corner_opts_$(c)),$(corner_expect_$(c)))))
+TOP_REDUCED_SCENARIOS := reset_cluster reset_fabric mesh_inject mesh_reset_cluster mesh_reset_fabric
+$(foreach n,$(TOP_REDUCED_SCENARIOS),$(eval $(call top_reset,$(n)-reduced,$(n),$(TOP_SEED),reduced)))
+TOP_TESTS += $(addsuffix -reduced,top-stream top-atomics top-barrier top-latency)
+TOP_TESTS += $(addsuffix -reduced,$(addprefix top-corner-,$(TOP_REDUCED_CORNERS)))
+TOP_TESTS += $(addsuffix -reduced,$(addprefix top-,$(TOP_REDUCED_SCENARIOS)))
