@@ -60,6 +60,11 @@ endif
 
 export TNS_END_PERCENT = 100
 
+# the slice's register files tie their write masks high
+ifeq ($(DESIGN_NAME),alp_slice)
+export POST_FLOORPLAN_TCL = $(repo_root)/syn/pnr/share_ties.tcl
+endif
+
 # routing took the cache switch 1.4 ps under hold at BC after a repair to a margin of 0,
 # so its repair leaves 10 ps for the router
 ifeq ($(DESIGN_NAME),alp_cache_switch)
