@@ -44,6 +44,23 @@ else
 export CORE_UTILIZATION = 40
 endif
 
+# the slice's core is its register-file array with the channels beside the pins, and its
+# cells at 40% around it. Eight columns of five macros (8.36 um by 33.6 um, eight rows
+# apart) with a 12 um channel each, a 4 um halo above and below them, and 12 um of rows
+# above and below the array; the width follows from the cell area. A 12 um channel holds
+# some 230 free M5 tracks beside the power straps, one for each of a macro's 210 pins
+ifeq ($(DESIGN_NAME),alp_slice)
+slice_core := $(shell awk 'BEGIN {height = 5 * 33.6 + 4 * 2.16 + 2 * 12; \
+  array = 8 * (8.36 + 12) * (5 * 33.6 + 4 * 2.16 + 2 * 4); \
+  printf "%.2f %.2f", ($(UNIT_CELL_AREA) / 0.40 + array) / height, height}')
+slice_edge := $(shell awk 'BEGIN {split("$(slice_core)", core, " "); \
+  printf "%.2f %.2f %.2f %.2f", core[1] + $(CORE_MARGIN), core[2] + $(CORE_MARGIN), \
+  core[1] + 2 * $(CORE_MARGIN), core[2] + 2 * $(CORE_MARGIN)}')
+export DIE_AREA = 0 0 $(word 3,$(slice_edge)) $(word 4,$(slice_edge))
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(word 1,$(slice_edge)) $(word 2,$(slice_edge))
+export MACRO_PLACEMENT_TCL = $(repo_root)/syn/pnr/slice_macros.tcl
+endif
+
 # each macro has all of its pins on one side, on M4 at a 0.144 um pitch. The horizontal
 # halo keeps a channel open on that side, and the rows are cut back to the halo so that
 # no cell is placed in it
@@ -56,6 +73,11 @@ export MACRO_ROWS_HALO_Y = 4
 # I-cache macros at the foot of the right edge
 ifeq ($(DESIGN_NAME),alp_cluster)
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:0-160
+endif
+
+# the slice's outer macro columns stand on its left and right core edges
+ifeq ($(DESIGN_NAME),alp_slice)
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 
 export TNS_END_PERCENT = 100
