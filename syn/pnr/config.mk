@@ -59,6 +59,7 @@ slice_edge := $(shell awk 'BEGIN {split("$(slice_core)", core, " "); \
 export DIE_AREA = 0 0 $(word 3,$(slice_edge)) $(word 4,$(slice_edge))
 export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(word 1,$(slice_edge)) $(word 2,$(slice_edge))
 export MACRO_PLACEMENT_TCL = $(repo_root)/syn/pnr/slice_macros.tcl
+export POST_PDN_TCL = $(repo_root)/syn/pnr/macro_pin_keepout.tcl
 endif
 
 # each macro has all of its pins on one side, on M4 at a 0.144 um pitch. The horizontal
