@@ -14,7 +14,7 @@ foreach inst [$block getInsts] {
   }
   set pins_lx ""
   foreach iterm [$inst getITerms] {
-    if {[$iterm getSigType] ne "SIGNAL"} {
+    if {[$iterm getSigType] in {POWER GROUND}} {
       continue
     }
     set box [$iterm getBBox]
