@@ -157,7 +157,53 @@ A unit gets a square core whose side in micrometres is the square root of its ce
 divided by 0.40 plus three times its macro area, and at least 20 um. The factor of three
 leaves room for the halos of the macros. The die adds the 4 um core margin on each side.
 A unit's port pins may go on any edge, because the edges that the whole cluster keeps free
-are set for its own macro placement.
+are set for its own macro placement. The slice is the exception to both rules, and is
+floorplanned around its macro array as described below.
+
+Slice floorplan
+---------------
+
+The slice holds 40 ``fakeregfile_128x64`` macros (8.36 um by 33.6 um), five for each of
+its eight data ways. By the rule of the other units their halos alone would take about 78%
+of its core, which leaves the placer no room to keep the pin sides apart. The slice is
+therefore laid out around a planned array, set by ``syn/pnr/slice_macros.tcl`` through
+``MACRO_PLACEMENT_TCL``, after which the macro placer finds no macro left to place.
+
+Each way is a column of its five macros, stacked 2.16 um apart. The columns stand back to
+back in pairs (R0 on the left, MY on the right), and the two outer columns stand with their
+backs on the left and right core edges. Every pin side therefore faces a channel of its
+own, 12 um wide, which is the macro halo and in which the rows are cut. A channel holds
+about 230 free M5 tracks beside the power straps, one for each of a macro's 210 pins. The
+standard cells fill the four regions between the channels, so that each region lies beside
+the pins of two ways, and the rows above and below the array. Macro origins lie on a
+multiple of 0.048 um in y, which puts every pin on an M4 track, and of 0.432 um in x.
+
+=============================== ==========================================================
+Setting                         Value
+=============================== ==========================================================
+Core height                     the column (5 x 33.6 um + 4 x 2.16 um) plus 12 um of rows
+                                above and below it
+Core width                      the array footprint (eight columns of 8.36 um with a 12 um
+                                channel each, over the column height and its 4 um halos)
+                                plus the cell area at 40%, divided by the core height
+Port pins                       top and bottom edges only, because the outer columns
+                                block M4 along the left and right edges
+Write-mask ties                 one tie cell for each macro (``syn/pnr/share_ties.tcl``)
+Pin keep-out                    M5 blockage over each macro's pins and 0.1 um into it
+                                (``syn/pnr/macro_pin_keepout.tcl``)
+=============================== ==========================================================
+
+The write-mask pins of every register-file macro are tied high. The tie repair of the
+floorplan gives each tied pin its own tie cell, which would put 64 tie nets of each macro
+into its channel. A hook after the floorplan joins the 64 mask pins of each macro on one
+tie cell and keeps that net and cell from being changed by the later steps. The RTL and
+its RAM wrapper are unchanged.
+
+The macro's M4 obstruction starts 0.1 um inside its pin edge. A via dropped on a pin puts
+its M4 enclosure closer than the wide-metal spacing of 0.072 um to that obstruction, a
+violation that routing cannot repair. A hook after the power grid therefore places an M5
+blockage over the pins and that gap, so that each pin leaves on M4 into its channel and
+climbs to M5 there.
 
 ``make pnr PNR_UNIT=<unit>`` checks the same figures with the same goals as for the whole
 cluster. With ``PNR_TARGET=report`` the run ends after the final reports and the routed
@@ -562,7 +608,7 @@ Unit layout results
 -------------------
 
 .. list-table:: Layout unit by unit (``make pnr PNR_UNIT=<module> PNR_TARGET=report``, RTL of
-   commit 06acc2d)
+   commit 06acc2d, the slice and the quad of commit e1278c8)
    :header-rows: 1
 
    * - Module
@@ -683,17 +729,17 @@ Unit layout results
      - all; 0, 0
      - no answer, a failure
    * - ``alp_slice``
-     - 99,374
-     - routing stopped with 4,900 violations
-     -
-     -
-     -
-     -
-     -
+     - 100,241
+     - 337.9 by 208.6
+     - 44.7
+     - +77
+     - +2
+     - +24, +902
+     - all; 66, 66
      - not run
    * - ``alp_quad``
-     - 255,632
-     - stopped at floorplan
+     - 257,222
+     - not laid out
      -
      -
      -
@@ -701,24 +747,67 @@ Unit layout results
      -
      - not run
 
-The quad was synthesized on the RTL of commit 06acc2d, after the FPU's integer divider and
-rounding changed, and every other unit on the RTL of commit 4f20596, which is the same as
-that of 06acc2d for those units. The routed netlists were proved as described under
-Equivalence and gate-level simulation.
+The quad and the slice were synthesized (``make synth-reduced-unit``) and laid out on the RTL
+of commit e1278c8, and every other unit on the RTL of commit 4f20596, which is the same as
+that of 06acc2d for those units. The RTL of the thread, the FPU and the reset distribution
+was changing while these runs were made, so the netlists of the quad and the slice will be
+built and laid out again on the final RTL. The routed netlists were proved as described
+under Equivalence and gate-level simulation, and those of the slice and the quad were not.
 
 The first layout of the cache switch met every figure but hold at ``BC``, which routing
 left at -1.4 ps after a repair to a margin of 0. Its hold repair now keeps a margin of 10
 ps, set in ``syn/pnr/config.mk`` for this unit alone, and the second layout in the table
-passes. The detailed routing of the slice still had 4,900 violations after its second
-iteration, nearly all of them fixed-spacing faults on M4, the layer of the register-file
-macros' pins, and more than half of them within 80 um of the left die edge. The routing was
-ended early with the stop file, and the flow then stopped on the nets left unrouted, so the
-slice has no final figures and fails. A second placement, with the pin and channel settings
-that the whole cluster uses beside these macros, was not tried for want of time. The layout
-of the quad on its new netlist was started and then stopped during floorplan, to free the
-machine for the second cache switch run, so the quad has no layout figures and ``make pnr
-PNR_UNIT=alp_quad`` is not known to pass.
+passes.
 
+.. list-table:: Layouts of the slice (``make pnr PNR_UNIT=alp_slice PNR_TARGET=report``, RTL of
+   commit e1278c8)
+   :header-rows: 1
+
+   * - Run
+     - Die (um), utilization
+     - Macro placement
+     - Router violations
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+     - Run time
+   * - Release before (RTL of commit 4f20596)
+     - 263 um core by the rule of the other units
+     - by the macro placer
+     - 4,900 after the second pass, routing stopped
+     - none
+     - none
+     -
+   * - First
+     - 337.9 by 208.6, 40.6% after placement and 44.9% after global routing
+     - planned array (see Slice floorplan), without the pin blockage
+     - 5,696 after the second pass, 4,654 after the fifteenth, routing stopped
+     - +2 setup after global routing, final figures none
+     - none
+     - 19 min, 9 of them in detailed routing
+   * - Second
+     - 337.9 by 208.6, 44.7%
+     - the same, with the M5 blockage over the pins
+     - 66, and 66 on the final layout
+     - +76.6, +23.8
+     - +902.0, +1.7
+     - 13 min, 5 of them in detailed routing
+
+In the first run, 4,458 of the 5,696 violations after the second pass were fixed-spacing
+faults on M4 within 0.2 um of a pin edge, between the M4 enclosure of a via dropped on a pin
+and the macro's obstruction, and nearly all the others lay on the same edges. Only the
+column whose pins lay under an M5 power strap had none, which showed the cause. The count
+fell no further than 4,654, and the routing was ended with the stop file. The flow then
+stopped on the nets left unrouted, so the run has no final figures. The global router had
+put the fullest 0.4% of the die above its capacity, over the middle macro columns on M6.
+
+The second run routed every one of its 142,977 signal nets and met setup and hold at both
+corners. All 66 violations sit at the read clock pin (``rclk``) of a macro, the top pin of
+its row, which lies 24 nm below a power rail of the macro. The blockage was sized from the
+signal pins alone and so stopped below the two clock pins, and the router dropped a via on
+each read clock pin, whose M4 patch reaches the rail. ``make pnr PNR_UNIT=alp_slice`` fails
+on these 66 violations. The array itself left no other violation, and needs no other macro
+or organization. The blockage now covers every pin but power and ground (commit 1d3ac40),
+which has not been laid out yet.
 Cells are those of the unit's synthesis. Utilization counts the cells after layout,
 with the buffers, the clock tree and the tap cells, and the macros, against the core.
 Violations are those left by the router and those found on the final layout. The
