@@ -739,12 +739,12 @@ Unit layout results
      - not run
    * - ``alp_quad``
      - 257,222
-     - not laid out
-     -
-     -
-     -
-     -
-     -
+     - 309.8
+     - 47.1
+     - +65
+     - +6
+     - +34, +424
+     - all; 0, 0
      - not run
 
 The quad and the slice were synthesized (``make synth-reduced-unit``) and laid out on the RTL
@@ -753,6 +753,14 @@ that of 06acc2d for those units. The RTL of the thread, the FPU and the reset di
 was changing while these runs were made, so the netlists of the quad and the slice will be
 built and laid out again on the final RTL. The routed netlists were proved as described
 under Equivalence and gate-level simulation, and those of the slice and the quad were not.
+
+The quad was laid out whole on its first run, with the square core of the other units
+(301.8 um), and passes (``make pnr PNR_UNIT=alp_quad``). It routed all 347,323 of its
+signal nets without a violation in 19 minutes of flow steps, 3 of them in detailed
+routing, and met setup at ``WC`` by 64.5 ps and hold at ``BC`` by 6.1 ps. Its thread and
+FPU therefore need no layout of their own. The floorplan removed 389 instances that drive
+nothing, and the layout holds 42,678 sequential cells against the 42,806 registers of
+synthesis. The routed netlist has not been proved against the RTL.
 
 The first layout of the cache switch met every figure but hold at ``BC``, which routing
 left at -1.4 ps after a repair to a margin of 0. Its hold repair now keeps a margin of 10
