@@ -176,7 +176,9 @@ own, 12 um wide, which is the macro halo and in which the rows are cut. A channe
 about 230 free M5 tracks beside the power straps, one for each of a macro's 210 pins. The
 standard cells fill the four regions between the channels, so that each region lies beside
 the pins of two ways, and the rows above and below the array. Macro origins lie on a
-multiple of 0.048 um in y, which puts every pin on an M4 track, and of 0.432 um in x.
+multiple of 0.048 um in y, which puts every pin on an M4 track. The outer columns and the
+left column of each pair start on a multiple of 0.432 um in x (the M5 pitch and the site
+width), and the right column of a pair abuts its partner.
 
 =============================== ==========================================================
 Setting                         Value

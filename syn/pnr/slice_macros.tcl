@@ -10,7 +10,8 @@ lassign $::env(MACRO_PLACE_HALO) channel halo_y
 set stack_gap 2.16
 
 # macro pins sit on every third M4 track from the macro's origin, so origins go on a
-# multiple of the M4 pitch in y, and of both the M5 pitch and the site in x
+# multiple of the M4 pitch in y, and of both the M5 pitch and the site in x, but for the
+# second column of a pair, which abuts the first
 set grid_y 0.048
 set grid_x 0.432
 
