@@ -818,6 +818,12 @@ each read clock pin, whose M4 patch reaches the rail. ``make pnr PNR_UNIT=alp_sl
 on these 66 violations. The array itself left no other violation, and needs no other macro
 or organization. The blockage now covers every pin but power and ground (commit 1d3ac40),
 which has not been laid out yet.
+
+No region binds the cells of a way to its place, and the placer moves them toward the way
+select in the middle of the die. In the layout of the second run the cells on the nets of
+a way's macros lie a median 13 um from its pins for the two middle ways, 20 to 60 um for
+the next four and 112 and 121 um for the two outer ways. Setup is met, but a fence for each
+way would need the way's own logic apart in the netlist.
 Cells are those of the unit's synthesis. Utilization counts the cells after layout,
 with the buffers, the clock tree and the tap cells, and the macros, against the core.
 Violations are those left by the router and those found on the final layout. The
