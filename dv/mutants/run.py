@@ -73,8 +73,11 @@ def run(row, timeout, build, target):
     copy_tree(tree)
     if not apply(row, tree):
         return "line gone", 0.0
-    # the test runs in a session of its own, so that a time-out also ends its compilers
-    process = subprocess.Popen(["make", "-C", str(tree), target, f"BUILD={tree / 'build'}"],
+    # The test runs in a session of its own, so that a time-out also ends its compilers. Its
+    # model is compiled one C++ file per module part rather than in a few large groups, so that
+    # a row recompiles only the files of its mutated module and takes the rest from the cache.
+    process = subprocess.Popen(["make", "-C", str(tree), target, f"BUILD={tree / 'build'}",
+                                "VERILATOR=verilator --output-groups 0"],
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
     expired = threading.Event()
