@@ -93,15 +93,22 @@ Builds and runs
        ``test-barrier``)
      - as in their fragment
      - one seed each
-   * - cluster with the top-level harness (``test-top``,
-       ``test-isa-qemu``)
-     - full and reduced build
-     - every test of ``TOP_TESTS``, including the tests that other
-       fragments add, and the instruction-set comparison runs
+   * - cluster with the top-level harness (``test-top``)
+     - reduced build
+     - every test of ``TOP_TESTS`` on the reduced build, including the tests
+       that other fragments add
 
-The cluster runs are those of ``test-top`` on both builds, so the pass and
-fail results and the target figures of ``test-top`` come from the same runs
-as the coverage data. The mesh scenarios place their scratch areas (incoming
+The counters double the run time of a top-level test, so only the reduced
+cluster carries them (``TOP_COV_BUILDS``, by default ``reduced``). The tests on
+the full build and the instruction-set runs run once on the plain full model
+and write no data. The programs, corner cases and reset and mesh scenarios of
+the full build whose lines the coverage needs also run on the reduced build as
+tests of their own (``top-stream-reduced``, ``top-corner-hitmiss-reduced``,
+``top-mesh_inject-reduced`` and so on), leaving out the defect, slice-register
+and tag-parity corners, which need memory or slices that the reduced build
+lacks. The pass and fail results of ``test-top`` and the coverage data come
+from the same runs, and the target figures from the full-build runs.
+``TOP_COV_BUILDS="full reduced"`` instruments both models. The mesh scenarios place their scratch areas (incoming
 traffic, injected packets and line writes, poisoned load results) in the upper
 quarter of local memory and scale them with ``MEM_SIZE``, and the words that
 the mesh program keeps in the neighbor clusters lie below 24 KB, so the same

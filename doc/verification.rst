@@ -868,13 +868,14 @@ slots of the scheduler and spread over the cores that the shorter jobs free.
      - runs
      - waits for
    * - ``model-full``, ``model-reduced``
-     - the top-level models with coverage counters, in ``build/models``
+     - the plain full model and the reduced model with coverage counters, in
+       ``build/models``
      -
    * - ``model-top2x2``
      - the plain 2 x 2 model, in ``build/models``
      -
    * - ``test-top``, ``test-isa-qemu``
-     - the suites on the instrumented models, with their data in
+     - the suites on these models, with the data of the reduced-build runs in
        ``build/ci/<job>/cov``
      - the models they run
    * - the unit suites of ``COV_SUITES``
@@ -938,10 +939,11 @@ tests of ``test-top`` on the reduced build took 4.7 minutes instrumented, and
 the report over their data took 6 seconds. Seven tests on the full build
 (``top-e2e``, ``top-latency``, ``top-fairness``, ``top-barrier``,
 ``top-triad``, ``top-corner-hitmiss`` and ``top-mesh_inject``) took 13.0
-minutes instrumented, ``top-e2e`` the most. The whole instrumented
-``test-top`` has not been timed in one run. The instrumented full model took
+minutes instrumented, ``top-e2e`` the most. The instrumented full model took
 23.7 minutes to build at ``-O1`` with ``MODEL_JOBS=1`` (``make
-top-model-full`` with ``COV_DATA``).
+top-model-full`` with ``COV_DATA``). Because the counters would have doubled the
+cost of the full-build tests, CI runs them on the plain full model and
+instruments the reduced model alone (coverage chapter).
 
 Results
 -------
