@@ -1301,6 +1301,9 @@ int main(int argc, char **argv) {
     opt.seed = seeds[0];
     SliceBench bench(opt);
     bool ok = bench.run_cbo_order();
+#if VM_COVERAGE
+    Verilated::threadContextp()->coveragep()->write(coverage_file.c_str());
+#endif
     std::printf("slice cbo order: %s\n", ok ? "PASS" : "FAIL");
     return ok ? 0 : 1;
   }
