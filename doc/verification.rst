@@ -1066,4 +1066,9 @@ on any proof that is not decided.
 
 The CI budget for the two targets is about 20 processor minutes for ``make mutants-ci`` and
 about 6 for ``make test-mutants``. Measured on two cores (``taskset -c 0,1``, ``MUTANT_JOBS=1``)
-with an empty compiler cache, ``make mutants-ci`` killed 41 of 42 rows in 51 processor minutes, and M44 survived. The three block engine rows took 13 of those minutes, because each rebuilds the block testbench, and M26 ran 358 seconds to its watchdog before a bench was stopped at its first failure message (2.4 seconds since). The budget of 20 processor minutes is not met with the present build flags. ``make test-mutants`` proved M19, M28 and M38 in 133 processor seconds (2.2 minutes, 2.2 minutes of wall time). The per-row figures are in ``dv/mutants/README.rst``.
+with an empty compiler cache, ``make mutants-ci`` killed 41 of 42 rows in 51 processor minutes, and M44 survived. The three block engine rows took 13 of those minutes, because each rebuilds the block testbench, and M26 ran 358 seconds to its watchdog before a bench was stopped at its first failure message (2.4 seconds since). The budget of 20 processor minutes is not met with the present build flags. ``make test-mutants`` proved M19, M28 and M38 in 133 processor seconds (2.2 minutes, 2.2 minutes of wall time). The per-row figures are in ``dv/mutants/README.rst``. In a CI run on eight cores (commit 62befaa), ``make
+mutants-ci`` took 44.9 processor minutes, with M44 still surviving. Each row's model is now
+compiled one C++ file per module part instead of in a few large groups, so that a row
+recompiles only the files of its mutated module and takes the rest from the compiler cache.
+The first two block engine rows then took 367 and 35 processor seconds, where they had taken
+302 and 157.
