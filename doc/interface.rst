@@ -9,17 +9,17 @@ other size comes from the configuration package of the build (full or reduced).
 Ports
 -----
 
-Clock and reset
-~~~~~~~~~~~~~~~
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=============== ===== =================================================================
-Port            Dir   Description
-=============== ===== =================================================================
-``i_clk``       in    Clock of the cluster, the mesh links and both AXI ports (400 MHz)
-``i_rst_n``     in    Cluster reset, synchronous, active low, seen two cycles late
-``i_axi_rst_n`` in    Fabric reset of the AXI isolation stages and the barrier tree, seen at once
-``o_irq``       out   Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
-=============== ===== =================================================================
+=============== ===== ===== =================================================================
+Port            Dir   Width Description
+=============== ===== ===== =================================================================
+``i_clk``       in    1     Clock of the cluster, the mesh links and both AXI ports (400 MHz)
+``i_rst_n``     in    1     Cluster reset, synchronous, active low, seen two cycles late
+``i_axi_rst_n`` in    1     Fabric reset of the AXI isolation stages and the barrier tree, seen at once
+``o_irq``       out   1     Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
+=============== ===== ===== =================================================================
 
 AXI4-Lite slave
 ~~~~~~~~~~~~~~~
@@ -192,20 +192,20 @@ Mesh links
 ~~~~~~~~~~
 
 There are four links, indexed north (0), east (1), south (2) and west (3). Each direction
-of a link carries one flit a cycle.
+of a link carries one flit a cycle. A width of 4 × n is one n-bit field per link.
 
-===================== ===== =====================================================
-Port                  Dir   Description
-===================== ===== =====================================================
-``o_mesh_valid[d]``   out   Flit valid toward neighbor ``d``
-``o_mesh_flit[d]``    out   ``flit_t``: head, tail, 2-bit VC, 2 poison bits, 128-bit data
-``i_mesh_credit[d]``  in    One credit return per VC from neighbor ``d``
-``i_mesh_link_up[d]`` in    Neighbor ``d`` is out of reset and accepts flits
-``i_mesh_valid[d]``   in    Flit valid from neighbor ``d``
-``i_mesh_flit[d]``    in    ``flit_t`` from neighbor ``d``
-``o_mesh_credit[d]``  out   Credit returns toward neighbor ``d``
-``o_mesh_link_up[d]`` out   This cluster accepts flits from neighbor ``d``
-===================== ===== =====================================================
+======================== ===== ======= ====================================================
+Port                     Dir   Width   Description
+======================== ===== ======= ====================================================
+``o_mesh_valid[d]``      out   4 × 1   Flit valid toward neighbor ``d``
+``o_mesh_flit[d]``       out   4 × 134 ``flit_t``: head, tail, 2-bit VC, 2 poison bits, 128-bit data
+``i_mesh_credit[d][v]``  in    4 × 4   One credit returned for VC ``v`` by neighbor ``d``
+``i_mesh_link_up[d]``    in    4 × 1   Neighbor ``d`` is out of reset and accepts flits
+``i_mesh_valid[d]``      in    4 × 1   Flit valid from neighbor ``d``
+``i_mesh_flit[d]``       in    4 × 134 ``flit_t`` from neighbor ``d``
+``o_mesh_credit[d][v]``  out   4 × 4   One credit returned for VC ``v`` toward neighbor ``d``
+``o_mesh_link_up[d]``    out   4 × 1   This cluster accepts flits from neighbor ``d``
+======================== ===== ======= ====================================================
 
 A flit is sent on a VC only while the sender holds a credit for that VC. Every receiver
 input holds ``MESH_VC_DEPTH`` (4) flits per VC, and a sender starts with 4 credits per VC
@@ -323,16 +323,16 @@ packet can neither hold a virtual channel nor overflow a buffer.
 Barrier tree
 ~~~~~~~~~~~~
 
-===================== ===== =====================================================
-Port                  Dir   Description
-===================== ===== =====================================================
-``o_bar_up[d]``       out   8-bit OR toward the root, used when ``d`` is the parent
-``o_bar_down[d]``     out   8-bit broadcast toward the leaves, used when ``d`` is a child
-``o_bar_link_up[d]``  out   This node's tree registers hold live values
-``i_bar_up[d]``       in    OR from child ``d``
-``i_bar_down[d]``     in    Broadcast from parent ``d``
-``i_bar_link_up[d]``  in    Neighbor ``d`` holds live values
-===================== ===== =====================================================
+===================== ===== ======= =====================================================
+Port                  Dir   Width   Description
+===================== ===== ======= =====================================================
+``o_bar_up[d]``       out   4 × 8   OR toward the root, used when ``d`` is the parent
+``o_bar_down[d]``     out   4 × 8   Broadcast toward the leaves, used when ``d`` is a child
+``o_bar_link_up[d]``  out   4 × 1   This node's tree registers hold live values
+``i_bar_up[d]``       in    4 × 8   OR from child ``d``
+``i_bar_down[d]``     in    4 × 8   Broadcast from parent ``d``
+``i_bar_link_up[d]``  in    4 × 1   Neighbor ``d`` holds live values
+===================== ===== ======= =====================================================
 
 The tree carries only the bits of barriers whose ``BAR_SCOPE`` bit is set. Its registers run
 on the fabric reset (``i_axi_rst_n``), so a cluster in reset keeps forwarding its neighbors'
