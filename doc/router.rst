@@ -24,28 +24,42 @@ Module                      Contents
 Ports
 -----
 
-============================ ===== =========================================================
-Port                         Dir   Description
-============================ ===== =========================================================
-``o_link_valid[d]``          out   Flit valid toward neighbor ``d``
-``o_link_flit[d]``           out   ``flit_t`` toward neighbor ``d``
-``i_link_credit[d][v]``      in    Credit return for VC ``v`` from neighbor ``d``
-``i_link_up[d]``             in    Neighbor ``d`` accepts flits
-``i_link_valid[d]``          in    Flit valid from neighbor ``d``
-``i_link_flit[d]``           in    ``flit_t`` from neighbor ``d``
-``o_link_credit[d][v]``      out   Credit return for VC ``v`` toward neighbor ``d``
-``o_link_up[d]``             out   The router accepts flits from neighbor ``d``
-``i_inj_valid``              in    Flit valid from the mesh interface
-``i_inj_flit``               in    ``flit_t`` from the mesh interface
-``o_inj_credit[v]``          out   Credit return for VC ``v`` toward the mesh interface
-``o_ej_valid``               out   Flit valid toward the mesh interface
-``o_ej_flit``                out   ``flit_t`` toward the mesh interface
-``i_ej_credit[v]``           in    Credit return for VC ``v`` from the mesh interface
-============================ ===== =========================================================
+============================ ===== ======= =========================================================
+Port                         Dir   Width   Description
+============================ ===== ======= =========================================================
+``i_clk``                    in    1       Clock
+``i_rst_n``                  in    1       Reset, synchronous, active low
+``o_link_valid[d]``          out   4 × 1   Flit valid toward neighbor ``d``
+``o_link_flit[d]``           out   4 × 134 ``flit_t`` toward neighbor ``d``
+``i_link_credit[d][v]``      in    4 × 4   Credit return for VC ``v`` from neighbor ``d``
+``i_link_up[d]``             in    4 × 1   Neighbor ``d`` accepts flits
+``i_link_valid[d]``          in    4 × 1   Flit valid from neighbor ``d``
+``i_link_flit[d]``           in    4 × 134 ``flit_t`` from neighbor ``d``
+``o_link_credit[d][v]``      out   4 × 4   Credit return for VC ``v`` toward neighbor ``d``
+``o_link_up[d]``             out   4 × 1   The router accepts flits from neighbor ``d``
+``i_inj_valid``              in    1       Flit valid from the mesh interface
+``i_inj_flit``               in    134     ``flit_t`` from the mesh interface
+``o_inj_credit[v]``          out   4       Credit return for VC ``v`` toward the mesh interface
+``o_ej_valid``               out   1       Flit valid toward the mesh interface
+``o_ej_flit``                out   134     ``flit_t`` toward the mesh interface
+``i_ej_credit[v]``           in    4       Credit return for VC ``v`` from the mesh interface
+============================ ===== ======= =========================================================
 
-The parameters are ``MESH_X`` and ``MESH_Y``, the position of the cluster, and ``DEPTH``,
-the buffer entries per VC. ``DEPTH`` defaults to ``MESH_VC_DEPTH`` (4) and is set smaller
-only by the formal proof. Every output is a register or a register gated with ``i_rst_n``.
+The link ports are indexed by direction ``d`` (``DIR_N`` to ``DIR_W``), and a width of 4 × n is
+one n-bit field per direction.
+
+=============== ================= ==============================================================
+Parameter       Default           Meaning
+=============== ================= ==============================================================
+``MESH_X``      0                 Column of the cluster in the mesh
+``MESH_Y``      0                 Row of the cluster in the mesh
+``DEPTH``       ``MESH_VC_DEPTH`` Buffer entries per VC at every input (4)
+``WAKE_CYCLES`` 16                Cycles after reset for which every link-up stays low and every
+                                  credit stays at zero
+=============== ================= ==============================================================
+
+Only the formal proof sets ``DEPTH`` smaller and ``WAKE_CYCLES`` to 1. Every output is a register
+or a register gated with ``i_rst_n``.
 
 Pipeline
 --------
@@ -307,9 +321,10 @@ went down again in the cycle in which the error tail entered the buffer. The sec
 queued another error tail for the packet that the first one had just closed. An error tail is
 now queued only for a VC whose packet is not closed in the same cycle.
 
-The harness also runs as a random simulation with all four VCs, ``DEPTH`` 4 and the
-invariants (``formal-sim-poppy``, runs ``router_down0`` and ``router_down1``). No faults of the router
-are planted for ``make formal-faults``.
+The harness also runs as a random simulation in the second simulator, with all four VCs,
+``DEPTH`` 4 and the invariants (runs ``router_down0`` and ``router_down1``). Its target is given
+in the tool flow document, section Targets. No faults of the router are planted for ``make
+formal-faults``.
 
 Synthesis
 ---------
