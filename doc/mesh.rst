@@ -25,22 +25,50 @@ Module                      Contents
 Ports
 -----
 
-========================== ===== ==================================================================
-Port                       Dir   Description
-========================== ===== ==================================================================
-``i_mem_size``             in    ``MEM_SIZE`` of the control block, bound of a remote offset
-``i_slice_subst``          in    ``SLICE_SUBST`` of the control block
-``o_inj_*``, ``i_inj_*``   both  Router local port, injection (``flit_t`` and credit returns)
-``i_ej_*``, ``o_ej_*``     both  Router local port, ejection
-``*_meg_req*``             both  Requests of this cluster's threads to other clusters (``creq_t``)
-``*_meg_rsp*``             both  Responses to this cluster's threads (``crsp_t``)
-``*_min_req*``             both  Requests of other clusters to a home slice of this one
-``*_min_rsp*``             both  The slices' answers to those requests
-``*_be_tx_*``              both  Line writes of the block engine to other clusters
-``o_be_ack_*``             out   Acknowledgments of those line writes (always accepted)
-``*_be_rx_*``              both  Line writes of other clusters, and one done per handed head
-``o_err_drop``             out   One pulse per dropped packet, counted in ``ERR_MESH``
-========================== ===== ==================================================================
+====================== ===== ===== ===============================================================
+Port                   Dir   Width Description
+====================== ===== ===== ===============================================================
+``i_clk``              in    1     Clock
+``i_rst_n``            in    1     Reset, synchronous, active low
+``i_mem_size``         in    22    ``MEM_SIZE`` of the control block, bound of a remote offset
+``i_slice_subst``      in    8 × 3 ``SLICE_SUBST`` of the control block
+``o_inj_valid``        out   1     Flit valid toward the router's local port
+``o_inj_flit``         out   134   ``flit_t`` toward the router
+``i_inj_credit[v]``    in    4     Credit return for VC ``v`` from the router
+``i_ej_valid``         in    1     Flit valid from the router's local port
+``i_ej_flit``          in    134   ``flit_t`` from the router
+``o_ej_credit[v]``     out   4     Credit return for VC ``v`` toward the router
+``i_meg_req_valid``    in    1     Request of a thread of this cluster to another cluster
+``i_meg_req``          in    126   The request (``creq_t``)
+``o_meg_req_ready``    out   1     The egress queue of the request's VC has room
+``o_meg_rsp_valid``    out   1     Response to a thread of this cluster
+``o_meg_rsp``          out   83    The response (``crsp_t``)
+``i_meg_rsp_ready``    in    1     The cache switch takes the response
+``o_min_req_valid``    out   1     Request of another cluster to a home slice of this one
+``o_min_req``          out   126   The request (``creq_t``)
+``o_min_req_tgt``      out   4     Home slice of the request after substitution (``tgt_t``)
+``i_min_req_ready``    in    1     The cache switch takes the request
+``i_min_rsp_valid``    in    1     A slice's answer to a request from the mesh
+``i_min_rsp``          in    83    The answer (``crsp_t``)
+``o_min_rsp_ready``    out   1     The response queue takes the answer
+``i_be_tx_valid``      in    1     Flit of a line write of the block engine to another cluster
+``i_be_tx_flit``       in    134   The flit (``flit_t``)
+``o_be_tx_ready``      out   1     The flit is injected
+``o_be_ack_valid``     out   1     A line write acknowledgment has arrived, always accepted
+``o_be_ack_id``        out   5     Line slot of the acknowledged line write
+``o_be_ack_err``       out   1     The line write failed at its destination
+``o_be_rx_valid``      out   1     Flit of a line write from another cluster
+``o_be_rx_flit``       out   134   The flit (``flit_t``)
+``i_be_rx_ready``      in    1     The block engine takes the flit
+``i_be_rx_done_valid`` in    1     The block engine has written the oldest line write handed to it
+``i_be_rx_done_err``   in    1     That line write failed
+``o_err_drop``         out   1     One pulse per dropped packet, counted in ``ERR_MESH``
+====================== ===== ===== ===============================================================
+
+The parameters are ``MESH_X`` and ``MESH_Y``, the position of the cluster, ``TABLE_ENTRIES``
+(8), the entries of the remote request table, and ``SLICE_CAP`` (4), the entries that one home
+slice may hold. The cluster uses the defaults, and only the formal proof sets the last two
+smaller.
 
 Sending
 -------
