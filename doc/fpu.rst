@@ -11,18 +11,21 @@ thread.
 Ports
 -----
 
-Every port except the clock and reset is a vector with one element per thread of the quad.
+Every port except the clock and reset is a vector with one element per thread of the quad,
+and its width is given as threads × bits.
 
-================ ========= ======= ==========================================================
-Port             Direction Type    Meaning
-================ ========= ======= ==========================================================
-``i_req_valid``  in        logic   The thread offers a request
-``i_req``        in        freq_t  Operation, format, rounding mode, operands and destination
-``o_req_ready``  out       logic   The FPU accepts the thread's request in this cycle
-``o_rsp_valid``  out       logic   A result for the thread is available
-``o_rsp``        out       frsp_t  Result value, flags, ``rd`` and ``rd_fp``
-``i_rsp_ready``  in        logic   The thread's FPU result register is empty
-================ ========= ======= ==========================================================
+================ ========= ======= ======= ==========================================================
+Port             Direction Type    Width   Meaning
+================ ========= ======= ======= ==========================================================
+``i_clk``        in        logic   1       Clock
+``i_rst_n``      in        logic   1       Reset, synchronous, active low
+``i_req_valid``  in        logic   4 × 1   The thread offers a request
+``i_req``        in        freq_t  4 × 209 Operation, format, rounding mode, operands and destination
+``o_req_ready``  out       logic   4 × 1   The FPU accepts the thread's request in this cycle
+``o_rsp_valid``  out       logic   4 × 1   A result for the thread is available
+``o_rsp``        out       frsp_t  4 × 75  Result value, flags, ``rd`` and ``rd_fp``
+``i_rsp_ready``  in        logic   4 × 1   The thread's FPU result register is empty
+================ ========= ======= ======= ==========================================================
 
 ``o_req_ready`` depends only on FPU state and never on ``i_req_valid`` or ``i_req``. A request
 is accepted only when its result is sure to find room, so results are never dropped and the
