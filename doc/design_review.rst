@@ -84,17 +84,17 @@ First review
      - MEM held eight PMP compares, placement, slice arbitration and macro setup, about 3.1 ns.
      - high
      - The hash is computed in EX. The request launches on placement alone, and the registered PMP fault cancels it.
-     - ``make synth-units``: the thread meets 2.5 ns with 75 ps of slack in the synthesis estimate. ``make test-switch`` and ``make formal``: a killed request never reaches another target.
+     - ``make synth-units`` on the RTL of commit 8aae4d2: the thread meets 2.5 ns with 24 ps of slack in the synthesis estimate. ``make test-switch`` and ``make formal``: a killed request never reaches another target.
    * - 14
      - S2 held tag compare, way select, correction, alignment and return, about 3.1 ns.
      - high
      - S1 selects the word in every way and computes tag compares and syndromes. S2 selects, corrects and aligns.
-     - ``make synth-units``: the slice meets 2.5 ns with 58 ps of slack in the synthesis estimate.
+     - ``make synth-units`` on the RTL of commit 8aae4d2: the slice meets 2.5 ns with 64 ps of slack in the synthesis estimate.
    * - 15
      - A flat 33-source round robin with a cross-cluster grant took 2.3 to 2.8 ns.
      - medium
      - Per-quad concentrators, a buffer per port at each target and a 9-input round robin on local flops. The buffers are built with two entries, where the fix named one.
-     - ``make synth-units``: the cache switch meets 2.5 ns with 15 ps of slack in the synthesis estimate.
+     - ``make synth-units`` on the RTL of commit 8aae4d2: the cache switch meets 2.5 ns with 15 ps of slack in the synthesis estimate.
 
 Second review
 -------------
