@@ -199,7 +199,6 @@ Assertions
 Assertion                           Statement
 =================================== ===============================================================
 ``a_no_overflow``                   A flit accepted on an input finds room in its VC buffer
-``a_accept_only_up``                No flit arrives while the router's link-up is low
 ``a_head_on_closed``                On each input VC a head arrives only outside a packet
 ``a_body_on_open``                  and a body or tail flit only inside one
 ``a_err_tail_silent``               No flit arrives while an error tail waits for room
@@ -213,6 +212,9 @@ Assertion                           Statement
 ``a_xy_turn``                       A flit from north or south never goes east or west
 ``a_no_uturn``                      No flit leaves on the link it came in on
 ``a_one_output``                    An input wins at most one output a cycle
+``a_target_range``                  A requesting input names one of the five outputs
+``a_links_down_waking``             While the router wakes after reset, every link-up and link
+                                    valid output is low
 ``a_idle_in_reset``                 No flit, credit or link-up during reset
 =================================== ===============================================================
 
