@@ -6,6 +6,78 @@ reached from the AXI4-Lite slave through ``alp_axi_iso_lite`` and from the threa
 cache switch (target ``TGT_CTRL``). The register map and its fields are given in the interface
 chapter (section Control registers) and in the register header.
 
+Ports
+-----
+
+=========================== ===== ===== =======================================================================
+Port                        Dir   Width Description
+=========================== ===== ===== =======================================================================
+``i_clk``                   in    1     Clock
+``i_rst_n``                 in    1     Cluster reset from the block's own leaf of the reset pipeline
+``i_cluster_id``            in    4     Cluster id, read in ``CONFIG``
+``i_lw_valid``              in    1     AXI4-Lite write from the isolation stage
+``o_lw_ready``              out   1     The write port takes the write
+``i_lw_addr``               in    22    Write address
+``i_lw_data``               in    32    Write data
+``i_lw_strb``               in    4     Write strobes
+``o_lw_rsp_valid``          out   1     Write response
+``o_lw_rsp_err``            out   1     The write is answered with ``SLVERR``
+``i_lw_rsp_ready``          in    1     The isolation stage takes the write response
+``i_lr_valid``              in    1     AXI4-Lite read from the isolation stage
+``o_lr_ready``              out   1     The read port takes the read
+``i_lr_addr``               in    22    Read address
+``o_lr_rsp_valid``          out   1     Read response
+``o_lr_rsp_data``           out   32    Read data, 0 with an error
+``o_lr_rsp_err``            out   1     The read is answered with ``SLVERR``
+``i_lr_rsp_ready``          in    1     The isolation stage takes the read response
+``i_req_valid``             in    1     Thread request from the cache switch
+``o_req_ready``             out   1     The thread port takes the request
+``i_req``                   in    126   The request (``creq_t``)
+``o_rsp_valid``             out   1     Response to the thread
+``o_rsp``                   out   83    The response (``crsp_t``)
+``i_rsp_ready``             in    1     The cache switch takes the response
+``o_mreq_valid``            out   1     Row request of the memory window (requester ``MREQ_CTRL``)
+``o_mreq``                  out   309   The request (``mreq_t``)
+``i_mreq_ready``            in    1     The memory switch takes the request
+``i_mrsp_valid``            in    1     Read data or write acknowledgment for the window
+``i_mrsp``                  in    293   The response (``mrsp_t``)
+``i_mem_ready``             in    1     Every bank has finished its power-up sweep (``MEM_STATUS[0]``)
+``o_boot_pc``               out   32    ``BOOT_PC``
+``o_start``                 out   T     Start pulse per thread
+``o_stop``                  out   T     Stop pulse per thread
+``i_running``               in    T     Thread runs (``RUNNING``)
+``i_stopped``               in    T     Thread is stopped and drained (``STOPPED``)
+``o_msip``                  out   T     ``MSIP``
+``o_tick``                  out   1     Remote timeout tick, one pulse every ``TICK_PERIOD`` cycles
+``o_thread_enable``         out   T     The thread's quad is enabled in ``QUAD_DEFECT``
+``o_bar_scope``             out   4     ``BAR_SCOPE``
+``o_mbar_preset_valid``     out   T     Preset pulse per thread on a ``BAR_PRESET`` write
+``o_mbar_preset``           out   8     Value of the last ``BAR_PRESET`` write
+``o_bar_join``              out   1     Pulse on every ``BAR_PRESET`` write, taken by the barrier tree
+``o_bank_defect``           out   8     ``BANK_DEFECT``
+``o_mem_size``              out   22    ``MEM_SIZE``
+``o_slice_subst``           out   8 × 3 ``SLICE_SUBST``
+``i_block_idle``            in    1     The block engine and the AXI4 master are idle (``BLK_STATUS[8]`` clear)
+``i_err_corrected``         in    S     Corrected-error pulse per slice and I-cache
+``i_err_uncorrected``       in    S     Uncorrectable-error pulse per slice and I-cache
+``i_err_tag``               in    S     Tag or I-cache parity error pulse per slice and I-cache
+``i_err_mesh``              in    M     Number of mesh drops in this cycle
+``i_err_axi``               in    1     One ``ERR_AXI`` event
+``i_err_stale``             in    N     Stale scratchpad access answered by the slice
+``o_irq``                   out   1     Interrupt, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
+``o_block_cmd_valid``       out   1     An accepted block command
+``o_block_cmd``             out   64    The command, ``{BLK_CMD_HI, BLK_CMD_LO}``
+``i_block_done``            in    1     The oldest open command has completed
+``i_block_err``             in    1     It completed with an error
+``i_block_err_corrected``   in    4     Corrected-error pulse per word of a block engine beat
+``i_block_err_uncorrected`` in    4     Uncorrectable-error pulse per word of a block engine beat
+=========================== ===== ===== =======================================================================
+
+T is ``NUM_THREADS`` (32 in the full build, 8 in the reduced one), N is ``NUM_SLICES`` (8
+or 2), S is the parameter ``ERR_SOURCES``, which defaults to ``NUM_SLICES + NUM_ICACHES``
+(12 or 3), and M is ``MESH_ERR_W`` (6 or 4). An error input of width S or N carries one
+pulse per source, and every pulse is counted.
+
 Access paths
 ------------
 
