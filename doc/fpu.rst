@@ -211,8 +211,9 @@ Timing
 At 2.5 ns the FPU alone meets the clock by 47 ps in synthesis (``make synth-unit
 UNIT=alp_fpu``, commit 8aae4d2), and its latest path is the high half of the integer
 divider's final add. The quad with its FPU meets the clock by 38 ps (``make synth-unit
-UNIT=alp_quad``). In the reduced cluster (``make synth-reduced``) the estimate for the whole
-design misses by 29 ps on the 162-bit add of stage A in one quad.
+UNIT=alp_quad``, commit 8aae4d2). In the reduced cluster (``make synth-reduced``, commit
+8aae4d2) the estimate for the whole design misses by 29 ps on the 162-bit add of stage A in
+one quad.
 
 Reset
 -----
