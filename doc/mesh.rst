@@ -321,7 +321,8 @@ Synthesis
 ---------
 
 ``make synth-unit UNIT=alp_mesh_if`` synthesizes the interface on its own with the full
-configuration and meets the 2.5 ns clock. The latest path runs from the head of a request
+configuration and meets the 2.5 ns clock. The figures below were recorded with commit e3f5715,
+and the interface's RTL has not changed since. The latest path runs from the head of a request
 ejection buffer through the checks and the table's choice of the next shown entry:
 
 ==================================== ==========

@@ -331,7 +331,7 @@ formal-faults``.
 Synthesis
 ---------
 
-``make synth-unit UNIT=alp_router`` gives 46 918 cells with 12 041 registers and an area of
+``make synth-unit UNIT=alp_router`` (recorded with commit 9881bbe) gives 46 918 cells with 12 041 registers and an area of
 6 779 square micrometers. The clock of 2.5 ns is met with 27 ps to spare by the estimate of
 the layout. Synthesis spends spare time on area here, and a build for speed would leave about
 1.2 ns. The longest path runs from the read pointer of an input buffer through both round
