@@ -355,5 +355,5 @@ I-cache worst wait, eight threads missing       74           at most 238
 I-cache worst wait, four threads missing        31           at most 146
 =============================================== ============ ==========
 
-The same testbenches also run in the second simulator of the tool flow (``tools/README.rst``
-names its targets). Its figures were not recorded for this release.
+The same testbenches also run in the second simulator, whose targets are listed in the tool
+flow document (section Targets). Its figures were not recorded for this release.
