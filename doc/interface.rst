@@ -364,7 +364,9 @@ Port                            During a cluster reset, and after it
 =============================== ============================================================
 AXI4-Lite slave                 Ready outputs low. Transfers accepted and not yet answered
                                 are answered with ``SLVERR``. A transfer offered in the first
-                                cycle after the reset is taken at once
+                                cycle after the reset is taken at once, unless the stage
+                                still waits for the host to take such an ``SLVERR`` answer,
+                                because it serves one transfer of each direction at a time
 AXI4 master                     Finishes the bursts that are open (below), issues no new
                                 address until all of them have ended
 Mesh links                      ``o_mesh_valid``, ``o_mesh_credit`` and ``o_mesh_link_up``
