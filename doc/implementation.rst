@@ -641,8 +641,13 @@ control outputs from the first cycle on.
 Unit layout results
 -------------------
 
+Every module of ``REDUCED_UNITS`` was synthesized with ``make synth-reduced-unit`` and laid
+out with ``make pnr PNR_UNIT=<module> PNR_TARGET=report`` on the RTL of commit 3c78a3f, with
+the one ``syn/pnr/config.mk`` and SDC described above. Thirteen of the fourteen units pass
+``syn/check_pnr.py``. The bank fails it on hold at ``BC``.
+
 .. list-table:: Layout unit by unit (``make pnr PNR_UNIT=<module> PNR_TARGET=report``, RTL of
-   commit 06acc2d, the slice and the quad of commit e1278c8)
+   commit 3c78a3f)
    :header-rows: 1
 
    * - Module
@@ -652,157 +657,196 @@ Unit layout results
      - WC setup (ps)
      - BC hold (ps)
      - WC hold, BC setup (ps)
-     - Routed nets; violations
-     - Routed netlist
+     - Signal nets routed
+     - Violations (router, final)
+     - Run time (min)
+     - Check
    * - ``alp_barrier``
      - 518
      - 28.0
-     - 24.9
-     - +637
-     - +9
-     - +69, +786
-     - all; 0, 0
-     - equivalent
+     - 24.8
+     - +625.7
+     - +4.5
+     - +56.8, +773.0
+     - 843 of 843
+     - 0, 0
+     - 1.4
+     - pass
    * - ``alp_axi_iso_lite``
-     - 386
+     - 402
      - 28.0
-     - 23.1
-     - +790
-     - +8
-     - +54, +850
-     - all; 0, 0
-     - equivalent
+     - 23.6
+     - +708.4
+     - +6.7
+     - +48.5, +810.7
+     - 896 of 896
+     - 0, 0
+     - 1.6
+     - pass
    * - ``alp_barrier_tree``
-     - 247
+     - 248
      - 28.0
-     - 10.3
-     - +1420
-     - +5
-     - +70, +1572
-     - all; 0, 0
-     - equivalent
+     - 10.7
+     - +1354.7
+     - +8.0
+     - +74.4, +1539.7
+     - 376 of 376
+     - 0, 0
+     - 1.6
+     - pass
    * - ``alp_axi_iso_master``
-     - 4,575
+     - 4,618
      - 48.1
      - 51.7
-     - +634
-     - +8
-     - +52, +772
-     - all; 0, 0
-     - no answer, a failure
+     - +601.3
+     - +7.7
+     - +35.5, +763.8
+     - 7,159 of 7,159
+     - 0, 0
+     - 2.2
+     - pass
    * - ``alp_bank``
-     - 1,594
+     - 1,586
      - 191.2
      - 34.5
-     - +1193
-     - +5
-     - +34, +1384
-     - all; 0, 0
-     - equivalent
+     - +1211.8
+     - -2.9
+     - +30.5, +1383.2
+     - 4,174 of 4,174
+     - 0, 0
+     - 2.3
+     - fail
    * - ``alp_ctrl``
-     - 9,287
-     - 65.2
+     - 9,384
+     - 65.5
      - 49.7
-     - +284
-     - +6
-     - +24, +954
-     - all; 0, 0
-     - equivalent
-   * - ``alp_mesh_if``
-     - 23,147
-     - 100.3
-     - 49.7
-     - +514
-     - +5
-     - +22, +699
-     - all; 0, 0
-     - no answer, a failure
-   * - ``alp_block_engine``
-     - 21,038
-     - 96.0
-     - 48.8
-     - +74
-     - +7
-     - +23, +480
-     - all; 0, 0
-     - equivalent
-   * - ``alp_icache``
-     - 33,884
-     - 238.7
-     - 39.3
-     - +90
-     - +4
-     - +35, +389
-     - all; 0, 0
-     - equivalent
-   * - ``alp_mem_switch``
-     - 25,113
-     - 104.9
-     - 52.8
-     - +828
-     - +7
-     - +27, +1309
-     - all; 0, 0
-     - equivalent
-   * - ``alp_cache_switch``
-     - 26,318
-     - 106.4
-     - 52.1
-     - +130
-     - +8
-     - +13, +490
-     - all; 0, 0
-     - equivalent
+     - +811.9
+     - +7.8
+     - +25.2, +1225.0
+     - 13,378 of 13,378
+     - 0, 0
+     - 2.8
+     - pass
    * - ``alp_router``
-     - 46,869
-     - 138.2
-     - 48.8
-     - +414
-     - +5
-     - +29, +1120
-     - all; 0, 0
-     - no answer, a failure
+     - 47,470
+     - 138.9
+     - 48.5
+     - +442.3
+     - +7.0
+     - +24.1, +697.1
+     - 64,953 of 64,953
+     - 0, 0
+     - 7.2
+     - pass
+   * - ``alp_mesh_if``
+     - 23,196
+     - 100.3
+     - 49.6
+     - +502.5
+     - +4.3
+     - +16.9, +682.7
+     - 31,957 of 31,957
+     - 0, 0
+     - 4.1
+     - pass
+   * - ``alp_block_engine``
+     - 21,188
+     - 96.0
+     - 48.7
+     - +81.3
+     - +7.6
+     - +26.3, +483.4
+     - 29,070 of 29,070
+     - 0, 0
+     - 4.7
+     - pass
+   * - ``alp_icache``
+     - 33,918
+     - 238.8
+     - 39.0
+     - +235.9
+     - +0.3
+     - +25.7, +506.2
+     - 51,996 of 51,996
+     - 0, 0
+     - 6.0
+     - pass
+   * - ``alp_mem_switch``
+     - 25,416
+     - 105.2
+     - 52.8
+     - +784.4
+     - +6.5
+     - +36.8, +1263.7
+     - 40,520 of 40,520
+     - 0, 0
+     - 5.3
+     - pass
    * - ``alp_slice``
-     - 100,241
-     - 337.9 by 208.6
-     - 44.7
-     - +77
-     - +2
-     - +24, +902
-     - all; 66, 66
-     - not run
+     - 100,034
+     - 338.2 by 208.6
+     - 44.6
+     - +97.1
+     - +5.5
+     - +19.8, +628.9
+     - 142,289 of 142,289
+     - 0, 0
+     - 21.3
+     - pass
+   * - ``alp_cache_switch``
+     - 26,316
+     - 106.4
+     - 52.4
+     - +151.1
+     - +6.7
+     - +19.2, +512.3
+     - 42,485 of 42,485
+     - 0, 0
+     - 4.9
+     - pass
    * - ``alp_quad``
-     - 257,222
-     - 309.8
-     - 47.1
-     - +65
-     - +6
-     - +34, +424
-     - all; 0, 0
-     - not run
+     - 257,521
+     - 310.0
+     - 45.6
+     - +65.6
+     - +1.5
+     - +24.9, +425.8
+     - 332,623 of 332,623
+     - 0, 0
+     - 37.9
+     - pass
 
-The quad and the slice were synthesized (``make synth-reduced-unit``) and laid out on the RTL
-of commit e1278c8, and every other unit on the RTL of commit 4f20596, which is the same as
-that of 06acc2d for those units. The RTL of the thread, the FPU and the reset distribution
-was changing while these runs were made, so the netlists of the quad and the slice will be
-built and laid out again on the final RTL. The routed netlists were proved as described
-under Equivalence and gate-level simulation, and those of the slice and the quad were not.
+Cells are those of the unit's synthesis. Utilization counts the cells after layout, with
+the buffers, the clock tree and the tap cells, and the macros, against the core. The
+slacks of the governing checks (setup at ``WC``, hold at ``BC``) come first. Violations are
+those left by the router and those found by the design-rule check of the final layout. The
+run time is the wall time of ``make pnr`` with three cores (``PNR_CORES=3``), two layouts at
+a time on a shared machine, and synthesis added between 1 s and 93 s per unit. The table
+does not cover the equivalence of the routed netlists with the RTL.
 
-The quad was laid out whole on its first run, with the square core of the other units
-(301.8 um), and passes (``make pnr PNR_UNIT=alp_quad``). It routed all 347,323 of its
-signal nets without a violation in 19 minutes of flow steps, 3 of them in detailed
-routing, and met setup at ``WC`` by 64.5 ps and hold at ``BC`` by 6.1 ps. Its thread and
-FPU therefore need no layout of their own. The floorplan removed 389 instances that drive
-nothing, and the layout holds 42,678 sequential cells against the 42,806 registers of
-synthesis. The routed netlist has not been proved against the RTL.
+The bank misses hold at ``BC`` by 2.9 ps on the write data of its first macro, from
+``req_wdata_r[68]`` through an inverter and an AND gate to ``wd_in[68]``. The macro's library
+hold time is 50 ps and the clock uncertainty adds 50 ps more. The hold repair after the clock
+tree works to a margin of 0, and routing then took this path below it, as it did in the
+earlier layout of the cache switch, so the bank fails its check. A second run of the same
+netlist with a hold margin of 10 ps (``HOLD_SLACK_MARGIN=10`` set in the environment of the
+same target) met every figure, but with a hold slack of only +0.4 ps at ``BC``, because
+routing again took nearly the whole margin. That margin is not set for the bank in
+``syn/pnr/config.mk``. The instruction cache passes with +0.3 ps of hold at ``BC``, and its
+worst hold path is also one into a macro, the write data of a data way.
+
+The quad is laid out whole, with the square core of the other units (302.0 um), and
+passes. It routed all 332,623 of its signal nets without a violation in 36 minutes of flow
+steps, 7 of them in detailed routing, and met setup at ``WC`` by 65.6 ps and hold at ``BC``
+by 1.5 ps. Its thread and FPU therefore need no layout of their own. The floorplan removed
+388 instances that drive nothing.
 
 The first layout of the cache switch met every figure but hold at ``BC``, which routing
 left at -1.4 ps after a repair to a margin of 0. Its hold repair now keeps a margin of 10
-ps, set in ``syn/pnr/config.mk`` for this unit alone, and the second layout in the table
-passes.
+ps, set in ``syn/pnr/config.mk`` for this unit alone, and its layout in the table passes
+with +6.7 ps.
 
-.. list-table:: Layouts of the slice (``make pnr PNR_UNIT=alp_slice PNR_TARGET=report``, RTL of
-   commit e1278c8)
+.. list-table:: Layouts of the slice (``make pnr PNR_UNIT=alp_slice PNR_TARGET=report``)
    :header-rows: 1
 
    * - Run
@@ -819,20 +863,29 @@ passes.
      - none
      - none
      -
-   * - First
+   * - First (RTL of commit e1278c8)
      - 337.9 by 208.6, 40.6% after placement and 44.9% after global routing
      - planned array (see Slice floorplan), without the pin blockage
      - 5,696 after the second pass, 4,654 after the fifteenth, routing stopped
      - +2 setup after global routing, final figures none
      - none
      - 19 min, 9 of them in detailed routing
-   * - Second
+   * - Second (RTL of commit e1278c8)
      - 337.9 by 208.6, 44.7%
-     - the same, with the M5 blockage over the pins
+     - the same, with the M5 blockage over every pin but the clocks, power and ground
      - 66, and 66 on the final layout
      - +76.6, +23.8
      - +902.0, +1.7
      - 13 min, 5 of them in detailed routing
+   * - Third (RTL of commit 3c78a3f)
+     - 338.2 by 208.6, 44.6%
+     - the same, with the M5 blockage over every pin but power and ground
+     - 8,771 after the first pass, none after the eighth, and none on the final layout
+     - +97.1, +19.8
+     - +628.9, +5.5
+     - 21 min, 9 of them in detailed routing, on three cores
+
+The first two runs had four cores each.
 
 In the first run, 4,458 of the 5,696 violations after the second pass were fixed-spacing
 faults on M4 within 0.2 um of a pin edge, between the M4 enclosure of a via dropped on a pin
@@ -843,23 +896,26 @@ stopped on the nets left unrouted, so the run has no final figures. The global r
 put the fullest 0.4% of the die above its capacity, over the middle macro columns on M6.
 
 The second run routed every one of its 142,977 signal nets and met setup and hold at both
-corners. All 66 violations sit at the read clock pin (``rclk``) of a macro, the top pin of
-its row, which lies 24 nm below a power rail of the macro. The blockage was sized from the
-signal pins alone and so stopped below the two clock pins, and the router dropped a via on
-each read clock pin, whose M4 patch reaches the rail. ``make pnr PNR_UNIT=alp_slice`` fails
-on these 66 violations. The array itself left no other violation, and needs no other macro
-or organization. The blockage now covers every pin but power and ground (commit 1d3ac40),
-which has not been laid out yet.
+corners. All 66 violations sat at the read clock pin (``rclk``) of a macro, the top pin of
+its row, which lies 24 nm below a power rail of the macro. The blockage had been sized from
+the signal pins alone and so stopped below the two clock pins, and the router dropped a via
+on each read clock pin, whose M4 patch reached the rail. The array itself left no other
+violation.
+
+The third run is the release run of the committed floorplan, in which the blockage covers
+every pin but power and ground (commit 1d3ac40), with no other change to the settings. The
+hooks placed the 40 macros in the planned array, shared one tie cell among the mask pins of
+each macro and blocked M5 over the pins of all 40. The run routed every one of its 142,289
+signal nets, left no violation in the router's report or on the final layout, and met
+setup and hold at both corners, so its check passes. The array needs
+no further change.
 
 No region binds the cells of a way to its place, and the placer moves them toward the way
 select in the middle of the die. In the layout of the second run the cells on the nets of
 a way's macros lie a median 13 um from its pins for the two middle ways, 20 to 60 um for
-the next four and 112 and 121 um for the two outer ways. Setup is met, but a fence for each
-way would need the way's own logic apart in the netlist.
-Cells are those of the unit's synthesis. Utilization counts the cells after layout,
-with the buffers, the clock tree and the tap cells, and the macros, against the core.
-Violations are those left by the router and those found on the final layout. The
-slacks of the governing checks (setup at ``WC``, hold at ``BC``) come first.
+the next four and 112 and 121 um for the two outer ways. The third run was not measured
+this way. Setup is met, but a fence for each way would need the way's own logic apart in
+the netlist.
 
 Layout of the reduced cluster
 -----------------------------
