@@ -643,8 +643,8 @@ Unit layout results
 
 Every module of ``REDUCED_UNITS`` was synthesized with ``make synth-reduced-unit`` and laid
 out with ``make pnr PNR_UNIT=<module> PNR_TARGET=report`` on the RTL of commit 3c78a3f, with
-the one ``syn/pnr/config.mk`` and SDC described above. Thirteen of the fourteen units pass
-``syn/check_pnr.py``. The bank fails it on hold at ``BC``.
+the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
+``syn/check_pnr.py``, the bank on its second run with a hold margin of its own.
 
 .. list-table:: Layout unit by unit (``make pnr PNR_UNIT=<module> PNR_TARGET=report``, RTL of
    commit 3c78a3f)
@@ -708,14 +708,14 @@ the one ``syn/pnr/config.mk`` and SDC described above. Thirteen of the fourteen 
    * - ``alp_bank``
      - 1,586
      - 191.2
-     - 34.5
-     - +1211.8
-     - -2.9
-     - +30.5, +1383.2
-     - 4,174 of 4,174
+     - 34.6
+     - +1206.4
+     - +4.0
+     - +55.5, +1388.7
+     - 4,670 of 4,670
      - 0, 0
-     - 2.3
-     - fail
+     - 3.5
+     - pass
    * - ``alp_ctrl``
      - 9,384
      - 65.5
@@ -824,16 +824,15 @@ run time is the wall time of ``make pnr`` with three cores (``PNR_CORES=3``), tw
 a time on a shared machine, and synthesis added between 1 s and 93 s per unit. The table
 does not cover the equivalence of the routed netlists with the RTL.
 
-The bank misses hold at ``BC`` by 2.9 ps on the write data of its first macro, from
-``req_wdata_r[68]`` through an inverter and an AND gate to ``wd_in[68]``. The macro's library
-hold time is 50 ps and the clock uncertainty adds 50 ps more. The hold repair after the clock
-tree works to a margin of 0, and routing then took this path below it, as it did in the
-earlier layout of the cache switch, so the bank fails its check. A second run of the same
-netlist with a hold margin of 10 ps (``HOLD_SLACK_MARGIN=10`` set in the environment of the
-same target) met every figure, but with a hold slack of only +0.4 ps at ``BC``, because
-routing again took nearly the whole margin. That margin is not set for the bank in
-``syn/pnr/config.mk``. The instruction cache passes with +0.3 ps of hold at ``BC``, and its
-worst hold path is also one into a macro, the write data of a data way.
+The first run of the bank missed hold at ``BC`` by 2.9 ps on the write data of its first
+macro, from ``req_wdata_r[68]`` through an inverter and an AND gate to ``wd_in[68]``. The
+macro's library hold time is 50 ps and the clock uncertainty adds 50 ps more. The hold
+repair after the clock tree works to a margin of 0, and routing then took this path below
+it, as it did in the earlier layout of the cache switch. A trial with a margin of 10 ps met
+hold by only 0.4 ps, so the bank's repair now keeps a margin of 20 ps, set in
+``syn/pnr/config.mk`` for this unit alone, and the bank's row in the table is that run
+(hold +4.0 ps at ``BC``). The instruction cache passes with +0.3 ps of hold at ``BC``, and
+its worst hold path is also one into a macro, the write data of a data way.
 
 The quad is laid out whole, with the square core of the other units (302.0 um), and
 passes. It routed all 332,623 of its signal nets without a violation in 36 minutes of flow

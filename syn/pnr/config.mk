@@ -94,4 +94,10 @@ ifeq ($(DESIGN_NAME),alp_cache_switch)
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# the bank's write data reaches its macros' pins 2.9 ps under hold at BC after a repair to
+# a margin of 0, and 0.4 ps over it after one to 10 ps, so its repair leaves 20 ps
+ifeq ($(DESIGN_NAME),alp_bank)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 export POST_FINAL_REPORT_TCL = $(repo_root)/syn/pnr/signoff_report.tcl
