@@ -714,7 +714,7 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - +55.5, +1388.7
      - 4,670 of 4,670
      - 0, 0
-     - 3.5
+     - 5.4
      - pass
    * - ``alp_ctrl``
      - 9,384
