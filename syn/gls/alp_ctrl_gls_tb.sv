@@ -20,12 +20,16 @@ module alp_ctrl_gls_tb;
   logic [11:0] i_err_uncorrected = '0;
   logic [11:0] i_err_tag = '0;
   logic [5:0] i_err_mesh = '0;
+  logic [7:0] i_err_stale = '0;
+  logic [3:0] i_block_err_corrected = '0;
+  logic [3:0] i_block_err_uncorrected = '0;
 
   // payloads, free to hold x while their valid is low, so never read
   // verilator lint_off UNUSEDSIGNAL
   logic [31:0] o_lr_rsp_data;
   logic [78:0] o_rsp;
   logic [308:0] o_mreq;
+  logic [63:0] o_block_cmd;
   // verilator lint_on UNUSEDSIGNAL
 
   // control outputs
@@ -51,63 +55,69 @@ module alp_ctrl_gls_tb;
   logic [7:0] o_bank_defect;
   logic [21:0] o_mem_size;
   logic [23:0] o_slice_subst;
+  logic o_block_cmd_valid;
   logic o_irq;
 
   alp_ctrl u_dut (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_cluster_id       (i_cluster_id),
-      .i_lw_valid         (1'b0),
-      .o_lw_ready         (o_lw_ready),
-      .i_lw_addr          (i_lw_addr),
-      .i_lw_data          (i_lw_data),
-      .i_lw_strb          (i_lw_strb),
-      .o_lw_rsp_valid     (o_lw_rsp_valid),
-      .o_lw_rsp_err       (o_lw_rsp_err),
-      .i_lw_rsp_ready     (1'b1),
-      .i_lr_valid         (1'b0),
-      .o_lr_ready         (o_lr_ready),
-      .i_lr_addr          (i_lr_addr),
-      .o_lr_rsp_valid     (o_lr_rsp_valid),
-      .o_lr_rsp_data      (o_lr_rsp_data),
-      .o_lr_rsp_err       (o_lr_rsp_err),
-      .i_lr_rsp_ready     (1'b1),
-      .i_req_valid        (1'b0),
-      .o_req_ready        (o_req_ready),
-      .i_req              (i_req),
-      .o_rsp_valid        (o_rsp_valid),
-      .o_rsp              (o_rsp),
-      .i_rsp_ready        (1'b1),
-      .o_mreq_valid       (o_mreq_valid),
-      .o_mreq             (o_mreq),
-      .i_mreq_ready       (1'b1),
-      .i_mrsp_valid       (1'b0),
-      .i_mrsp             (i_mrsp),
-      .i_mem_ready        (1'b1),
-      .o_boot_pc          (o_boot_pc),
-      .o_start            (o_start),
-      .o_stop             (o_stop),
-      .i_running          (i_running),
-      .i_stopped          (i_stopped),
-      .o_msip             (o_msip),
-      .o_tick             (o_tick),
-      .o_thread_enable    (o_thread_enable),
-      .o_bar_scope        (o_bar_scope),
-      .o_mbar_preset_valid(o_mbar_preset_valid),
-      .o_mbar_preset      (o_mbar_preset),
-      .o_bar_join         (o_bar_join),
-      .o_bank_defect      (o_bank_defect),
-      .o_mem_size         (o_mem_size),
-      .o_slice_subst      (o_slice_subst),
-      .i_block_idle       (1'b1),
-      .i_err_corrected    (i_err_corrected),
-      .i_err_uncorrected  (i_err_uncorrected),
-      .i_err_tag          (i_err_tag),
-      .i_err_mesh         (i_err_mesh),
-      .i_err_axi          (1'b0),
-      .i_block_done       (1'b0),
-      .i_block_err        (1'b0),
-      .o_irq              (o_irq)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_cluster_id           (i_cluster_id),
+      .i_lw_valid             (1'b0),
+      .o_lw_ready             (o_lw_ready),
+      .i_lw_addr              (i_lw_addr),
+      .i_lw_data              (i_lw_data),
+      .i_lw_strb              (i_lw_strb),
+      .o_lw_rsp_valid         (o_lw_rsp_valid),
+      .o_lw_rsp_err           (o_lw_rsp_err),
+      .i_lw_rsp_ready         (1'b1),
+      .i_lr_valid             (1'b0),
+      .o_lr_ready             (o_lr_ready),
+      .i_lr_addr              (i_lr_addr),
+      .o_lr_rsp_valid         (o_lr_rsp_valid),
+      .o_lr_rsp_data          (o_lr_rsp_data),
+      .o_lr_rsp_err           (o_lr_rsp_err),
+      .i_lr_rsp_ready         (1'b1),
+      .i_req_valid            (1'b0),
+      .o_req_ready            (o_req_ready),
+      .i_req                  (i_req),
+      .o_rsp_valid            (o_rsp_valid),
+      .o_rsp                  (o_rsp),
+      .i_rsp_ready            (1'b1),
+      .o_mreq_valid           (o_mreq_valid),
+      .o_mreq                 (o_mreq),
+      .i_mreq_ready           (1'b1),
+      .i_mrsp_valid           (1'b0),
+      .i_mrsp                 (i_mrsp),
+      .i_mem_ready            (1'b1),
+      .o_boot_pc              (o_boot_pc),
+      .o_start                (o_start),
+      .o_stop                 (o_stop),
+      .i_running              (i_running),
+      .i_stopped              (i_stopped),
+      .o_msip                 (o_msip),
+      .o_tick                 (o_tick),
+      .o_thread_enable        (o_thread_enable),
+      .o_bar_scope            (o_bar_scope),
+      .o_mbar_preset_valid    (o_mbar_preset_valid),
+      .o_mbar_preset          (o_mbar_preset),
+      .o_bar_join             (o_bar_join),
+      .o_bank_defect          (o_bank_defect),
+      .o_mem_size             (o_mem_size),
+      .o_slice_subst          (o_slice_subst),
+      .i_block_idle           (1'b1),
+      .i_err_corrected        (i_err_corrected),
+      .i_err_uncorrected      (i_err_uncorrected),
+      .i_err_tag              (i_err_tag),
+      .i_err_mesh             (i_err_mesh),
+      .i_err_axi              (1'b0),
+      .i_err_stale            (i_err_stale),
+      .o_irq                  (o_irq),
+      .o_block_cmd_valid      (o_block_cmd_valid),
+      .o_block_cmd            (o_block_cmd),
+      .i_block_done           (1'b0),
+      .i_block_err            (1'b0),
+      .i_block_err_corrected  (i_block_err_corrected),
+      .i_block_err_uncorrected(i_block_err_uncorrected)
   );
 
   initial begin
@@ -115,7 +125,7 @@ module alp_ctrl_gls_tb;
     forever #1.25 i_clk = ~i_clk;
   end
 
-  logic [269:0] control;
+  logic [270:0] control;
   assign control = {
     o_lw_ready,
     o_lw_rsp_valid,
@@ -139,6 +149,7 @@ module alp_ctrl_gls_tb;
     o_bank_defect,
     o_mem_size,
     o_slice_subst,
+    o_block_cmd_valid,
     o_irq
   };
 
