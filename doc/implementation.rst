@@ -361,32 +361,42 @@ the fetch request at the quad border. The first two are registers that drive the
 directly, under budgets of 116 and 111 ps. The load answer of the own quad reaches the quad
 border 2,324 ps after the clock and is written into its load slot with 17 ps to spare.
 
-.. list-table:: Reduced cluster synthesis (``make synth-reduced``, RTL of commit 8aae4d2)
+.. list-table:: Reduced cluster synthesis (``make synth-reduced``, RTL of commit 3c78a3f)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 894,652
+     - 899,571
    * - Registers
-     - 178,100
+     - 179,012
    * - Area
-     - 186,406 um2
+     - 186,998 um2
    * - Macros
      - 8 ``fakeram7_256x256``, 40 ``fakeram7_128x64``, 80 ``fakeregfile_128x64``
    * - Run
-     - 515 s of processor time with 4 threads, 3.5 GB peak
+     - 585 s of processor time with 4 threads, 3.6 GB peak
    * - Worst slack
-     - -29 ps by the layout estimate, the 162-bit carry-propagate add of the FPU pipe's stage
-       A in one quad (``u_fpu.u_pipe.carry_3_r`` to ``u_fpu.u_pipe.total_4_r[161]``). The
-       path list of the same run gives +20 ps at worst, the first partial products of a
-       thread's multiplier (``ex_source_r`` to ``u_mul.part_r``)
+     - +54 ps by the layout estimate, the first partial products of a thread's multiplier
+       in one quad (``g_quad[0]``, ``u_thread.ex_source_r[8]`` to ``u_thread.u_mul.part_r[127]``).
+       The run on commit 8aae4d2 missed by 29 ps on the 162-bit add of the FPU pipe's stage A
+       (``u_fpu.u_pipe.carry_3_r`` to ``u_fpu.u_pipe.total_4_r[161]``)
 
-The worst slack of each build is the estimate for the design as a whole, and the path list
-of the same estimate gives each path its own slack. The whole-design figure also counts three
-nets with many register loads (64 on the slice substitution map of the threads), whose
-buffers are left to layout. The add of stage A has not changed since the earlier run of this
-release, in which the reduced cluster met 2.5 ns by 53 ps.
+This run is on the RTL with the reset pipeline, the split counters and the FPU add split
+between stages A and L (commits f1fc1cd, 859a844, dafce6c and c2cff8f). The reduced cluster
+now meets 2.5 ns in the whole-design estimate and clears the goal of 20 ps. No FPU path is
+among the latest paths of the estimate. The four latest paths between registers are all
+multiplier partial products, at +4 to +7 ps against the 2,450 ps aimed at, behind an operand
+select register that drives 54 and 65 loads. The whole-design figure also counts four nets
+with many register loads (64 on the slice substitution map of the threads), whose buffers are
+left to layout.
+
+The reset paths are well clear of the limit in the same estimate. The latest path from a
+reset leaf runs from the router's leaf (``u_reset_pipe.g_leaf[11].leaf_r``) to
+``o_mesh_credit`` with 732 ps to spare against the aim, and the latest paths of the fabric
+reset run from ``i_axi_rst_n`` to ``o_axi_rready`` and ``o_axi_bready`` (+69 and +75 ps
+against the aim) and into the block engine's request queue (+191 ps). No path of a reset
+leaf into a register is among the 200 endpoints of the ideal-clock report.
 
 The paths below are the latest of the cluster builds. Most cross unit borders, so no unit
 run shows them whole. Slacks are from the path list, except where the whole-design figure is
