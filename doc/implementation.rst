@@ -294,14 +294,17 @@ name the RTL they were taken on.
      - 520
      - 287
      - 305
-   * - ``alp_ctrl``
-     - 9,895
+   * - ``alp_ctrl`` (commit 3c78a3f)
+     - 9,770
      - 2,309
-     - 1,395
-     - 2
+     - 1,389
+     - 198
 
 Area includes the macros. Synthesis trades any spare time for area, so a small positive
-slack alone does not mark a deep path. Every unit meets 2.5 ns. The latest path of the quad
+slack alone does not mark a deep path. Every unit meets 2.5 ns. The row of ``alp_ctrl`` is
+the synthesis that ``make gls-ctrl`` ran on the RTL of commit 3c78a3f, after the split of
+its error counters (commit dafce6c) and with the aim of 98%. On commit 8aae4d2 it had met
+by 2 ps with 9,895 cells. The latest path of the quad
 is the fetch request of a thread (PMP match to ``o_fetch_valid``), and that of the FPU is the
 high half of the integer divider's final add (``u_idiv.neg_rem_r`` to
 ``u_idiv.remainder_r``). The divider step itself no longer holds a carry chain.
@@ -598,10 +601,17 @@ no timing, every flip-flop starting unknown.
 
 ``make gls-ctrl`` holds every input of ``alp_ctrl`` at its idle value and holds reset for
 16 clocks. For 64 clocks after reset every control output (ready, valid, the thread start
-and stop lines, the barrier controls, the defect map, the memory size and the interrupt)
-must be known. The netlist passes (``make gls-ctrl``, RTL of commit 4f20596). With reset
-never asserted the same testbench fails,
+and stop lines, the block command valid, the barrier controls, the defect map, the memory
+size and the interrupt) must be known. With reset never asserted the same testbench fails,
 because the control registers stay unknown.
+
+The testbench was written before the block engine and left the stale count and the
+engine's error inputs unconnected, so they floated at high impedance, and it did not check
+the block command valid. It now ties them idle and checks the valid (commit c81163b). On the
+RTL of commit 3c78a3f the netlist passes with both versions of the testbench. Its synthesis
+(9,770 cells, 2,309 registers) meets 2.5 ns by 198 ps, on the control block's counter
+increment (``u_regs.mem_size_r`` to ``u_regs.counter_r``), and each run took 6 s of
+processor time, synthesis included. The earlier pass was on the RTL of commit 4f20596.
 
 ``make gls-cluster`` runs the netlist of ``make synth-reduced`` in
 ``syn/gls/alp_cluster_gls_tb.sv``. Both resets are held for 16 clocks, and the AXI4 master
@@ -618,6 +628,14 @@ must be known: the valid and ready signals of both AXI ports, mesh valid, credit
 link-up, barrier link-up and ``o_irq``. A request on the AXI4 master port fails the run,
 because the program does not use it. ``make gls-cluster-rtl`` runs the same testbench on
 the RTL.
+
+The cluster leaves reset two cycles after ``i_rst_n`` rises (interface specification,
+section Reset), and the testbench needs no change for this latency. It releases
+``i_axi_rst_n`` one cycle before ``i_rst_n`` and then waits for every ready and every
+answer, so the two cycles only delay the first register read. Its check of the control
+outputs starts when ``i_rst_n`` rises and so also covers the last two cycles of the
+cluster reset, in which the specification already defines them (the AXI4-Lite ready
+outputs, mesh valid, credit and link-up, and ``o_irq`` low).
 
 .. list-table:: Gate-level runs of the reduced cluster
    :header-rows: 1
@@ -643,10 +661,17 @@ the RTL.
        with the new integer divider
      - pass
      - the same
+   * - ``make gls-cluster``, synthesized netlist (899,571 cells), RTL of commit 3c78a3f,
+       with the reset pipeline, the split counters and the split FPU add
+     - pass, 8 threads, 31 words compared, control outputs known in every cycle from the
+       release of ``i_rst_n``
+     - 28,816 from the release of ``i_rst_n``, of which 8,380 from the start of the threads
+       to the last pass
 
-A netlist run took 8 to 13 minutes on a loaded machine. A run with one expected word changed
-fails on that word, and a run of the RTL with both resets never asserted reports unknown
-control outputs from the first cycle on.
+A netlist run took 8 to 13 minutes on a loaded machine. The run on commit 3c78a3f took
+82 s of wall time and 146 s of processor time, with 2.0 GB peak, on six cores that it shared
+with other jobs. A run with one expected word changed fails on that word, and a run of the
+RTL with both resets never asserted reports unknown control outputs from the first cycle on.
 
 Unit layout results
 -------------------
