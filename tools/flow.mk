@@ -331,6 +331,25 @@ gls-ctrl:
 	  syn/gls/$(GLS_UNIT)_gls_tb.sv --top $(GLS_UNIT)_gls_tb --timescale 1ns/1ps -nospecify --seed 1 \
 	  2>&1 | tee $(BUILD)/gls/$(GLS_UNIT).log
 
+# the same run on a copy of the testbench that never asserts reset must end with unknown
+# control outputs, or the pass of gls-ctrl does not show that reset sets them
+gls_noreset_tb := $(BUILD)/gls/$(GLS_UNIT)_noreset_tb.sv
+gls_noreset_log := $(BUILD)/gls/$(GLS_UNIT)_noreset.log
+
+gls-ctrl-noreset:
+	$(MAKE) --no-print-directory synth-unit UNIT=$(GLS_UNIT)
+	@mkdir -p $(BUILD)/gls
+	sed "s/^    i_rst_n = 1'b0;/    i_rst_n = 1'b1;/" syn/gls/$(GLS_UNIT)_gls_tb.sv > $(gls_noreset_tb)
+	@if cmp -s syn/gls/$(GLS_UNIT)_gls_tb.sv $(gls_noreset_tb); then \
+	  echo "gls-ctrl-noreset: FAIL, no reset line to take out of the testbench"; exit 1; fi
+	status=0; $(POPPY) sim $(stdcell_models) $(call unit_dir,$(GLS_UNIT))/$(GLS_UNIT).v \
+	  $(gls_noreset_tb) --top $(GLS_UNIT)_gls_tb --timescale 1ns/1ps -nospecify --seed 1 \
+	  > $(gls_noreset_log) 2>&1 || status=$$?; \
+	grep -m 1 "gls $(GLS_UNIT): " $(gls_noreset_log) || true; \
+	if [ $$status -ne 0 ] && grep -q "gls $(GLS_UNIT): FAIL, unknown control outputs" $(gls_noreset_log); then \
+	  echo "gls-ctrl-noreset: PASS, unknown control outputs without reset"; else \
+	  echo "gls-ctrl-noreset: FAIL, exit code $$status without the expected unknown outputs"; exit 1; fi
+
 # the reduced cluster boots over AXI4-Lite and runs one program on all eight threads, and
 # the words that the program's definition expects are read back; GLS_NETLIST may name the
 # routed netlist instead
@@ -364,4 +383,4 @@ gls-cluster-rtl: gls-program
 	  2>&1 | tee $(BUILD)/gls/alp_cluster_rtl.log
 	@grep -q "gls alp_cluster: PASS" $(BUILD)/gls/alp_cluster_rtl.log
 
-.PHONY: equiv-unit gls gls-ctrl gls-cluster gls-cluster-rtl gls-program
+.PHONY: equiv-unit gls gls-ctrl gls-ctrl-noreset gls-cluster gls-cluster-rtl gls-program
