@@ -229,19 +229,19 @@ netlist, without the GDS, which the check does not read.
 Results
 -------
 
-The unit and cluster tables below were taken on the RTL of commit 8aae4d2. Since the earlier
-runs of this release, the FPU's integer divider has become a radix-2 SRT divider with a
-carry-save partial remainder (commit 05d2a53), the FPU forms both rounded sums before the
-rounding decision (78bbe17), the PMP check finds the don't-care bits of a NAPOT entry with an
-increment (38b04fd), and every FPU result passes a register of its thread before the
-response buffer (8aae4d2). The table of latest paths further below names the run behind each
-row, and some rows are from the release before. The unit equivalence results and the
-gate-level run of the control block further below were taken on earlier RTL and were not
-repeated. The layout, the whole-cluster proof and the gate-level runs of the reduced cluster
-name the RTL they were taken on.
+The unit, full cluster and reduced cluster synthesis tables below were taken on the RTL of
+commit 3c78a3f, which is the RTL of this release (the ``rtl/`` tree of ``main`` is the same).
+Since the unit runs on commit 8aae4d2, the RTL has gained, among other changes, the reset
+pipeline (commit f1fc1cd), the thread's cycle and retirement counters split into two words
+(859a844), the error counters' late clear and increment kept off their carry chain (dafce6c),
+the FPU pipe's 162-bit add split between stages A and L (c2cff8f) and the next pc of the
+instruction in WB formed one stage earlier (af5ff29). The table of latest paths further below
+names the run behind each row, and some rows are from earlier RTL or the release before. The
+unit equivalence results further below were taken on earlier RTL and were not repeated. The
+layout, the whole-cluster proof and the gate-level runs name the RTL they were taken on.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
-   RTL of commit 8aae4d2)
+   RTL of commit 3c78a3f)
    :header-rows: 1
 
    * - Module
@@ -249,87 +249,107 @@ name the RTL they were taken on.
      - Registers
      - Area (um2)
      - Slack (ps)
+     - Latest path
    * - ``alp_thread``
-     - 52,887
-     - 8,622
-     - 7,521
-     - 24
+     - 52,974
+     - 8,685
+     - 7,528
+     - 118
+     - ``ex_source_r`` to ``u_mul.part_r``
    * - ``alp_quad``
-     - 257,930
-     - 42,806
-     - 36,558
-     - 38
+     - 257,521
+     - 43,140
+     - 36,489
+     - -42
+     - ``u_fpu.u_pipe.carry_3_r`` to ``u_fpu.u_pipe.high_one_4_r``
    * - ``alp_fpu``
-     - 42,967
-     - 8,318
-     - 6,106
-     - 47
+     - 41,806
+     - 8,400
+     - 6,134
+     - 62
+     - ``u_idiv.word_r`` to ``u_idiv.dividend_r``
    * - ``alp_icache``
-     - 33,884
+     - 33,918
      - 7,094
-     - 18,543
-     - 19
+     - 18,550
+     - 57
+     - ``i_rst_n`` to ``g_way[6].u_tag.o_rdata``
    * - ``alp_cache_switch``
-     - 204,253
+     - 205,567
      - 52,102
-     - 30,442
-     - 15
+     - 30,676
+     - 102
+     - ``i_rst_n`` to ``o_slice_req``
    * - ``alp_slice``
-     - 100,241
+     - 100,034
      - 23,576
-     - 25,453
-     - 64
+     - 25,478
+     - 103
+     - ``s2_op_r`` to ``o_rsp``
    * - ``alp_bank``
-     - 1,951
+     - 1,943
      - 335
      - 107,580
-     - 777
+     - 805
+     - ``g_rdata_sel.part_sel_r`` to ``o_rsp_rdata``
    * - ``alp_mem_switch``
-     - 111,536
-     - 22,657
-     - 16,130
-     - 80
+     - 111,703
+     - 22,665
+     - 16,113
+     - 117
+     - ``g_return[0].u_queue.rd_ptr_r`` to ``g_response[10].rsp_r``
    * - ``alp_barrier``
      - 1,956
      - 520
      - 287
-     - 305
-   * - ``alp_ctrl`` (commit 3c78a3f)
+     - 331
+     - ``i_scope`` to ``o_mbar_view``
+   * - ``alp_ctrl``
      - 9,770
      - 2,309
      - 1,389
      - 198
+     - ``u_regs.mem_size_r`` to ``u_regs.counter_r``
 
 Area includes the macros. Synthesis trades any spare time for area, so a small positive
-slack alone does not mark a deep path. Every unit meets 2.5 ns. The row of ``alp_ctrl`` is
-the synthesis that ``make gls-ctrl`` ran on the RTL of commit 3c78a3f, after the split of
-its error counters (commit dafce6c) and with the aim of 98%. On commit 8aae4d2 it had met
-by 2 ps with 9,895 cells. The latest path of the quad
-is the fetch request of a thread (PMP match to ``o_fetch_valid``), and that of the FPU is the
-high half of the integer divider's final add (``u_idiv.neg_rem_r`` to
-``u_idiv.remainder_r``). The divider step itself no longer holds a carry chain.
+slack alone does not mark a deep path. Every unit but the quad meets 2.5 ns and the goal of
+20 ps. The quad misses by 42 ps. Its slack is that of the timing of the whole quad, in which
+the latest path is the upper half of the FPU pipe's split add, the sum of the upper 81 bits
+plus one that stage L selects when the lower half carries. The quad's own estimate, with the
+threads built apart, gives +15 ps against the 2,450 ps aimed at to the integer divider's
+final add (``u_fpu.u_idiv.carry_r`` to ``u_fpu.u_idiv.remainder_r``) and +16 ps to the fetch
+request of a thread (``u_fetch.pc_r`` to ``o_fetch_valid``), so the 42 ps are lost to the
+longer wires and the lesser repair of the whole-quad timing. The FPU alone meets by 62 ps,
+and on commit 8aae4d2, before the add was split, the quad met by 38 ps.
 
-.. list-table:: Full cluster (``make synth``, RTL of commit af5ff29)
+The latest paths of the instruction cache and the cache switch start at their ``i_rst_n``
+port, which a unit run budgets like any other port (see Constraints). The row of
+``alp_ctrl`` is also the netlist of ``make gls-ctrl``. On commit 8aae4d2 the control block
+had met by 2 ps with 9,895 cells.
+
+.. list-table:: Full cluster (``make synth``, RTL of commit 3c78a3f)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 3,401,600
+     - 3,414,472
    * - Registers
-     - 659,873
+     - 660,431
    * - Area
-     - 1,490,790 um2
+     - 1,491,372 um2
    * - Macros
      - 256 ``fakeram7_2048x39`` (banks), 160 ``fakeram7_128x64`` (instruction caches),
        320 ``fakeregfile_128x64`` (slice data ways), 736 in all
    * - Run
-     - 1,348 s of processor time with 4 threads, 11.5 GB peak
+     - 1,307 s of processor time with 4 threads, 9.1 GB peak
    * - Worst slack
-     - -96 ps by the layout estimate, the branch decision of a thread in one quad, from its
-       operand select register through the compare into the fetch pc
-       (``g_quad[7]``, ``u_thread.ex_source_r[6]`` to ``u_thread.u_fetch.pc_r[38]``). The run on
-       commit 8aae4d2 missed by 136 ps on the 64-bit increment of the cycle counter
+     - -217 ps by the layout estimate, the first partial products of a thread's multiplier in
+       one quad (``g_quad[7]``, ``g_thread[1].u_thread.ex_source_r[13]`` to
+       ``u_thread.u_mul.part_r[479]``). The run on commit af5ff29, before the reset pipeline,
+       missed by 96 ps on the branch decision of a thread into the fetch pc
+       (``u_thread.ex_source_r[6]`` to ``u_thread.u_fetch.pc_r[38]``), the run on commit
+       8aae4d2 by 136 ps on the 64-bit increment of the cycle counter
        (``u_csr.mcycle_r[0]`` to ``u_csr.mcycle_r[63]``), and the run before the divider change
        by 51 ps on one step of the divider
 
@@ -342,19 +362,28 @@ of a thread across the quad border into the read of an I-cache tag array (``u_fe
 to ``u_icache.g_way[7].u_tag``), which meets 2.5 ns by 20 ps in the flat reduced build. The
 divider no longer appears among the late paths of either run.
 
-In the run on commit af5ff29 the cycle counter, the FPU add and the next pc of WB no longer
-appear among the late paths. The worst slack is that of the timing of the whole design, which
-FLOW-040 takes and which names only its latest path. Within the quad's own estimate the branch
-decision is not among the four latest paths between registers, which start at +21 ps (the
-first partial products of a thread's multiplier, ``ex_source_r`` to ``u_mul.part_r``, against
-the 2,485 ps that the quad aimed at), so the 96 ps are lost to the longer wires and the lesser
-repair of the whole-design timing. In the thread's own estimate the operand select register
-drives 65 loads and each operand bit more than 50, which that timing buffers less. The estimate of the top level gives -63 ps to the response register of
-the memory switch into a slice (``u_mem_switch.g_response[6].rsp_r`` to ``i_mrsp``) and -45 ps
-to the tick of the control block into a quad (``u_ctrl.u_regs.tick_r`` to ``i_tick``), and the
-slice's own estimate -32 ps to its request valid at the memory switch (``u_victim.out_valid_r``
-to ``o_mreq_valid``). All three are registers that drive a kept module's port directly, timed
-against the share of the period that the module's build gave that port.
+The run on commit 3c78a3f misses the goal of 20 ps by 237 ps. Its worst slack is that of
+the timing of the whole design, which names only its latest path. Within the quad's own
+estimate the multiplier is not among the four latest paths between registers, which start
+at +30 ps against the 2,485 ps that the quad aimed at (``u_fpu.u_idiv.carry_r`` to
+``u_fpu.u_idiv.restore_low_r``). The branch decision of the run on commit af5ff29 is not
+among them, and the redirect from decode into the fetch pc (``u_thread.id_insn_r`` to
+``u_thread.u_fetch.pc_r``, the target of a jump or of a branch predicted taken) is at +36 ps.
+The 217 ps are therefore lost to the longer wires and the lesser repair of the whole-design
+timing, as the 96 ps of the run on commit af5ff29 were.
+
+The estimates of the kept modules give these slacks against the share of the period that
+each build aimed at, which leaves 23 ps of the period at the top level, 15 ps in the quad and
+30 ps in the slice. The top level gives -75 ps to a slice's answer through the cache switch
+to the load answer valid of its quad (``g_slice[0]`` ``o_rsp`` to ``g_quad[0]``
+``i_lrsp_valid``). The quad gives -49 and -47 ps to the fetch request at its border
+(``u_thread.u_csr.pmp_cfg_r`` and ``u_thread.mem_size_r`` to ``o_fetch_valid``). The slice
+gives -33 ps to its request valid at the memory switch (``u_victim.out_valid_r`` to
+``o_mreq_valid``), -26 ps to its stale-data error output (``err_stale_r`` to
+``o_err_stale``), -21 ps to a request into the slice (``i_req_valid`` to ``s1_op_r``), -10 ps
+to the write data of a data way (``s3_upper_r``) and -8 ps to its answer (``s2_op_r`` to
+``o_rsp``). The reset paths are clear of the limit, at +227 ps from ``i_axi_rst_n`` into the
+block engine and +1,012 ps from a reset leaf to the mesh link-up outputs.
 
 In the run on commit 8aae4d2 the path list of the whole design gives -16 ps to the request
 valid of a slice at the memory switch (``u_victim.out_valid_r`` to ``o_mreq_valid``), -13 ps
@@ -378,7 +407,7 @@ border 2,324 ps after the clock and is written into its load slot with 17 ps to 
    * - Macros
      - 8 ``fakeram7_256x256``, 40 ``fakeram7_128x64``, 80 ``fakeregfile_128x64``
    * - Run
-     - 585 s of processor time with 4 threads, 3.6 GB peak
+     - 526 s of processor time with 4 threads, 3.6 GB peak
    * - Worst slack
      - +54 ps by the layout estimate, the first partial products of a thread's multiplier
        in one quad (``g_quad[0]``, ``u_thread.ex_source_r[8]`` to ``u_thread.u_mul.part_r[127]``).
@@ -433,15 +462,31 @@ named, and rows measured on the release before say so.
      - ``u_thread.u_late`` load slot (``data_r``, ``poison_r``)
      - Data select by answer port and extension into the load slot; the answer reaches
        the quad border 2,324 ps after the clock
-     - +17 quad path list (``make synth``, commit 8aae4d2)
+     - +17 quad path list (``make synth``, commit 8aae4d2), +22 quad estimate against its aim
+       (``make synth``, commit 3c78a3f)
+   * - ``o_rsp`` of a slice
+     - ``i_lrsp_valid`` of its quad
+     - Response return through the cache switch
+     - -75 top-level estimate against its aim (``make synth``, commit 3c78a3f)
+   * - ``u_thread.ex_source_r``
+     - ``u_thread.u_fetch.pc_r``
+     - Branch compare and the redirect select into the fetch pc
+     - -96 whole design (``make synth``, commit af5ff29), not among the latest paths of the
+       quad's estimate (``make synth``, commit 3c78a3f)
+   * - ``u_thread.id_insn_r``
+     - ``u_thread.u_fetch.pc_r``
+     - Target of a jump or a branch predicted taken in decode, and the redirect select
+     - +36 quad estimate against its aim (``make synth``, commit 3c78a3f)
    * - ``u_thread.u_csr.mcycle_r``
      - ``u_thread.u_csr.mcycle_r``
      - The 64-bit increment of the cycle counter
      - -136 whole design (``make synth``, commit 8aae4d2)
    * - ``u_fpu.u_pipe.carry_3_r``
-     - ``u_fpu.u_pipe.total_4_r``
-     - The 162-bit carry-propagate add of the FPU pipe's stage A
-     - -29 whole design (``make synth-reduced``)
+     - ``u_fpu.u_pipe.total_4_r``, since commit c2cff8f ``u_fpu.u_pipe.high_one_4_r``
+     - The 162-bit carry-propagate add of the FPU pipe's stage A, since commit c2cff8f its
+       upper 81 bits plus one
+     - -29 whole design (``make synth-reduced``, commit 8aae4d2), -42 whole quad (``make
+       synth-units``, commit 3c78a3f)
    * - ``u_fpu.u_idiv.neg_rem_r``
      - ``u_fpu.u_idiv.remainder_r``
      - High half of the integer divider's final add with the divisor folded in, and the
@@ -450,7 +495,8 @@ named, and rows measured on the release before say so.
    * - ``u_thread.ex_source_r``
      - ``u_thread.u_mul.part_r``
      - Operand bypass select and the first 16 by 16 partial products, 43 cells
-     - +20 (``make synth-reduced``)
+     - +20 (``make synth-reduced``, release before), +54 whole design (``make synth-reduced``,
+       commit 3c78a3f), -217 whole design (``make synth``, commit 3c78a3f)
    * - ``u_thread.mem_addr_r``, ``u_thread.mem_insn_r``
      - ``u_slice.s1_op_r``, read address of the slice data ways
      - Placement and launch on the local path, then the entry select of the slice;
@@ -603,15 +649,17 @@ no timing, every flip-flop starting unknown.
 16 clocks. For 64 clocks after reset every control output (ready, valid, the thread start
 and stop lines, the block command valid, the barrier controls, the defect map, the memory
 size and the interrupt) must be known. With reset never asserted the same testbench fails,
-because the control registers stay unknown.
+because the control registers stay unknown. ``make gls-ctrl-noreset`` runs a copy of the
+testbench with ``i_rst_n`` high from the start and passes only on that failure.
 
 The testbench was written before the block engine and left the stale count and the
 engine's error inputs unconnected, so they floated at high impedance, and it did not check
 the block command valid. It now ties them idle and checks the valid (commit c81163b). On the
-RTL of commit 3c78a3f the netlist passes with both versions of the testbench. Its synthesis
-(9,770 cells, 2,309 registers) meets 2.5 ns by 198 ps, on the control block's counter
-increment (``u_regs.mem_size_r`` to ``u_regs.counter_r``), and each run took 6 s of
-processor time, synthesis included. The earlier pass was on the RTL of commit 4f20596.
+RTL of commit 3c78a3f the netlist passes (``make gls-ctrl``), and a copy of the earlier
+testbench run on the same netlist passes too. Without reset every one of the 64 checked
+cycles shows unknown control outputs, as ``make gls-ctrl-noreset`` requires. The netlist is
+that of the ``alp_ctrl`` row of the unit table, and each run took 5 s of processor time,
+synthesis included. The earlier pass was on the RTL of commit 4f20596.
 
 ``make gls-cluster`` runs the netlist of ``make synth-reduced`` in
 ``syn/gls/alp_cluster_gls_tb.sv``. Both resets are held for 16 clocks, and the AXI4 master
@@ -669,9 +717,10 @@ outputs, mesh valid, credit and link-up, and ``o_irq`` low).
        to the last pass
 
 A netlist run took 8 to 13 minutes on a loaded machine. The run on commit 3c78a3f took
-82 s of wall time and 146 s of processor time, with 2.0 GB peak, on six cores that it shared
-with other jobs. A run with one expected word changed fails on that word, and a run of the
-RTL with both resets never asserted reports unknown control outputs from the first cycle on.
+141 s of processor time and 1.8 GB peak, and 139 s of wall time with the build of the
+program, on six cores that it shared with other jobs. A run with one expected word changed
+fails on that word, and a run of the RTL with both resets never asserted reports unknown
+control outputs from the first cycle on.
 
 Unit layout results
 -------------------
