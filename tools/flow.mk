@@ -210,7 +210,15 @@ eq_reset_alp_mesh_if := i_rst_n: 0
 eq_reset_alp_router := i_rst_n: 0
 eq_reset_lines = $(if $(eq_reset_$(1)),echo "reset: {$(eq_reset_$(1))}"; echo "reset_cycles: 2";)
 
-# eq_job: the job file of eqcheck; $(1) top, $(2) budget in seconds, $(3) further lines
+# An x of the reference (a read past the end of an array of 12 entries, say) is a value that
+# synthesis may choose freely, so under golden_x: free the check has to prove such reads
+# unreachable, which needs invariants over unreset storage and gave no answer. Where gatesyn
+# ref finds x, undriven nets or case pragmas, the x is taken as don't care instead.
+EQ_THREADS ?= 2
+eq_golden_x = $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(1) && echo dont_care || echo free)
+
+# eq_job: the job file of eqcheck; $(1) top, $(2) budget in seconds, $(3) further lines,
+# $(4) the findings of gatesyn ref
 define eq_job
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -219,11 +227,11 @@ define eq_job
 	  echo "verilog_design2_top: $(1)"; \
 	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(slow_libs) $(macro_libs)))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $(call eq_golden_x,$(4))"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: [i_clk]"; \
 	  echo "hints: [in/stages]"; \
-	  echo "threads: 2"; \
+	  echo "threads: $(EQ_THREADS)"; \
 	  echo "budget_wall_s: $(2)"; \
 	  $(3) \
 	  echo "report_json: report.json"; }
@@ -241,7 +249,7 @@ equiv-unit:
 	$(GATESYN) ref --top $(EQ_UNIT) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
 	  --ignore-assertions -o $(eq_dir)/in/ref.v --findings $(eq_dir)/in/ref.found \
 	  $(eq_params) -f $(eq_rtl_f) > $(eq_dir)/ref.log 2>&1
-	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),$(call eq_reset_lines,$(EQ_UNIT))) > $(eq_dir)/job.yaml
+	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),$(call eq_reset_lines,$(EQ_UNIT)),$(eq_dir)/in/ref.found) > $(eq_dir)/job.yaml
 	cd $(eq_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
 	  grep -m 1 "Verdict" eqcheck.log || true; \
 	  if [ $$status -eq 0 ]; then echo "equiv-unit $(EQ_UNIT): PASS"; else \
@@ -263,21 +271,7 @@ equiv-reduced:
 	$(GATESYN) ref --top $(TOP) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
 	  --ignore-assertions -o $(eq_reduced_dir)/in/ref.v --findings $(eq_reduced_dir)/in/ref.found \
 	  -f $(RTL_REDUCED_F) > $(eq_reduced_dir)/ref.log 2>&1
-	@{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: $(TOP)"; \
-	  echo "verilog_design2_top: $(TOP)"; \
-	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(slow_libs) $(macro_libs)))]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: [i_clk]"; \
-	  echo "hints: [in/stages]"; \
-	  echo "threads: 2"; \
-	  echo "budget_wall_s: $(EQ_BUDGET)"; \
-	  echo "budget_rss_gb: $(EQ_RSS_GB)"; \
-	  echo "report_json: report.json"; } > $(eq_reduced_dir)/job.yaml
+	$(call eq_job,$(TOP),$(EQ_BUDGET),echo "budget_rss_gb: $(EQ_RSS_GB)";,$(eq_reduced_dir)/in/ref.found) > $(eq_reduced_dir)/job.yaml
 	@echo "equiv-reduced: $(EQ_NETLIST)" > $(eq_reduced_dir)/netlist.txt
 	cd $(eq_reduced_dir) && { $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; }; \
 	  grep -m 1 "Verdict" eqcheck.log || true; \
@@ -299,7 +293,7 @@ equiv-reduced-top:
 	$(GATESYN) ref --top $(TOP) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
 	  --ignore-assertions -o $(eq_top_dir)/in/ref.v --findings $(eq_top_dir)/in/ref.found \
 	  $(foreach u,$(REDUCED_UNITS),--blackbox $(u)) -f $(RTL_REDUCED_F) > $(eq_top_dir)/ref.log 2>&1
-	$(call eq_job,$(TOP),$(EQ_UNIT_BUDGET),) > $(eq_top_dir)/job.yaml
+	$(call eq_job,$(TOP),$(EQ_UNIT_BUDGET),,$(eq_top_dir)/in/ref.found) > $(eq_top_dir)/job.yaml
 	cd $(eq_top_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
 	  grep -m 1 "Verdict" eqcheck.log || true; \
 	  if [ $$status -eq 0 ]; then echo "equiv-reduced-top: PASS"; else \
