@@ -203,13 +203,6 @@ eq_rtl_f := $(RTL_F)
 eq_params :=
 endif
 
-# modules whose proof starts from reset, because without it eqcheck finds no relation
-# between their registers and gives no answer
-eq_reset_alp_axi_iso_master := i_axi_rst_n: 0, i_rst_n: 0
-eq_reset_alp_mesh_if := i_rst_n: 0
-eq_reset_alp_router := i_rst_n: 0
-eq_reset_lines = $(if $(eq_reset_$(1)),echo "reset: {$(eq_reset_$(1))}"; echo "reset_cycles: 2";)
-
 # An x of the reference (a read past the end of an array of 12 entries, say) is a value that
 # synthesis may choose freely, so under golden_x: free the check has to prove such reads
 # unreachable, which needs invariants over unreset storage and gave no answer. Where gatesyn
@@ -249,7 +242,7 @@ equiv-unit:
 	$(GATESYN) ref --top $(EQ_UNIT) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
 	  --ignore-assertions -o $(eq_dir)/in/ref.v --findings $(eq_dir)/in/ref.found \
 	  $(eq_params) -f $(eq_rtl_f) > $(eq_dir)/ref.log 2>&1
-	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),$(call eq_reset_lines,$(EQ_UNIT)),$(eq_dir)/in/ref.found) > $(eq_dir)/job.yaml
+	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),,$(eq_dir)/in/ref.found) > $(eq_dir)/job.yaml
 	cd $(eq_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
 	  grep -m 1 "Verdict" eqcheck.log || true; \
 	  if [ $$status -eq 0 ]; then echo "equiv-unit $(EQ_UNIT): PASS"; else \
