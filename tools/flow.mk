@@ -242,7 +242,7 @@ equiv-unit:
 	$(GATESYN) ref --top $(EQ_UNIT) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
 	  --ignore-assertions -o $(eq_dir)/in/ref.v --findings $(eq_dir)/in/ref.found \
 	  $(eq_params) -f $(eq_rtl_f) > $(eq_dir)/ref.log 2>&1
-	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),,$(eq_dir)/in/ref.found) > $(eq_dir)/job.yaml
+	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),echo "budget_rss_gb: $(EQ_RSS_GB)";,$(eq_dir)/in/ref.found) > $(eq_dir)/job.yaml
 	cd $(eq_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
 	  grep -m 1 "Verdict" eqcheck.log || true; \
 	  if [ $$status -eq 0 ]; then echo "equiv-unit $(EQ_UNIT): PASS"; else \
@@ -286,7 +286,7 @@ equiv-reduced-top:
 	$(GATESYN) ref --top $(TOP) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
 	  --ignore-assertions -o $(eq_top_dir)/in/ref.v --findings $(eq_top_dir)/in/ref.found \
 	  $(foreach u,$(REDUCED_UNITS),--blackbox $(u)) -f $(RTL_REDUCED_F) > $(eq_top_dir)/ref.log 2>&1
-	$(call eq_job,$(TOP),$(EQ_UNIT_BUDGET),,$(eq_top_dir)/in/ref.found) > $(eq_top_dir)/job.yaml
+	$(call eq_job,$(TOP),$(EQ_UNIT_BUDGET),echo "budget_rss_gb: $(EQ_RSS_GB)";,$(eq_top_dir)/in/ref.found) > $(eq_top_dir)/job.yaml
 	cd $(eq_top_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
 	  grep -m 1 "Verdict" eqcheck.log || true; \
 	  if [ $$status -eq 0 ]; then echo "equiv-reduced-top: PASS"; else \
