@@ -5,3 +5,7 @@ REDUCED_UNITS ?= alp_barrier alp_axi_iso_lite alp_barrier_tree alp_axi_iso_maste
 
 # parameters that the reduced cluster gives an instance where they differ from the default
 unit_params_alp_bank := TAG_W=7
+
+# modules of a unit that the equivalence check takes part by part, because it cannot take
+# the unit whole
+unit_parts_alp_quad := alp_thread alp_fpu
