@@ -248,6 +248,91 @@ equiv-unit:
 	  if [ $$status -eq 0 ]; then echo "equiv-unit $(EQ_UNIT): PASS"; else \
 	    echo "equiv-unit $(EQ_UNIT): FAIL, exit code $$status"; exit 1; fi
 
+# eq_netlists: $(1) proved against the golden netlist $(2), both of top $(3), in the folder
+# $(4), with no reference and no hints; $(5) names the target in its pass line
+define eq_netlists
+	@test -f $(1) || { echo "$(5): FAIL, no netlist $(1)"; exit 1; }
+	@test -f $(2) || { echo "$(5): FAIL, no netlist $(2)"; exit 1; }
+	@rm -rf $(4) && mkdir -p $(4)/in
+	cp $(2) $(4)/in/golden.v
+	cp $(1) $(4)/in/net.v
+	@{ echo "input_paths: [in/golden.v, in/net.v]"; \
+	  echo "verilog_design1_top: $(3)"; \
+	  echo "verilog_design2_top: $(3)"; \
+	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(slow_libs) $(macro_libs)))]"; \
+	  echo "mode: replace"; \
+	  echo "clock: [i_clk]"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_UNIT_BUDGET)"; \
+	  echo "budget_rss_gb: $(EQ_RSS_GB)"; \
+	  echo "report_json: report.json"; } > $(4)/job.yaml
+	cd $(4) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
+	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  if [ $$status -eq 0 ]; then echo "$(5): PASS"; else \
+	    echo "$(5): FAIL, exit code $$status"; exit 1; fi
+endef
+
+# equiv-routed-synth: the routed netlist of a unit against the netlist of its own synthesis,
+# the second half of the proof of a unit whose stages this checker cannot read (alp_quad);
+# the first half is equiv-unit EQ_FROM=reduced or equiv-reduced-parts
+equiv-routed-synth:
+	$(call eq_netlists,$(BUILD)/pnr_unit/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v,$(call reduced_unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v,$(EQ_UNIT),$(BUILD)/equiv/routed_synth/$(EQ_UNIT),equiv-routed-synth $(EQ_UNIT))
+
+# synth-reduced-parts: a unit of the reduced build (UNIT) built again from its parts, as
+# synth-reduced-hier builds the cluster: each module of unit_parts_<unit> (syn/units.mk) by
+# synth-reduced-unit, the unit's own logic with those as black boxes, and the netlists joined
+parts_dir = $(BUILD)/synth_reduced_parts/$(1)
+unit_parts = $(unit_parts_$(1))
+
+synth-reduced-parts:
+	@test -n "$(call unit_parts,$(UNIT))" || { echo "synth-reduced-parts: FAIL, $(UNIT) has no parts"; exit 1; }
+	@for part in $(call unit_parts,$(UNIT)); do \
+	  test -f $(call reduced_unit_dir,$$part)/$$part.v || \
+	    $(MAKE) --no-print-directory synth-reduced-unit UNIT=$$part; \
+	done
+	$(call run_synth,$(UNIT),$(call parts_dir,$(UNIT))/glue,$(RTL_REDUCED_F),,$(unit_params_$(UNIT)),$(call unit_parts,$(UNIT)))
+	sed -E 's/^(  ($(subst $(space),|,$(strip $(call unit_parts,$(UNIT)))))) #\(.*\) /\1 /' \
+	  $(call parts_dir,$(UNIT))/glue/$(UNIT).v > $(call parts_dir,$(UNIT))/glue_plain.v
+	cat $(call parts_dir,$(UNIT))/glue_plain.v \
+	  $(foreach p,$(call unit_parts,$(UNIT)),$(call reduced_unit_dir,$(p))/$(p).v) \
+	  > $(call parts_dir,$(UNIT))/$(UNIT).v
+
+# equiv-reduced-parts: the unit built from its parts proved part by part (equiv-unit
+# EQ_FROM=reduced on each), its own logic against its RTL with the parts as black boxes on
+# both sides, and the joined netlist against the unit's flat netlist of synth-reduced-unit
+eq_glue_dir = $(BUILD)/equiv/parts/$(EQ_UNIT)/glue
+
+equiv-reduced-parts-glue:
+	@test -f $(call parts_dir,$(EQ_UNIT))/glue/$(EQ_UNIT).v || { echo "equiv-reduced-parts-glue: FAIL, no netlist"; exit 1; }
+	@rm -rf $(eq_glue_dir) && mkdir -p $(eq_glue_dir)/in
+	cp $(call parts_dir,$(EQ_UNIT))/glue/$(EQ_UNIT).v $(eq_glue_dir)/in/net.v
+	cp -r $(call parts_dir,$(EQ_UNIT))/glue/stages $(eq_glue_dir)/in/stages
+	$(GATESYN) ref --top $(EQ_UNIT) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
+	  --ignore-assertions -o $(eq_glue_dir)/in/ref.v --findings $(eq_glue_dir)/in/ref.found \
+	  $(foreach p,$(unit_params_$(EQ_UNIT)),-G $(p)) \
+	  $(foreach p,$(call unit_parts,$(EQ_UNIT)),--blackbox $(p)) -f $(RTL_REDUCED_F) > $(eq_glue_dir)/ref.log 2>&1
+	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),echo "budget_rss_gb: $(EQ_RSS_GB)";,$(eq_glue_dir)/in/ref.found) > $(eq_glue_dir)/job.yaml
+	cd $(eq_glue_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
+	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  if [ $$status -eq 0 ]; then echo "equiv-reduced-parts-glue $(EQ_UNIT): PASS"; else \
+	    echo "equiv-reduced-parts-glue $(EQ_UNIT): FAIL, exit code $$status"; exit 1; fi
+
+equiv-reduced-parts-flat:
+	$(call eq_netlists,$(call reduced_unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v,$(call parts_dir,$(EQ_UNIT))/$(EQ_UNIT).v,$(EQ_UNIT),$(BUILD)/equiv/parts/$(EQ_UNIT)/flat,equiv-reduced-parts-flat $(EQ_UNIT))
+
+equiv-reduced-parts:
+	@failed=""; \
+	for part in $(call unit_parts,$(EQ_UNIT)); do \
+	  $(MAKE) --no-print-directory equiv-unit EQ_FROM=reduced EQ_UNIT=$$part || failed="$$failed $$part"; \
+	done; \
+	$(MAKE) --no-print-directory equiv-reduced-parts-glue || failed="$$failed glue"; \
+	$(MAKE) --no-print-directory equiv-reduced-parts-flat || failed="$$failed flat"; \
+	if [ -n "$$failed" ]; then echo "equiv-reduced-parts $(EQ_UNIT): FAIL:$$failed"; exit 1; fi; \
+	echo "equiv-reduced-parts $(EQ_UNIT): PASS"
+
+.PHONY: equiv-routed-synth synth-reduced-parts equiv-reduced-parts equiv-reduced-parts-glue \
+  equiv-reduced-parts-flat
+
 # equiv-reduced: the reduced cluster's netlist, the routed one unless EQ_NETLIST names
 # another, proved whole against its RTL with the stages of its synthesis as hints
 EQ_NETLIST ?= $(pnr_results)/6_final.v
@@ -292,10 +377,20 @@ equiv-reduced-top:
 	  if [ $$status -eq 0 ]; then echo "equiv-reduced-top: PASS"; else \
 	    echo "equiv-reduced-top: FAIL, exit code $$status"; exit 1; fi
 
+# a unit with parts in syn/units.mk is proved by equiv-reduced-parts, built first if need be
+parted_units := $(foreach u,$(REDUCED_UNITS),$(if $(unit_parts_$(u)),$(u)))
+
 equiv-reduced-units:
 	@failed=""; \
 	for unit in $(REDUCED_UNITS); do \
-	  $(MAKE) --no-print-directory equiv-unit EQ_FROM=reduced EQ_UNIT=$$unit || failed="$$failed $$unit"; \
+	  case " $(parted_units) " in \
+	  *" $$unit "*) \
+	    { test -f $(call parts_dir,$$unit)/$$unit.v || \
+	        $(MAKE) --no-print-directory synth-reduced-parts UNIT=$$unit; } && \
+	    $(MAKE) --no-print-directory equiv-reduced-parts EQ_UNIT=$$unit || failed="$$failed $$unit";; \
+	  *) \
+	    $(MAKE) --no-print-directory equiv-unit EQ_FROM=reduced EQ_UNIT=$$unit || failed="$$failed $$unit";; \
+	  esac; \
 	done; \
 	$(MAKE) --no-print-directory equiv-reduced-top || failed="$$failed top"; \
 	if [ -n "$$failed" ]; then echo "equiv-reduced-units: FAIL:$$failed"; exit 1; fi; \
