@@ -448,8 +448,8 @@ Equivalence and gate-level simulation
 -------------------------------------
 
 Each unit netlist is compared with a reference built from its RTL. Registers may be
-merged or moved, and an unknown value of the reference must be matched by the netlist
-whatever it holds. Macros are compared at their pins.
+merged or moved, and macros are compared at their pins. How an unknown value of the
+reference is compared is given with the unit-by-unit results of the reduced cluster.
 
 .. list-table:: Equivalence of unit netlists (``make equiv-unit EQ_UNIT=<module>``)
    :header-rows: 1
@@ -513,75 +513,337 @@ A first try kept the units inside one synthesis of the whole reduced cluster. It
 were again too large for the check, and the proof of the router alone gave no answer in
 1,200 s, so each unit is now synthesized on its own.
 
-.. list-table:: Equivalence of the reduced cluster unit by unit (``make equiv-reduced-units``, RTL of
-   commit 06acc2d)
+.. list-table:: Equivalence of the reduced cluster unit by unit, synthesized netlists
+   (``make equiv-reduced-units``, RTL of commit 3c78a3f)
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Unknown values
+     - Result
+     - Proof time
+   * - ``alp_barrier``
+     - 518
+     - strict
+     - equivalent
+     - 3 s
+   * - ``alp_axi_iso_lite``
+     - 402
+     - strict
+     - equivalent
+     - 3 s
+   * - ``alp_barrier_tree``
+     - 248
+     - strict
+     - equivalent
+     - 3 s
+   * - ``alp_axi_iso_master``
+     - 4,618
+     - don't care
+     - equivalent
+     - 7 s
+   * - ``alp_bank``
+     - 1,586
+     - strict
+     - equivalent
+     - 4 s
+   * - ``alp_ctrl``
+     - 9,384
+     - don't care
+     - equivalent
+     - 12 s
+   * - ``alp_router``
+     - 47,470
+     - don't care
+     - equivalent
+     - 60 s
+   * - ``alp_mesh_if``
+     - 23,196
+     - don't care
+     - equivalent
+     - 33 s
+   * - ``alp_block_engine``
+     - 21,188
+     - don't care
+     - equivalent
+     - 24 s
+   * - ``alp_icache``
+     - 33,918
+     - don't care
+     - equivalent
+     - 43 s
+   * - ``alp_mem_switch``
+     - 25,416
+     - don't care
+     - equivalent
+     - 22 s
+   * - ``alp_slice``
+     - 100,034
+     - don't care
+     - equivalent
+     - 383 s
+   * - ``alp_cache_switch``
+     - 26,316
+     - strict
+     - equivalent
+     - 28 s
+   * - ``alp_quad``, in parts
+     - 257,521
+     - don't care
+     - equivalent
+     - 237 s in four steps
+   * - Top level, units as black boxes
+     - 91
+     - strict
+     - equivalent
+     - 3 s
+
+``make equiv-reduced-units`` passed in one run of 15 minutes with the tools of commit
+f0877ce. It proves each module with ``make equiv-unit EQ_FROM=reduced``, the quad with
+``make equiv-reduced-parts`` and the top level with ``make equiv-reduced-top``, each with a
+budget of 1,200 s and 4 GB (``EQ_RSS_GB=4``). The netlists are those of
+``make synth-reduced-hier`` and, for the parts of the quad, ``make synth-reduced-parts``.
+Proof times are the wall time of the check alone, with two threads, on a machine shared
+with other jobs. They changed by up to a factor of four with its load between runs. Every
+proof starts from power-up with no reset held. The flat netlist of ``make synth-reduced``
+is not covered and was not proved.
+
+The column Unknown values gives how an x of the reference is compared. Under strict the
+netlist must match the reference whatever value the x takes. Under don't care an x of the
+reference may be matched by any value, so a netlist that differs from the RTL only where
+the RTL is x still passes. The check takes don't care for a module whose reference holds an
+x, an undriven net or a case pragma, and strict for the others. Every reference under don't
+care holds x constants, and those of the AXI4 isolation stage, the router and the mesh
+interface also hold reads past the end of an array (see Setup fault).
+
+.. list-table:: The modules proved under don't care, run again by hand with unknown values
+   compared strictly (RTL of commit 3c78a3f)
    :header-rows: 1
 
    * - Module
      - Result
      - Proof time
-   * - ``alp_barrier``
-     - equivalent
-     - 8 s
-   * - ``alp_axi_iso_lite``
-     - equivalent
-     - 9 s
-   * - ``alp_barrier_tree``
-     - equivalent
-     - 9 s
    * - ``alp_axi_iso_master``
-     - stopped without an answer, a failure
-     -
-   * - ``alp_bank``
-     - equivalent
-     - 12 s
+     - no answer, a failure (no relation found between the registers)
+     - 465 s (budget 600 s)
+   * - ``alp_router``
+     - no answer, a failure (12,045 compare points open)
+     - 594 s (budget 600 s)
+   * - ``alp_mesh_if``
+     - no answer, a failure (no relation found between the registers)
+     - 557 s (budget 600 s)
    * - ``alp_ctrl``
      - equivalent
-     - 49 s
-   * - ``alp_mesh_if``
-     - stopped without an answer, a failure
-     -
+     - 17 s
    * - ``alp_block_engine``
      - equivalent
-     - 70 s
+     - 30 s
    * - ``alp_icache``
      - equivalent
-     - 2 min
+     - 48 s
    * - ``alp_mem_switch``
-     - not run
-     -
-   * - ``alp_cache_switch``
-     - not run
-     -
-   * - ``alp_router``
-     - no answer, a failure (budget)
-     - 40 min
-   * - ``alp_slice``
-     - stopped without an answer, a failure
-     -
-   * - ``alp_quad``
      - equivalent
-     - 32 min
-   * - Top level, units as black boxes
+     - 23 s
+   * - ``alp_slice``
+     - equivalent
+     - 434 s (budget 1,200 s)
+   * - ``alp_thread`` (part of the quad)
+     - equivalent
+     - 95 s
+   * - ``alp_fpu`` (part of the quad)
+     - equivalent
+     - 64 s
+
+Each of these ran from power-up with the job of ``make equiv-unit EQ_FROM=reduced``, and
+only the reading of x changed. Only the AXI4 isolation stage, the router and the mesh
+interface need don't care. The quad was not run whole, but its parts pass strictly and the
+other steps of its proof hold no x, so it does not need don't care either.
+
+Setup fault
+~~~~~~~~~~~
+
+The earlier runs gave no answer for the AXI4 isolation stage, the router and the mesh
+interface because of the way unknown values were compared, not because of their size. Each
+of them reads an array whose size is not a power of two at an index that can point past its
+end. The isolation stage reads its twelve open write bursts at the head of a 4-bit FIFO
+(``wr_beats_r[wq_head]``). The router's allocator reads its five output ports at the 3-bit
+route of a packet, and its crossbar reads its five inputs at a 3-bit grant. The mesh
+interface reads the five flits of a line write and its six packet sources at 3-bit indexes.
+The reference gives x for such a read, and synthesis, which warns of each of these reads, is
+free to give any value there. Compared strictly, the check has to prove that no such read
+can occur. For the isolation stage that depends on the contents of FIFO storage that no
+reset sets, which is not a relation between the registers of the two netlists. Run
+strictly on this RTL, none of the three gives an answer (table above).
+
+The strict proof of the isolation stage was also run from both of its resets held for two
+clocks. It again found no relation between the registers, in 560 s of its 600 s budget, and
+the check named the registers that the reset leaves unset as the likely cause. That is not
+the cause. The reset sets the same 69 registers in the reference and in the netlist, and
+leaves the same 1,019 unset, as the check lists them for each design. Synthesis kept every
+one of the 1,088 registers, with none merged, copied or re-encoded, each storing its written
+value and read from the inverting output of the ASAP7 flip-flop.
+
+The check takes an x of the reference as don't care wherever the reference holds one (Tool
+flow, Equivalence and gate-level simulation), which is the freedom that synthesis takes at
+such a read. Under that setting every unit of the reduced build is proved from power-up.
+
+Proof of the quad
+~~~~~~~~~~~~~~~~~
+
+The synthesis writes the inner stages of a large design packed, in a form that the check
+of this release cannot read, and it packs those of the quad. The proof of the whole quad
+therefore ran without the stages as hints. It gave no answer in 2,400 s, with 1,048 compare
+points still open, and a second run with a budget of 7,200 s was stopped after 17 minutes,
+once the proof in parts had passed. The stages of every other unit, and those of the thread
+and the FPU, are written plain.
+
+The quad is therefore proved in parts (``make equiv-reduced-parts EQ_UNIT=alp_quad``), as
+the reduced cluster is proved unit by unit. Its parts are the thread and the FPU
+(``unit_parts_alp_quad`` in ``syn/units.mk``). ``make synth-reduced-parts UNIT=alp_quad``
+synthesizes each part on its own and the quad's own logic with the parts as black boxes,
+and joins the netlists. Each part is proved against its RTL with its own stages as hints,
+and the quad's logic against the RTL of ``alp_quad`` with the parts as black boxes on both
+sides. The joined netlist is then the reference for the flat netlist of
+``make synth-reduced-unit``, which is the netlist that was laid out. The thread is proved
+once for its four instances, because its thread number is an input of the module. Each step
+shows that every power-up of its netlist acts as a power-up of its reference, so the steps
+together carry the RTL to the flat netlist.
+
+.. list-table:: Proof of the quad in parts (``make equiv-reduced-parts EQ_UNIT=alp_quad``, RTL of
+   commit 3c78a3f)
+   :header-rows: 1
+
+   * - Step
+     - Reference
+     - Cells
+     - Unknown values
+     - Result
+     - Proof time
+   * - ``alp_thread``
+     - RTL
+     - 52,974
+     - don't care
+     - equivalent
+     - 93 s
+   * - ``alp_fpu``
+     - RTL
+     - 41,806
+     - don't care
+     - equivalent
+     - 67 s
+   * - Logic of the quad
+     - RTL, thread and FPU as black boxes
+     - 7
+     - strict
+     - equivalent
+     - 2 s
+   * - Flat netlist
+     - joined netlist of the three steps above
+     - 257,521
+     - no x in the reference
+     - equivalent
+     - 75 s
+
+Routed netlists
+~~~~~~~~~~~~~~~
+
+The routed netlist of every unit laid out on this RTL (see Unit layout results) was proved
+against the RTL with the stages of the unit's synthesis as hints
+(``make equiv-unit EQ_FROM=routed EQ_UNIT=<module>``), with the tools of commit f0877ce and
+the budgets given above. Each layout started from a netlist of ``make synth-reduced-unit``
+that is identical to the one proved above, stages included. The routed quad was proved
+against its flat synthesized netlist (``make equiv-routed-synth EQ_UNIT=alp_quad``), which
+carries the proof in parts on to the layout, because a proof from the RTL would again find
+no stages that it can read.
+
+.. list-table:: Equivalence of the routed unit netlists (``make equiv-unit EQ_FROM=routed``, RTL of
+   commit 3c78a3f)
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Unknown values
+     - Result
+     - Proof time
+   * - ``alp_barrier``
+     - 757
+     - strict
+     - equivalent
+     - 1 s
+   * - ``alp_axi_iso_lite``
+     - 770
+     - strict
+     - equivalent
+     - 1 s
+   * - ``alp_barrier_tree``
+     - 342
+     - strict
+     - equivalent
+     - 2 s
+   * - ``alp_axi_iso_master``
+     - 6,721
+     - don't care
+     - equivalent
+     - 5 s
+   * - ``alp_bank``
+     - 3,790
+     - strict
+     - equivalent
+     - 2 s
+   * - ``alp_ctrl``
+     - 12,856
+     - don't care
+     - equivalent
+     - 9 s
+   * - ``alp_router``
+     - 64,193
+     - don't care
+     - equivalent
+     - 33 s
+   * - ``alp_mesh_if``
+     - 31,414
+     - don't care
+     - equivalent
+     - 22 s
+   * - ``alp_block_engine``
+     - 28,379
+     - don't care
      - equivalent
      - 13 s
+   * - ``alp_icache``
+     - 49,482
+     - don't care
+     - equivalent
+     - 54 s
+   * - ``alp_mem_switch``
+     - 38,366
+     - don't care
+     - equivalent
+     - 12 s
+   * - ``alp_slice``
+     - 139,523
+     - don't care
+     - equivalent
+     - 110 s
+   * - ``alp_cache_switch``
+     - 40,905
+     - strict
+     - equivalent
+     - 12 s
+   * - ``alp_quad``, against its synthesized netlist
+     - 317,238
+     - no x in the reference
+     - equivalent
+     - 20 s
 
-Every module that gave an answer is equivalent to its RTL, and so is the top level. Without
-a reset the proof of ``alp_axi_iso_master`` gave no answer, because the check found no
-relation between the registers of the two netlists, the proof of ``alp_router`` ran out of
-2,400 s, and the proof of the routed ``alp_mesh_if`` ran out of 2,000 s with the same
-finding as the AXI4 isolation stage. These three are now proved from the end of reset. From
-reset the routed AXI4 isolation stage still gave no answer in 900 s, and the check then
-named the registers that the reset leaves unset as the likely cause. The routed router and
-mesh interface ran out of 1,200 s from reset as well. A proof marked as
-stopped was still searching when the runs of this release were ended. A row without an
-equivalent result counts as a failure, and ``make equiv-reduced-units`` passes only once
-every row does.
+Cells are those of the routed netlist, with the buffers and the clock tree of the layout.
+Tap and fill cells are not in it. The routed netlists of the cache switch and the quad hold
+28 and 128 registers fewer than their synthesized netlists, and are equivalent all the same.
+The bank was laid out twice, and the table gives the netlist of its second layout. The
+netlist of the first layout passed as well.
 
-The routed netlist of each unit that reached the end of its layout is proved against the
-RTL of the reduced build with the stages of the unit's synthesis as hints
-(``make equiv-unit EQ_FROM=routed EQ_UNIT=<module>``). The results are in the last column
-of the layout table below.
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
 
 ``make gls`` runs two synthesized netlists in the simulator with the ASAP7 cell models and
 no timing, every flip-flop starting unknown.
