@@ -237,8 +237,9 @@ pipeline (commit f1fc1cd), the thread's cycle and retirement counters split into
 the FPU pipe's 162-bit add split between stages A and L (c2cff8f) and the next pc of the
 instruction in WB formed one stage earlier (af5ff29). The table of latest paths further below
 names the run behind each row, and some rows are from earlier RTL or the release before. The
-unit equivalence results further below were taken on earlier RTL and were not repeated. The
-layout, the whole-cluster proof and the gate-level runs name the RTL they were taken on.
+first table of unit equivalence results further below was taken on earlier RTL and was not
+repeated. The layout, the equivalence runs of the reduced cluster, the whole-cluster proof and
+the gate-level runs name the RTL they were taken on.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 3c78a3f)
@@ -1167,8 +1168,9 @@ the buffers, the clock tree and the tap cells, and the macros, against the core.
 slacks of the governing checks (setup at ``WC``, hold at ``BC``) come first. Violations are
 those left by the router and those found by the design-rule check of the final layout. The
 run time is the wall time of ``make pnr`` with three cores (``PNR_CORES=3``), two layouts at
-a time on a shared machine, and synthesis added between 1 s and 93 s per unit. The table
-does not cover the equivalence of the routed netlists with the RTL.
+a time on a shared machine, and synthesis added between 1 s and 93 s per unit. Every
+routed netlist of the table was proved equal to its RTL, the quad's through its synthesized
+netlist (section Equivalence and gate-level simulation).
 
 The first run of the bank missed hold at ``BC`` by 2.9 ps on the write data of its first
 macro, from ``req_wdata_r[68]`` through an inverter and an AND gate to ``wd_in[68]``. The
