@@ -26,10 +26,12 @@ TOP_SW_DEPS := $(wildcard dv/sw/*) $(TOP_SCRIPTS)/alp_build_prog.sh
 # -O1, which costs least in build and runs together: at -O0 the instrumented reduced model
 # built in 4.7 instead of 6.7 processor minutes but ran top-e2e-reduced five times slower,
 # and at -O2 its evaluation code alone had not compiled after 10 processor minutes.
+# The start-up code (constructors, initial and settle functions) runs once per test, so it
+# is built at -O0 in every model.
 TOP_OPT ?= -O1
 TOP_VERILATOR_FLAGS := --cc --exe --build --top-module $(TOP) --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --build-jobs $(MODEL_JOBS) -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=$(TOP_OPT) OPT_GLOBAL=$(TOP_OPT)" \
+  --build-jobs $(MODEL_JOBS) -MAKEFLAGS "OPT_FAST=$(TOP_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TOP_OPT)" \
   -CFLAGS "-std=c++20 -I$(CURDIR)/dv/tb"
 TOP_SIM_FLAGS := +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +seed=$(TOP_SEED)
 
@@ -38,10 +40,10 @@ TOP_SIM_FLAGS := +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +seed=$(TOP
 #
 # The function that declares the coverage points holds one statement per point, which
 # the compiler had not finished after twelve minutes at -O1 and took 20 seconds for at
-# -O0. It runs once at start-up, so the start-up code is built at -O0. The package
-# functions are measured here: Verilator removes a package whose functions are all
-# inlined, and their points with it, unless its parameters are public.
-TOP_COV_FLAGS := $(COV_FLAGS) --public-params -MAKEFLAGS "OPT_SLOW=-O0"
+# -O0, as start-up code. The package functions are measured here: Verilator removes a
+# package whose functions are all inlined, and their points with it, unless its
+# parameters are public.
+TOP_COV_FLAGS := $(COV_FLAGS) --public-params
 TOP_COV_SV := $(COV_CLUSTER_SV)
 TOP_COV_CPP := $(COV_DUMP_CPP)
 

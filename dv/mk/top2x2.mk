@@ -44,7 +44,7 @@ $(MESH_MODEL): $(MESH_RTL_DEPS) $(MESH_SV) $(MESH_SB_SV)
 	@mkdir -p $(MESH_MODEL_DIR)
 	$(VERILATOR) --cc --build --top-module alp_top2x2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --build-jobs $(MODEL_JOBS) \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" --Mdir $(MESH_MODEL_DIR) \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --Mdir $(MESH_MODEL_DIR) \
 	  -f $(RTL_REDUCED_F) -f $(MACROS_F) $(MESH_SV) $(MESH_SB_SV) \
 	  >$(MESH_MODEL_DIR)/build.log 2>&1 || { tail -40 $(MESH_MODEL_DIR)/build.log; exit 1; }
 
