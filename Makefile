@@ -18,6 +18,10 @@ TOP := alp_cluster
 COV_DATA ?=
 COV_FLAGS := --coverage-line --coverage-user
 COV_TAG := $(if $(COV_DATA),_cov)
+# The unit testbenches whose runs are short keep their loops rolled. Unrolled, every loop
+# of the testbench and the RTL is copied up to 64 times, which made the router testbench's
+# C++ four times larger and its compile three times longer, with the same output.
+TB_UNROLL := --unroll-count 1
 COV_SUITES :=
 cov_start = $(if $(COV_DATA),mkdir -p $(COV_DATA);)
 cov_file = $(if $(COV_DATA),+verilator+coverage+file+$(COV_DATA)/$(1).dat)

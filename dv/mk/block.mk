@@ -1,7 +1,7 @@
 BLOCK_BUILD := $(BUILD)/block_unit$(COV_TAG)
 # each seed runs in a few seconds, so the testbench is built without optimization
 BLOCK_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O0" --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
+  -CFLAGS "-O0" $(TB_UNROLL) --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
 BLOCK_SRCS := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv $(shell cat rtl/common/alp_common.f) \
   rtl/ctrl/alp_axi_iso_master.sv $(shell cat rtl/block/alp_block.f) dv/units/block/alp_block_tb.sv
 BLOCK_SEEDS ?= 3 11

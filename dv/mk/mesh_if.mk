@@ -1,6 +1,6 @@
 MESH_IF_BUILD := $(BUILD)/mesh_if$(COV_TAG)
 MESH_IF_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O0" --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
+  -CFLAGS "-O0" $(TB_UNROLL) --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
 MESH_IF_CONFIGS := full reduced
 MESH_IF_SEEDS := 3 11
 

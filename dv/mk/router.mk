@@ -1,6 +1,6 @@
 ROUTER_BUILD := $(BUILD)/router$(COV_TAG)
 ROUTER_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O0" --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
+  -CFLAGS "-O0" $(TB_UNROLL) --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
 ROUTER_SEEDS := 3 11 29
 ROUTER_RTL := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv \
   $(filter rtl/mesh/alp_router%,$(shell cat rtl/mesh/alp_mesh.f))

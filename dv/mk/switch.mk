@@ -1,6 +1,6 @@
 SWITCH_BUILD := $(BUILD)/switch$(COV_TAG)
 SWITCH_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O0" --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
+  -CFLAGS "-O0" $(TB_UNROLL) --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
 SWITCH_CONFIGS := full reduced
 SWITCH_SEEDS := 7 21
 

@@ -2,7 +2,7 @@ TOP_UNITS_BUILD := $(BUILD)/top_units$(COV_TAG)
 # built without optimization, which saves more compile time than the runs lose, in
 # test-mem too
 TOP_UNITS_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O0" --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
+  -CFLAGS "-O0" $(TB_UNROLL) --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
 TOP_UNITS_COMMON := $(shell cat rtl/common/alp_common.f rtl/macros/alp_macros.f)
 TOP_UNITS_MEM := $(TOP_UNITS_COMMON) $(shell cat rtl/mem/alp_mem.f)
 TOP_UNITS_CTRL := $(TOP_UNITS_MEM) $(shell cat rtl/ctrl/alp_ctrl.f)
