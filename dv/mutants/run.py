@@ -77,7 +77,7 @@ def run(row, timeout, build, target):
     # model is compiled one C++ file per module part rather than in a few large groups, so that
     # a row recompiles only the files of its mutated module and takes the rest from the cache.
     process = subprocess.Popen(["make", "-C", str(tree), target, f"BUILD={tree / 'build'}",
-                                "VERILATOR=verilator --output-groups 0"],
+                                "VERILATOR=verilator --output-groups 0 --unroll-count 1"],
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
     expired = threading.Event()
