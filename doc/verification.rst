@@ -945,6 +945,86 @@ top-model-full`` with ``COV_DATA``). Because the counters would have doubled the
 cost of the full-build tests, CI runs them on the plain full model and
 instruments the reduced model alone (coverage chapter).
 
+Most of the processor time of a CI run goes into compiling the C++ that
+Verilator writes. Verilator writes the evaluation code of every module instance
+separately, whether the module is inlined or not, so the 2 x 2 model (eight
+quads and eight slices in four reduced clusters) costs about as much to compile
+as the full cluster with its eight quads and eight slices. In both, 40% of the
+C++ is start-up code (constructors, initial and settle functions), which runs
+once per test. The settings below were measured on the RTL of commit 5de87f1
+in processor time (user and system), from an empty compiler cache, with
+``MODEL_JOBS=2``, on six cores of the eight-core machine while other jobs kept
+it loaded. Before and after were taken under the same load, and single figures
+can still be off by several percent. The unit suites were run with
+``COV_DATA``, as in CI, and their data files were byte for byte the same as
+before the change.
+
+.. list-table:: Build settings of CI
+   :header-rows: 1
+
+   * - setting
+     - measurement
+     - before
+     - after
+   * - start-up code of the top-level models at ``-O0`` (``OPT_SLOW``), the
+       evaluation code stays at ``-O1``
+     - ``make top2x2-model``
+     - 1,286 s
+     - 1,080 s
+   * -
+     - ``make top2x2-traffic top2x2-global`` on that model, programs included
+     - 60.5 s
+     - 65.2 s
+   * -
+     - ``make top-model-full``
+     - about 1,300 s in CI (job ``model-full``), not measured here
+     - 1,123 s
+   * - block testbench at ``-O0``
+     - ``make test-block``, build and runs
+     - 483 s (runs 0.9 s)
+     - 238 s (runs 3.8 s)
+   * - memory, control and barrier testbenches at ``-O0``
+     - ``make test-mem``, build and runs
+     - 323 s (runs 19.7 s)
+     - 225 s (runs 88.0 s)
+   * -
+     - ``make test-ctrl``, build and runs
+     - 175 s (runs 1.2 s)
+     - 102 s (runs 3.7 s)
+   * -
+     - ``make test-barrier``, build and runs
+     - 136 s (runs 0.3 s)
+     - 97 s (runs 0.7 s)
+
+``make test-top2x2`` passed all 13 scenarios on the new 2 x 2 model in 271 s,
+and ``make top-e2e`` passed on the new full model. The rest of ``test-top`` was
+not run on the new models.
+Both 2 x 2 runs of the table wrote the same logs on both models. The difference in their
+run time lies within the spread of the loaded machine: ``top2x2-global`` run
+alone twice on each model took 38.5 and 44.4 s on the old one and 26.4 and
+38.9 s on the new one. The instrumented reduced model already built its
+start-up code at ``-O0`` and is unchanged. The mutant rows of the block,
+memory, control and barrier units build the same testbenches with the same
+settings, and were not measured with them.
+
+The following were tried and not taken.
+
+* The FPU testbench at ``-O0``: ``make test-fpu`` took 95 s instead of 97 s,
+  because its runs took 34.6 s instead of 11.0 s, so it stays at ``-O1``.
+* Keeping ``alp_thread``, ``alp_slice``, ``alp_icache``, ``alp_cache_switch``
+  and ``alp_mem_switch`` out of line (``no_inline`` in a Verilator
+  configuration file) reduced the C++ of the 2 x 2 model only from 174 MB to
+  153 MB, because the code is still written per instance. It was not built.
+* The unit testbenches copy their helper tasks into every call (``fail`` 944
+  times in the router testbench, whose C++ is 51 MB). Verilator refuses to keep
+  a task out of line (``no_inline_task``) when it uses module variables, as
+  every one of these does, so the tasks would have to be rewritten first.
+* clang 14 from Debian compiled single files of the 2 x 2 model faster than
+  g++ 12: an evaluation file of 4.5 MB in 35 s at ``-O1`` instead of 45 s,
+  and a start-up file of 3.5 MB in 5.7 s at ``-O0`` instead of 12.4 s. Neither
+  the run time of a clang-built model nor the coroutines that the timing
+  testbenches need were tried, so CI stays with g++.
+
 Results
 -------
 
