@@ -995,6 +995,40 @@ before the change.
      - ``make test-barrier``, build and runs
      - 136 s (runs 0.3 s)
      - 97 s (runs 0.7 s)
+   * - loops kept rolled (``--unroll-count 1``, ``TB_UNROLL``) in the router, switch and
+       I-cache, mesh interface, block, memory, control and barrier testbenches, on top of
+       the settings above
+     - ``make test-router``
+     - 471 s
+     - 309 s
+   * -
+     - ``make test-switch``
+     - 330 s
+     - 236 s
+   * -
+     - ``make test-block``
+     - 238 s
+     - 58 s
+   * -
+     - ``make test-meshif``
+     - 121 s
+     - 117 s
+   * -
+     - ``make test-mem``
+     - 225 s
+     - 257 s
+   * -
+     - ``make test-ctrl``
+     - 102 s
+     - 95 s
+   * -
+     - ``make test-barrier``
+     - 97 s
+     - 46 s
+   * - every mutant row's testbench built with its loops rolled
+     - ``make mutants-ci``, 42 rows
+     - 45.4 min
+     - 20.5 min
 
 ``make test-top2x2`` passed all 13 scenarios on the new 2 x 2 model in 271 s,
 and ``make top-e2e`` passed on the new full model. The rest of ``test-top`` was
@@ -1006,6 +1040,16 @@ alone twice on each model took 38.5 and 44.4 s on the old one and 26.4 and
 start-up code at ``-O0`` and is unchanged. The mutant rows of the block,
 memory, control and barrier units build the same testbenches with the same
 settings, and were not measured with them.
+
+Without unrolling, Verilator keeps a loop of the testbench or the RTL as a loop in the C++
+instead of copying its body up to 64 times. The router testbench's C++ fell from 46 MB to
+12 MB, and all three seeds of ``alp_router_tb`` wrote the same log as before. The "before"
+figures of the router, switch and mesh interface suites, and of the mutants, are those of the
+two-core CI run of commit 80d3b4e. The others are the measurements above. The memory
+testbench runs long enough that rolled loops cost it more in its runs than they save in its
+build, but it shares its settings with the control and barrier testbenches, which gain more.
+Every mutant row was still killed by its test, and the coverage data files of the suites
+were written as before.
 
 The following were tried and not taken.
 
@@ -1024,6 +1068,9 @@ The following were tried and not taken.
   and a start-up file of 3.5 MB in 5.7 s at ``-O0`` instead of 12.4 s. Neither
   the run time of a clang-built model nor the coroutines that the timing
   testbenches need were tried, so CI stays with g++.
+* clang 14 on the block testbench, whose evaluation code sits in a few very large
+  functions, took more than 160 s of processor time for each of its first files, where g++
+  took about 310 s for the whole build, so the trial was stopped.
 
 Results
 -------
