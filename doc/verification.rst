@@ -825,8 +825,10 @@ Running
        ``isa-qemu`` random stream on the seed), every corner test and every 2 x 2 scenario.
        Each run has its own folder under ``build/sweep``, ``results.txt`` holds one line per
        run with its verdict and processor time, and ``summary.txt`` one line per target. The
-       target fails if any run fails. ``TOP_SWEEP_MODELS`` names the models to build first,
-       all three by default
+       target fails if any run fails or does not run. ``TOP_SWEEP_MODELS`` names the models to
+       build first, all three by default. With ``TOP_SWEEP_ORDER=target`` every seed of a
+       target runs before the next target, and a run that has not started by
+       ``TOP_SWEEP_UNTIL`` (a date) is listed as not run
 
 A run takes ``+image``, ``+checks`` (offset and value pairs), ``+dump`` and
 ``+dump_out`` (regions to write out), ``+results``, ``+threads`` (mask),

@@ -15,8 +15,11 @@ TOP_TESTS += top-mesh_forward-reduced
 
 # Seed sweep, outside CI: every target of TOP_SWEEP_TESTS on every seed of TOP_SWEEP_SEEDS, each
 # run in its own folder under build/sweep, against the models of this build. One line per run
-# goes to results.txt and one per target to summary.txt.
+# goes to results.txt and one per target to summary.txt. TOP_SWEEP_ORDER=target runs all seeds
+# of a target before the next, and a run not started by TOP_SWEEP_UNTIL is listed as not run.
 TOP_SWEEP_SEEDS ?= 3 5 9 11 13 17 19 23 29 31 37 41 43 47 53 59
+TOP_SWEEP_ORDER ?= seed
+TOP_SWEEP_UNTIL ?=
 TOP_SWEEP_DIR := $(BUILD)/sweep
 TOP_SWEEP_RANDOM := top-mesh_remote-reduced top-mesh_forward-reduced top-mesh_inject \
   top-mesh_reset_cluster top-mesh_reset_fabric top-regs-reduced top-stop_atomics-reduced \
@@ -30,5 +33,6 @@ TOP_SWEEP_MODELS ?= $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(MESH_TB)
 
 .PHONY: top-sweep
 top-sweep: $(TOP_SWEEP_MODELS)
-	@dv/scripts/alp_sweep.sh $(TOP_SWEEP_DIR) $(TOP_JOBS) "$(TOP_SWEEP_SEEDS)" "$(TOP_SWEEP_TESTS)" \
+	@SWEEP_ORDER=$(TOP_SWEEP_ORDER) SWEEP_UNTIL="$(TOP_SWEEP_UNTIL)" \
+	  dv/scripts/alp_sweep.sh $(TOP_SWEEP_DIR) $(TOP_JOBS) "$(TOP_SWEEP_SEEDS)" "$(TOP_SWEEP_TESTS)" \
 	  TOP_MODEL_BUILD=$(TOP_MODEL_BUILD)
