@@ -819,10 +819,13 @@ Running
      - both testbench builds
    * - ``top-sweep``
      - outside CI: every target of ``TOP_SWEEP_TESTS`` on every seed of ``TOP_SWEEP_SEEDS``
-       (16 seeds by default), ``TOP_JOBS`` at a time. The default list holds the random
-       top-level scenarios (the mesh scenarios, ``regs``, ``stop_atomics``,
-       ``ctrl_contend``, ``window_race``, the block moves, ``reset_busy`` and an
-       ``isa-qemu`` random stream on the seed), every corner test and every 2 x 2 scenario.
+       (16 seeds by default), ``TOP_JOBS`` at a time. The default list holds, on both builds,
+       every top-level scenario whose harness draws traffic, data, delays or reset times from
+       the seed (the mesh, register, run control, block engine and reset scenarios,
+       ``window_race``, ``load_check``, ``axi_timeout``, ``mesh_hol``, ``irq`` and an
+       ``isa-qemu`` random stream on the seed), ``top-litmus-reduced``, every corner test of
+       both builds and every 2 x 2 scenario. The other program runs are left out, because
+       their programs and checked values are fixed and the seed moves only their timing.
        Each run has its own folder under ``build/sweep``, ``results.txt`` holds one line per
        run with its verdict and processor time, and ``summary.txt`` one line per target. The
        target fails if any run fails or does not run. ``TOP_SWEEP_MODELS`` names the models to

@@ -21,12 +21,27 @@ TOP_SWEEP_SEEDS ?= 3 5 9 11 13 17 19 23 29 31 37 41 43 47 53 59
 TOP_SWEEP_ORDER ?= seed
 TOP_SWEEP_UNTIL ?=
 TOP_SWEEP_DIR := $(BUILD)/sweep
-TOP_SWEEP_RANDOM := top-mesh_remote-reduced top-mesh_forward-reduced top-mesh_inject \
-  top-mesh_reset_cluster top-mesh_reset_fabric top-regs-reduced top-stop_atomics-reduced \
-  top-ctrl_contend-reduced top-window_race top-block_moves top-block_reset top-reset_busy \
-  isa-qemu-@SEED@
-TOP_SWEEP_CORNERS := $(addprefix top-corner-,$(TOP_CORNERS) pmpkill ctrl)
-TOP_SWEEP_MESH := $(addprefix top2x2-,$(MESH_SCENARIOS))
+
+# The tests whose harness draws its traffic, data, delays or reset times from the seed, and
+# litmus, whose outcomes are counts of interleavings. The other program runs (e2e and its defect
+# runs, stream, atomics, fft, bfs, latency, fairness, barrier, triad and remote_stream, on either
+# build) are left out. Their programs and checked values are fixed, the neighbors and the AXI4
+# memory are idle, and the seed moves only their timing, through the host's mailbox polls and
+# the initial state.
+TOP_SWEEP_REDUCED = top-mesh_remote-reduced top-mesh_forward-reduced top-mesh_inject-reduced \
+  top-mesh_reset_cluster-reduced top-mesh_reset_fabric-reduced top-regs-reduced \
+  top-stop_atomics-reduced top-ctrl_contend-reduced top-window_race top-block_moves-reduced \
+  top-block_reset-reduced top-block_remote_down-reduced top-block_boot-reduced \
+  top-reset_cluster-reduced top-reset_fabric-reduced top-load_check-reduced top-litmus-reduced \
+  $(addprefix top-,$(TOP_RESET_TESTS))
+TOP_SWEEP_FULL = top-mesh_remote top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric \
+  top-regs top-stop_atomics top-ctrl_contend top-block_moves top-block_reset top-block_remote_down \
+  top-block_boot top-reset_busy top-reset_cluster top-reset_fabric top-load_check-full \
+  top-axi_timeout top-mesh_hol top-irq isa-qemu-@SEED@
+TOP_SWEEP_RANDOM = $(TOP_SWEEP_REDUCED) $(TOP_SWEEP_FULL)
+TOP_SWEEP_CORNERS = $(addprefix top-corner-,$(TOP_CORNERS) pmpkill ctrl) \
+  $(addsuffix -reduced,$(addprefix top-corner-,$(TOP_REDUCED_CORNERS)))
+TOP_SWEEP_MESH = $(addprefix top2x2-,$(MESH_SCENARIOS))
 TOP_SWEEP_TESTS ?= $(TOP_SWEEP_RANDOM) $(TOP_SWEEP_CORNERS) $(TOP_SWEEP_MESH)
 # the models are built once here, because the runs of one seed would otherwise build them side by side
 TOP_SWEEP_MODELS ?= $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(MESH_TB)
