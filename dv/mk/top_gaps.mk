@@ -16,10 +16,12 @@ TOP_TESTS += top-mesh_forward-reduced
 # Seed sweep, outside CI: every target of TOP_SWEEP_TESTS on every seed of TOP_SWEEP_SEEDS, each
 # run in its own folder under build/sweep, against the models of this build. One line per run
 # goes to results.txt and one per target to summary.txt. TOP_SWEEP_ORDER=target runs all seeds
-# of a target before the next, and a run not started by TOP_SWEEP_UNTIL is listed as not run.
+# of a target before the next, a run not started by TOP_SWEEP_UNTIL is listed as not run, and
+# TOP_SWEEP_RESUME=1 starts only the runs that the folder has no result for.
 TOP_SWEEP_SEEDS ?= 3 5 9 11 13 17 19 23 29 31 37 41 43 47 53 59
 TOP_SWEEP_ORDER ?= seed
 TOP_SWEEP_UNTIL ?=
+TOP_SWEEP_RESUME ?= 0
 TOP_SWEEP_DIR := $(BUILD)/sweep
 
 # The tests whose harness draws its traffic, data, delays or reset times from the seed, and
@@ -48,6 +50,6 @@ TOP_SWEEP_MODELS ?= $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(MESH_TB)
 
 .PHONY: top-sweep
 top-sweep: $(TOP_SWEEP_MODELS)
-	@SWEEP_ORDER=$(TOP_SWEEP_ORDER) SWEEP_UNTIL="$(TOP_SWEEP_UNTIL)" \
+	@SWEEP_ORDER=$(TOP_SWEEP_ORDER) SWEEP_UNTIL="$(TOP_SWEEP_UNTIL)" SWEEP_RESUME=$(TOP_SWEEP_RESUME) \
 	  dv/scripts/alp_sweep.sh $(TOP_SWEEP_DIR) $(TOP_JOBS) "$(TOP_SWEEP_SEEDS)" "$(TOP_SWEEP_TESTS)" \
 	  TOP_MODEL_BUILD=$(TOP_MODEL_BUILD)

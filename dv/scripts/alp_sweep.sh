@@ -5,7 +5,8 @@
 # @SEED@ in a target name stands for the seed of the run. SWEEP_ORDER=target runs every seed
 # of a target before the next target, instead of every target of a seed before the next seed.
 # A run that has not started by SWEEP_UNTIL (any date that date -d reads) is not started and
-# is written down as not run.
+# is written down as not run. SWEEP_RESUME=1 keeps the finished runs of an earlier sweep into
+# the same folder and starts only the others.
 set -uo pipefail
 out=$1
 jobs=$2
@@ -26,7 +27,12 @@ case $order in
 esac
 
 mkdir -p "$out"
-: >"$out/results.txt"
+if [ "${SWEEP_RESUME:-0}" = 1 ] && [ -f "$out/results.txt" ]; then
+  grep -E ' (PASS|FAIL),' "$out/results.txt" >"$out/results.kept" || true
+  mv "$out/results.kept" "$out/results.txt"
+else
+  : >"$out/results.txt"
+fi
 
 run_one() {
   local seed=$1 target=${2//@SEED@/$1}
@@ -66,7 +72,9 @@ else
       echo "$seed $target"
     done
   done
-fi | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
+fi | while read -r seed target; do
+  grep -qF "sweep: seed $seed ${target//@SEED@/$seed} " "$out/results.txt" || echo "$seed $target"
+done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
 
 sort -k3,3n -k4,4 -o "$out/results.txt" "$out/results.txt"
 nseeds=$(wc -w <<<"$seeds")
