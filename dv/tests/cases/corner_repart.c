@@ -97,14 +97,28 @@ int alp_main(unsigned tid) {
   }
   alp_barrier(0);
 
-  // misses of quad 1 at slice 0, four at a time, with their addresses ready before the release
+  // Misses of quad 1 at slice 0, four open per thread, with their addresses ready before the
+  // release. Each answer is used before the next miss is sent, so that the four threads never
+  // wait for their answers together. Groups of four taken in step left every thread without an
+  // open miss at the same moment, and on some seeds the raise arrived then.
   if (tid >= 4 && tid < 8) {
+    const uint64_t *at = miss_at[tid - 4];
     uint64_t sum = 0;
-    for (unsigned i = 0; i < MISS_LINES; i += 4) {
-      const uint64_t *at = &miss_at[tid - 4][i];
-      sum += *local_word(at[0], ALP_PTAG_SLICE(0)) + *local_word(at[1], ALP_PTAG_SLICE(0)) +
-             *local_word(at[2], ALP_PTAG_SLICE(0)) + *local_word(at[3], ALP_PTAG_SLICE(0));
+    uint64_t v0 = *local_word(at[0], ALP_PTAG_SLICE(0));
+    uint64_t v1 = *local_word(at[1], ALP_PTAG_SLICE(0));
+    uint64_t v2 = *local_word(at[2], ALP_PTAG_SLICE(0));
+    uint64_t v3 = *local_word(at[3], ALP_PTAG_SLICE(0));
+    for (unsigned i = 4; i < MISS_LINES; i += 4) {
+      __asm__ volatile("add %0, %0, %1" : "+r"(sum) : "r"(v0) : "memory");
+      v0 = *local_word(at[i], ALP_PTAG_SLICE(0));
+      __asm__ volatile("add %0, %0, %1" : "+r"(sum) : "r"(v1) : "memory");
+      v1 = *local_word(at[i + 1], ALP_PTAG_SLICE(0));
+      __asm__ volatile("add %0, %0, %1" : "+r"(sum) : "r"(v2) : "memory");
+      v2 = *local_word(at[i + 2], ALP_PTAG_SLICE(0));
+      __asm__ volatile("add %0, %0, %1" : "+r"(sum) : "r"(v3) : "memory");
+      v3 = *local_word(at[i + 3], ALP_PTAG_SLICE(0));
     }
+    sum += v0 + v1 + v2 + v3;
     if (sum != 0) errors |= 1 << 0;
   }
 
