@@ -250,26 +250,27 @@ corner_prog_tagpar := corner_tagpar
 # the lost line reads older data than the thread's own store, which the order check would report
 corner_opts_tagpar := +scenario=corner_tagpar +threads=0x1 +order_check=0
 
-# a corner test on another seed of the random initial state, with its run time: $(1) name, $(2) seed
+# a corner test on another seed of the random initial state, with its run time: $(1) name, $(2) seed,
+# $(3) build, $(4) suffix of the build in the target name
 define top_corner_seed
-TOP_BUILD_top-corner-$(1)-s$(2) := full
-.PHONY: top-corner-$(1)-s$(2)
-top-corner-$(1)-s$(2): $$(TOP_MODEL_full) $$(TOP_PROG)/full/$$(corner_prog_$(1)).elf
-	@mkdir -p $$(TOP_RUN)/corner-$(1)-s$(2)
-	@$(call top_cov_start,top-corner-$(1)-s$(2),full)
-	@python3 $$(TOP_SCRIPTS)/alp_expect.py $$(corner_prog_$(1)) --sym $$(TOP_PROG)/full/$$(corner_prog_$(1)).sym \
-	  --config full $$(corner_expect_$(1)) --out $$(TOP_RUN)/corner-$(1)-s$(2)/checks.txt
-	@TIMEFORMAT="time: top-corner-$(1)-s$(2) %R s, %U s user"; time { \
-	  $$(TOP_MODEL_full) +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2) +name=top-corner-$(1)-s$(2) $(call top_cov_file,top-corner-$(1)-s$(2),full) \
-	  +config=full +image=$$(TOP_PROG)/full/$$(corner_prog_$(1)).bin \
-	  +checks=$$(TOP_RUN)/corner-$(1)-s$(2)/checks.txt $$(TOP_CORNER) $$(corner_opts_$(1)) \
-	  >$$(TOP_RUN)/corner-$(1)-s$(2)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
-	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log | head -12 || true; \
-	  tail -1 $$(TOP_RUN)/corner-$(1)-s$(2)/sim.log; $(call top_cov_rc,top-corner-$(1)-s$(2),full) exit $$$$rc
+TOP_BUILD_top-corner-$(1)$(4)-s$(2) := $(3)
+.PHONY: top-corner-$(1)$(4)-s$(2)
+top-corner-$(1)$(4)-s$(2): $$(TOP_MODEL_$(3)) $$(TOP_PROG)/$(3)/$$(corner_prog_$(1)).elf
+	@mkdir -p $$(TOP_RUN)/corner-$(1)$(4)-s$(2)
+	@$(call top_cov_start,top-corner-$(1)$(4)-s$(2),$(3))
+	@python3 $$(TOP_SCRIPTS)/alp_expect.py $$(corner_prog_$(1)) --sym $$(TOP_PROG)/$(3)/$$(corner_prog_$(1)).sym \
+	  --config $(3) $$(corner_expect_$(1)) --out $$(TOP_RUN)/corner-$(1)$(4)-s$(2)/checks.txt
+	@TIMEFORMAT="time: top-corner-$(1)$(4)-s$(2) %R s, %U s user"; time { \
+	  $$(TOP_MODEL_$(3)) +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2) +name=top-corner-$(1)$(4)-s$(2) $(call top_cov_file,top-corner-$(1)$(4)-s$(2),$(3)) \
+	  +config=$(3) +image=$$(TOP_PROG)/$(3)/$$(corner_prog_$(1)).bin \
+	  +checks=$$(TOP_RUN)/corner-$(1)$(4)-s$(2)/checks.txt $$(TOP_CORNER) $$(corner_opts_$(1)) \
+	  >$$(TOP_RUN)/corner-$(1)$(4)-s$(2)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
+	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/corner-$(1)$(4)-s$(2)/sim.log | head -12 || true; \
+	  tail -1 $$(TOP_RUN)/corner-$(1)$(4)-s$(2)/sim.log; $(call top_cov_rc,top-corner-$(1)$(4)-s$(2),$(3)) exit $$$$rc
 endef
 
 $(foreach c,$(TOP_CORNERS),$(eval $(call top_run,corner-$(c),full,$(corner_prog_$(c)),$(TOP_CORNER) $(corner_opts_$(c)),$(corner_expect_$(c)))))
-$(foreach c,$(TOP_CORNERS),$(foreach s,$(TOP_CORNER_SEEDS),$(eval $(call top_corner_seed,$(c),$(s)))))
+$(foreach c,$(TOP_CORNERS),$(foreach s,$(TOP_CORNER_SEEDS),$(eval $(call top_corner_seed,$(c),$(s),full,))))
 TOP_TESTS += $(addprefix top-corner-,$(TOP_CORNERS))
 TOP_TESTS += $(foreach s,$(TOP_CORNER_SEEDS),$(addsuffix -s$(s),$(addprefix top-corner-,$(TOP_CORNERS))))
 
@@ -425,4 +426,8 @@ TOP_REDUCED_SCENARIOS := reset_cluster reset_fabric mesh_inject mesh_reset_clust
 $(foreach n,$(TOP_REDUCED_SCENARIOS),$(eval $(call top_reset,$(n)-reduced,$(n),$(TOP_SEED),reduced)))
 TOP_TESTS += $(addsuffix -reduced,top-stream top-atomics top-barrier top-latency)
 TOP_TESTS += $(addsuffix -reduced,$(addprefix top-corner-,$(TOP_REDUCED_CORNERS)))
+# seeds of the release sweep on which a reduced corner test failed, kept in CI since the fix
+TOP_REDUCED_CORNER_SEEDS := repart:5 repart:37
+$(foreach p,$(TOP_REDUCED_CORNER_SEEDS),$(eval $(call top_corner_seed,$(word 1,$(subst :, ,$(p))),$(word 2,$(subst :, ,$(p))),reduced,-reduced)))
+TOP_TESTS += $(foreach p,$(TOP_REDUCED_CORNER_SEEDS),top-corner-$(word 1,$(subst :, ,$(p)))-reduced-s$(word 2,$(subst :, ,$(p))))
 TOP_TESTS += $(addsuffix -reduced,$(addprefix top-,$(TOP_REDUCED_SCENARIOS)))
