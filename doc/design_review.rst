@@ -243,7 +243,7 @@ had.
      - A timed-out write's B is owed on ID 2 and the fabric then resets and loses it. The next command's B on ID 2 is absorbed as the old one and every later command fails. A window read accepted just before a fabric reset answers the host's next read.
      - high
      - The master stage answers every open burst with ``SLVERR`` after a fabric reset and the engine absorbs those answers against its owed counts, so the counts empty (the block engine chapter gives why they are not cleared outright). The AXI4-Lite stage counts the answers that the control block still owes in flops that ``i_axi_rst_n`` does not clear, absorbs them and holds its ready signals low until none is owed.
-     - ``make test-top``: ``top-reset_fabric_block``, owed write responses and read beats lost by a fabric reset, then three moves on the same IDs with no new ``ERR_AXI`` count, reads cut 0 to 11 cycles after acceptance, and a window read open across the fabric reset whose next read must return its own word. ``make test-block``: a fabric reset while each owed count is one, on B and on R. ``make test-ctrl``: the read after a fabric reset waits for the owed answer.
+     - ``make test-top``: ``top-reset_fabric_block``, owed write responses and read beats lost by a fabric reset, then three moves on the same IDs with no new ``ERR_AXI`` count, reads cut 0 to 11 cycles after acceptance, and a window read open across the fabric reset whose next read must return its own word. ``make test-block``: a fabric reset while each owed count is one, on B and on R. ``make test-ctrl``: the read after a fabric reset waits for the owed answer. A bounded check of the AXI4-Lite stage before the change, run at depth 30 outside the project's proofs with a model of a control block that never accepts a transfer while it owes an answer, found no wrong answer, so on that side the count guards against a control block that answers later rather than against a fault the earlier RTL had.
    * - 24
      - Cluster A resets while a line write to neighbor B is open. B waits for a tail, and when A returns with full credits, B may still hold A's old flits, which overrun or join the open packet.
      - high
