@@ -1075,7 +1075,8 @@ The following were tried and not taken.
   testbenches need were tried, so CI stays with g++.
 * The top-level models with their loops rolled: the plain reduced model built in 251 s
   instead of 265 s, but ``top-e2e-reduced``, ``top-window_race`` and ``top-litmus-reduced``
-  ran in 45.6 s instead of 23.4 s, so the top-level models keep the default.
+  ran in 46.0 s instead of 23.8 s of processor time, so the top-level models keep the
+  default.
 * clang 14 on the block testbench, whose evaluation code sits in a few very large
   functions, took more than 160 s of processor time for each of its first files, where g++
   took about 310 s for the whole build, so the trial was stopped.
