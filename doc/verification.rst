@@ -830,8 +830,9 @@ Running
        run with its verdict and processor time, and ``summary.txt`` one line per target. The
        target fails if any run fails or does not run. ``TOP_SWEEP_MODELS`` names the models to
        build first, all three by default. With ``TOP_SWEEP_ORDER=target`` every seed of a
-       target runs before the next target, and a run that has not started by
-       ``TOP_SWEEP_UNTIL`` (a date) is listed as not run
+       target runs before the next target, a run that has not started by
+       ``TOP_SWEEP_UNTIL`` (a date) is listed as not run, and ``TOP_SWEEP_RESUME=1`` keeps
+       the passed and failed runs already in the folder and starts only the others
 
 A run takes ``+image``, ``+checks`` (offset and value pairs), ``+dump`` and
 ``+dump_out`` (regions to write out), ``+results``, ``+threads`` (mask),
@@ -992,7 +993,7 @@ seeds 3, 5 and 9, with 3,217, 3,254, 3,236 and 3,256 requests through the cluste
 writes, and the scoreboard checked the 768 window reads of halves written after the moves.
 ``make top-sweep`` was run on seeds 3 and 5 with ``TOP_SWEEP_TESTS`` set to
 ``top-window_race``, ``top-mesh_forward-reduced`` and ``top-litmus-reduced`` and only the
-reduced model, and passed all six runs. The full sweep has not been run.
+reduced model, and passed all six runs.
 
 ``top-litmus-reduced`` passed on its seed 7, and with its options on seeds 3 and 11, with no
 stale round and no both-old round,
@@ -1006,6 +1007,82 @@ Not yet covered at the top level: answers from a real peer cluster to the
 corner tests' remote accesses, interrupts raised by a thread's own traffic
 (``top-irq`` causes every event from the host and the neighbors), and a tag
 error found by a fill, a replay or the walker rather than by a request.
+
+Release sweep
+~~~~~~~~~~~~~
+
+``make top-sweep TOP_JOBS=3`` ran the 78 targets of the default ``TOP_SWEEP_TESTS`` on the 16
+default seeds (3, 5, 9, 11, 13, 17, 19, 23, 29, 31, 37, 41, 43, 47, 53 and 59), 1,248 runs, on
+the RTL of commit 80d3b4e. It ran at low priority on a shared machine with
+``TOP_SWEEP_ORDER=target``, in three parts into one folder with ``TOP_SWEEP_RESUME=1``, because
+the full model was still being built while the reduced-build and 2 x 2 targets ran. The second
+part was stopped when the full model was ready, and its runs in flight then left no result and
+ran again in the third part. No run was left out by ``TOP_SWEEP_UNTIL``, and every target ran
+on all 16 seeds.
+
+.. list-table:: Release sweep
+   :header-rows: 1
+
+   * - targets
+     - count
+     - runs
+     - passed
+     - failed
+     - processor time
+   * - seeded scenarios and ``top-litmus-reduced``, reduced build
+     - 21
+     - 336
+     - 336
+     - 0
+     - 25 min
+   * - seeded scenarios and ``isa-qemu``, full build
+     - 19
+     - 304
+     - 304
+     - 0
+     - 94 min
+   * - corner tests, full build
+     - 15
+     - 240
+     - 240
+     - 0
+     - 42 min
+   * - corner tests, reduced build
+     - 10
+     - 160
+     - 160
+     - 0
+     - 9 min
+   * - 2 x 2 scenarios
+     - 13
+     - 208
+     - 208
+     - 0
+     - 52 min
+   * - all
+     - 78
+     - 1,248
+     - 1,248
+     - 0
+     - 3.7 h
+
+The processor time is that of the runs, including their program builds, and leaves out the
+model builds. ``top-block_boot`` (917 s for its 16 runs), ``top-reset_busy`` (827 s) and
+``top-regs`` (765 s) cost the most.
+
+In the first pass, ``top-corner-repart-reduced`` failed on seeds 5 and 37 and passed on the
+other 14. The program passed every check, but the PARTITION raise reached slice 0 with no load
+of quad 1 open there, which the scenario requires. This was a fault of the test program. Quad
+1's threads took their misses in groups of four and waited for all four answers, in step with
+each other, so slice 0 had moments without an open load of quad 1, and on these seeds the raise
+came in one of them. After the change of commit 3128570, every thread keeps its other misses
+open while it waits for an answer. The reduced-build target then passed on all 16 seeds with 2
+to 5 loads open at the raise (0 to 3 before the change), and the full-build target, which ran
+only on the changed program, passed on all 16 with 1 to 4. The table counts the runs on the
+changed program.
+
+The program runs that the list leaves out (its comment gives the reason) were not part of the
+sweep.
 
 
 Mutants
