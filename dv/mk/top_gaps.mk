@@ -3,7 +3,7 @@
 corner_prog_pmpkill := corner_pmpkill
 corner_opts_pmpkill := +scenario=corner_pmpkill
 $(eval $(call top_run,corner-pmpkill,full,corner_pmpkill,$(TOP_CORNER) $(corner_opts_pmpkill),))
-$(foreach s,$(TOP_CORNER_SEEDS),$(eval $(call top_corner_seed,pmpkill,$(s))))
+$(foreach s,$(TOP_CORNER_SEEDS),$(eval $(call top_corner_seed,pmpkill,$(s),full,)))
 TOP_TESTS += top-corner-pmpkill $(addprefix top-corner-pmpkill-s,$(TOP_CORNER_SEEDS))
 $(foreach b,full reduced,$(TOP_PROG)/$(b)/corner_pmpkill.elf): dv/tests/cases/corner_trap.h
 
