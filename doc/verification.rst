@@ -1258,12 +1258,12 @@ slice       2810      6      6      0                  0
 switch      918       2      2      0                  0
 icache      683       2      2      0                  0
 mem         484       2      2      0                  0
-ctrl        1631      4      3      0                  0
+ctrl        1631      4      4      0                  0
 barrier     225       1      1      0                  0
 router      560       3      2      1                  0
 mesh_if     1242      3      3      0                  0
 block       1444      3      3      0                  0
-all         17303     45     41     3                  0
+all         17303     45     42     3                  0
 =========== ========= ====== ====== ================== ======
 
 ``make mutants-ci`` runs every row that is neither proved equivalent nor waived against its
