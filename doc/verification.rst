@@ -1278,10 +1278,16 @@ as black boxes, which is sound because the mutant lies in ``alp_thread`` itself,
 on any proof that is not decided.
 
 The CI budget for the two targets is about 20 processor minutes for ``make mutants-ci`` and
-about 6 for ``make test-mutants``. Measured on two cores (``taskset -c 0,1``, ``MUTANT_JOBS=1``)
-with an empty compiler cache, ``make mutants-ci`` killed 41 of 42 rows in 51 processor minutes, and M44 survived. The three block engine rows took 13 of those minutes, because each rebuilds the block testbench, and M26 ran 358 seconds to its watchdog before a bench was stopped at its first failure message (2.4 seconds since). The budget of 20 processor minutes is not met with the present build flags. ``make test-mutants`` proved M19, M28 and M38 in 133 processor seconds (2.2 minutes, 2.2 minutes of wall time). The per-row figures are in ``dv/mutants/README.rst``. In a CI run on eight cores (commit 62befaa), ``make
-mutants-ci`` took 44.9 processor minutes, with M44 still surviving. Each row's model is now
-compiled one C++ file per module part instead of in a few large groups, so that a row
-recompiles only the files of its mutated module and takes the rest from the compiler cache.
-The first two block engine rows then took 367 and 35 processor seconds, where they had taken
-302 and 157.
+about 6 for ``make test-mutants``. In the two-core CI run of commit bf61827 (section Measured
+runs), ``make mutants-ci`` took 22.4 processor minutes (mutants: 42 killed, 0 not killed, 22.4 processor minutes) and ``make
+test-mutants`` proved M19, M28 and M38 in 2.3. Every row's testbench is built with
+its loops rolled, and those of the block, memory, control and barrier units without
+optimization, so the three block engine rows took 42, 15 and
+43 processor seconds, where they had taken 342, 39 and 356 in the two-core run
+of commit 80d3b4e. Each row's model is compiled one C++ file per module part, so that a row
+whose mutation leaves the later functions in place recompiles little. Verilator writes the
+evaluation code of every module into the files of the top module, split by size, so a
+mutation that changes the size of a function moves every later split, and such a row
+recompiles most of its testbench (M40 in the run of 80d3b4e). An earlier run on two cores,
+before these settings, killed 41 of 42 rows in 51 processor minutes, with M44 surviving.
+The per-row figures of that run are in the mutant folder's README.
