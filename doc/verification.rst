@@ -1279,8 +1279,9 @@ on any proof that is not decided.
 
 The CI budget for the two targets is about 20 processor minutes for ``make mutants-ci`` and
 about 6 for ``make test-mutants``. In the two-core CI run of commit bf61827 (section Measured
-runs), ``make mutants-ci`` took 22.4 processor minutes (mutants: 42 killed, 0 not killed, 22.4 processor minutes) and ``make
-test-mutants`` proved M19, M28 and M38 in 2.3. Every row's testbench is built with
+runs), ``make mutants-ci`` killed all 42 rows in 22.4 processor minutes while another run shared
+the machine, and in 17.4 in the two-core run of commit 1536726, so the budget is met on a
+machine of its own. ``make test-mutants`` proved M19, M28 and M38 in 2.3 processor minutes. Every row's testbench is built with
 its loops rolled, and those of the block, memory, control and barrier units without
 optimization, so the three block engine rows took 42, 15 and
 43 processor seconds, where they had taken 342, 39 and 356 in the two-core run
