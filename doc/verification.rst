@@ -1082,24 +1082,6 @@ The following were tried and not taken.
   functions, took more than 160 s of processor time for each of its first files, where g++
   took about 310 s for the whole build, so the trial was stopped.
 
-Measured runs
-~~~~~~~~~~~~~
-
-``.ci/run`` on a fresh clone of commit bf61827, under ``env -i`` with only the machine's
-``PATH`` and an empty ``HOME``, under ``taskset -c 2-7`` (six cores), passed all 33 jobs in
-30.9 minutes of wall time and 164.6 minutes of processor time. A run of the same commit
-under ``taskset -c 0,1`` was started at the same time and had passed 31 of its 33 jobs,
-with 135.9 minutes of processor time, when this chapter was written, so its total is not
-given. The two runs shared the machine's memory and caches, which raises the processor time of
-the same work: the plain full model took 1,074 s in that two-core run and 712 s in the
-two-core run of commit 1536726, which has the same build settings and ran beside lighter jobs.
-That run took 65.9 minutes of wall time and 130.8 minutes of processor time, within the limit
-of 90 minutes, and every job passed but ``test-top``, in which the three seeded runs of
-``top-corner-pmpkill`` had no result because the corner seed rule had lost their build (fixed
-in bf61827). The two-core run before the settings of the build table above, on commit 80d3b4e
-while other jobs kept the machine loaded, passed every job in 106.2 minutes of wall time and
-202.5 minutes of processor time.
-
 Results
 -------
 
