@@ -1082,6 +1082,30 @@ The following were tried and not taken.
   functions, took more than 160 s of processor time for each of its first files, where g++
   took about 310 s for the whole build, so the trial was stopped.
 
+Measured runs
+~~~~~~~~~~~~~
+
+The run below is ``.ci/run`` on a fresh clone of commit bf61827, under ``env -i`` with only
+the machine's ``PATH`` and an empty ``HOME``, started once under ``taskset -c 0,1`` and once
+under ``taskset -c 2-7`` at the same time on the eight-core machine, so that each had its own
+cores. On two cores it passed every job in 83.8 minutes of wall time and 164.1 minutes
+of processor time, within the limit of 90 minutes. On six cores it took 30.9 minutes of
+wall time and 164.6 minutes of processor time. No run on all eight cores was made on this
+commit. Each job's figures are its wall time and the processor time of its processes.
+
+.. list-table:: CI jobs measured on two and on six cores (``.ci/run`` under ``taskset``)
+   :header-rows: 1
+
+The two runs shared the machine's memory and caches while both ran, which raises the
+processor time of the same work: the plain full model took 1,074 s in the
+two-core run, and 712 s in a two-core run of commit 1536726, which has the same build settings
+and ran beside lighter jobs. That run took 65.9 minutes of wall time and 130.8 minutes of
+processor time, and every job passed but ``test-top``, in which the three seeded runs of
+``top-corner-pmpkill`` had no result because the corner seed rule had lost their build (fixed
+in bf61827). The two-core run before the settings of the build table above, on commit 80d3b4e
+while other jobs kept the machine loaded, passed every job in 106.2 minutes of wall time and
+202.5 minutes of processor time.
+
 Results
 -------
 
