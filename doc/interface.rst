@@ -489,6 +489,74 @@ the OR, and then 0 until the thread writes it 1 again. Writing 0 to a bit that i
 changes nothing. Stopping a thread clears its ``mbar`` and a ``BAR_PRESET`` write loads it, and
 both count as writes for these rules.
 
+Performance counters
+--------------------
+
+Every thread has four event counters besides ``mcycle`` and ``minstret``. The CSRs below are
+added to those of the thread chapter. ``mcounteren`` gains bits 3 to 6 (HPM3 to HPM6), which
+let user mode read ``hpmcounter3`` to ``hpmcounter6``. A user-mode read whose bit is clear is
+illegal, and so is every user-mode read of ``hpmcounter7`` to ``hpmcounter31``.
+
+======================= =============== ======= ==============================================
+CSR                     Address         Reset   Description
+======================= =============== ======= ==============================================
+``mcountinhibit``       0x320           0       [0] CY, [2] IR, [6:3] HPM3 to HPM6. Bit 1 reads 0
+``mhpmevent3-6``        0x323 to 0x326  0       [4:0] event number (table below)
+``mhpmevent7-31``       0x327 to 0x33F  0       Read 0, writes ignored
+``mhpmcounter3-6``      0xB03 to 0xB06  0       64-bit event count
+``mhpmcounter7-31``     0xB07 to 0xB1F  0       Read 0, writes ignored
+``hpmcounter3-6``       0xC03 to 0xC06  0       Read ``mhpmcounter3-6``
+``hpmcounter7-31``      0xC07 to 0xC1F  0       Read 0 in machine mode
+======================= =============== ======= ==============================================
+
+A counter adds one at the end of every cycle in which its selected event occurs and its
+``mcountinhibit`` bit is clear, and each event occurs at most once a cycle. A write to
+``mcountinhibit`` governs the events of the following cycles. A write to a counter in the cycle
+of an event leaves the written value. Event numbers 0 and 16 to 31 count nothing. Each counter
+is held as ``mcycle`` is, as two 32-bit words and a flag that is set while the low word is all
+ones, so both words change in the same cycle and a read returns one 64-bit value. Start clears
+the counters, the selectors and ``mcountinhibit``.
+
+Retirement events count an instruction in the cycle in which it retires in WB. An instruction
+that traps does not retire, and ECALL, EBREAK and a faulting load or store count nothing.
+
+====== ================== =====================================================================
+Event  Name               Rule
+====== ================== =====================================================================
+1      ``LOAD``           A load retires: LB, LH, LW, LD, LBU, LHU, LWU, FLW, FLD
+2      ``STORE``          A store retires: SB, SH, SW, SD, FSW, FSD
+3      ``ATOMIC``         An AMO, LR or SC retires, including an SC that fails in the thread
+4      ``REMOTE``         A load, store, AMO, LR or SC retires whose address is the memory of
+                          another cluster (the own cluster's id counts as local)
+5      ``MISS``           A load, LR or AMO answer that carries the missed bit is taken by the
+                          thread. Each such answer counts once, in the cycle in which its
+                          result is written through the late-result port, or in which it is
+                          dropped for a destination of ``x0``. Stale answers count nothing
+6      ``STALL_LOAD``     ID holds a valid instruction because a source or destination register
+                          waits for a load, LR, SC or AMO result
+7      ``STALL_FPU``      ID holds a valid instruction because a source or destination register
+                          waits for an FPU or integer divide result, or an FPU operation has no
+                          FPU credit
+8      ``MEM_WAIT``       A request in MEM or in the launch register is offered to the cache
+                          switch or the own slice and not accepted
+9      ``FETCH_EMPTY``    The thread runs, is not waiting in WFI, and IF has no instruction
+                          for ID
+10     ``TAKEN``          A taken conditional branch, a JAL or a JALR retires
+11     ``TRAP``           A trap is taken (exception or interrupt)
+12     ``WFI``            A WFI waits in MEM
+13     ``ORDER``          A FENCE or FENCE.I waits in MEM for earlier accesses, an access with
+                          ``.rl`` waits in MEM for earlier loads and stores, or a memory
+                          instruction waits in MEM behind an access with ``.aq``
+14     ``FP``             An FP instruction other than a load or store retires
+15     ``MULDIV``         MUL, MULH, MULHSU, MULHU, MULW, DIV, DIVU, REM, REMU or their W
+                          forms retire
+====== ================== =====================================================================
+
+A load of any kind is answered with the missed bit set when its home slice did not hold the
+line at lookup and fetched it from a bank, including a request that waited behind another
+request's miss to the same line. Hits, scratchpad accesses, control-register reads and error
+answers carry the bit clear. A remote-cluster answer carries the bit of the remote slice.
+
 Control registers
 -----------------
 
@@ -500,7 +568,7 @@ with cluster id 0 in ``CONFIG``. The reduced build reads ``0x0000_0222`` in ``CO
 ========= =================== ========= =============== =======================================================================
 Offset    Name                Access    Reset           Description
 ========= =================== ========= =============== =======================================================================
-``0x000`` ``ID``              RO        ``0x414C_0100`` [31:16] ``0x414C``, [15:8] major release 1, [7:0] minor release 0
+``0x000`` ``ID``              RO        ``0x414C_0101`` [31:16] ``0x414C``, [15:8] major release 1, [7:0] minor release 1
 ``0x004`` ``CONFIG``          RO        ``0x0000_0888`` [3:0] quads, [7:4] slices, [11:8] banks, [15:12] cluster id
 ``0x008`` ``BOOT_PC``         RW        ``0x8000_0000`` Start PC of every thread
 ``0x00C`` ``MEM_STATUS``      RO        0               [0] every bank has finished its power-up sweep
@@ -518,8 +586,8 @@ Offset    Name                Access    Reset           Description
 ``0x040`` ``BAR_SCOPE``       RW        0               Bit k, barrier k uses the global OR
 ``0x044`` ``BAR_PRESET``      WO        0               [7:0] loaded into ``mbar`` of stopped, enabled threads
 ``0x048`` ``TICK_PERIOD``     RW        ``0x0000_1000`` Cycles between remote timeout ticks. A write of 0 is refused
-``0x050`` ``IRQ_ENABLE``      RW        0               [3:0] enables of the ``IRQ_STATUS`` bits into ``o_irq``
-``0x054`` ``IRQ_STATUS``      RW1C      0               [0] ``ERR_UNCORRECTED`` event, [1] ``ERR_MESH`` event, [2] block done, [3] block error
+``0x050`` ``IRQ_ENABLE``      RW        0               [5:0] enables of the ``IRQ_STATUS`` bits into ``o_irq``
+``0x054`` ``IRQ_STATUS``      RW1C      0               [0] ``ERR_UNCORRECTED`` event, [1] ``ERR_MESH`` event, [2] block done, [3] block error, [4] trace full, [5] trace stopped
 ``0x080`` ``ERR_CORRECTED``   RO, W clr 0               Corrected single-bit errors
 ``0x084`` ``ERR_UNCORRECTED`` RO, W clr 0               Uncorrectable words found (poison read back is not counted)
 ``0x088`` ``ERR_TAG``         RO, W clr 0               Slice tag and I-cache parity errors
@@ -531,6 +599,14 @@ Offset    Name                Access    Reset           Description
 ``0x0A8`` ``BLK_STATUS``      RO        0               [3:0] tag of the next command, [6:4] commands open (0 to 4), [8] busy
 ``0x0AC`` ``BLK_DONE``        RO        0               Bit t, the command with tag t has completed
 ``0x0B0`` ``BLK_ERROR``       RO        0               Bit t, the command with tag t completed with an error
+``0x0C0`` ``TRACE_CTRL``      RW        0               [0] enable, [1] stall mode, [2] stop when full
+``0x0C4`` ``TRACE_MASK``      RW        0               Bit t, thread t is traced
+``0x0C8`` ``TRACE_STATUS``    RO        0               [0] active, [1] full, [2] stopped, [3] wrapped
+``0x0CC`` ``TRACE_WPTR``      RO        0               [9:0] index of the next record written
+``0x0D0`` ``TRACE_LOST``      RO, W clr 0               Records lost in drop mode
+``0x0D4`` ``TRACE_RPTR``      RW        0               [9:0] index of the record that ``TRACE_DATA`` reads
+``0x0D8`` ``TRACE_DATA_LO``   RO        0               Bits 31:0 of the record at ``TRACE_RPTR``
+``0x0DC`` ``TRACE_DATA_HI``   RO        0               Bits 63:32 of that record. A read advances ``TRACE_RPTR``
 ``0x100`` ``MAILBOX[t]``      RW        0               32 registers at ``0x100 + 4t``
 ========= =================== ========= =============== =======================================================================
 
@@ -554,6 +630,72 @@ Commands complete in order, and a completion sets the bits of its tag, ``IRQ_STA
 for an error, bit 3. ``BLK_STATUS[8]`` is set while the block engine has a command or an
 incoming line write, or the AXI4 master has an open burst, including one owed by a timed-out
 command. Outcomes are given in the block engine chapter.
+
+Trace
+~~~~~
+
+The trace records the program flow of the threads whose bits are set in ``TRACE_MASK`` into a
+buffer of 1,024 records, which the host or a thread reads through ``TRACE_RPTR`` and
+``TRACE_DATA`` once tracing has stopped. A record is 64 bits:
+
+======= ========== ===============================================================================
+Bits    Field      Content
+======= ========== ===============================================================================
+63:59   thread     Thread number
+58:56   kind       Table below
+55:43   count      Instructions retired by the thread since its previous record, this record's
+                   own instruction included. For ``HANDLER`` and ``SYNC`` see the table
+42:30   time       Cycles since the thread's previous record, or since tracing was enabled for
+                   its first record
+29:0    target     Bits 31:2 of a pc, or for ``TIME`` a number of cycles
+======= ========== ===============================================================================
+
+===== =========== ===============================================================================
+Kind  Name        Emitted when, and target
+===== =========== ===============================================================================
+0     ``BRANCH``  A taken branch, JAL or JALR retires, also one whose target is the next
+                  instruction. Target: the next pc
+1     ``TRAP``    A trap is taken. The trapping instruction does not retire. Target: ``mepc``
+2     ``HANDLER`` Follows every ``TRAP`` of the thread. Count: [12] interrupt, [5:0] cause code.
+                  Target: the first pc of the handler
+3     ``MRET``    An MRET retires. Target: the pc it returns to
+4     ``SYNC``    The thread starts a stretch. Count: 0 when tracing is enabled or the thread's
+                  mask bit is set while the thread runs, 1 when a traced thread is started, 2
+                  after one or more lost records. Target: the pc of the next instruction to
+                  retire
+5     ``SEQ``     The 4,096th instruction retires without a record. Target: the next pc
+6     ``CLOSE``   The thread's mask bit clears, tracing stops, or the thread stops. Target: the
+                  pc of the next instruction that would have retired
+7     ``TIME``    Placed before a record whose time does not fit in 13 bits. Target: the cycles
+                  since the thread's previous record, at most 2^30 - 1, and the record after it
+                  counts its time from the cycle of the ``TIME`` record
+===== =========== ===============================================================================
+
+A thread's retired pcs are rebuilt from its records in order. A ``SYNC`` sets the next pc to
+its target. A record with count ``n`` adds the next pc and the ``n - 1`` words after it, in
+order, and then sets the next pc to its target. A ``TRAP`` adds its ``n`` pcs and its target
+is the next pc (the trapping instruction, not retired). Every branch between two records was
+not taken, so the rebuilt pcs are every instruction retired in between. A ``SYNC`` with count 2
+starts a new stretch, and the instructions between the record before the loss and the sync are
+unknown. An interrupt is taken ahead of the instruction at ``mepc``. A WFI retires when it
+wakes and records nothing of its own. FENCE.I, ECALL and EBREAK record as any other
+instruction (ECALL and EBREAK trap). A stopped and restarted thread closes with ``CLOSE`` and
+starts again with ``SYNC`` count 1 at the boot pc. Start leaves the thread's queued records
+alone.
+
+Records pass through a queue per thread and a merge per quad into a row register of four
+records, which is written into the buffer as a whole row. In drop mode (``TRACE_CTRL[1]`` = 0) a
+record that finds its thread's queue full is lost, ``TRACE_LOST`` counts it, and the thread's
+next record is a ``SYNC`` with count 2. In stall mode a traced thread stops issuing while its
+queue cannot take every record that its instructions already past issue may still emit, so no
+record is lost. In wrap mode (``TRACE_CTRL[2]`` = 0) the buffer overwrites its oldest row and
+sets the wrapped flag. In stop mode the buffer counts as full while it still has room for every
+record that the queues and merge stages can hold. From the cycle in which it is full, and from
+the cycle in which ``TRACE_CTRL[0]`` is cleared, no thread emits a further record or stalls for
+the trace, and the records already queued drain into the buffer, ending with the last partial
+row. Only then is tracing stopped (``TRACE_STATUS[2]``), and ``IRQ_STATUS`` bit 5 is set; bit 4
+is set when the buffer becomes full. A cluster reset clears the pointers, the flags and the
+lost count, and leaves the buffer's contents undefined.
 
 Access rules
 ~~~~~~~~~~~~

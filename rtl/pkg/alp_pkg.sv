@@ -156,6 +156,7 @@ package alp_pkg;
     logic [XLEN-1:0] data;
     logic poison;
     logic err;
+    logic missed;
   } crsp_t;
 
   // (72,64) SECDED code words: {check[7:0], data[63:0]}
@@ -445,6 +446,16 @@ package alp_pkg;
   localparam logic [11:0] REG_BLK_DONE = 12'h0AC;
   localparam logic [11:0] REG_BLK_ERROR = 12'h0B0;
 
+  // trace registers
+  localparam logic [11:0] REG_TRACE_CTRL = 12'h0C0;
+  localparam logic [11:0] REG_TRACE_MASK = 12'h0C4;
+  localparam logic [11:0] REG_TRACE_STATUS = 12'h0C8;
+  localparam logic [11:0] REG_TRACE_WPTR = 12'h0CC;
+  localparam logic [11:0] REG_TRACE_LOST = 12'h0D0;
+  localparam logic [11:0] REG_TRACE_RPTR = 12'h0D4;
+  localparam logic [11:0] REG_TRACE_DATA_LO = 12'h0D8;
+  localparam logic [11:0] REG_TRACE_DATA_HI = 12'h0DC;
+
   localparam int unsigned BLK_BYTES_LOG2 = 10;
   localparam int unsigned BLK_LOCAL_W = OFFSET_W - BLK_BYTES_LOG2;
   localparam int unsigned BLK_FAR_W = 48;
@@ -500,10 +511,77 @@ package alp_pkg;
   localparam int unsigned AXI_DATA_W = 128;
   localparam int unsigned AXI_ID_W = 4;
 
-  localparam logic [31:0] CLUSTER_MAGIC = 32'h414C_0100;
+  localparam logic [31:0] CLUSTER_MAGIC = 32'h414C_0101;
 
   // custom CSRs
   localparam logic [11:0] CSR_MBAR = 12'h7C0;
   localparam logic [11:0] CSR_MSTERR = 12'h7C1;
+
+  // performance counter events, the values of mhpmevent3 to mhpmevent6; 16 to 31 count nothing
+  localparam int unsigned HPM_COUNTERS = 4;
+  localparam int unsigned HPM_EVENT_W = 5;
+
+  typedef enum logic [HPM_EVENT_W-1:0] {
+    HPM_NONE = 5'd0,
+    HPM_LOAD = 5'd1,
+    HPM_STORE = 5'd2,
+    HPM_ATOMIC = 5'd3,
+    HPM_REMOTE = 5'd4,
+    HPM_MISS = 5'd5,
+    HPM_STALL_LOAD = 5'd6,
+    HPM_STALL_FPU = 5'd7,
+    HPM_MEM_WAIT = 5'd8,
+    HPM_FETCH_EMPTY = 5'd9,
+    HPM_TAKEN = 5'd10,
+    HPM_TRAP = 5'd11,
+    HPM_WFI = 5'd12,
+    HPM_ORDER = 5'd13,
+    HPM_FP = 5'd14,
+    HPM_MULDIV = 5'd15
+  } hpm_event_e;
+
+  // trace buffer: 256 rows of four records
+  localparam int unsigned TRACE_RECORDS = 1024;
+  localparam int unsigned TRACE_ROW_RECORDS = 4;
+  localparam int unsigned TRACE_ROWS = TRACE_RECORDS / TRACE_ROW_RECORDS;
+  localparam int unsigned TRACE_PTR_W = $clog2(TRACE_RECORDS);
+  localparam int unsigned TRACE_COUNT_W = 13;
+  localparam int unsigned TRACE_TIME_W = 13;
+  localparam int unsigned TRACE_TARGET_W = 30;
+  localparam int unsigned TRACE_SEQ_LIMIT = 4096;
+
+  typedef enum logic [2:0] {
+    TRC_BRANCH = 3'd0,
+    TRC_TRAP = 3'd1,
+    TRC_HANDLER = 3'd2,
+    TRC_MRET = 3'd3,
+    TRC_SYNC = 3'd4,
+    TRC_SEQ = 3'd5,
+    TRC_CLOSE = 3'd6,
+    TRC_TIME = 3'd7
+  } trc_kind_e;
+
+  // target holds pc bits 31:2
+  typedef struct packed {
+    tid_t thread;
+    trc_kind_e kind;
+    logic [TRACE_COUNT_W-1:0] count;
+    logic [TRACE_TIME_W-1:0] time;
+    logic [TRACE_TARGET_W-1:0] target;
+  } trc_rec_t;
+
+  // what a thread reports to the trace unit each cycle, registered after WB
+  typedef struct packed {
+    logic retire;
+    logic taken;
+    logic mret;
+    logic trap;
+    logic cause_irq;
+    logic [5:0] cause_code;
+    logic [TRACE_TARGET_W-1:0] epc;
+    logic [TRACE_TARGET_W-1:0] target;
+    logic start;
+    logic stop;
+  } trc_evt_t;
 
 endpackage
