@@ -645,7 +645,7 @@ Bits    Field      Content
 58:56   kind       Table below
 55:43   count      Instructions retired by the thread since its previous record, this record's
                    own instruction included. For ``HANDLER`` and ``SYNC`` see the table
-42:30   time       Cycles since the thread's previous record, or since tracing was enabled for
+42:30   delta      Cycles since the thread's previous record, or since tracing was enabled for
                    its first record
 29:0    target     Bits 31:2 of a pc, or for ``TIME`` a number of cycles
 ======= ========== ===============================================================================
@@ -666,9 +666,9 @@ Kind  Name        Emitted when, and target
 5     ``SEQ``     The 4,096th instruction retires without a record. Target: the next pc
 6     ``CLOSE``   The thread's mask bit clears, tracing stops, or the thread stops. Target: the
                   pc of the next instruction that would have retired
-7     ``TIME``    Placed before a record whose time does not fit in 13 bits. Target: the cycles
+7     ``TIME``    Placed before a record whose delta does not fit in 13 bits. Target: the cycles
                   since the thread's previous record, at most 2^30 - 1, and the record after it
-                  counts its time from the cycle of the ``TIME`` record
+                  counts its delta from the cycle of the ``TIME`` record
 ===== =========== ===============================================================================
 
 A thread's retired pcs are rebuilt from its records in order. A ``SYNC`` sets the next pc to

@@ -79,7 +79,8 @@ module alp_mesh_if_rx_rsp
         epoch: head.epoch,
         data: pkt[v].data,
         poison: pkt[v].poison,
-        err: pkt[v].err
+        err: pkt[v].err,
+        missed: 1'b0
     };
 
     // a malformed packet is dropped up to its tail, which counts it

@@ -566,7 +566,7 @@ package alp_pkg;
     tid_t thread;
     trc_kind_e kind;
     logic [TRACE_COUNT_W-1:0] count;
-    logic [TRACE_TIME_W-1:0] time;
+    logic [TRACE_TIME_W-1:0] delta;
     logic [TRACE_TARGET_W-1:0] target;
   } trc_rec_t;
 
