@@ -40,7 +40,11 @@ module alp_quad
   output logic [THREADS_PER_QUAD-1:0][MBAR_W-1:0] o_mbar,
   input  logic [THREADS_PER_QUAD-1:0][MBAR_W-1:0] i_mbar_view,
 
-  output logic [THREADS_PER_QUAD-1:0] o_rsp_stale
+  output logic [THREADS_PER_QUAD-1:0] o_rsp_stale,
+
+  // trace events and the trace unit's issue hold
+  output trc_evt_t [THREADS_PER_QUAD-1:0] o_trace_evt,
+  input  logic     [THREADS_PER_QUAD-1:0] i_trace_hold
 );
 
   logic  [THREADS_PER_QUAD-1:0] fpu_req_valid;
@@ -91,7 +95,9 @@ module alp_quad
       .o_fpu_rsp_ready    (fpu_rsp_ready[t]),
       .o_mbar             (o_mbar[t]),
       .i_mbar_view        (i_mbar_view[t]),
-      .o_rsp_stale        (o_rsp_stale[t])
+      .o_rsp_stale        (o_rsp_stale[t]),
+      .o_trace_evt        (o_trace_evt[t]),
+      .i_trace_hold       (i_trace_hold[t])
     );
   end
 

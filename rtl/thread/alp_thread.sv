@@ -57,7 +57,11 @@ module alp_thread
   input  logic [MBAR_W-1:0] i_mbar_view,
 
   // a response dropped because its slot, generation or epoch is stale
-  output logic o_rsp_stale
+  output logic o_rsp_stale,
+
+  // trace events, registered after WB, and the trace unit's issue hold
+  output trc_evt_t o_trace_evt,
+  input  logic     i_trace_hold
 );
 
   localparam int unsigned OPNDS = 3;
@@ -1229,6 +1233,8 @@ module alp_thread
   assign o_rsp_stale = (stale_pending_r != '0);
 
   // verification trace
+  assign o_trace_evt = '0;
+
   assign trace_retire_valid = wb_valid_r;
   assign trace_retire_pc = wb_pc_r;
   assign trace_retire_insn = wb_insn_r;

@@ -156,6 +156,10 @@ module alp_cluster
   logic [NUM_THREADS-1:0][MBAR_W-1:0] mbar;
   logic [NUM_THREADS-1:0][MBAR_W-1:0] mbar_view;
   logic [NUM_THREADS-1:0] rsp_stale;
+  trc_evt_t [NUM_THREADS-1:0] trace_evt;
+  logic [NUM_THREADS-1:0] trace_hold;
+
+  assign trace_hold = '0;
   logic mesh_err_drop;
 
   for (genvar q = 0; q < NUM_QUADS; q++) begin : g_quad
@@ -193,7 +197,9 @@ module alp_cluster
       .i_rsp(rsp[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
       .o_mbar(mbar[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
       .i_mbar_view(mbar_view[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
-      .o_rsp_stale(rsp_stale[q*THREADS_PER_QUAD+:THREADS_PER_QUAD])
+      .o_rsp_stale(rsp_stale[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .o_trace_evt(trace_evt[q*THREADS_PER_QUAD+:THREADS_PER_QUAD]),
+      .i_trace_hold(trace_hold[q*THREADS_PER_QUAD+:THREADS_PER_QUAD])
     );
   end
 
