@@ -87,10 +87,10 @@ struct CreqLayout {
   Field epoch{0, 2}, gen{2, 2}, slot{4, 2}, src_id{6, 5}, src_cluster{11, 4}, src_mesh{15, 1},
       wpoison{16, 1}, wdata{17, 64}, addr{81, 32}, space{113, 3}, size{116, 2}, amo{118, 4}, op{122, 4};
 } creq;
-// crsp_t: dst{mesh,cluster,id} ack slot gen epoch data poison err
+// crsp_t: dst{mesh,cluster,id} ack slot gen epoch data poison err missed
 struct CrspLayout {
-  Field err{0, 1}, poison{1, 1}, data{2, 64}, epoch{66, 2}, gen{68, 2}, slot{70, 2}, ack{72, 1},
-      dst_id{73, 5}, dst_cluster{78, 4}, dst_mesh{82, 1};
+  Field missed{0, 1}, err{1, 1}, poison{2, 1}, data{3, 64}, epoch{67, 2}, gen{69, 2}, slot{71, 2},
+      ack{73, 1}, dst_id{74, 5}, dst_cluster{79, 4}, dst_mesh{83, 1};
 } crsp;
 // freq_t: op dbl rm ifmt a b c rd rd_fp
 struct FreqLayout {
