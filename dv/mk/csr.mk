@@ -7,14 +7,15 @@ CSR_UNITS := mul pmp csr
 
 CSR_RTL_mul := rtl/thread/alp_thread_mul.sv
 CSR_RTL_pmp := rtl/thread/alp_pmp.sv
-CSR_RTL_csr := rtl/thread/alp_thread_csr.sv
+CSR_RTL_csr := rtl/thread/alp_thread_pkg.sv rtl/thread/alp_thread_hpm.sv rtl/thread/alp_thread_csr.sv
 CSR_TOP_mul := alp_thread_mul
 CSR_TOP_pmp := alp_pmp
 CSR_TOP_csr := alp_thread_csr
 
 .PHONY: test-csr $(addprefix test-csr-,$(CSR_UNITS))
 
-$(addprefix $(CSR_BUILD)/,$(addsuffix /tb,$(CSR_UNITS))): $(CSR_BUILD)/%/tb: dv/units/csr/tb_%.cpp $(CSR_PKG) rtl/thread/alp_thread_mul.sv rtl/thread/alp_pmp.sv rtl/thread/alp_thread_csr.sv
+$(addprefix $(CSR_BUILD)/,$(addsuffix /tb,$(CSR_UNITS))): $(CSR_BUILD)/%/tb: dv/units/csr/tb_%.cpp $(CSR_PKG) rtl/thread/alp_thread_mul.sv rtl/thread/alp_pmp.sv rtl/thread/alp_thread_pkg.sv \
+  rtl/thread/alp_thread_hpm.sv rtl/thread/alp_thread_csr.sv
 	@mkdir -p $(@D)
 	$(VERILATOR) $(CSR_VFLAGS) --top-module $(CSR_TOP_$*) --Mdir $(@D)/obj -o ../tb \
 	  $(CSR_PKG) $(CSR_RTL_$*) $(abspath $<) > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }

@@ -1,6 +1,7 @@
 rtl/thread/alp_thread_pkg.sv
 rtl/thread/alp_pmp.sv
 rtl/thread/alp_thread_mul.sv
+rtl/thread/alp_thread_hpm.sv
 rtl/thread/alp_thread_csr.sv
 rtl/thread/alp_thread_decode.sv
 rtl/thread/alp_thread_exec.sv

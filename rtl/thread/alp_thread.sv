@@ -201,6 +201,7 @@ module alp_thread
   logic mem_is_fpu;
   logic mem_is_csr;
   logic mem_csr_wait;
+  logic mem_csr_hpm;
   logic mem_load_type;
   logic fpu_offered_r;
 
@@ -297,6 +298,7 @@ module alp_thread
   logic store_err;
   logic ack_stale_local;
   logic ack_stale_switch;
+  logic lsu_order_wait;
 
   // CSR file
   logic csr_valid;
@@ -316,7 +318,7 @@ module alp_thread
   logic [2:0] frm;
   // counter access is checked inside the CSR file
   // verilator lint_off UNUSEDSIGNAL
-  logic [2:0] mcounteren;
+  logic [6:0] mcounteren;
   // verilator lint_on UNUSEDSIGNAL
   logic [1:0] cbie;
   logic cbcfe;
@@ -324,6 +326,21 @@ module alp_thread
   logic [7:0][29:0] pmp_addr;
   logic [XLEN-1:0] mul_result;
   logic fs_dirty;
+
+  // performance events and trace events
+  logic mem_taken_r;
+  logic [TRACE_TARGET_W-1:0] mem_target_r;
+  logic [HPM_EVENTS-1:0] mem_retire_events;
+  logic [HPM_EVENTS-1:0] wb_retire_events_r;
+  logic wb_taken_r;
+  logic [TRACE_TARGET_W-1:0] wb_target_r;
+  logic wait_load;
+  logic wait_fpu;
+  logic wfi_wait;
+  logic late_missed;
+  logic [HPM_EVENTS-1:0] hpm_events;
+  trc_evt_t trace_evt_nxt;
+  trc_evt_t trace_evt_r;
 
   // verification trace
   logic trace_retire_valid  /* verilator public_flat_rd */;
@@ -672,7 +689,7 @@ module alp_thread
 
   // forwarding assumes that the whole back end advances with the issue
   assign id_issue = id_valid_r && (run_r == RUN_ACTIVE) && !id_hazard && !mem_hold && !wb_flush
-                 && !ex_redirect && !(ex_valid_r && ex_jalr) && !id_late_wait;
+                 && !ex_redirect && !(ex_valid_r && ex_jalr) && !id_late_wait && !i_trace_hold;
 
   // EX
 
@@ -913,11 +930,14 @@ module alp_thread
   end
 
   assign mem_load_type = (mem_dec_r.mop == MOP_LOAD) || (mem_dec_r.mop == MOP_LR);
-  // flags wait for FP results in flight, instret for the instruction retiring ahead
+  // flags wait for FP results in flight, instret and the event counters for the instruction
+  // retiring ahead
+  assign mem_csr_hpm = ((mem_insn_r[31:24] == 8'hB0) || (mem_insn_r[31:24] == 8'hC0))
+                    && (mem_insn_r[23:20] >= 4'd3) && (mem_insn_r[23:20] <= 4'd6);
   assign mem_csr_wait = (((mem_insn_r[31:20] == CSR_FFLAGS) || (mem_insn_r[31:20] == CSR_FCSR))
                          && (fpu_count_r != '0))
-                     || (((mem_insn_r[31:20] == CSR_INSTRET) || (mem_insn_r[31:20] == CSR_MINSTRET))
-                         && wb_valid_r);
+                     || (((mem_insn_r[31:20] == CSR_INSTRET) || (mem_insn_r[31:20] == CSR_MINSTRET)
+                          || mem_csr_hpm) && wb_valid_r);
 
   always_comb begin
     mem_stall = 1'b0;
@@ -983,7 +1003,8 @@ module alp_thread
     .i_tick        (i_tick),
     .o_store_err   (store_err),
     .o_ack_stale_local (ack_stale_local),
-    .o_ack_stale_switch(ack_stale_switch)
+    .o_ack_stale_switch(ack_stale_switch),
+    .o_order_wait  (lsu_order_wait)
   );
 
   // FPU request
@@ -1061,6 +1082,7 @@ module alp_thread
     .i_fflags           (fflags),
     .i_fs_dirty         (fs_dirty),
     .i_store_err        (store_err),
+    .i_hpm_events       (hpm_events),
     .o_mbar             (o_mbar),
     .i_mbar_view        (i_mbar_view)
   );
@@ -1177,6 +1199,7 @@ module alp_thread
     .i_alloc_size   (mem_dec_r.size),
     .i_alloc_signed (mem_dec_r.load_signed),
     .i_alloc_remote (lsu_alloc_remote),
+    .i_alloc_miss   (mem_mop != MOP_SC),
     .o_alloc_gen    (alloc_gen),
     .i_commit       (wb_retire && wb_slot_r),
     .i_release      (wb_trap && wb_slot_r),
@@ -1212,7 +1235,8 @@ module alp_thread
     .o_wb_data      (late_wb_data),
     .o_wb_poison    (late_wb_poison),
     .o_drop_local   (drop_local),
-    .o_drop_switch  (drop_switch)
+    .o_drop_switch  (drop_switch),
+    .o_missed       (late_missed)
   );
 
   assign slot_data = late_data[LOAD_SLOTS-1:0];
@@ -1232,8 +1256,172 @@ module alp_thread
 
   assign o_rsp_stale = (stale_pending_r != '0);
 
+  // performance events
+
+  // retirement events travel with the instruction from MEM
+  always_ff @(posedge i_clk) begin
+    if (ex_valid_r && !mem_hold) begin
+      mem_taken_r  <= ex_taken;
+      mem_target_r <= ex_target[31:2];
+    end
+  end
+
+  always_comb begin
+    logic load;
+    logic store;
+    logic atomic;
+
+    load = mem_is_mem && (mem_dec_r.mop == MOP_LOAD);
+    store = mem_is_mem && (mem_dec_r.mop == MOP_STORE);
+    atomic = mem_is_mem && ((mem_dec_r.mop == MOP_LR) || (mem_dec_r.mop == MOP_SC)
+                            || (mem_dec_r.mop == MOP_AMO));
+    mem_retire_events = '0;
+    mem_retire_events[int'(HPM_LOAD)] = load;
+    mem_retire_events[int'(HPM_STORE)] = store;
+    mem_retire_events[int'(HPM_ATOMIC)] = atomic;
+    mem_retire_events[int'(HPM_REMOTE)] = (load || store || atomic) && lsu_alloc_remote;
+    mem_retire_events[int'(HPM_TAKEN)] = mem_taken_r;
+    mem_retire_events[int'(HPM_FP)] = mem_dec_r.fp && !mem_is_mem;
+    mem_retire_events[int'(HPM_MULDIV)] = (mem_dec_r.unit == UNIT_MUL)
+                                       || (mem_is_fpu && !mem_dec_r.fp);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mem_live && !mem_stall) begin
+      wb_retire_events_r <= mem_retire_events;
+      wb_taken_r <= mem_taken_r;
+      wb_target_r <= mem_target_r;
+    end
+  end
+
+  // Registers of ID that wait for a load or an FPU result. This follows the hazard check but
+  // names only the producer, so a wait behind a multiply or a CSR read counts in neither.
+  always_comb begin
+    logic in_ex;
+    logic in_mem;
+    logic in_wb;
+    logic [SLOT_W-1:0] slot;
+    logic rd_written;
+
+    wait_load = 1'b0;
+    wait_fpu = 1'b0;
+    rd_written = 1'b0;
+    for (int k = 0; k < OPNDS; k++) begin
+      in_ex = ex_valid_r && ex_dec_r.rd_wr && (ex_insn_r[11:7] == id_src[k])
+           && (ex_dec_r.rd_fp == id_src_fp[k]);
+      in_mem = mem_valid_r && mem_dec_r.rd_wr && (mem_insn_r[11:7] == id_src[k])
+            && (mem_dec_r.rd_fp == id_src_fp[k]);
+      in_wb = wb_valid_r && wb_rd_wr_r && wb_late_r && (wb_rd_r == id_src[k])
+           && (wb_rd_fp_r == id_src_fp[k]);
+      slot = sb_src[k][SLOT_W-1:0];
+      if (id_src_used[k]) begin
+        if (in_ex) begin
+          wait_load = wait_load || (ex_dec_r.unit == UNIT_MEM);
+          wait_fpu  = wait_fpu || (ex_dec_r.unit == UNIT_FPU);
+        end else if (in_mem) begin
+          wait_load = wait_load || mem_is_mem;
+          wait_fpu  = wait_fpu || mem_is_fpu;
+        end else if (in_wb) begin
+          wait_load = wait_load || (wb_late_src_r != LATE_FPU);
+          wait_fpu  = wait_fpu || (wb_late_src_r == LATE_FPU);
+        end else if (sb_pending[k] && (sb_src[k] == LATE_FPU)) begin
+          wait_fpu = wait_fpu || !(late_fpu_valid && (late_fpu_rd == id_src[k])
+                                   && (late_fpu_rd_fp == id_src_fp[k]));
+        end else if (sb_pending[k]) begin
+          wait_load = wait_load || !(slot_full[slot] || slot_written[slot]
+                                     || (slot_busy[slot] && slot_answer[slot]));
+        end
+      end
+    end
+
+    if (id_dec.rd_wr) begin
+      if (ex_valid_r && ex_dec_r.rd_wr && (ex_insn_r[11:7] == id_rd)
+          && (ex_dec_r.rd_fp == id_dec.rd_fp)) begin
+        wait_load = wait_load || (ex_dec_r.unit == UNIT_MEM);
+        wait_fpu  = wait_fpu || (ex_dec_r.unit == UNIT_FPU);
+      end
+      if (mem_valid_r && mem_dec_r.rd_wr && (mem_insn_r[11:7] == id_rd)
+          && (mem_dec_r.rd_fp == id_dec.rd_fp)) begin
+        wait_load = wait_load || mem_is_mem;
+        wait_fpu  = wait_fpu || mem_is_fpu;
+      end
+      if (wb_valid_r && wb_rd_wr_r && wb_late_r && (wb_rd_r == id_rd)
+          && (wb_rd_fp_r == id_dec.rd_fp)) begin
+        wait_load = wait_load || (wb_late_src_r != LATE_FPU);
+        wait_fpu  = wait_fpu || (wb_late_src_r == LATE_FPU);
+      end
+      slot = sb_src[3][SLOT_W-1:0];
+      rd_written = (sb_src[3] == LATE_FPU)
+                 ? (late_grant[LOAD_SLOTS] && (late_fpu_rd == id_rd) && (late_fpu_rd_fp == id_dec.rd_fp))
+                 : (late_grant[{1'b0, slot}] || slot_written[slot]);
+      if (sb_pending[3] && !rd_written) begin
+        if (sb_src[3] == LATE_FPU) begin
+          wait_fpu = 1'b1;
+        end else begin
+          wait_load = wait_load || !(slot_busy[slot] && slot_answer[slot] && slot_through_open[slot]
+                                     && !two_answers);
+        end
+      end
+    end
+  end
+
+  assign wfi_wait = mem_hold && (mem_dec_r.unit == UNIT_WFI);
+
+  always_comb begin
+    hpm_events = wb_retire ? wb_retire_events_r : '0;
+    hpm_events[int'(HPM_MISS)] = late_missed;
+    hpm_events[int'(HPM_STALL_LOAD)] = id_valid_r && !id_issue && wait_load;
+    hpm_events[int'(HPM_STALL_FPU)] = id_valid_r && !id_issue
+                             && (wait_fpu || (mem_hold && mem_is_fpu));
+    hpm_events[int'(HPM_MEM_WAIT)] = o_req_valid && !i_req_ready;
+    hpm_events[int'(HPM_FETCH_EMPTY)] = (run_r == RUN_ACTIVE) && !if_valid && !wfi_wait;
+    hpm_events[int'(HPM_TRAP)] = wb_trap;
+    hpm_events[int'(HPM_WFI)] = wfi_wait;
+    hpm_events[int'(HPM_ORDER)] = mem_hold && (((mem_dec_r.unit == UNIT_FENCE)
+                                          || (mem_dec_r.unit == UNIT_FENCE_I))
+                                         || (mem_is_mem && lsu_order_wait));
+  end
+
+  // trace events, registered after WB
+  always_comb begin
+    trace_evt_nxt = '0;
+    if (wb_retire) begin
+      trace_evt_nxt.retire = 1'b1;
+      trace_evt_nxt.taken  = wb_taken_r;
+      trace_evt_nxt.mret   = wb_mret_r;
+      if (wb_taken_r) begin
+        trace_evt_nxt.target = wb_target_r;
+      end else if (wb_mret_r) begin
+        trace_evt_nxt.target = mepc[31:2];
+      end else begin
+        trace_evt_nxt.target = wb_pc_next_r[31:2];
+      end
+    end
+    if (wb_trap) begin
+      trace_evt_nxt.trap = 1'b1;
+      trace_evt_nxt.cause_irq = wb_cause[XLEN-1];
+      trace_evt_nxt.cause_code = wb_cause[5:0];
+      trace_evt_nxt.epc = wb_pc_r[31:2];
+      trace_evt_nxt.target = trap_pc[31:2];
+    end
+    if (start) begin
+      trace_evt_nxt.start  = 1'b1;
+      trace_evt_nxt.target = i_boot_pc[31:2];
+    end
+    trace_evt_nxt.stop = stop_done;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_evt_r <= '0;
+    end else begin
+      trace_evt_r <= trace_evt_nxt;
+    end
+  end
+
+  assign o_trace_evt = trace_evt_r;
+
   // verification trace
-  assign o_trace_evt = '0;
 
   assign trace_retire_valid = wb_valid_r;
   assign trace_retire_pc = wb_pc_r;
@@ -1353,5 +1541,20 @@ module alp_thread
   a_wb_pc_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    wb_valid_r |-> (wb_pc_next_r == wb_pc_r + 64'd4));
+
+  // trace events: one kind a cycle, a stop only after running, nothing issues under the hold
+  a_trace_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {trace_evt_r.retire, trace_evt_r.trap, trace_evt_r.start, trace_evt_r.stop}
+  ));
+  a_trace_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trace_evt_r.stop |-> o_stopped && $past(
+      !o_stopped
+  ));
+  a_trace_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   trace_evt_r.taken || trace_evt_r.mret |-> trace_evt_r.retire);
+  a_trace_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trace_hold |-> !id_issue);
 
 endmodule

@@ -48,7 +48,7 @@ module alp_thread_csr
   output logic             o_tw,
   output logic [1:0]       o_fs,
   output logic [2:0]       o_frm,
-  output logic [2:0]       o_mcounteren,
+  output logic [6:0]       o_mcounteren,
   output logic [1:0]       o_cbie,
   output logic             o_cbcfe,
   output logic [7:0][ 7:0] o_pmp_cfg,
@@ -60,6 +60,7 @@ module alp_thread_csr
   input logic [4:0] i_fflags,
   input logic       i_fs_dirty,
   input logic       i_store_err,
+  input logic [15:0] i_hpm_events,
 
   // barrier CSR
   output logic [MBAR_W-1:0] o_mbar,
@@ -138,10 +139,12 @@ module alp_thread_csr
   localparam logic [7:0] CFG_MASK = 8'h9F;
 
   localparam int unsigned HALF_W = XLEN / 2;
-  localparam int unsigned MCOUNTEREN_W = 3;
+  localparam int unsigned MCOUNTEREN_W = 7;
   localparam int unsigned COUNTEREN_CY = 0;
   localparam int unsigned COUNTEREN_TM = 1;
   localparam int unsigned COUNTEREN_IR = 2;
+  localparam int unsigned COUNTEREN_HPM_LAST = 6;
+  localparam logic [6:0] GROUP_USER_COUNTER = 7'b1100_000;
 
   // state
   logic priv_m_r;
@@ -235,8 +238,11 @@ module alp_thread_csr
   // minstret does not count its own retirement.
   logic [1:0] retire_count;
   logic [4:0] fflags_view;
+  logic inhibit_cycle;
+  logic inhibit_instret;
 
-  assign retire_count = i_retire - 2'((i_retire != '0) && minstret_written_r);
+  assign retire_count = inhibit_instret ? 2'd0
+                      : i_retire - 2'((i_retire != '0) && minstret_written_r);
   assign fflags_view  = fflags_r | (i_fflags_valid ? i_fflags : '0);
 
   // Each counter is kept as two 32-bit words. A flag register tells that the low word is
@@ -284,6 +290,8 @@ module alp_thread_csr
   logic fp_csr;
   logic counter_denied;
   logic illegal;
+  logic hpm_known;
+  logic [XLEN-1:0] hpm_rdata;
 
   always_comb begin
     mstatus_value = '0;
@@ -354,8 +362,20 @@ module alp_thread_csr
       CSR_MHARTID: read_value = i_hartid;
       CSR_MBAR: read_value[MBAR_W-1:0] = i_mbar_view;
       CSR_MSTERR: read_value[0] = msterr_r;
-      default: known = 1'b0;
+      default: begin
+        known = hpm_known;
+        read_value = hpm_rdata;
+      end
     endcase
+
+    // hpmcounter3 to hpmcounter6 by mcounteren, the others never in user mode
+    if (i_csr_addr[11:5] == GROUP_USER_COUNTER) begin
+      if (i_csr_addr[4:0] > 5'(COUNTEREN_HPM_LAST)) begin
+        counter_denied = !priv_m_r;
+      end else if (i_csr_addr[4:0] > 5'(COUNTEREN_IR)) begin
+        counter_denied = !priv_m_r && !mcounteren_r[i_csr_addr[2:0]];
+      end
+    end
   end
 
   // addr[9:8] is the lowest privilege allowed, addr[11:10] == 3 is read-only
@@ -386,6 +406,20 @@ module alp_thread_csr
       default: write_value = i_csr_wdata;
     endcase
   end
+
+  alp_thread_hpm u_hpm (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_start          (i_start),
+    .i_events         (i_hpm_events),
+    .i_csr_addr       (i_csr_addr),
+    .i_csr_write      (do_write),
+    .i_csr_wdata      (write_value),
+    .o_known          (hpm_known),
+    .o_rdata          (hpm_rdata),
+    .o_inhibit_cycle  (inhibit_cycle),
+    .o_inhibit_instret(inhibit_instret)
+  );
 
   // pmpcfg bytes as written
   logic [PMP_ENTRIES-1:0][7:0] pmp_cfg_written;
@@ -623,10 +657,14 @@ module alp_thread_csr
       mcycle_low_nxt  = write_value[HALF_W-1:0];
       mcycle_high_nxt = write_value[XLEN-1:HALF_W];
       mcycle_wrap_nxt = &write_value[HALF_W-1:0];
-    end else begin
+    end else if (!inhibit_cycle) begin
       mcycle_low_nxt  = mcycle_low_r + HALF_W'(1);
       mcycle_high_nxt = mcycle_wrap_r ? mcycle_high_r + HALF_W'(1) : mcycle_high_r;
       mcycle_wrap_nxt = (mcycle_low_r == {{(HALF_W - 1) {1'b1}}, 1'b0});
+    end else begin
+      mcycle_low_nxt  = mcycle_low_r;
+      mcycle_high_nxt = mcycle_high_r;
+      mcycle_wrap_nxt = mcycle_wrap_r;
     end
 
     if (minstret_write) begin

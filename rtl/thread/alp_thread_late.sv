@@ -14,6 +14,7 @@ module alp_thread_late
   input  size_e              i_alloc_size,
   input  logic               i_alloc_signed,
   input  logic               i_alloc_remote,
+  input  logic               i_alloc_miss,
   output logic  [ GEN_W-1:0] o_alloc_gen,
 
   // the allocating instruction leaves WB: retired, or trapped and its request cancelled
@@ -62,7 +63,10 @@ module alp_thread_late
 
   // load answers that fill no slot
   output logic o_drop_local,
-  output logic o_drop_switch
+  output logic o_drop_switch,
+
+  // a load, LR or AMO answer that missed in its slice takes the write port
+  output logic o_missed
 );
 
   localparam int unsigned TICKS_TIMEOUT = 3;
@@ -498,6 +502,38 @@ module alp_thread_late
       end
     end
   end
+
+  // Missed answers are counted as they take the write port, one a cycle. An answer that
+  // goes straight through counts in its arrival cycle, in which no slot is granted.
+  logic [LOAD_SLOTS-1:0] miss_counted_r;
+  logic [LOAD_SLOTS-1:0] missed_r;
+  logic [LOAD_SLOTS-1:0] fill_missed;
+
+  always_comb begin
+    for (int s = 0; s < LOAD_SLOTS; s++) begin
+      fill_missed[s] = miss_counted_r[s] && (fill_local[s] ? i_lrsp.missed : i_rsp.missed);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      miss_counted_r <= '0;
+      missed_r <= '0;
+    end else begin
+      for (int s = 0; s < LOAD_SLOTS; s++) begin
+        if (i_alloc && (i_alloc_slot == SLOT_W'(s))) begin
+          miss_counted_r[s] <= i_alloc_miss;
+        end
+        if (fill[s]) begin
+          missed_r[s] <= fill_missed[s];
+        end else if (expire[s]) begin
+          missed_r[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_missed = ((grant[LOAD_SLOTS-1:0] & missed_r) != '0) || ((through & fill_missed) != '0);
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

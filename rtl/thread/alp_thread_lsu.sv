@@ -59,7 +59,10 @@ module alp_thread_lsu
   input  logic  i_tick,
   output logic  o_store_err,
   output logic  o_ack_stale_local,
-  output logic  o_ack_stale_switch
+  output logic  o_ack_stale_switch,
+
+  // an access held in MEM by .rl or behind .aq
+  output logic o_order_wait
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -253,6 +256,9 @@ module alp_thread_lsu
       o_stall = 1'b1;
     end
   end
+
+  assign o_order_wait = (aq_valid_r && i_slot_busy[aq_slot_r])
+                     || (i_rl && ((i_slot_busy != '0) || (count_r != '0)));
 
   assign o_drained = !launch_valid_r && (i_slot_busy == '0) && (count_r == '0);
 

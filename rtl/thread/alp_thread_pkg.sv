@@ -84,6 +84,9 @@ package alp_thread_pkg;
   localparam int unsigned LATE_W = 3;
   localparam logic [LATE_W-1:0] LATE_FPU = 3'd4;
 
+  // performance events, one bit per event number of hpm_event_e (bit 0 unused)
+  localparam int unsigned HPM_EVENTS = 16;
+
   // operand source chosen at issue
   typedef enum logic [1:0] {
     OPND_REG  = 2'd0,

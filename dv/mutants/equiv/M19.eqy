@@ -5,6 +5,7 @@ read_slang --keep-hierarchy --top alp_thread \
   gold/rtl/thread/alp_thread_pkg.sv \
   gold/rtl/thread/alp_pmp.sv \
   gold/rtl/thread/alp_thread_mul.sv \
+  gold/rtl/thread/alp_thread_hpm.sv \
   gold/rtl/thread/alp_thread_csr.sv \
   gold/rtl/thread/alp_thread_decode.sv \
   gold/rtl/thread/alp_thread_exec.sv \
@@ -28,6 +29,7 @@ read_slang --keep-hierarchy --top alp_thread \
   gate/rtl/thread/alp_thread_pkg.sv \
   gate/rtl/thread/alp_pmp.sv \
   gate/rtl/thread/alp_thread_mul.sv \
+  gate/rtl/thread/alp_thread_hpm.sv \
   gate/rtl/thread/alp_thread_csr.sv \
   gate/rtl/thread/alp_thread_decode.sv \
   gate/rtl/thread/alp_thread_exec.sv \

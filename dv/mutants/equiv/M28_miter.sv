@@ -13,6 +13,7 @@ module alp_equiv_late_miter
     input size_e              i_alloc_size,
     input logic               i_alloc_signed,
     input logic               i_alloc_remote,
+    input logic               i_alloc_miss,
     input logic               i_commit,
     input logic               i_release,
     input logic  [SLOT_W-1:0] i_wb_slot,
@@ -53,6 +54,7 @@ module alp_equiv_late_miter
     logic wb_poison;
     logic drop_local;
     logic drop_switch;
+    logic missed;
   } late_out_t;
 
   late_out_t gold;
@@ -69,6 +71,7 @@ module alp_equiv_late_miter
       .i_alloc_size   (i_alloc_size),
       .i_alloc_signed (i_alloc_signed),
       .i_alloc_remote (i_alloc_remote),
+      .i_alloc_miss   (i_alloc_miss),
       .o_alloc_gen    (gold.alloc_gen),
       .i_commit       (i_commit),
       .i_release      (i_release),
@@ -104,7 +107,8 @@ module alp_equiv_late_miter
       .o_wb_data      (gold.wb_data),
       .o_wb_poison    (gold.wb_poison),
       .o_drop_local   (gold.drop_local),
-      .o_drop_switch  (gold.drop_switch)
+      .o_drop_switch  (gold.drop_switch),
+      .o_missed       (gold.missed)
   );
 
   alp_thread_late_gate u_gate (
@@ -118,6 +122,7 @@ module alp_equiv_late_miter
       .i_alloc_size   (i_alloc_size),
       .i_alloc_signed (i_alloc_signed),
       .i_alloc_remote (i_alloc_remote),
+      .i_alloc_miss   (i_alloc_miss),
       .o_alloc_gen    (gate.alloc_gen),
       .i_commit       (i_commit),
       .i_release      (i_release),
@@ -153,7 +158,8 @@ module alp_equiv_late_miter
       .o_wb_data      (gate.wb_data),
       .o_wb_poison    (gate.wb_poison),
       .o_drop_local   (gate.drop_local),
-      .o_drop_switch  (gate.drop_switch)
+      .o_drop_switch  (gate.drop_switch),
+      .o_missed       (gate.missed)
   );
 
   // the first cycle is a reset; later resets are free

@@ -102,6 +102,7 @@ class Bench {
     dut_->i_fflags = 0;
     dut_->i_fs_dirty = 0;
     dut_->i_store_err = 0;
+    dut_->i_hpm_events = 0;
   }
 
   void clock() {
@@ -199,7 +200,7 @@ void test_reset_values(Bench& b) {
   b.check_eq(b.read(kPmpcfg0), 0, "reset: pmpcfg0");
   b.check(b.illegal_read(kFflags), "reset: FS off makes fflags illegal");
   b.check(b.illegal_read(0x7FF), "unknown CSR");
-  b.check(b.illegal_read(0x320), "mcountinhibit is not implemented");
+  b.check(!b.illegal_read(0x320), "mcountinhibit exists");
   b.check(b.illegal_read(kPmpcfg1), "pmpcfg1 does not exist in RV64");
   b.check(!b.illegal_read(kMhartid), "read-only CSR read");
   b.check(b.illegal_write(kMhartid, 1), "write to mhartid");
@@ -712,6 +713,10 @@ struct Model {
   uint64_t mcycle = 0;
   uint64_t minstret = 0;
   bool minstret_written = false;
+  // counter registers with no events driven: mcountinhibit, mhpmevent3-6, mhpmcounter3-6
+  unsigned inhibit = 0;
+  unsigned selector[4] = {};
+  uint64_t hpm[4] = {};
 
   static unsigned mode(uint8_t c) { return (c >> 3) & 3; }
 
@@ -746,7 +751,10 @@ struct Model {
       case kMepc: case kMcause: case kMtval: case kMip: case kPmpcfg0: case kPmpcfg2: case kMcycle:
       case kMinstret: case kMvendorid: case 0xF12: case 0xF13: case kMhartid: case kMbar: case kMsterr:
         return true;
+      case 0x320:
+        return true;
       default:
+        if ((a >= 0x323 && a <= 0x33F) || (a >= 0xB03 && a <= 0xB1F) || (a >= 0xC03 && a <= 0xC1F)) return true;
         return a >= 0x3B0 && a <= 0x3BF;
     }
   }
@@ -757,6 +765,7 @@ struct Model {
     if (write && ((a >> 10) & 3) == 3) return true;
     if (a <= kFcsr && fs == 0) return true;
     if (a >= kCycle && a <= kInstret && !priv_m && !((mcounteren >> (a & 3)) & 1)) return true;
+    if (a >= 0xC03 && a <= 0xC1F && !priv_m && (a > 0xC06 || !((mcounteren >> (a & 7)) & 1))) return true;
     return false;
   }
 };
@@ -776,7 +785,9 @@ void test_random(Bench& b) {
                                 kMcause,   kMtval,    kMip,      kPmpcfg0,  kPmpcfg2,  kPmpcfg1,  kMcycle,
                                 kMinstret, kMvendorid, kMhartid, kMbar,     kMsterr,   0x7FF,     0x100,
                                 0x320,     0xC03,     0x3C0,     0x7C2,     kPmpaddr0, kPmpaddr0 + 3, kPmpaddr0 + 7,
-                                kPmpaddr0 + 12, kMstatus, kMscratch, kPmpcfg0, kPmpaddr0 + 1, kPmpaddr0 + 2};
+                                kPmpaddr0 + 12, kMstatus, kMscratch, kPmpcfg0, kPmpaddr0 + 1, kPmpaddr0 + 2,
+                                0x323,     0x326,     0x327,     0x33F,     0xB03,     0xB06,     0xB07,
+                                0xC06,     0xC1F,     0x321};
   const size_t address_count = sizeof(addresses) / sizeof(addresses[0]);
   const int steps = 200000;
   long mismatches = 0;
@@ -814,12 +825,15 @@ void test_random(Bench& b) {
     // what this cycle's events do, before any write
     const unsigned fflags_seen = m.fflags | (flags_valid ? flags : 0);
     const unsigned fs_seen = ((flags_valid || fs_dirty) && m.fs != 0) ? 3 : m.fs;
-    const uint64_t minstret_seen = m.minstret + retire - ((retire != 0 && m.minstret_written) ? 1 : 0);
+    const bool inhibit_cy = m.inhibit & 1;
+    const bool inhibit_ir = (m.inhibit >> 2) & 1;
+    const uint64_t minstret_seen =
+        inhibit_ir ? m.minstret : m.minstret + retire - ((retire != 0 && m.minstret_written) ? 1 : 0);
 
     Model next = m;
     next.fflags = fflags_seen;
     next.fs = fs_seen;
-    next.mcycle = m.mcycle + 1;
+    next.mcycle = m.mcycle + (inhibit_cy ? 0 : 1);
     next.minstret = minstret_seen;
     next.minstret_written = m.minstret_written && retire == 0;
 
@@ -871,8 +885,12 @@ void test_random(Bench& b) {
         case kMhartid: rv = kHartId; break;
         case kMbar: rv = view; break;
         case kMsterr: rv = m.msterr; break;
+        case 0x320: rv = m.inhibit; break;
         default:
           if (a >= kPmpaddr0 && a < kPmpaddr0 + 8) rv = m.addr_view(static_cast<int>(a - kPmpaddr0));
+          if (a >= 0x323 && a <= 0x326) rv = m.selector[a - 0x323];
+          if (a >= 0xB03 && a <= 0xB06) rv = m.hpm[a - 0xB03];
+          if (a >= 0xC03 && a <= 0xC06) rv = m.hpm[a - 0xC03];
           break;
       }
       if (!illegal) {
@@ -908,7 +926,8 @@ void test_random(Bench& b) {
             }
             case kMieReg: next.msie = (v >> 3) & 1; break;
             case kMtvec: if (!(v & 2)) next.mtvec = v; break;
-            case kMcounteren: next.mcounteren = v & 7; break;
+            case kMcounteren: next.mcounteren = v & 0x7F; break;
+            case 0x320: next.inhibit = v & 0x7D; break;
             case kMenvcfg:
               if (((v >> 4) & 3) != 2) next.cbie = (v >> 4) & 3;
               next.cbcfe = (v >> 6) & 1;
@@ -935,6 +954,8 @@ void test_random(Bench& b) {
                 const int i = static_cast<int>(a - kPmpaddr0);
                 if (!m.addr_locked(i)) next.addr[i] = v & 0x3FFFFFFFULL;
               }
+              if (a >= 0x323 && a <= 0x326) next.selector[a - 0x323] = v & 31;
+              if (a >= 0xB03 && a <= 0xB06) next.hpm[a - 0xB03] = v;
               break;
           }
         }

@@ -52,6 +52,9 @@ module alp_thread_tb_quad
 
     output logic o_rsp_stale,
 
+    output trc_evt_t o_trace_evt,
+    input  logic     i_trace_hold,
+
     // pipeline state that the testbench checks, taken from the selected thread
     output logic                        o_probe_retire_valid,
     output logic [          63:0]       o_probe_retire_pc,
@@ -82,6 +85,7 @@ module alp_thread_tb_quad
   logic [T-1:0] req_kill;
   logic [T-1:0][MBAR_W-1:0] mbar;
   logic [T-1:0] rsp_stale;
+  trc_evt_t [T-1:0] trace_evt;
   logic [T-1:0] one;
 
   assign sel = i_thread_id[1:0];
@@ -122,7 +126,9 @@ module alp_thread_tb_quad
       .i_rsp              ({T{i_rsp}}),
       .o_mbar             (mbar),
       .i_mbar_view        ({T{i_mbar_view}}),
-      .o_rsp_stale        (rsp_stale)
+      .o_rsp_stale        (rsp_stale),
+      .o_trace_evt        (trace_evt),
+      .i_trace_hold       (one & {T{i_trace_hold}})
   );
 
   assign o_running = running[sel];
@@ -136,6 +142,7 @@ module alp_thread_tb_quad
   assign o_req_kill = req_kill[sel];
   assign o_mbar = mbar[sel];
   assign o_rsp_stale = rsp_stale[sel];
+  assign o_trace_evt = trace_evt[sel];
 
   assign o_fpu_req_valid = 1'b0;
   assign o_fpu_req = '0;

@@ -50,6 +50,9 @@ module alp_thread_tb_single
 
     output logic o_rsp_stale,
 
+    output trc_evt_t o_trace_evt,
+    input  logic     i_trace_hold,
+
     // pipeline state that the testbench checks
     output logic                        o_probe_retire_valid,
     output logic [          63:0]       o_probe_retire_pc,
@@ -106,7 +109,9 @@ module alp_thread_tb_single
       .o_fpu_rsp_ready    (o_fpu_rsp_ready),
       .o_mbar             (o_mbar),
       .i_mbar_view        (i_mbar_view),
-      .o_rsp_stale        (o_rsp_stale)
+      .o_rsp_stale        (o_rsp_stale),
+      .o_trace_evt        (o_trace_evt),
+      .i_trace_hold       (i_trace_hold)
   );
 
   assign o_probe_retire_valid = u_thread.trace_retire_valid;

@@ -92,6 +92,11 @@ struct CrspLayout {
   Field missed{0, 1}, err{1, 1}, poison{2, 1}, data{3, 64}, epoch{67, 2}, gen{69, 2}, slot{71, 2},
       ack{73, 1}, dst_id{74, 5}, dst_cluster{79, 4}, dst_mesh{83, 1};
 } crsp;
+// trc_evt_t: retire taken mret trap cause_irq cause_code epc target start stop
+struct TraceLayout {
+  Field stop{0, 1}, start{1, 1}, target{2, 30}, epc{32, 30}, cause_code{62, 6}, cause_irq{68, 1},
+      trap{69, 1}, mret{70, 1}, taken{71, 1}, retire{72, 1};
+} trc;
 // freq_t: op dbl rm ifmt a b c rd rd_fp
 struct FreqLayout {
   Field rd_fp{0, 1}, rd{1, 5}, c{6, 64}, b{70, 64}, a{134, 64}, ifmt{198, 2}, rm{200, 3},
@@ -135,6 +140,10 @@ struct FpuResult {
 std::mt19937_64 rng;
 unsigned rand_below(unsigned n) { return unsigned(rng() % n); }
 bool chance(unsigned percent) { return rand_below(100) < percent; }
+// the trace hold and the missed bits draw from their own generator, so that the other
+// stimulus of a seed is the same with and without them
+std::mt19937_64 side_rng;
+bool side_chance(unsigned percent) { return side_rng() % 100 < percent; }
 
 // ------------------------------------------------------------------------------------------
 // FPU reference: host arithmetic with RISC-V NaN, saturation and flag rules
@@ -378,6 +387,7 @@ class Bench {
       : max_cycles_(max_cycles), mem_(kMemSize, 0), remote_(kMemSize, 0),
         scratch_(8 * 32768, 0), poison_(kMemSize / 8, false), remote_poison_(kMemSize / 8, false) {
     rng.seed(seed);
+    side_rng.seed(seed + 1000);
     FILE* f = fopen(image.c_str(), "rb");
     if (!f) {
       fprintf(stderr, "cannot open %s\n", image.c_str());
@@ -404,6 +414,7 @@ class Bench {
   uint64_t mem_read(std::vector<uint8_t>& m, uint32_t off, unsigned size);
   void mem_write(std::vector<uint8_t>& m, uint32_t off, unsigned size, uint64_t v);
   void trace();
+  void check_trace_event();
   void fail(const char* msg) {
     if (!error_) fprintf(stderr, "ERROR cycle %" PRIu64 ": %s\n", cycle_, msg);
     error_ = true;
@@ -481,6 +492,22 @@ class Bench {
   uint64_t fetches_ = 0;
   unsigned resets_ = 0;
 
+  // trace events against the retirements seen in WB one cycle earlier
+  bool prev_wb_valid_ = false;
+  bool prev_wb_trap_ = false;
+  uint64_t prev_wb_pc_ = 0;
+  uint32_t prev_wb_insn_ = 0;
+  bool prev_start_ = false;
+  bool prev_stopped_ = true;
+  bool next_pc_known_ = false;
+  uint32_t next_pc_ = 0;
+  uint64_t evt_retires_ = 0;
+  uint64_t evt_traps_ = 0;
+  unsigned evt_starts_ = 0;
+  unsigned evt_stops_ = 0;
+  uint64_t hold_cycles_ = 0;
+  unsigned evt_lost_ = 0;
+
  public:
   bool verbose_ = false;
   bool measure_ = false;
@@ -488,6 +515,7 @@ class Bench {
   bool expect_saturation_ = false;
   bool expect_late_ = false;
   bool expect_stale_ = false;
+  bool hold_ = false;
   unsigned irq_period_ = 0;
   uint64_t reset_at_ = 0;
 };
@@ -535,6 +563,12 @@ void Bench::clear_in_flight() {
   reservation_valid_ = false;
   msip_ = 0;
   for (auto& m : mbar_pipe_) m = 0;
+  // a reset clears the event of the last instruction that left WB
+  evt_lost_ += prev_wb_valid_;
+  prev_wb_valid_ = false;
+  prev_start_ = false;
+  prev_stopped_ = true;
+  next_pc_known_ = false;
 }
 
 uint64_t Bench::mem_read(std::vector<uint8_t>& m, uint32_t off, unsigned size) {
@@ -734,6 +768,9 @@ void Bench::drive() {
   req_ready_ = chance(75);
   top_->i_req_ready = req_ready_;
 
+  top_->i_trace_hold = hold_ && side_chance(20);
+  hold_cycles_ += top_->i_trace_hold;
+
   // responses
   lrsp_valid_ = false;
   rsp_valid_ = false;
@@ -785,6 +822,7 @@ void Bench::drive() {
     set_bits(w, crsp.data, p.data);
     set_bits(w, crsp.poison, p.poison);
     set_bits(w, crsp.err, p.err);
+    set_bits(w, crsp.missed, !p.ack && side_chance(30));
   };
   top_->i_lrsp_valid = lrsp_valid_;
   top_->i_rsp_valid = rsp_valid_;
@@ -934,6 +972,7 @@ void Bench::trace() {
       }
     }
   }
+  check_trace_event();
   if (!top_->o_probe_retire_valid) return;
   uint32_t insn = top_->o_probe_retire_insn;
   bool trap = top_->o_probe_retire_trap;
@@ -974,6 +1013,83 @@ void Bench::trace() {
     last_load_rd_ = rd;
     last_load_retire_ = cycle_;
   }
+}
+
+// The event register shows what WB did one cycle earlier. The target of a retirement or a
+// trap is checked against the pc of the next instruction that reaches WB.
+void Bench::check_trace_event() {
+  const uint32_t* w = top_->o_trace_evt.data();
+  const bool retire = get_bits(w, trc.retire);
+  const bool trap = get_bits(w, trc.trap);
+  const bool start = get_bits(w, trc.start);
+  const bool stop = get_bits(w, trc.stop);
+  const bool taken = get_bits(w, trc.taken);
+  const bool mret = get_bits(w, trc.mret);
+  const uint32_t target = uint32_t(get_bits(w, trc.target));
+  const uint32_t word = uint32_t(prev_wb_pc_ >> 2) & 0x3FFFFFFFu;
+
+  if (top_->o_probe_retire_valid) {
+    const uint32_t pc_word = uint32_t(top_->o_probe_retire_pc >> 2) & 0x3FFFFFFFu;
+    if (next_pc_known_ && pc_word != next_pc_) fail("trace event target is not the next pc");
+  }
+
+  if (retire != (prev_wb_valid_ && !prev_wb_trap_)) fail("trace retire event does not match WB");
+  if (trap != (prev_wb_valid_ && prev_wb_trap_)) fail("trace trap event does not match WB");
+  if (start != prev_start_) fail("trace start event does not match the start");
+  if (stop != (top_->o_stopped && !prev_stopped_)) fail("trace stop event does not match the stop");
+  if ((taken || mret) && !retire) fail("taken or mret without a retirement");
+  if (!retire && !trap && !start && (get_bits(w, trc.target) || get_bits(w, trc.epc))) {
+    fail("trace event carries a target without an event");
+  }
+
+  if (retire) {
+    evt_retires_++;
+    const unsigned opcode = prev_wb_insn_ & 0x7F;
+    const bool is_mret = prev_wb_insn_ == 0x30200073u;
+    const bool jump = opcode == 0x6F || opcode == 0x67;
+    const bool branch = opcode == 0x63;
+    if (mret != is_mret) fail("trace mret flag wrong");
+    if (jump && !taken) fail("jump retired without the taken flag");
+    if (!jump && !branch && taken) fail("taken flag on an instruction that does not branch");
+    if (branch) {
+      const int32_t imm = int32_t(((prev_wb_insn_ >> 31) & 1) << 12 | ((prev_wb_insn_ >> 7) & 1) << 11 |
+                                  ((prev_wb_insn_ >> 25) & 0x3F) << 5 | ((prev_wb_insn_ >> 8) & 0xF) << 1) << 19 >> 19;
+      if (target != ((word + 1) & 0x3FFFFFFFu) && !taken) fail("branch left the sequence without the taken flag");
+      if (target == ((word + 1) & 0x3FFFFFFFu) && imm != 4 && taken) fail("branch taken to the next pc");
+    }
+    if (!jump && !branch && !is_mret && target != ((word + 1) & 0x3FFFFFFFu)) {
+      fail("trace target of a sequential instruction is not pc + 4");
+    }
+  }
+  if (trap) {
+    evt_traps_++;
+    if (uint32_t(get_bits(w, trc.epc)) != word) fail("trace epc is not the trapping pc");
+    const unsigned code = unsigned(get_bits(w, trc.cause_code));
+    if (prev_wb_insn_ == 0x00000073u && !get_bits(w, trc.cause_irq) && code != 8 && code != 11) {
+      fail("ECALL traced with another cause");
+    }
+    if (prev_wb_insn_ == 0x00100073u && !get_bits(w, trc.cause_irq) && code != 3) {
+      fail("EBREAK traced with another cause");
+    }
+  }
+  if (start) {
+    evt_starts_++;
+    if (target != ((uint32_t(kLocalBase) >> 2) & 0x3FFFFFFFu)) fail("trace start target is not the boot pc");
+  }
+  if (stop) evt_stops_++;
+
+  if (retire || trap || start) {
+    next_pc_known_ = true;
+    next_pc_ = target;
+  }
+  if (top_->o_probe_retire_valid) next_pc_known_ = false;
+
+  prev_wb_valid_ = top_->o_probe_retire_valid;
+  prev_wb_trap_ = top_->o_probe_retire_trap;
+  prev_wb_pc_ = top_->o_probe_retire_pc;
+  prev_wb_insn_ = top_->o_probe_retire_insn;
+  prev_start_ = top_->i_start && top_->o_stopped;
+  prev_stopped_ = top_->o_stopped;
 }
 
 int Bench::run() {
@@ -1064,7 +1180,8 @@ int Bench::run() {
     top_->i_clk = 1;
     top_->eval();
     if (error_) break;
-    if (stop_sent && top_->o_stopped && cycle_ > done_cycle + 1) break;
+    // one cycle more after the stop, so that its trace event is seen
+    if (stop_sent && top_->o_stopped && prev_stopped_ && cycle_ > done_cycle + 1) break;
   }
   (void)started;
   top_->final();
@@ -1113,6 +1230,16 @@ int Bench::run() {
     }
   }
   printf("fences checked: %u\n", fences_checked_);
+  printf("trace events: %" PRIu64 " retirements, %" PRIu64 " traps, %u starts, %u stops, %" PRIu64
+         " cycles held\n", evt_retires_, evt_traps_, evt_starts_, evt_stops_, hold_cycles_);
+  if (evt_retires_ + evt_traps_ + evt_lost_ != retired_ + traps_ || evt_lost_ > resets_) {
+    printf("FAIL: trace events do not count every retirement and trap\n");
+    pass = false;
+  }
+  if (pass && evt_stops_ != restarts_ + 1) {
+    printf("FAIL: %u stop events for %u stops\n", evt_stops_, restarts_ + 1);
+    pass = false;
+  }
   if (irq_period_) {
     printf("traps taken: %" PRIu64 "\n", traps_);
     if (traps_ == 0) {
@@ -1159,6 +1286,7 @@ int main(int argc, char** argv) {
     if (std::string(argv[i]) == "+saturate") bench.expect_saturation_ = true;
     if (std::string(argv[i]) == "+late") bench.expect_late_ = true;
     if (std::string(argv[i]) == "+stale") bench.expect_stale_ = true;
+    if (std::string(argv[i]) == "+hold") bench.hold_ = true;
     if (std::string(argv[i]).rfind("+irq=", 0) == 0) bench.irq_period_ = atoi(argv[i] + 5);
     if (std::string(argv[i]).rfind("+reset=", 0) == 0) bench.reset_at_ = atoi(argv[i] + 7);
   }
