@@ -514,8 +514,10 @@ A counter adds one at the end of every cycle in which its selected event occurs 
 ``mcountinhibit`` governs the events of the following cycles. A write to a counter in the cycle
 of an event leaves the written value. Event numbers 0 and 16 to 31 count nothing. Each counter
 is held as ``mcycle`` is, as two 32-bit words and a flag that is set while the low word is all
-ones, so both words change in the same cycle and a read returns one 64-bit value. Start clears
-the counters, the selectors and ``mcountinhibit``.
+ones, so both words change in the same cycle and a read returns one 64-bit value. A write sets
+the flag from the written low word. Start clears the counters, the selectors and
+``mcountinhibit``. A read of ``mhpmcounter3-6`` or ``hpmcounter3-6`` waits until every earlier
+instruction has retired, so it includes their retirement events.
 
 Retirement events count an instruction in the cycle in which it retires in WB. An instruction
 that traps does not retire, and ECALL, EBREAK and a faulting load or store count nothing.
@@ -529,18 +531,22 @@ Event  Name               Rule
 4      ``REMOTE``         A load, store, AMO, LR or SC retires whose address is the memory of
                           another cluster (the own cluster's id counts as local)
 5      ``MISS``           A load, LR or AMO answer that carries the missed bit is taken by the
-                          thread. Each such answer counts once, in the cycle in which its
-                          result is written through the late-result port, or in which it is
-                          dropped for a destination of ``x0``. Stale answers count nothing
-6      ``STALL_LOAD``     ID holds a valid instruction because a source or destination register
-                          waits for a load, LR, SC or AMO result
-7      ``STALL_FPU``      ID holds a valid instruction because a source or destination register
-                          waits for an FPU or integer divide result, or an FPU operation has no
-                          FPU credit
+                          thread. Each such answer counts once, in the cycle in which the
+                          late-result port is granted to it, also when its destination is
+                          ``x0`` and nothing is written. An answer that finds the port free is
+                          granted in the cycle in which it arrives and written in the next.
+                          Stale answers and timeouts count nothing
+6      ``STALL_LOAD``     ID holds a valid instruction that does not issue in the cycle, and a
+                          source or destination register of it waits for a load, LR, SC or AMO
+                          result
+7      ``STALL_FPU``      ID holds a valid instruction that does not issue in the cycle, and a
+                          source or destination register of it waits for an FPU or integer
+                          divide result, or an FPU operation waits in MEM because the FPU does
+                          not take it or the thread has 15 FPU operations in flight
 8      ``MEM_WAIT``       A request in MEM or in the launch register is offered to the cache
                           switch or the own slice and not accepted
-9      ``FETCH_EMPTY``    The thread runs, is not waiting in WFI, and IF has no instruction
-                          for ID
+9      ``FETCH_EMPTY``    The thread runs with no stop requested, no WFI waits in MEM, and IF
+                          has no instruction for ID
 10     ``TAKEN``          A taken conditional branch, a JAL or a JALR retires
 11     ``TRAP``           A trap is taken (exception or interrupt)
 12     ``WFI``            A WFI waits in MEM

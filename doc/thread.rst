@@ -27,7 +27,8 @@ MEM   Placement decode and launch, PMP check beside the launch, FPU request, CSR
 WB    In-order retire, trap and return, first register file write port
 ===== ======================================================================================
 
-Issue requires that the whole back end advances, because forwarding assumes it. An
+Issue requires that the whole back end advances, because forwarding assumes it, and that the
+trace unit does not hold the thread (Trace events). An
 instruction that must wait in MEM (a memory operation without a free slot, an FPU request that
 is not accepted, a FENCE) holds EX and ID behind it. EX keeps the forwarded operands of a held
 instruction in its own registers, so its sources may move on.
@@ -345,63 +346,103 @@ while ``FS`` is Off, and on a user-mode counter read whose ``mcounteren`` bit is
 ``csrrs`` and ``csrrc`` with ``rs1`` = ``x0`` do not write. Writes to listed read-only fields are
 ignored. Every CSR except ``mbar`` returns to its reset value when the thread starts.
 
-=============== ======= ================ ====================================================
-CSR             Address Reset            Implementation
-=============== ======= ================ ====================================================
-``fflags``      0x001   0                Read includes flags arriving in the same cycle
-``frm``         0x002   0                Values 5 to 7 can be written and fault on use
-``fcsr``        0x003   0
-``cycle``       0xC00   0                Reads ``mcycle``
-``time``        0xC01   0                Reads ``mcycle``. There is no ``mtime``
-``instret``     0xC02   0                Reads ``minstret``
-``mstatus``     0x300   0, UXL = 2       MIE, MPIE, MPP, FS, MPRV, TW, SD. FS resets to Off.
-                                         MPP keeps its value when written with 1 or 2
-``misa``        0x301   RV64 ADFIMU      Read only in effect (writes ignored)
-``mie``         0x304   0                MSIE only
-``mtvec``       0x305   0                Direct and vectored. A write with mode 2 or 3 is
-                                         ignored entirely
-``mcounteren``  0x306   0                CY, TM, IR
-``menvcfg``     0x30A   0                CBIE and CBCFE. A write of CBIE = 10 keeps the old
-                                         CBIE
-``mscratch``    0x340   0, not poisoned  Carries a poison bit
-``mepc``        0x341   0                Bits 1:0 read zero
-``mcause``      0x342   0                Interrupt bit and a 6-bit code
-``mtval``       0x343   0
-``mip``         0x344   MSIP input       MSIP only, read only in effect
-``pmpcfg0``     0x3A0   0                Fields L, A, X, W, R. NA4 is stored as NAPOT. A byte
-                                         with W set and R clear is dropped. Locked bytes
-                                         ignore writes
-``pmpcfg2``     0x3A2   0                Reads zero, writes ignored (entries 8 to 15).
-                                         ``pmpcfg1`` and ``pmpcfg3`` are illegal, as in RV64
-``pmpaddr0-7``  0x3B0   0                Bits 29:2 are stored (address bits 31:4). Bits 1:0
-                                         read as ones for NAPOT, bits 2:0 as zeros for OFF
-                                         and TOR. Locked by its own L and by a locked TOR
-                                         entry above
-``pmpaddr8-15`` 0x3B8   0                Read zero, writes ignored
-``mcycle``      0xB00   0                Counts every cycle
-``minstret``    0xB02   0                A write is not followed by a count of the writing
-                                         instruction
-``mvendorid``   0xF11   0
-``marchid``     0xF12   0
-``mimpid``      0xF13   0
-``mhartid``     0xF14   cluster, thread  Cluster id above the 5-bit thread id
-``mbar``        0x7C0   0                Interface, Custom CSRs
-``msterr``      0x7C1   0                Interface, Custom CSRs. A store error sets it even
-                                         in the cycle of a write
-=============== ======= ================ ====================================================
+=================== ======= ================ ====================================================
+CSR                 Address Reset            Implementation
+=================== ======= ================ ====================================================
+``fflags``          0x001   0                Read includes flags arriving in the same cycle
+``frm``             0x002   0                Values 5 to 7 can be written and fault on use
+``fcsr``            0x003   0
+``cycle``           0xC00   0                Reads ``mcycle``
+``time``            0xC01   0                Reads ``mcycle``. There is no ``mtime``
+``instret``         0xC02   0                Reads ``minstret``
+``hpmcounter3-6``   0xC03   0                Read ``mhpmcounter3-6``
+``hpmcounter7-31``  0xC07   0                Read zero in machine mode, illegal in user mode
+``mstatus``         0x300   0, UXL = 2       MIE, MPIE, MPP, FS, MPRV, TW, SD. FS resets to Off.
+                                             MPP keeps its value when written with 1 or 2
+``misa``            0x301   RV64 ADFIMU      Read only in effect (writes ignored)
+``mie``             0x304   0                MSIE only
+``mtvec``           0x305   0                Direct and vectored. A write with mode 2 or 3 is
+                                             ignored entirely
+``mcounteren``      0x306   0                CY, TM, IR, HPM3 to HPM6
+``menvcfg``         0x30A   0                CBIE and CBCFE. A write of CBIE = 10 keeps the old
+                                             CBIE
+``mcountinhibit``   0x320   0                CY, IR, HPM3 to HPM6. Bit 1 reads zero
+``mhpmevent3-6``    0x323   0                Bits 4:0, the event number. 16 to 31 are kept and
+                                             count nothing
+``mhpmevent7-31``   0x327   0                Read zero, writes ignored
+``mscratch``        0x340   0, not poisoned  Carries a poison bit
+``mepc``            0x341   0                Bits 1:0 read zero
+``mcause``          0x342   0                Interrupt bit and a 6-bit code
+``mtval``           0x343   0
+``mip``             0x344   MSIP input       MSIP only, read only in effect
+``pmpcfg0``         0x3A0   0                Fields L, A, X, W, R. NA4 is stored as NAPOT. A byte
+                                             with W set and R clear is dropped. Locked bytes
+                                             ignore writes
+``pmpcfg2``         0x3A2   0                Reads zero, writes ignored (entries 8 to 15).
+                                             ``pmpcfg1`` and ``pmpcfg3`` are illegal, as in RV64
+``pmpaddr0-7``      0x3B0   0                Bits 29:2 are stored (address bits 31:4). Bits 1:0
+                                             read as ones for NAPOT, bits 2:0 as zeros for OFF
+                                             and TOR. Locked by its own L and by a locked TOR
+                                             entry above
+``pmpaddr8-15``     0x3B8   0                Read zero, writes ignored
+``mcycle``          0xB00   0                Counts every cycle
+``minstret``        0xB02   0                A write is not followed by a count of the writing
+                                             instruction
+``mhpmcounter3-6``  0xB03   0                Counts the event that its ``mhpmevent`` selects
+``mhpmcounter7-31`` 0xB07   0                Read zero, writes ignored
+``mvendorid``       0xF11   0
+``marchid``         0xF12   0
+``mimpid``          0xF13   0
+``mhartid``         0xF14   cluster, thread  Cluster id above the 5-bit thread id
+``mbar``            0x7C0   0                Interface, Custom CSRs
+``msterr``          0x7C1   0                Interface, Custom CSRs. A store error sets it even
+                                             in the cycle of a write
+=================== ======= ================ ====================================================
 
 A CSR read sees the retirement count, flags and ``FS`` state of the instruction in WB in the same
-cycle, and a read of ``instret`` or ``minstret`` waits while WB is occupied. A CSR write and an
-event update of the same CSR in one cycle leave the written value, except for ``msterr``.
+cycle, and a read of ``instret``, ``minstret``, ``hpmcounter3-6`` or ``mhpmcounter3-6`` waits
+while WB is occupied. A CSR write and an event update of the same CSR in one cycle leave the
+written value, except for ``msterr``.
 
-``mcycle`` and ``minstret`` are each held as a low and a high 32-bit word, so that no cycle holds
-a 64-bit carry chain. Both words change in the same cycle, so a read always returns one 64-bit
-value, and a write, set or clear acts on the whole register as written. A flag register beside
-each counter tells that its low word is about to wrap: for ``mcycle`` that the low word is all
-ones, for ``minstret`` that it is ``0xFFFF_FFFE`` or more, since up to two instructions retire
-in a cycle. The high word takes its increment only from the flag, and a write sets the flag
-from the written low word. The ``instret`` and ``minstret`` view of a read chooses among the
-register and its increments by one and two, which are formed from the register alone.
+``mcycle``, ``minstret`` and ``mhpmcounter3-6`` are each held as a low and a high 32-bit word, so
+that no cycle holds a 64-bit carry chain. Both words change in the same cycle, so a read always
+returns one 64-bit value, and a write, set or clear acts on the whole register as written. A
+flag register beside each counter tells that its low word is about to wrap: that the low word
+is all ones, and for ``minstret`` that it is ``0xFFFF_FFFE`` or more, since up to two
+instructions retire in a cycle. The high word takes its increment only from the flag, and a
+write sets the flag from the written low word. The ``instret`` and ``minstret`` view of a read
+chooses among the register and its increments by one and two, which are formed from the
+register alone. An ``mcountinhibit`` bit stops its counter and holds the flag.
+
+Performance events
+~~~~~~~~~~~~~~~~~~
+
+The event counters sit in ``alp_thread_hpm`` inside the CSR file. The CSR file takes the
+events on ``i_hpm_events``, in which bit e is set when event e of Interface, Performance
+counters occurs in the cycle (bit 0 is not used), and each counter adds its selected bit at
+the end of the cycle. The thread forms the events as follows.
+
+====================================== =========================================================
+Event                                  Source
+====================================== =========================================================
+``LOAD``, ``STORE``, ``ATOMIC``,       Decoded in MEM from the instruction, the target of the
+``REMOTE``, ``TAKEN``, ``FP``,         load/store unit (the mesh for ``REMOTE``) and the branch
+``MULDIV``                             result of EX, carried into WB and counted as the
+                                       instruction retires
+``MISS``                               The missed bit is kept in the load slot and counted when
+                                       the slot is granted the late-result port, or in the
+                                       arrival cycle of an answer that goes straight through.
+                                       SC slots ignore the bit
+``STALL_LOAD``, ``STALL_FPU``          The sources and destination of ID compared against the
+                                       producers in EX, MEM and WB and the scoreboard, in a cycle
+                                       without issue. An FPU request held in MEM also counts
+                                       as ``STALL_FPU``
+``MEM_WAIT``                           ``o_req_valid`` without ``i_req_ready``
+``FETCH_EMPTY``                        IF invalid while the thread runs and no WFI waits
+``TRAP``                               A trap at WB
+``WFI``, ``ORDER``                     MEM held by a WFI, a FENCE or FENCE.I, an ``.rl`` access,
+                                       or a memory instruction behind an ``.aq`` access
+====================================== =========================================================
 
 Traps and interrupts
 --------------------
@@ -458,6 +499,43 @@ FPU result is in flight. ``mbar`` is cleared as the stop completes. While stoppe
 block can preset ``mbar``. A load or store waiting for the mesh while no tick arrives (tick
 period 0) keeps the stop from completing.
 
+Trace events
+------------
+
+The thread reports its program flow to the trace unit on ``o_trace_evt`` from a register loaded
+after WB, so an event tells what happened in the previous cycle. At most one of ``retire``,
+``trap``, ``start`` and ``stop`` is set in a cycle, and fields that an event does not use are 0.
+Pcs are given as bits 31:2.
+
+========== ================================ =====================================================
+Event      Fields                           Meaning
+========== ================================ =====================================================
+``retire`` ``taken``, ``mret``, ``target``  One instruction retired at WB. ``target`` is the pc
+                                            of the next instruction in program order: pc + 4,
+                                            the target of a taken branch or jump, or ``mepc``
+                                            for an MRET. ``taken`` is set for a taken
+                                            conditional branch, JAL or JALR, also one whose
+                                            target is pc + 4, and ``mret`` for an MRET
+``trap``   ``cause_irq``, ``cause_code``,   A trap was taken and the instruction at ``epc`` did
+           ``epc``, ``target``              not retire. The cause is that written to
+                                            ``mcause``, and ``target`` is the first pc of the
+                                            handler, vectored interrupts included
+``start``  ``target``                       The thread started at the boot pc ``target``
+``stop``                                    The thread reports stopped for the first time since
+                                            it ran
+========== ================================ =====================================================
+
+ECALL and EBREAK trap, and a WFI retires when it wakes, like any other instruction.
+
+While ``i_trace_hold`` is high, ID issues nothing. Instructions already past ID complete, a
+waiting WFI still wakes, and a stop still completes. The hold acts in the cycle in which it is
+high, so the trace unit drives it from a register. In a cycle in which the hold is high, at
+most three instructions are past ID and not yet reported, one each in EX, MEM and WB. Each of
+them gives at most one ``retire`` or ``trap`` event, from the next cycle on. The event shown
+in the same cycle belongs to the instruction that left WB a cycle earlier, and a stop adds a
+``stop`` event. The launch register holds no instruction of its own, because the instruction of
+a waiting request has already moved on to WB.
+
 Verification trace
 ------------------
 
@@ -503,7 +581,11 @@ saturation, a late answer held back until its slot has been reused past a genera
 (``stale_answer``, where the testbench also checks that no request reuses the generation of an
 answer still held and that the drop is counted once), fences and ordering, cbo, interrupts
 during FENCE and WFI and in random streams, reset and restart, and fetch faults and the fetch
-stream.
+stream. In every run the testbench checks each trace event against the instruction that left
+WB a cycle earlier (kind, ``epc``, the ``taken`` and ``mret`` flags, and ``target`` against the
+pc of the next instruction to reach WB), and each start and stop. The random streams run with
+the trace hold raised in a fifth of the cycles, and answers carry random missed bits. No test
+reads the event counters of a program yet.
 
 ``make test-csr`` runs the CSR file alone, with directed cases and 200,000 random cycles against
 a model of the CSRs. Its counter cases count across the two words of ``mcycle`` and ``minstret``
