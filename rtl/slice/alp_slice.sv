@@ -197,6 +197,7 @@ module alp_slice
   logic rq_go;
   logic rq_valid;
   creq_t rq_head;
+  logic rq_head_missed;
   logic [RQ_W:0] rq_count;
   logic evq_go;
   logic s0_valid;
@@ -285,6 +286,7 @@ module alp_slice
       s0_valid = 1'b1;
       s0_rq = 1'b1;
       s0_op = op_from_req(rq_head, OP_RQ, '0);
+      s0_op.missed = rq_head_missed;
     end else if (i_req_valid && o_req_ready) begin
       s0_valid = 1'b1;
       s0_op = op_from_req(i_req, OP_REQ, '0);
@@ -343,6 +345,7 @@ module alp_slice
   logic [SLICE_WAYS-1:0] s2_lost_dirty;
   logic [SLICE_WAYS-1:0] s2_fix_dirty;
   logic s2_hit_any;
+  logic s2_lookup_miss;
   logic [WAY_W-1:0] s2_way;
   beat_t s2_row;
   logic [63:0] s2_word;
@@ -393,6 +396,9 @@ module alp_slice
   assign s2_lost_dirty = s2_terr & s2_lost_r & s2_dirty_now;
   assign s2_fix_dirty = s2_terr & ~s2_lost_r & s2_dirty_now;
   assign s2_hit_any = (s2_hit != '0);
+
+  // a request that finds its line absent or still owned by an MSHR is answered as missed
+  assign s2_lookup_miss = s2_mem && (!s2_hit_any || mshr_match);
 
   always_comb begin
     if (s2_mem) begin
@@ -572,11 +578,14 @@ module alp_slice
     .i_push(act_to_rq),
     .i_push_req(s2_q),
     .i_push_key(s2_key),
+    .i_push_missed(s2_lookup_miss),
     .i_pop(act_rq_pop),
+    .i_head_missed(s2_is_rq && !act.done && s2_lookup_miss),
     .i_key(s2_key),
     .o_match(rq_match),
     .o_valid(rq_valid),
     .o_head(rq_head),
+    .o_head_missed(rq_head_missed),
     .o_count(rq_count)
   );
   assign walk_cmd = act.walk;

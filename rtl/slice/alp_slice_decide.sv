@@ -85,6 +85,10 @@ module alp_slice_decide
   assign scratch_ok = ({1'b0, q.addr[14:12]} + {1'b0, i_scratch_k}) >= 4'(SLICE_WAYS);
 
   logic reg_refuse;
+  logic answer_missed;
+
+  // every queued replay waited for a fill, and a replay-queue entry keeps what its lookups found
+  assign answer_missed = (i_op.kind == OP_REPLAY) || ((i_op.kind == OP_RQ) && i_op.missed);
 
   always_comb begin
     reg_refuse = 1'b0;
@@ -158,6 +162,7 @@ module alp_slice_decide
             o_act.rsp_data.epoch = i_head.epoch;
             o_act.rsp_data.ack = 1'b0;
             o_act.rsp_data.poison = i_fill_unc[i_head.addr[4:3]];
+            o_act.rsp_data.missed = 1'b1;
             case (i_head.size)
               SIZE_B:  o_act.rsp_data.data = {56'd0, shifted[7:0]};
               SIZE_H:  o_act.rsp_data.data = {48'd0, shifted[15:0]};
@@ -331,6 +336,7 @@ module alp_slice_decide
                   o_act.done = 1'b1;
                   o_act.rsp = 1'b1;
                   o_act.rsp_data.data = i_load;
+                  o_act.rsp_data.missed = answer_missed;
                   o_act.rsp_data.poison = i_unc;
                   o_act.resv_set = (q.op == MOP_LR);
                   o_act.corrected = i_corrected;
@@ -363,6 +369,7 @@ module alp_slice_decide
                 MOP_AMO: begin
                   o_act.done = 1'b1;
                   o_act.rsp = 1'b1;
+                  o_act.rsp_data.missed = answer_missed;
                   o_act.rsp_data.data = (q.size == SIZE_W) ?
                       {32'd0, (q.addr[2] ? i_data[63:32] : i_data[31:0])} : i_data;
                   o_act.rsp_data.poison = i_unc;

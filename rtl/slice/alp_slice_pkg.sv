@@ -45,6 +45,7 @@ package alp_slice_pkg;
     logic [SLICE_WAYS-1:0] ways;
     logic zero;
     logic [REPLAY_GEN_W-1:0] gen;
+    logic missed;
   } op_t;
 
   typedef struct packed {

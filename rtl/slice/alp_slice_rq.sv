@@ -12,7 +12,11 @@ module alp_slice_rq
   input logic              i_push,
   input creq_t             i_push_req,
   input logic  [KEY_W-1:0] i_push_key,
+  input logic              i_push_missed,
   input logic              i_pop,
+
+  // the head's retry missed again
+  input logic i_head_missed,
 
   // an older request of this line is waiting
   input  logic [KEY_W-1:0] i_key,
@@ -20,11 +24,13 @@ module alp_slice_rq
 
   output logic              o_valid,
   output creq_t             o_head,
+  output logic              o_head_missed,
   output logic  [CNT_W-1:0] o_count
 );
 
   creq_t [DEPTH-1:0] req_r;
   logic [DEPTH-1:0][KEY_W-1:0] key_r;
+  logic [DEPTH-1:0] missed_r;
   logic [DEPTH-1:0] used_r;
   logic [PTR_W-1:0] head_r;
   logic [CNT_W-1:0] count_r;
@@ -33,6 +39,7 @@ module alp_slice_rq
   assign tail = head_r + PTR_W'(count_r);
   assign o_valid = (count_r != '0);
   assign o_head = req_r[head_r];
+  assign o_head_missed = missed_r[head_r];
   assign o_count = count_r;
 
   always_comb begin
@@ -66,9 +73,13 @@ module alp_slice_rq
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_head_missed) begin
+      missed_r[head_r] <= 1'b1;
+    end
     if (i_push) begin
       req_r[tail] <= i_push_req;
       key_r[tail] <= i_push_key;
+      missed_r[tail] <= i_push_missed;
     end
   end
 
@@ -77,5 +88,7 @@ module alp_slice_rq
     i_push |-> (count_r != CNT_W'(DEPTH)) || i_pop);
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+  a_mark_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_missed |-> o_valid && !i_pop);
 
 endmodule
