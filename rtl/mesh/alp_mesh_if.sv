@@ -146,6 +146,7 @@ module alp_mesh_if
     p.poison = r.poison;
     p.err = r.err;
     p.data = r.data;
+    p.missed = r.missed;
     p.head.ret_par = pkt_ret_parity(p.head);
     p.head.hdr_par = pkt_hdr_parity(p);
     return '{head: 1'b1, tail: 1'b1, vc: VC_RSP0 | VC_W'(r.dst.id[0]), poison: '0, data: p};

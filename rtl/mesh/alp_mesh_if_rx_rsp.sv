@@ -80,7 +80,7 @@ module alp_mesh_if_rx_rsp
         data: pkt[v].data,
         poison: pkt[v].poison,
         err: pkt[v].err,
-        missed: 1'b0
+        missed: pkt[v].missed
     };
 
     // a malformed packet is dropped up to its tail, which counts it

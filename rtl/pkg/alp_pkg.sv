@@ -350,7 +350,8 @@ package alp_pkg;
     logic poison;
     logic err;
     logic [XLEN-1:0] data;
-    logic [FLIT_W-PKT_HEAD_W-3-XLEN-1:0] pad;
+    logic missed;
+    logic [FLIT_W-PKT_HEAD_W-4-XLEN-1:0] pad;
   } pkt_rsp_t;
 
   // head of a block line write; four data flits follow, each two 64-bit words
