@@ -250,12 +250,23 @@ Field       Bits  Meaning
 A request (``pkt_req_t``) continues with ``op`` (4 bits, as in ``mop_e``), ``amo`` (4),
 ``size`` (2), the 26-bit address in the destination cluster's memory (tag and offset, bits
 25:0 of the thread's address), ``wpoison`` (1), the 64-bit right-aligned store data, and
-two zero bits. A response (``pkt_rsp_t``) continues with ``ack`` (1 for stores, cbo and
-line writes), ``poison``, ``err``, the 64-bit right-aligned load data, and zero bits. A line
+two zero bits. A response (``pkt_rsp_t``) continues with the fields below, which
+``hdr_par`` covers. A line write acknowledgment uses the same layout with ``ack`` set. A line
 write head (``pkt_line_t``) continues with the 15-bit line number in the destination's
 local memory. Each of its four data flits carries two 64-bit words, lower address in bits
 63:0, and the flit's ``poison`` bits mark poisoned words (bit 0 the lower word). A poisoned
 word is sent with zero data.
+
+=========== ========= ============================================================================
+Field       Flit bits Meaning
+=========== ========= ============================================================================
+``ack``     102       1 for stores, cbo and line writes
+``poison``  101       The data is poisoned
+``err``     100       The request or line write failed
+``data``    99:36     Load data, right-aligned
+``missed``  35        The load, LR or AMO missed in its home slice (section Performance counters)
+(zero)      34:0
+=========== ========= ============================================================================
 
 When a link goes down in the middle of a packet, the receiving router ends the packet with
 an error tail, a tail flit whose ``poison`` bits are both set and whose data bits are all
@@ -552,10 +563,14 @@ Event  Name               Rule
                           forms retire
 ====== ================== =====================================================================
 
-A load of any kind is answered with the missed bit set when its home slice did not hold the
-line at lookup and fetched it from a bank, including a request that waited behind another
-request's miss to the same line. Hits, scratchpad accesses, control-register reads and error
-answers carry the bit clear. A remote-cluster answer carries the bit of the remote slice.
+A load, LR or AMO is answered with the missed bit set when its home slice did not hold the
+line at lookup and fetched it from a bank, including a request that waited in an MSHR or in
+the replay queue behind another request's miss to the same line. Poisoned data does not
+change the bit. Hits, scratchpad and slice-register accesses, control-register reads, store,
+SC and cbo acknowledgments, and the answers of requests that were not performed (mesh error
+responses, stale scratchpad accesses, lines lost to a tag error) carry the bit clear. A
+remote-cluster answer carries the bit of the remote slice. The slice chapter states the exact
+rule.
 
 Control registers
 -----------------

@@ -42,14 +42,14 @@ Port                   Dir   Width Description
 ``i_meg_req``          in    126   The request (``creq_t``)
 ``o_meg_req_ready``    out   1     The egress queue of the request's VC has room
 ``o_meg_rsp_valid``    out   1     Response to a thread of this cluster
-``o_meg_rsp``          out   83    The response (``crsp_t``)
+``o_meg_rsp``          out   84    The response (``crsp_t``)
 ``i_meg_rsp_ready``    in    1     The cache switch takes the response
 ``o_min_req_valid``    out   1     Request of another cluster to a home slice of this one
 ``o_min_req``          out   126   The request (``creq_t``)
 ``o_min_req_tgt``      out   4     Home slice of the request after substitution (``tgt_t``)
 ``i_min_req_ready``    in    1     The cache switch takes the request
 ``i_min_rsp_valid``    in    1     A slice's answer to a request from the mesh
-``i_min_rsp``          in    83    The answer (``crsp_t``)
+``i_min_rsp``          in    84    The answer (``crsp_t``)
 ``o_min_rsp_ready``    out   1     The response queue takes the answer
 ``i_be_tx_valid``      in    1     Flit of a line write of the block engine to another cluster
 ``i_be_tx_flit``       in    134   The flit (``flit_t``)
@@ -170,7 +170,7 @@ Field                                 Value
 ``ack``                               1 for a store, a cbo and a line write
 ``poison``                            1 when ``ack`` is 0
 ``err``                               1
-``data``                              0
+``data``, ``missed``                  0
 ===================================== =========================================================
 
 A packet of an unknown kind is answered like a request that is not a store.
@@ -225,8 +225,9 @@ An SC from the mesh therefore uses the slice's mesh reservation entries, keyed o
 requester's cluster and thread. Slice answers enter an eight-entry queue, which the table
 bounds, so ``o_min_rsp_ready`` is high whenever the cluster is out of reset. The response packet
 takes ``dst``, ``src`` and ``id`` from the answer's ``dst`` and ``slot`` and ``gen`` from the
-table entry, copies ``epoch``, ``ack``, ``poison``, ``err`` and ``data``, and leaves on VC
-``2 + id[0]``.
+table entry, copies ``epoch``, ``ack``, ``poison``, ``err``, ``data`` and ``missed``, and leaves on
+VC ``2 + id[0]``. The slice's ``missed`` bit is bit 35 of the packet, which ``hdr_par`` covers
+(interface chapter, section Packets).
 
 Line writes
 -----------
@@ -281,8 +282,8 @@ Responses at the requester
 --------------------------
 
 A good ``PKT_RSP`` becomes a ``crsp_t`` on ``o_meg_rsp`` with ``dst`` set to ``mesh`` 0, ``cluster``
-0 and the packet's ``id``, and ``ack``, ``slot``, ``gen``, ``epoch``, ``data``, ``poison`` and ``err``
-copied. The thread drops a response whose slot, generation or epoch no longer matches and
+0 and the packet's ``id``, and ``ack``, ``slot``, ``gen``, ``epoch``, ``data``, ``poison``, ``err`` and
+``missed`` copied. The thread drops a response whose slot, generation or epoch no longer matches and
 counts it. A good ``PKT_LINE_ACK`` raises ``o_be_ack_valid`` for one cycle with its ``id`` and
 ``err``. The response checker waits only for ``i_meg_rsp_ready``, never for the request network.
 
@@ -360,7 +361,8 @@ buffers drain at random and return a credit per flit, and it ejects only on cred
 cache switch ports with random ready, a home slice that answers in random order after 1 to
 30 cycles, and the block engine with random ready and done delays. Expected packets are built
 from the bit positions of the packet format, not from the RTL's structs, and the expected home
-slice from the placement table. Drops are compared with the count of ``o_err_drop`` pulses at
+slice from the placement table. Slice answers and incoming responses carry a random ``missed``
+bit, and each value must be seen in both directions. Drops are compared with the count of ``o_err_drop`` pulses at
 the end of every phase.
 
 =================== =========================================================================

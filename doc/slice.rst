@@ -109,6 +109,26 @@ after any event that can free a resource and leaves the queue only when it succe
 to one line keep their order. ``o_req_ready`` falls when the replay queue or the response queue could
 not take every request in flight, so S1 is never held.
 
+Missed bit
+~~~~~~~~~~
+
+The ``missed`` bit of an answer tells the thread that its load missed (interface chapter,
+section Performance counters). A lookup of a local-memory request counts as a miss when no
+good way of the set hits its line, or when an MSHR holds its line. The second case includes
+a line that is valid again while its MSHR still replays its queue. A request is marked at
+every lookup that counts as a miss, and the mark stays with it while it waits in an MSHR
+queue or in the replay queue.
+
+The answer of a load, LR or AMO sets ``missed`` exactly when its request is marked. Answers
+from a fill beat and from MSHR replays therefore always set it, and so does a replay-queue
+retry that hits after an earlier lookup of the request missed. A request that waited in the
+replay queue only behind an older request of a line that stayed valid is answered with the bit
+clear. Poisoned data does not change the bit. Every other answer has ``missed`` clear: hits at
+the first lookup, scratchpad and slice-register accesses, the answers of stores, SC and cbo
+operations, and the poison or error answers of requests that are not performed (a stale
+scratchpad access, or a dirty line whose tag copies both failed). The mark of a replay-queue
+entry is held in a flop beside the entry, and MSHR queue entries need none.
+
 Victim buffer
 ~~~~~~~~~~~~~
 

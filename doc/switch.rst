@@ -92,6 +92,10 @@ threads. For a slice it also fills the count above, which then holds the slice's
 requests. The mesh interface must therefore always take its responses eventually. The own
 quad's responses do not wait in either case.
 
+Both paths carry a response unchanged, so the ``missed`` bit that a slice sets (interface
+chapter, section Performance counters) reaches the thread or the mesh ingress as the slice
+presented it. The switch adds no logic on any response field.
+
 Latency
 ~~~~~~~
 
@@ -145,6 +149,8 @@ Rules for verification
 * Per requester and target, requests and responses keep their order.
 * A response reaches exactly the thread or mesh entry named in its ``dst``, and own-slice
   responses use ``o_lrsp`` and no other.
+* A response arrives with its ``missed`` bit as its source presented it, on the direct path,
+  on the switched path to a thread and on the path to the mesh ingress, with both values.
 * ``o_slice_rsp_ready`` is 1 whenever a slice presents an answer, as long as the slice answers
   each request exactly once.
 * Every path carries one request and one response a cycle while its target and destination
