@@ -44,7 +44,7 @@ test-refmodel: $(MODEL_BUILD)/alp_refmodel_selftest $(ECC_TB_BIN)
 	$(ECC_TB_BIN)
 
 $(SLICE_TB_BIN): $(SLICE_RTL) $(SLICE_RTL_F) $(SLICE_TB_DIR)/alp_slice_tb_top.sv \
-    $(SLICE_TB_DIR)/alp_slice_tb.cpp $(MODEL_LIB_SRCS) $(MODEL_HDRS)
+    $(SLICE_TB_DIR)/alp_slice_tb.cpp $(SLICE_TB_DIR)/alp_slice_presence.h $(MODEL_LIB_SRCS) $(MODEL_HDRS)
 	@mkdir -p $(SLICE_TB_OBJ)
 	$(VERILATOR) --cc --exe --build --build-jobs 2 -j 2 --assert $(if $(COV_DATA),$(COV_FLAGS)) \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \

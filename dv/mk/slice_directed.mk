@@ -14,6 +14,7 @@ SLICE_DIR_COV_CPP := $(if $(COV_DATA),$(abspath dv/coverage/alp_cov_dump.cpp))
 .PHONY: test-slice-directed
 
 $(SLICE_DIR_BUILD)/Valp_slice: $(SLICE_DIR_RTL) $(SLICE_DIR_CPP) $(SLICE_DIR_SRC)/slice_tb.h \
+    dv/units/slice/alp_slice_presence.h \
     $(SLICE_DIR_COV_SV) $(SLICE_DIR_COV_CPP)
 	@mkdir -p $(SLICE_DIR_BUILD)
 	$(VERILATOR) --cc --exe --build --build-jobs 2 -j 2 --assert --public-flat-rw $(if $(COV_DATA),$(COV_FLAGS)) \

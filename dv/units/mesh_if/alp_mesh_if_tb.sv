@@ -173,6 +173,12 @@ module alp_mesh_if_tb;
 
   // outcome counts by case
   int cases[string];
+  string missed_cases[4] = '{
+      "response delivered, missed",
+      "response delivered, not missed",
+      "slice answer sent, missed",
+      "slice answer sent, not missed"
+  };
 
   // edges at which the last item entered, and cycles to the matching output
   int t_meg = 0;
@@ -496,6 +502,7 @@ module alp_mesh_if_tb;
     d[101] = 1'(rnd(0, 1));
     d[100] = 1'(rnd(0, 1));
     d[99:36] = rnd64();
+    d[35] = 1'(rnd(0, 1));
     return seal(d);
   endfunction
 
@@ -513,9 +520,11 @@ module alp_mesh_if_tb;
     r.data = d[99:36];
     r.poison = d[101];
     r.err = d[100];
+    r.missed = d[35];
     bag_add(exp_meg_rsp, $sformatf("%0h", r));
     eject(vc, '{one_flit(vc, d)});
     count_case("response delivered");
+    count_case(r.missed ? "response delivered, missed" : "response delivered, not missed");
   endtask
 
   task automatic send_good_ack();
@@ -775,6 +784,7 @@ module alp_mesh_if_tb;
         p.rsp.data = rnd64() | 64'h1;
         p.rsp.poison = 1'(rnd(0, 1));
         p.rsp.err = 1'(rnd(0, 1));
+        p.rsp.missed = 1'(rnd(0, 1));
         p.due = cycle + rnd(1, 30);
         slice_pend.push_back(p);
         slice_accepted++;
@@ -803,7 +813,9 @@ module alp_mesh_if_tb;
           d[101] = r.poison;
           d[100] = r.err;
           d[99:36] = r.data;
+          d[35] = r.missed;
           bag_add(exp_slice, flit_key(one_flit(2 + int'(r.dst.id[0]), seal(d))));
+          count_case(r.missed ? "slice answer sent, missed" : "slice answer sent, not missed");
         end
       end
       if (slice_accepted - slice_injected > table_peak) table_peak = slice_accepted - slice_injected;
@@ -1278,6 +1290,9 @@ module alp_mesh_if_tb;
 
     foreach (cases[name]) $display("  %-36s %0d", name, cases[name]);
     if (cases.num() < 32) fail($sformatf("only %0d cases reached", cases.num()));
+    foreach (missed_cases[i]) begin
+      if (!cases.exists(missed_cases[i])) fail({"never reached: ", missed_cases[i]});
+    end
     if (errors == 0) $display("mesh_if: PASS");
     else $display("mesh_if: FAIL (%0d errors)", errors);
     $finish;

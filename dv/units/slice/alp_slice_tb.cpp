@@ -13,6 +13,7 @@
 
 #include "Valp_slice_tb_top.h"
 #include "alp_refmodel.h"
+#include "alp_slice_presence.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -182,6 +183,8 @@ struct Pending {
   Kind kind = Kind::kNormal;
   bool ordered = false;
   uint64_t order_key = 0;
+  // expected missed bit, open where the testbench cannot tell
+  SlicePresence::Outcome missed = SlicePresence::kHit;
 };
 
 class SliceBench {
@@ -231,6 +234,9 @@ class SliceBench {
     return req.op == Op::kStore || req.op == Op::kCboClean || req.op == Op::kCboFlush ||
            req.op == Op::kCboInval;
   }
+  static bool removes_line(const Request &req) {
+    return req.space == Space::kMem && (req.op == Op::kCboFlush || req.op == Op::kCboInval);
+  }
 
   // one clock cycle
   void cycle(bool generating);
@@ -252,6 +258,7 @@ class SliceBench {
   std::unique_ptr<Valp_slice_tb_top> top_;
   std::unique_ptr<MemModel> model_;
   BankModel bank_;
+  SlicePresence presence_;
   Report report_;
 
   uint64_t now_ = 0;
@@ -627,8 +634,17 @@ void SliceBench::accept(const Request &req_in) {
   if (p.ordered) {
     order_[{req.src.key(), p.order_key}].push_back(p.seq);
   }
+  // the handshake was one cycle ago
   if (req.space == Space::kMem) {
-    open_lines_[(req.addr & kOffsetMask) / 64]++;
+    uint32_t line = (req.addr & kOffsetMask) / 64;
+    open_lines_[line]++;
+    if (req.op == Op::kLoad || req.op == Op::kLr || req.op == Op::kAmo) {
+      p.missed = presence_.classify(line, now_ - 1);
+    }
+    presence_.opened(line, removes_line(req));
+  }
+  if (p.kind != Kind::kNormal) {
+    presence_.walk_opened();
   }
   uint32_t key = key_of(req, is_ack(req));
   if (pending_.count(key)) {
@@ -670,6 +686,21 @@ void SliceBench::check_response() {
     report_.fail(now_, to_string(p.req) + " accepted @" + std::to_string(p.accepted) + " -> " +
                            to_string(rsp) + ": " + why);
   }
+  bool missed = t.o_rsp_missed;
+  bool load_like = p.req.space == Space::kMem &&
+                   (p.req.op == Op::kLoad || p.req.op == Op::kLr || p.req.op == Op::kAmo);
+  if (p.missed == SlicePresence::kOpen) {
+    report_.counts["missed bit open"]++;
+  } else {
+    report_.counts[p.missed == SlicePresence::kMiss ? "missed bit set"
+                   : load_like                      ? "missed bit clear on a hit"
+                                                    : "missed bit clear, other"]++;
+    if (missed != (p.missed == SlicePresence::kMiss)) {
+      report_.fail(now_, to_string(p.req) + " accepted @" + std::to_string(p.accepted) + " -> " +
+                             to_string(rsp) + ": missed bit " + std::to_string(missed) + ", expected " +
+                             std::to_string(p.missed));
+    }
+  }
   if (!p.expect.checked) {
     report_.counts["unchecked responses"]++;
   }
@@ -684,6 +715,12 @@ void SliceBench::check_response() {
   }
 
   model_->answered(opt_.slice_id, p.req);
+  if (p.req.space == Space::kMem) {
+    presence_.closed((p.req.addr & kOffsetMask) / 64, removes_line(p.req), p.accepted - 1, now_);
+  }
+  if (p.kind != Kind::kNormal) {
+    presence_.walk_closed(p.kind == Kind::kFlush, p.accepted - 1, now_);
+  }
   if (p.req.space == Space::kMem) {
     auto open = open_lines_.find((p.req.addr & kOffsetMask) / 64);
     if (--open->second == 0) {
@@ -755,6 +792,9 @@ void SliceBench::memory_port(bool mreq_fire) {
     std::printf("\n");
   }
   report_.counts[e.we ? "bank writes" : "bank reads"]++;
+  if (!e.we && (e.row & 1) == 0) {
+    presence_.read_issued(e.row / 2, now_);
+  }
   bank_.push(e);
   if (bank_.size() > kMaxMemOutstanding) {
     report_.fail(now_, "more than 16 memory requests outstanding");
@@ -813,6 +853,9 @@ void SliceBench::cycle(bool generating) {
   BankModel::Entry e;
   std::array<CodeWord, 4> rdata{};
   bool mrsp = t.i_rst_n && bank_.respond(now_, &e, &rdata);
+  if (mrsp && !e.we) {
+    presence_.beat_arrived(e.row / 2, (e.row & 1) != 0, now_);
+  }
   t.i_mrsp_valid = mrsp;
   t.i_mrsp_ack = mrsp && e.we;
   t.i_mrsp_id = mrsp ? e.id : 0;
@@ -982,6 +1025,7 @@ void SliceBench::do_reset(unsigned cycles) {
   }
   bank_.power_up(rng_);
   bank_.sweep();
+  presence_.reset();
   model_ = std::make_unique<MemModel>(Config::full(), model_options());
   preload();
   mreq_hold_until_ = now_ + 50;
@@ -1071,6 +1115,7 @@ void SliceBench::start() {
     cycle(false);
   }
   bank_.sweep();
+  presence_.reset();
   preload();
   mreq_hold_until_ = now_ + 50;
   t.i_rst_n = 1;
@@ -1117,7 +1162,7 @@ bool SliceBench::run() {
   // events every seed must reach
   for (const char *event : {"sc succeeded", "sc failed", "stale scratchpad", "poisoned answers",
                             "killed", "bank writes", "reg store", "mem cbo.inval",
-                            "scratch amo", "error answers"}) {
+                            "scratch amo", "error answers", "missed bit set", "missed bit clear on a hit"}) {
     if (report_.counts[event] == 0) {
       report_.fail(now_, std::string("never reached: ") + event);
     }
@@ -1131,6 +1176,10 @@ bool SliceBench::run() {
               static_cast<unsigned long long>(report_.counts["bank reads"]),
               static_cast<unsigned long long>(report_.counts["bank writes"]),
               static_cast<unsigned long long>(report_.counts["killed"]));
+  std::printf("  missed bit of loads, LR and AMOs checked set %llu, clear %llu, left open %llu\n",
+              static_cast<unsigned long long>(report_.counts["missed bit set"]),
+              static_cast<unsigned long long>(report_.counts["missed bit clear on a hit"]),
+              static_cast<unsigned long long>(report_.counts["missed bit open"]));
   std::printf("  injected %llu single, %llu double or poison; pulses corrected %llu, uncorrected %llu; %llu poisoned answers, %llu unchecked\n",
               static_cast<unsigned long long>(injected_single_),
               static_cast<unsigned long long>(injected_double_),

@@ -32,6 +32,7 @@ module alp_slice_tb_top
     output logic [   XLEN-1:0] o_rsp_data,
     output logic               o_rsp_poison,
     output logic               o_rsp_err,
+    output logic               o_rsp_missed,
     input  logic               i_rsp_ready,
 
     output logic                 o_mreq_valid,
@@ -104,6 +105,7 @@ module alp_slice_tb_top
   assign o_rsp_data     = rsp.data;
   assign o_rsp_poison   = rsp.poison;
   assign o_rsp_err      = rsp.err;
+  assign o_rsp_missed   = rsp.missed;
 
   // memory request fields
   assign o_mreq_we      = mreq.we;

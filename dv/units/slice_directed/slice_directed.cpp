@@ -860,6 +860,9 @@ int main(int argc, char **argv) {
   }
   if (stats)
     for (auto &kv : tb.stats) std::printf("  %-32s %lu\n", kv.first.c_str(), (unsigned long)kv.second);
+  std::printf("missed bit of loads, LR and AMOs checked set %lu, clear %lu, left open %lu\n",
+              (unsigned long)tb.stats["missed bit set"], (unsigned long)tb.stats["missed bit clear on a hit"],
+              (unsigned long)tb.stats["missed bit open"]);
   std::printf("slice directed: %zu tests, %d failed, seed %u: %s\n", tests.size(), failed, seed,
               failed ? "FAIL" : "PASS");
   return failed ? 1 : 0;

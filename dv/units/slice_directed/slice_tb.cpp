@@ -34,8 +34,8 @@ constexpr int RQ_EPOCH = 0, RQ_GEN = 2, RQ_SLOT = 4, RQ_SRC = 6, RQ_WPOISON = 16
               RQ_ADDR = 81, RQ_SPACE = 113, RQ_SIZE = 116, RQ_AMO = 118, RQ_OP = 122;
 // src_t is {mesh, cluster[3:0], id[4:0]}; the testbench keeps {mesh, id} and cluster 0
 constexpr int SRC_MESH_BIT = 9;
-constexpr int RS_ERR = 0, RS_POISON = 1, RS_DATA = 2, RS_EPOCH = 66, RS_GEN = 68, RS_SLOT = 70,
-              RS_ACK = 72, RS_DST = 73;
+constexpr int RS_MISSED = 0, RS_ERR = 1, RS_POISON = 2, RS_DATA = 3, RS_EPOCH = 67, RS_GEN = 69,
+              RS_SLOT = 71, RS_ACK = 73, RS_DST = 74;
 constexpr int MQ_WDATA = 0, MQ_ID = 288, MQ_ROW = 292, MQ_WE = 308;
 constexpr int MS_RDATA = 0, MS_ID = 288, MS_ACK = 292;
 
@@ -147,6 +147,7 @@ bool SliceTb::bank_matches(uint32_t offset) {
 }
 
 void SliceTb::tag_flip(int set, int way, int copy, int bit) {
+  presence.taint(set);
   int b = (set * 8 + way) * 10 + bit;
   auto &arr = copy ? top->rootp->alp_slice__DOT__u_tags__DOT__tag_b_r : top->rootp->alp_slice__DOT__u_tags__DOT__tag_a_r;
   arr[b >> 5] ^= 1u << (b & 31);
@@ -209,7 +210,19 @@ void SliceTb::reset() {
   k_target = k_scratch = 0;
   for (auto &v : resv_valid_) v = false;
   for (auto &v : mesh_valid_) v = false;
+  presence.reset();
 }
+
+namespace {
+
+bool removes_line(const Req &r) { return r.space == MEM && (r.op == CBO_FLUSH || r.op == CBO_INVAL); }
+
+bool walks(const Req &r) {
+  uint32_t a = r.addr & 0xFFF;
+  return r.space == SLICE_REG && r.op == STORE && r.size >= 2 && (a == 0x000 || a == 0x008);
+}
+
+}  // namespace
 
 uint32_t SliceTb::key_of(const Req &r) const {
   if (r.space == MEM) return (r.addr & 0x1FFFFF) >> 6;
@@ -420,6 +433,12 @@ int SliceTb::issue(const Req &r, bool kill) {
     if (taken) {
       ep->accept_cycle = cycle;
       if (!kill) {
+        uint32_t line = (r.addr & 0x1FFFFF) >> 6;
+        if (r.space == MEM && (r.op == LOAD || r.op == LR || r.op == AMO)) {
+          ep->missed = presence.classify(line, cycle);
+        }
+        if (r.space == MEM) presence.opened(line, removes_line(r));
+        if (walks(r)) presence.walk_opened();
         apply(*ep);
         if (poison_next) {
           ep->rsp.poison = true;
@@ -458,6 +477,21 @@ void SliceTb::on_response(const Rsp &r) {
                     e->rsp.ack, e->rsp.err, e->rsp.poison, (unsigned long)e->rsp.data);
       fail(buf);
     }
+    if (e->missed == SlicePresence::kOpen) {
+      stats["missed bit open"]++;
+    } else {
+      bool load_like = e->req.space == MEM && (e->req.op == LOAD || e->req.op == LR || e->req.op == AMO);
+      stats[e->missed == SlicePresence::kMiss ? "missed bit set"
+            : load_like                      ? "missed bit clear on a hit"
+                                             : "missed bit clear, other"]++;
+      if (r.missed != (e->missed == SlicePresence::kMiss)) {
+        std::snprintf(buf, sizeof buf, "response op %d addr %08x src %02x accepted %lu: missed bit %d, expected %d",
+                      e->req.op, e->req.addr, e->req.src, (unsigned long)e->accept_cycle, r.missed, int(e->missed));
+        fail(buf);
+      }
+    }
+    if (e->req.space == MEM) presence.closed((e->req.addr & 0x1FFFFF) >> 6, removes_line(e->req), e->accept_cycle, cycle);
+    if (walks(e->req)) presence.walk_closed((e->req.addr & 0xFFF) == 0x008, e->accept_cycle, cycle);
     e->rsp_cycle = cycle;
     e->done = true;
     outstanding_.erase(outstanding_.begin() + i);
@@ -497,6 +531,7 @@ void SliceTb::mem_cycle() {
       set_bits(s, MS_RDATA + w * 72 + 64, 8, x.check);
     }
   }
+  if (!m.we) presence.beat_arrived(m.row >> 1, (m.row & 1) != 0, cycle);
   if (m.we) {
     write_ack_cycles.push_back(cycle);
     last_write_ack[m.row >> 1] = cycle;
@@ -524,6 +559,7 @@ void SliceTb::step() {
     r.data = get_bits(top->o_rsp, RS_DATA, 64);
     r.poison = get_bits(top->o_rsp, RS_POISON, 1);
     r.err = get_bits(top->o_rsp, RS_ERR, 1);
+    r.missed = get_bits(top->o_rsp, RS_MISSED, 1);
     on_response(r);
   }
   if (top->o_mreq_valid && top->i_mreq_ready) {
@@ -537,6 +573,7 @@ void SliceTb::step() {
     }
     int span = mem_delay_max - mem_delay_min + 1;
     m.ready = cycle + mem_delay_min + (rng() % span) + (m.we ? write_ack_extra : 0);
+    if (!m.we && (m.row & 1) == 0) presence.read_issued(m.row >> 1, cycle);
     int bank = (m.row >> 1) & 7;
     if (!bank_q_[bank].empty() && bank_q_[bank].back().ready > m.ready) m.ready = bank_q_[bank].back().ready;
     bank_q_[bank].push_back(m);

@@ -10,6 +10,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "../slice/alp_slice_presence.h"
 #include "Valp_slice.h"
 #include "Valp_slice___024root.h"
 
@@ -35,6 +36,7 @@ struct Rsp {
   uint64_t data = 0;
   bool poison = false;
   bool err = false;
+  bool missed = false;
 };
 
 struct Expect {
@@ -42,6 +44,8 @@ struct Expect {
   Req req;
   Rsp rsp;
   bool check_data = true;
+  // expected missed bit, open where the line's presence is unknown
+  SlicePresence::Outcome missed = SlicePresence::kHit;
   uint64_t accept_cycle = 0;
   uint64_t rsp_cycle = 0;
   bool done = false;
@@ -130,6 +134,7 @@ class SliceTb {
   std::unique_ptr<Valp_slice> top;
   Ecc ecc;
   std::mt19937_64 rng;
+  SlicePresence presence;
 
   // tag injection through the public tag copies
   void tag_flip(int set, int way, int copy, int bit);

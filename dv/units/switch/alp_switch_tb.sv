@@ -103,7 +103,11 @@ module alp_switch_tb;
   int unsigned rec_delivered[MAX_IDS];
   int unsigned rec_answered[MAX_IDS];
   int unsigned rec_issue_cycle[MAX_IDS];
+  bit rec_missed[MAX_IDS];
   int unsigned next_id;
+
+  // answers seen per return path (direct, switched to a thread, to the mesh) and missed bit
+  int unsigned missed_seen[3][2];
 
   int unsigned path_req[NSRC][NTGT][$];
   int unsigned path_rsp[NSRC][NTGT][$];
@@ -293,6 +297,8 @@ module alp_switch_tb;
     a.ack = $urandom_range(0, 1) == 1;
     a.data = 64'(id);
     a.slot = SLOT_W'($urandom);
+    a.missed = $urandom_range(0, 1) == 1;
+    rec_missed[id] = a.missed;
     path_rsp[src][x].push_back(id);
     answer_q[x].push_back(a);
   endtask
@@ -313,6 +319,10 @@ module alp_switch_tb;
     if (local_path != ((src != SRC_MESH) && (src / THREADS_PER_QUAD == x) && (x < NS))) begin
       fail($sformatf("answer %0d on the wrong return path", id));
     end
+    if (a.missed != rec_missed[id]) begin
+      fail($sformatf("answer %0d changed its missed bit to %0d", id, a.missed));
+    end
+    missed_seen[local_path ? 0 : (src == SRC_MESH) ? 2 : 1][a.missed]++;
     rec_answered[id]++;
     if (rec_answered[id] != 1) begin
       fail($sformatf("id %0d answered %0d times", id, rec_answered[id]));
@@ -683,6 +693,7 @@ module alp_switch_tb;
 
     errors = 0;
     cycle = 0;
+    missed_seen = '{default: 0};
     next_id = 0;
     killed_count = 0;
     delivered_count = 0;
@@ -901,6 +912,17 @@ module alp_switch_tb;
     if (fair_remote > 64 || fair_own > 64) begin
       fail("fairness above 64 cycles");
     end
+
+    for (int path = 0; path < 3; path++) begin
+      for (int value = 0; value < 2; value++) begin
+        if (missed_seen[path][value] == 0) begin
+          fail($sformatf("no answer with missed bit %0d on return path %0d", value, path));
+        end
+      end
+    end
+    $display("missed bit passed: direct %0d/%0d, switched %0d/%0d, to the mesh %0d/%0d (clear/set)",
+             missed_seen[0][0], missed_seen[0][1], missed_seen[1][0], missed_seen[1][1],
+             missed_seen[2][0], missed_seen[2][1]);
 
     if (errors == 0) begin
       $display("switch: PASS (%0d requests)", next_id);
