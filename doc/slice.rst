@@ -129,6 +129,23 @@ operations, and the poison or error answers of requests that are not performed (
 scratchpad access, or a dirty line whose tag copies both failed). The mark of a replay-queue
 entry is held in a flop beside the entry, and MSHR queue entries need none.
 
+Both slice testbenches check the bit against a model of the lines that the slice holds,
+built only from their own requests and the memory port. A line is absent after reset, and
+after a ``cbo.flush`` or ``cbo.inval`` of it or a ``FLUSH`` is answered, unless it was read in
+the meantime. It is being fetched from the read of its first row until one cycle after its
+second fill beat arrives. It is settled 100 cycles after that beat while no request of the
+line is open that could miss, and as long as no such request of another line of its set, no
+``FLUSH``, no ``PARTITION`` write that raises k and no ``cbo.flush`` or ``cbo.inval`` of the
+line has been open since the read. A load, LR or AMO accepted while its line is absent or
+being fetched must set the bit, and one accepted while its line is settled must clear it.
+Evictions cannot be seen at the ports, so the other loads are not checked, and a set in which
+the directed testbench planted a tag error is not checked either. Every other answer must
+clear the bit. ``make test-slice`` checks between 630 and 820 set bits and between 20 and 110
+clear bits of a hit per seed and leaves about 80 percent of the load, LR and AMO answers
+unchecked. ``make test-slice-directed`` checks 695 set and 106 clear. A copy of the slice that
+ignores the replay-queue mark failed two of four random seeds of 20,000 cycles and no directed
+test.
+
 Victim buffer
 ~~~~~~~~~~~~~
 

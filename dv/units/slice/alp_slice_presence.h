@@ -56,18 +56,26 @@ class SlicePresence {
     return settled(line, l, now) ? kHit : kOpen;
   }
 
-  // removes: cbo.flush or cbo.inval of the line
-  void opened(uint32_t line, bool removes) {
+  // A load, LR, AMO, store or SC that finds its line settled hits and leaves no MSHR or
+  // replay-queue entry behind, so it does not unsettle the line. Returns that case, which the
+  // caller passes back at the answer. removes: cbo.flush or cbo.inval of the line.
+  bool opened(uint32_t line, bool may_wait, bool removes, uint64_t now) {
     Line &l = lines_[line];
+    bool hits = !may_wait && !removes && !tainted_.count(line & kSetMask) && settled(line, l, now);
     l.open++;
+    l.open_waiting += hits ? 0 : 1;
     l.removing += removes ? 1 : 0;
+    return hits;
   }
 
-  void closed(uint32_t line, bool removes, uint64_t accepted_at, uint64_t now) {
+  void closed(uint32_t line, bool hit, bool removes, uint64_t accepted_at, uint64_t now) {
     Line &l = lines_[line];
     l.open--;
-    l.closed = true;
-    l.closed_at = now;
+    if (!hit) {
+      l.open_waiting--;
+      l.closed = true;
+      l.closed_at = now;
+    }
     if (removes) {
       l.removing--;
       l.removed = true;
@@ -78,7 +86,7 @@ class SlicePresence {
     }
   }
 
-  // PARTITION and FLUSH writes
+  // FLUSH writes and PARTITION writes that raise k
   void walk_opened() { walks_open_++; }
 
   void walk_closed(bool flush, uint64_t accepted_at, uint64_t now) {
@@ -108,6 +116,7 @@ class SlicePresence {
     bool filling = false;
     uint64_t filled_at = 0;
     unsigned open = 0;
+    unsigned open_waiting = 0;
     bool closed = false;
     uint64_t closed_at = 0;
     unsigned removing = 0;
@@ -119,8 +128,8 @@ class SlicePresence {
     if (!l.read || l.filling || l.filled_at + kFillSettle > now) {
       return false;
     }
-    // the MSHR is released once no request of the line is left
-    if (l.open != 0 || (l.closed && l.closed_at + 3 > now)) {
+    // the MSHR is released once no request of the line that could miss is left
+    if (l.open_waiting != 0 || (l.closed && l.closed_at + 3 > now)) {
       return false;
     }
     if (l.removing != 0 || (l.removed && l.removed_at >= l.read_at)) {
@@ -134,7 +143,7 @@ class SlicePresence {
       if (other == line || (other & kSetMask) != (line & kSetMask)) {
         continue;
       }
-      if (o.open != 0 || (o.closed && o.closed_at >= l.read_at)) {
+      if (o.open_waiting != 0 || (o.closed && o.closed_at >= l.read_at)) {
         return false;
       }
     }

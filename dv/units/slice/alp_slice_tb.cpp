@@ -185,6 +185,8 @@ struct Pending {
   uint64_t order_key = 0;
   // expected missed bit, open where the testbench cannot tell
   SlicePresence::Outcome missed = SlicePresence::kHit;
+  bool settled_hit = false;
+  bool walks = false;
 };
 
 class SliceBench {
@@ -592,6 +594,7 @@ void SliceBench::accept(const Request &req_in) {
   p.accepted = now_;
   p.seq = seq_++;
   p.source = last_source_;
+  unsigned k_before = model_->partition(opt_.slice_id);
   p.expect = model_->apply(opt_.slice_id, req);
   if (traced(req)) {
     std::printf("  [%llu] accept %s expect %s\n", static_cast<unsigned long long>(now_),
@@ -641,9 +644,12 @@ void SliceBench::accept(const Request &req_in) {
     if (req.op == Op::kLoad || req.op == Op::kLr || req.op == Op::kAmo) {
       p.missed = presence_.classify(line, now_ - 1);
     }
-    presence_.opened(line, removes_line(req));
+    p.settled_hit = presence_.opened(line, req.op == Op::kCboClean, removes_line(req), now_ - 1);
   }
-  if (p.kind != Kind::kNormal) {
+  // a PARTITION write walks only when it raises k
+  p.walks = p.kind == Kind::kFlush ||
+            (p.kind == Kind::kPartition && (req.wdata & 7) > k_before);
+  if (p.walks) {
     presence_.walk_opened();
   }
   uint32_t key = key_of(req, is_ack(req));
@@ -716,9 +722,9 @@ void SliceBench::check_response() {
 
   model_->answered(opt_.slice_id, p.req);
   if (p.req.space == Space::kMem) {
-    presence_.closed((p.req.addr & kOffsetMask) / 64, removes_line(p.req), p.accepted - 1, now_);
+    presence_.closed((p.req.addr & kOffsetMask) / 64, p.settled_hit, removes_line(p.req), p.accepted - 1, now_);
   }
-  if (p.kind != Kind::kNormal) {
+  if (p.walks) {
     presence_.walk_closed(p.kind == Kind::kFlush, p.accepted - 1, now_);
   }
   if (p.req.space == Space::kMem) {

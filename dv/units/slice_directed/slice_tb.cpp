@@ -217,9 +217,11 @@ namespace {
 
 bool removes_line(const Req &r) { return r.space == MEM && (r.op == CBO_FLUSH || r.op == CBO_INVAL); }
 
-bool walks(const Req &r) {
+// a PARTITION write walks only when it raises k
+bool walks(const Req &r, int k) {
   uint32_t a = r.addr & 0xFFF;
-  return r.space == SLICE_REG && r.op == STORE && r.size >= 2 && (a == 0x000 || a == 0x008);
+  bool write = r.space == SLICE_REG && r.op == STORE && r.size >= 2;
+  return write && (a == 0x008 || (a == 0x000 && int(r.wdata & 7) > k));
 }
 
 }  // namespace
@@ -437,8 +439,9 @@ int SliceTb::issue(const Req &r, bool kill) {
         if (r.space == MEM && (r.op == LOAD || r.op == LR || r.op == AMO)) {
           ep->missed = presence.classify(line, cycle);
         }
-        if (r.space == MEM) presence.opened(line, removes_line(r));
-        if (walks(r)) presence.walk_opened();
+        if (r.space == MEM) ep->settled_hit = presence.opened(line, r.op == CBO_CLEAN, removes_line(r), cycle);
+        ep->walks = walks(r, k_target);
+        if (ep->walks) presence.walk_opened();
         apply(*ep);
         if (poison_next) {
           ep->rsp.poison = true;
@@ -490,8 +493,9 @@ void SliceTb::on_response(const Rsp &r) {
         fail(buf);
       }
     }
-    if (e->req.space == MEM) presence.closed((e->req.addr & 0x1FFFFF) >> 6, removes_line(e->req), e->accept_cycle, cycle);
-    if (walks(e->req)) presence.walk_closed((e->req.addr & 0xFFF) == 0x008, e->accept_cycle, cycle);
+    if (e->req.space == MEM)
+      presence.closed((e->req.addr & 0x1FFFFF) >> 6, e->settled_hit, removes_line(e->req), e->accept_cycle, cycle);
+    if (e->walks) presence.walk_closed((e->req.addr & 0xFFF) == 0x008, e->accept_cycle, cycle);
     e->rsp_cycle = cycle;
     e->done = true;
     outstanding_.erase(outstanding_.begin() + i);

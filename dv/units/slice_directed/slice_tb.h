@@ -46,6 +46,8 @@ struct Expect {
   bool check_data = true;
   // expected missed bit, open where the line's presence is unknown
   SlicePresence::Outcome missed = SlicePresence::kHit;
+  bool settled_hit = false;
+  bool walks = false;
   uint64_t accept_cycle = 0;
   uint64_t rsp_cycle = 0;
   bool done = false;
