@@ -11,4 +11,5 @@ rtl/pkg/alp_pkg.sv
 -f rtl/ctrl/alp_ctrl.f
 -f rtl/mesh/alp_mesh.f
 -f rtl/block/alp_block.f
+-f rtl/trace/alp_trace.f
 rtl/top/alp_cluster.sv

@@ -1,0 +1,280 @@
+module alp_trace_former
+  import alp_pkg::*;
+#(
+  parameter int unsigned QUEUE_DEPTH = 16,
+  parameter int unsigned HOLD_ROOM = 12,
+  localparam int unsigned PUSH_MAX = 4,
+  localparam int unsigned PUSH_W = $clog2(PUSH_MAX + 1),
+  localparam int unsigned ROOM_W = $clog2(QUEUE_DEPTH + 1)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  input tid_t     i_thread,
+  input trc_evt_t i_evt,
+
+  // tracing runs, the thread's mask bit, stall mode
+  input logic i_trace_on,
+  input logic i_mask,
+  input logic i_stall,
+
+  // records into the thread's queue, in order
+  input  logic     [  ROOM_W-1:0] i_room,
+  output logic     [  PUSH_W-1:0] o_push_count,
+  output trc_rec_t [PUSH_MAX-1:0] o_push_rec,
+  output logic     [  PUSH_W-1:0] o_lost,
+  output logic                    o_hold
+);
+
+  localparam int unsigned SLOTS = 5;
+  localparam int unsigned SLOT_TIME = 0;
+  localparam int unsigned SLOT_SYNC = 1;
+  localparam int unsigned SLOT_MAIN = 2;
+  localparam int unsigned SLOT_HANDLER = 3;
+  localparam int unsigned SLOT_CLOSE = 4;
+  localparam int unsigned RETIRED_W = $clog2(TRACE_SEQ_LIMIT);
+  localparam logic [TRACE_TARGET_W-1:0] ELAPSED_MAX = '1;
+  localparam logic [TRACE_COUNT_W-1:0] SYNC_ARMED = TRACE_COUNT_W'(0);
+  localparam logic [TRACE_COUNT_W-1:0] SYNC_STARTED = TRACE_COUNT_W'(1);
+  localparam logic [TRACE_COUNT_W-1:0] SYNC_AFTER_LOSS = TRACE_COUNT_W'(2);
+  localparam int unsigned STALL_SETTLE = 15;
+
+  if (HOLD_ROOM > QUEUE_DEPTH) begin : g_hold_check
+    $error("alp_trace_former: HOLD_ROOM exceeds QUEUE_DEPTH");
+  end
+
+  trc_evt_t evt_r;
+  logic run_r;
+  logic open_r;
+  logic sync_owed_r;
+  logic sync_start_r;
+  logic lost_r;
+  logic [TRACE_TARGET_W-1:0] next_pc_r;
+  logic [RETIRED_W-1:0] retired_r;
+  logic [TRACE_TARGET_W-1:0] elapsed_r;
+  logic hold_r;
+
+  // events are registered at the unit's edge
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      evt_r <= i_evt;
+    end
+  end
+
+  // stretch open and close
+  logic armed;
+  logic room_ok;
+  logic opening;
+  logic closing;
+  logic open_nxt;
+  logic traced;
+
+  // In stall mode a mask change waits for the hold room, so that its SYNC or CLOSE never
+  // takes room that the instructions in flight may still need.
+  assign armed = i_trace_on && i_mask;
+  assign room_ok = !i_stall || (int'(i_room) >= int'(HOLD_ROOM));
+  assign opening = !open_r && armed && !evt_r.stop && (evt_r.start || (run_r && room_ok));
+  assign closing = open_r && (evt_r.stop || !i_trace_on || (!i_mask && room_ok));
+  assign open_nxt = opening || (open_r && !closing);
+  assign traced = (open_r || opening) && !closing;
+
+  // candidate records in their order
+  logic [SLOTS-1:0] slot_valid;
+  trc_rec_t [SLOTS-1:0] slot_rec;
+  logic [RETIRED_W-1:0] base;
+  logic seq_due;
+  logic time_due;
+  logic [TRACE_TIME_W-1:0] first_delta;
+
+  assign slot_valid[SLOT_SYNC] = opening || (open_r && sync_owed_r && !closing);
+  assign base = slot_valid[SLOT_SYNC] ? '0 : retired_r;
+  assign seq_due = (base == RETIRED_W'(TRACE_SEQ_LIMIT - 1));
+  assign slot_valid[SLOT_MAIN] = traced
+      && (evt_r.trap || (evt_r.retire && (evt_r.taken || evt_r.mret || seq_due)));
+  assign slot_valid[SLOT_HANDLER] = traced && evt_r.trap;
+  assign slot_valid[SLOT_CLOSE] = closing && !sync_owed_r;
+
+  // a saturated delta counter gets a TIME record of its own, so no cycle is lost
+  assign time_due = (elapsed_r[TRACE_TARGET_W-1:TRACE_TIME_W] != '0);
+  assign slot_valid[SLOT_TIME] = (time_due && (slot_valid[SLOT_SYNC] || slot_valid[SLOT_MAIN]
+                                               || slot_valid[SLOT_CLOSE]))
+      || (open_r && !sync_owed_r && !closing && elapsed_r == ELAPSED_MAX);
+  assign first_delta = slot_valid[SLOT_TIME] ? '0 : elapsed_r[TRACE_TIME_W-1:0];
+
+  always_comb begin
+    slot_rec = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_rec[s].thread = i_thread;
+    end
+
+    slot_rec[SLOT_TIME].kind = TRC_TIME;
+    slot_rec[SLOT_TIME].target = elapsed_r;
+
+    slot_rec[SLOT_SYNC].kind = TRC_SYNC;
+    if (lost_r) begin
+      slot_rec[SLOT_SYNC].count = SYNC_AFTER_LOSS;
+    end else if (opening ? evt_r.start : sync_start_r) begin
+      slot_rec[SLOT_SYNC].count = SYNC_STARTED;
+    end else begin
+      slot_rec[SLOT_SYNC].count = SYNC_ARMED;
+    end
+    slot_rec[SLOT_SYNC].delta = first_delta;
+    slot_rec[SLOT_SYNC].target = evt_r.start ? evt_r.target : next_pc_r;
+
+    slot_rec[SLOT_MAIN].delta = slot_valid[SLOT_SYNC] ? '0 : first_delta;
+    if (evt_r.trap) begin
+      slot_rec[SLOT_MAIN].kind = TRC_TRAP;
+      slot_rec[SLOT_MAIN].count = TRACE_COUNT_W'(base);
+      slot_rec[SLOT_MAIN].target = evt_r.epc;
+    end else begin
+      if (evt_r.mret) begin
+        slot_rec[SLOT_MAIN].kind = TRC_MRET;
+      end else if (evt_r.taken) begin
+        slot_rec[SLOT_MAIN].kind = TRC_BRANCH;
+      end else begin
+        slot_rec[SLOT_MAIN].kind = TRC_SEQ;
+      end
+      slot_rec[SLOT_MAIN].count = TRACE_COUNT_W'(base) + 1'b1;
+      slot_rec[SLOT_MAIN].target = evt_r.target;
+    end
+
+    slot_rec[SLOT_HANDLER].kind = TRC_HANDLER;
+    slot_rec[SLOT_HANDLER].count[TRACE_COUNT_W-1] = evt_r.cause_irq;
+    slot_rec[SLOT_HANDLER].count[5:0] = evt_r.cause_code;
+    slot_rec[SLOT_HANDLER].target = evt_r.target;
+
+    slot_rec[SLOT_CLOSE].kind = TRC_CLOSE;
+    slot_rec[SLOT_CLOSE].count = TRACE_COUNT_W'(retired_r);
+    slot_rec[SLOT_CLOSE].delta = first_delta;
+    slot_rec[SLOT_CLOSE].target = next_pc_r;
+  end
+
+  // valid slots packed to the front
+  trc_rec_t [PUSH_MAX-1:0] list;
+  logic [PUSH_W-1:0] offered;
+
+  always_comb begin
+    list = '0;
+    offered = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_valid[s] && int'(offered) < PUSH_MAX) begin
+        list[offered[PUSH_W-2:0]] = slot_rec[s];
+        offered = offered + 1'b1;
+      end
+    end
+  end
+
+  // the queue takes what fits, the rest is lost; a SYNC that does not fit stays owed
+  logic [PUSH_W-1:0] written;
+  logic sync_written;
+  logic sync_refused;
+  logic [PUSH_W-1:0] lost;
+
+  assign written = (int'(offered) > int'(i_room)) ? PUSH_W'(i_room) : offered;
+  assign sync_written = slot_valid[SLOT_SYNC] && (written > PUSH_W'(slot_valid[SLOT_TIME]));
+  assign sync_refused = slot_valid[SLOT_SYNC] && !sync_written;
+  assign lost = offered - written - PUSH_W'(sync_refused);
+
+  // thread state, always followed so that a SYNC knows the next pc
+  logic [RETIRED_W-1:0] retired_nxt;
+  logic [TRACE_TARGET_W-1:0] elapsed_nxt;
+
+  always_comb begin
+    if (!open_nxt || slot_valid[SLOT_MAIN]) begin
+      retired_nxt = '0;
+    end else begin
+      retired_nxt = base + RETIRED_W'(traced && evt_r.retire);
+    end
+  end
+
+  always_comb begin
+    if (!i_trace_on) begin
+      elapsed_nxt = '0;
+    end else if (written != '0) begin
+      elapsed_nxt = TRACE_TARGET_W'(1);
+    end else if (elapsed_r != ELAPSED_MAX) begin
+      elapsed_nxt = elapsed_r + 1'b1;
+    end else begin
+      elapsed_nxt = elapsed_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+      open_r <= 1'b0;
+      sync_owed_r <= 1'b0;
+      sync_start_r <= 1'b0;
+      lost_r <= 1'b0;
+      next_pc_r <= '0;
+      retired_r <= '0;
+      elapsed_r <= '0;
+      hold_r <= 1'b0;
+    end else begin
+      if (evt_r.start) begin
+        run_r <= 1'b1;
+      end else if (evt_r.stop) begin
+        run_r <= 1'b0;
+      end
+      open_r <= open_nxt;
+      sync_owed_r <= open_nxt && (sync_refused || lost != '0);
+      if (opening) begin
+        sync_start_r <= evt_r.start;
+      end
+      if (lost != '0) begin
+        lost_r <= 1'b1;
+      end else if (sync_written) begin
+        lost_r <= 1'b0;
+      end
+      if (evt_r.start || evt_r.retire || evt_r.trap) begin
+        next_pc_r <= evt_r.target;
+      end
+      retired_r <= retired_nxt;
+      elapsed_r <= elapsed_nxt;
+      hold_r <= i_stall && armed && (int'(i_room) - int'(written) < int'(HOLD_ROOM));
+    end
+  end
+
+  assign o_push_count = written;
+  assign o_push_rec = list;
+  assign o_lost = lost;
+  assign o_hold = hold_r;
+
+  // cycles since stall mode was set, for the no-loss rule
+  logic [3:0] stall_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_stall) begin
+      stall_age_r <= '0;
+    end else if (stall_age_r != 4'(STALL_SETTLE)) begin
+      stall_age_r <= stall_age_r + 1'b1;
+    end
+  end
+
+  a_slots_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(slot_valid) <= PUSH_MAX);
+  a_handler_after_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_valid[SLOT_HANDLER] |-> slot_valid[SLOT_MAIN]);
+  a_close_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_valid[SLOT_CLOSE] |-> !slot_valid[SLOT_SYNC] && !slot_valid[SLOT_MAIN]);
+  a_stop_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    evt_r.stop |-> !evt_r.retire && !evt_r.trap && !evt_r.start);
+  a_start_when_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_r.start |-> !run_r);
+  a_retire_or_trap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(evt_r.retire && evt_r.trap));
+  a_retired_below_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(retired_r) < int'(TRACE_SEQ_LIMIT));
+  a_no_push_when_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_trace_on && !open_r |-> (offered == '0));
+  a_stall_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stall_age_r == 4'(STALL_SETTLE) |-> (lost == '0));
+
+endmodule
