@@ -78,7 +78,26 @@ module alp_ctrl
   input  logic                  i_block_done,
   input  logic                  i_block_err,
   input  logic [BEAT_WORDS-1:0] i_block_err_corrected,
-  input  logic [BEAT_WORDS-1:0] i_block_err_uncorrected
+  input  logic [BEAT_WORDS-1:0] i_block_err_uncorrected,
+
+  // trace unit
+  output logic                   o_trace_enable,
+  output logic                   o_trace_stall,
+  output logic                   o_trace_stop_mode,
+  output logic [NUM_THREADS-1:0] o_trace_mask,
+  output logic [TRACE_PTR_W-1:0] o_trace_rptr,
+  output logic                   o_trace_lost_clear,
+  input  logic                   i_trace_active,
+  input  logic                   i_trace_full,
+  input  logic                   i_trace_stopped,
+  input  logic                   i_trace_wrapped,
+  input  logic [TRACE_PTR_W-1:0] i_trace_wptr,
+  input  logic [           31:0] i_trace_lost,
+  input  logic                   i_trace_full_set,
+  input  logic                   i_trace_stopped_set,
+  input  logic [           63:0] i_trace_data,
+  input  logic                   i_trace_data_valid,
+  input  logic [TRACE_PTR_W-1:0] i_trace_data_ptr
 );
 
   localparam int unsigned NUM_PORTS = 3;
@@ -144,9 +163,19 @@ module alp_ctrl
   logic [31:0] acc_rdata;
   logic acc_err;
 
+  // a read of TRACE_DATA waits until the record at the read pointer has been fetched
+  logic trace_data_wait;
+  logic lr_trace_wait;
+  logic th_trace_wait;
+
+  assign lr_trace_wait = trace_data_wait
+                         && (lr_addr_r[11:0] inside {REG_TRACE_DATA_LO, REG_TRACE_DATA_HI});
+  assign th_trace_wait = trace_data_wait && (th_req_r.op == MOP_LOAD)
+                         && (th_req_r.addr[11:0] inside {REG_TRACE_DATA_LO, REG_TRACE_DATA_HI});
+
   assign acc_req[PORT_WRITE]  = lw_busy_r && !lw_window && !lw_bad;
-  assign acc_req[PORT_READ]   = lr_busy_r && !lr_window && !lr_bad;
-  assign acc_req[PORT_THREAD] = th_busy_r && !th_bad;
+  assign acc_req[PORT_READ]   = lr_busy_r && !lr_window && !lr_bad && !lr_trace_wait;
+  assign acc_req[PORT_THREAD] = th_busy_r && !th_bad && !th_trace_wait;
 
   alp_rr_arb #(
     .N(NUM_PORTS)
@@ -391,6 +420,7 @@ module alp_ctrl
       th_rsp_r.data <= (th_done_err || th_req_r.op != MOP_LOAD) ? '0 : XLEN'(acc_rdata);
       th_rsp_r.poison <= th_done_err && (th_req_r.op != MOP_STORE);
       th_rsp_r.err <= th_done_err;
+      th_rsp_r.missed <= 1'b0;
     end
   end
 
@@ -438,7 +468,25 @@ module alp_ctrl
     .o_block_cmd_valid(o_block_cmd_valid),
     .o_block_cmd(o_block_cmd),
     .i_block_done(i_block_done),
-    .i_block_err(i_block_err)
+    .i_block_err(i_block_err),
+    .o_trace_enable(o_trace_enable),
+    .o_trace_stall(o_trace_stall),
+    .o_trace_stop_mode(o_trace_stop_mode),
+    .o_trace_mask(o_trace_mask),
+    .o_trace_rptr(o_trace_rptr),
+    .o_trace_lost_clear(o_trace_lost_clear),
+    .o_trace_data_wait(trace_data_wait),
+    .i_trace_active(i_trace_active),
+    .i_trace_full(i_trace_full),
+    .i_trace_stopped(i_trace_stopped),
+    .i_trace_wrapped(i_trace_wrapped),
+    .i_trace_wptr(i_trace_wptr),
+    .i_trace_lost(i_trace_lost),
+    .i_trace_full_set(i_trace_full_set),
+    .i_trace_stopped_set(i_trace_stopped_set),
+    .i_trace_data(i_trace_data),
+    .i_trace_data_valid(i_trace_data_valid),
+    .i_trace_data_ptr(i_trace_data_ptr)
   );
 
   assign o_mem_size = mem_size;

@@ -53,7 +53,27 @@ module alp_ctrl_regs
   output logic        o_block_cmd_valid,
   output logic [63:0] o_block_cmd,
   input  logic        i_block_done,
-  input  logic        i_block_err
+  input  logic        i_block_err,
+
+  // trace unit
+  output logic                   o_trace_enable,
+  output logic                   o_trace_stall,
+  output logic                   o_trace_stop_mode,
+  output logic [NUM_THREADS-1:0] o_trace_mask,
+  output logic [TRACE_PTR_W-1:0] o_trace_rptr,
+  output logic                   o_trace_lost_clear,
+  output logic                   o_trace_data_wait,
+  input  logic                   i_trace_active,
+  input  logic                   i_trace_full,
+  input  logic                   i_trace_stopped,
+  input  logic                   i_trace_wrapped,
+  input  logic [TRACE_PTR_W-1:0] i_trace_wptr,
+  input  logic [           31:0] i_trace_lost,
+  input  logic                   i_trace_full_set,
+  input  logic                   i_trace_stopped_set,
+  input  logic [           63:0] i_trace_data,
+  input  logic                   i_trace_data_valid,
+  input  logic [TRACE_PTR_W-1:0] i_trace_data_ptr
 );
 
   localparam int unsigned NUM_COUNTERS = 6;
@@ -65,11 +85,17 @@ module alp_ctrl_regs
   localparam int unsigned CNT_ACCESS = 5;
   localparam int unsigned INC_W = $clog2(ERR_SOURCES + NUM_SLICES + NUM_THREADS + 6);
   localparam int unsigned NUM_MAILBOXES = 32;
-  localparam int unsigned IRQ_BITS = 4;
+  localparam int unsigned IRQ_BITS = 6;
   localparam int unsigned IRQ_UNCORRECTED = 0;
   localparam int unsigned IRQ_MESH = 1;
   localparam int unsigned IRQ_BLOCK_DONE = 2;
   localparam int unsigned IRQ_BLOCK_ERR = 3;
+  localparam int unsigned IRQ_TRACE_FULL = 4;
+  localparam int unsigned IRQ_TRACE_STOPPED = 5;
+  localparam int unsigned TRACE_CTRL_BITS = 3;
+  localparam int unsigned TRACE_ENABLE = 0;
+  localparam int unsigned TRACE_STALL = 1;
+  localparam int unsigned TRACE_STOP_MODE = 2;
   localparam logic [31:0] BOOT_PC_RESET = 32'h8000_0000;
   localparam logic [31:0] TICK_PERIOD_RESET = 32'd4096;
   localparam logic [11:0] MAILBOX_BASE = 12'h100;
@@ -107,6 +133,11 @@ module alp_ctrl_regs
   logic [BLK_TAG_W-1:0] blk_done_tag_r;
   logic [BLK_TAGS-1:0] blk_done_r;
   logic [BLK_TAGS-1:0] blk_error_r;
+  logic [TRACE_CTRL_BITS-1:0] trace_ctrl_r;
+  logic [NUM_THREADS-1:0] trace_mask_r;
+  logic [TRACE_PTR_W-1:0] trace_rptr_r;
+  logic trace_lost_clear_r;
+  logic trace_data_ready_r;
 
   logic wr;
   logic all_stopped;
@@ -123,6 +154,14 @@ module alp_ctrl_regs
   logic [31:0] running_view;
 
   assign wr = i_acc_valid && i_acc_write;
+
+  // a TRACE_DATA_HI read moves the read pointer on, but not while tracing is active
+  logic trace_advance;
+  logic trace_rptr_moves;
+
+  assign trace_advance = i_acc_valid && !i_acc_write && (i_acc_addr == REG_TRACE_DATA_HI)
+                         && !i_trace_active;
+  assign trace_rptr_moves = trace_advance || (wr && i_acc_addr == REG_TRACE_RPTR);
   assign is_mailbox = (i_acc_addr[11:7] == MAILBOX_BASE[11:7]);
   assign mailbox_idx = i_acc_addr[6:2];
   assign all_stopped = (&i_stopped) && i_block_idle;
@@ -171,11 +210,24 @@ module alp_ctrl_regs
       preset_valid_r <= '0;
       join_r <= 1'b0;
       preset_r <= '0;
+      trace_ctrl_r <= '0;
+      trace_mask_r <= '0;
+      trace_rptr_r <= '0;
+      trace_lost_clear_r <= 1'b0;
     end else begin
       start_r <= '0;
       stop_r <= '0;
       preset_valid_r <= '0;
       join_r <= 1'b0;
+      trace_lost_clear_r <= 1'b0;
+
+      // a full buffer in stop mode clears the enable, unless a write sets it in that cycle
+      if (i_trace_full_set) begin
+        trace_ctrl_r[TRACE_ENABLE] <= 1'b0;
+      end
+      if (trace_advance) begin
+        trace_rptr_r <= trace_rptr_r + 1'b1;
+      end
       if (wr) begin
         case (i_acc_addr)
           REG_BOOT_PC: boot_pc_r <= i_acc_wdata;
@@ -211,6 +263,10 @@ module alp_ctrl_regs
             end
           end
           REG_IRQ_ENABLE: irq_enable_r <= i_acc_wdata[IRQ_BITS-1:0];
+          REG_TRACE_CTRL: trace_ctrl_r <= i_acc_wdata[TRACE_CTRL_BITS-1:0];
+          REG_TRACE_MASK: trace_mask_r <= i_acc_wdata[NUM_THREADS-1:0];
+          REG_TRACE_RPTR: trace_rptr_r <= i_acc_wdata[TRACE_PTR_W-1:0];
+          REG_TRACE_LOST: trace_lost_clear_r <= 1'b1;
           default: begin
             if (is_mailbox) begin
               mailbox_r[mailbox_idx] <= i_acc_wdata;
@@ -288,6 +344,19 @@ module alp_ctrl_regs
       end
       REG_BLK_DONE: o_acc_rdata[BLK_TAGS-1:0] = blk_done_r;
       REG_BLK_ERROR: o_acc_rdata[BLK_TAGS-1:0] = blk_error_r;
+      REG_TRACE_CTRL: o_acc_rdata[TRACE_CTRL_BITS-1:0] = trace_ctrl_r;
+      REG_TRACE_MASK: o_acc_rdata[NUM_THREADS-1:0] = trace_mask_r;
+      REG_TRACE_STATUS: begin
+        o_acc_rdata[0] = i_trace_active;
+        o_acc_rdata[1] = i_trace_full;
+        o_acc_rdata[2] = i_trace_stopped;
+        o_acc_rdata[3] = i_trace_wrapped;
+      end
+      REG_TRACE_WPTR: o_acc_rdata[TRACE_PTR_W-1:0] = i_trace_wptr;
+      REG_TRACE_LOST: o_acc_rdata = i_trace_lost;
+      REG_TRACE_RPTR: o_acc_rdata[TRACE_PTR_W-1:0] = trace_rptr_r;
+      REG_TRACE_DATA_LO: o_acc_rdata = i_trace_active ? '0 : i_trace_data[31:0];
+      REG_TRACE_DATA_HI: o_acc_rdata = i_trace_active ? '0 : i_trace_data[63:32];
       default: begin
         if (is_mailbox) begin
           o_acc_rdata = mailbox_r[mailbox_idx];
@@ -358,6 +427,19 @@ module alp_ctrl_regs
   assign irq_set[IRQ_MESH] = (i_err_mesh != '0);
   assign irq_set[IRQ_BLOCK_DONE] = i_block_done;
   assign irq_set[IRQ_BLOCK_ERR] = i_block_err;
+  assign irq_set[IRQ_TRACE_FULL] = i_trace_full_set;
+  assign irq_set[IRQ_TRACE_STOPPED] = i_trace_stopped_set;
+
+  // The record at the read pointer is ready once the trace unit reports it for the pointer
+  // held here. A pointer that moves in this cycle is not ready in the next.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_data_ready_r <= 1'b0;
+    end else begin
+      trace_data_ready_r <= !trace_rptr_moves && i_trace_data_valid
+                            && (i_trace_data_ptr == trace_rptr_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -441,6 +523,13 @@ module alp_ctrl_regs
   assign o_mem_size = mem_size_r;
   assign o_slice_subst = subst_r;
   assign o_irq = irq_r;
+  assign o_trace_enable = trace_ctrl_r[TRACE_ENABLE];
+  assign o_trace_stall = trace_ctrl_r[TRACE_STALL];
+  assign o_trace_stop_mode = trace_ctrl_r[TRACE_STOP_MODE];
+  assign o_trace_mask = trace_mask_r;
+  assign o_trace_rptr = trace_rptr_r;
+  assign o_trace_lost_clear = trace_lost_clear_r;
+  assign o_trace_data_wait = !i_trace_active && !trace_data_ready_r;
 
   a_start_only_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_start & ~thread_enable) == '0);
@@ -458,6 +547,10 @@ module alp_ctrl_regs
     blk_count_r <= BLK_COUNT_W'(BLK_QUEUE_DEPTH));
   a_blk_done_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block_done |-> (blk_count_r != '0));
+  a_trace_read_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_acc_valid && !i_acc_write && !i_trace_active
+    && (i_acc_addr inside {REG_TRACE_DATA_LO, REG_TRACE_DATA_HI}) |-> trace_data_ready_r);
   a_tick_period_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tick_period_r != '0);
   a_subst_enabled :

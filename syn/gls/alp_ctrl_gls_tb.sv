@@ -23,6 +23,10 @@ module alp_ctrl_gls_tb;
   logic [7:0] i_err_stale = '0;
   logic [3:0] i_block_err_corrected = '0;
   logic [3:0] i_block_err_uncorrected = '0;
+  logic [9:0] i_trace_wptr = '0;
+  logic [31:0] i_trace_lost = '0;
+  logic [63:0] i_trace_data = '0;
+  logic [9:0] i_trace_data_ptr = '0;
 
   // payloads, free to hold x while their valid is low, so never read
   // verilator lint_off UNUSEDSIGNAL
@@ -117,7 +121,18 @@ module alp_ctrl_gls_tb;
       .i_block_done           (1'b0),
       .i_block_err            (1'b0),
       .i_block_err_corrected  (i_block_err_corrected),
-      .i_block_err_uncorrected(i_block_err_uncorrected)
+      .i_block_err_uncorrected(i_block_err_uncorrected),
+      .i_trace_active         (1'b0),
+      .i_trace_full           (1'b0),
+      .i_trace_stopped        (1'b0),
+      .i_trace_wrapped        (1'b0),
+      .i_trace_wptr           (i_trace_wptr),
+      .i_trace_lost           (i_trace_lost),
+      .i_trace_full_set       (1'b0),
+      .i_trace_stopped_set    (1'b0),
+      .i_trace_data           (i_trace_data),
+      .i_trace_data_valid     (1'b0),
+      .i_trace_data_ptr       (i_trace_data_ptr)
   );
 
   initial begin

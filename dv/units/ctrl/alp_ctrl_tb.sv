@@ -136,6 +136,7 @@ module alp_ctrl_tb
   logic [63:0] block_cmd;
   logic [BEAT_WORDS-1:0] block_corrected;
   logic [BEAT_WORDS-1:0] block_uncorrected;
+  logic [TRACE_PTR_W-1:0] trace_rptr;
 
   alp_ctrl #(
     .ERR_SOURCES(ERR_SOURCES)
@@ -197,7 +198,20 @@ module alp_ctrl_tb
     .i_block_done(block_done),
     .i_block_err(block_err),
     .i_block_err_corrected(block_corrected),
-    .i_block_err_uncorrected(block_uncorrected)
+    .i_block_err_uncorrected(block_uncorrected),
+    // an idle trace unit whose record is always ready
+    .o_trace_rptr(trace_rptr),
+    .i_trace_active(1'b0),
+    .i_trace_full(1'b0),
+    .i_trace_stopped(1'b0),
+    .i_trace_wrapped(1'b0),
+    .i_trace_wptr('0),
+    .i_trace_lost('0),
+    .i_trace_full_set(1'b0),
+    .i_trace_stopped_set(1'b0),
+    .i_trace_data('0),
+    .i_trace_data_valid(1'b1),
+    .i_trace_data_ptr(trace_rptr)
   );
 
   logic [NUM_BANKS-1:0] bank_init_done;
