@@ -105,7 +105,8 @@ module alp_cluster
   localparam int unsigned RST_BLOCK = RST_MESH_IF + 1;
   localparam int unsigned RST_CTRL = RST_BLOCK + 1;
   localparam int unsigned RST_ISO = RST_CTRL + 1;
-  localparam int unsigned RST_LEAVES = RST_ISO + 1;
+  localparam int unsigned RST_TRACE = RST_ISO + 1;
+  localparam int unsigned RST_LEAVES = RST_TRACE + 1;
 
   // The cluster reset is registered here and fanned out through one leaf register per unit,
   // so every unit enters and leaves reset in the same cycle. i_axi_rst_n is not pipelined.
@@ -158,8 +159,6 @@ module alp_cluster
   logic [NUM_THREADS-1:0] rsp_stale;
   trc_evt_t [NUM_THREADS-1:0] trace_evt;
   logic [NUM_THREADS-1:0] trace_hold;
-
-  assign trace_hold = '0;
   logic mesh_err_drop;
 
   for (genvar q = 0; q < NUM_QUADS; q++) begin : g_quad
@@ -674,6 +673,49 @@ module alp_cluster
   assign o_axi_arcache = 4'b0011;
   assign o_axi_arprot  = 3'b000;
 
+  // trace unit
+  logic trace_enable;
+  logic trace_stall;
+  logic trace_stop_mode;
+  logic [NUM_THREADS-1:0] trace_mask;
+  logic [TRACE_PTR_W-1:0] trace_rptr;
+  logic trace_lost_clear;
+  logic trace_active;
+  logic trace_full;
+  logic trace_stopped;
+  logic trace_wrapped;
+  logic [TRACE_PTR_W-1:0] trace_wptr;
+  logic [31:0] trace_lost;
+  logic trace_full_set;
+  logic trace_stopped_set;
+  logic [63:0] trace_data;
+  logic trace_data_valid;
+  logic [TRACE_PTR_W-1:0] trace_data_ptr;
+
+  alp_trace u_trace (
+    .i_clk(i_clk),
+    .i_rst_n(rst_n[RST_TRACE]),
+    .i_evt(trace_evt),
+    .o_hold(trace_hold),
+    .i_enable(trace_enable),
+    .i_stall(trace_stall),
+    .i_stop_mode(trace_stop_mode),
+    .i_mask(trace_mask),
+    .i_rptr(trace_rptr),
+    .i_lost_clear(trace_lost_clear),
+    .o_active(trace_active),
+    .o_full(trace_full),
+    .o_stopped(trace_stopped),
+    .o_wrapped(trace_wrapped),
+    .o_wptr(trace_wptr),
+    .o_lost(trace_lost),
+    .o_full_set(trace_full_set),
+    .o_stopped_set(trace_stopped_set),
+    .o_data(trace_data),
+    .o_data_valid(trace_data_valid),
+    .o_data_ptr(trace_data_ptr)
+  );
+
   // control block
   logic [MESH_ERR_W-1:0] mesh_err_count;
 
@@ -742,7 +784,24 @@ module alp_cluster
     .i_block_done(blk_done_valid),
     .i_block_err(blk_done_valid && blk_done_err),
     .i_block_err_corrected(blk_err_corrected),
-    .i_block_err_uncorrected(blk_err_uncorrected)
+    .i_block_err_uncorrected(blk_err_uncorrected),
+    .o_trace_enable(trace_enable),
+    .o_trace_stall(trace_stall),
+    .o_trace_stop_mode(trace_stop_mode),
+    .o_trace_mask(trace_mask),
+    .o_trace_rptr(trace_rptr),
+    .o_trace_lost_clear(trace_lost_clear),
+    .i_trace_active(trace_active),
+    .i_trace_full(trace_full),
+    .i_trace_stopped(trace_stopped),
+    .i_trace_wrapped(trace_wrapped),
+    .i_trace_wptr(trace_wptr),
+    .i_trace_lost(trace_lost),
+    .i_trace_full_set(trace_full_set),
+    .i_trace_stopped_set(trace_stopped_set),
+    .i_trace_data(trace_data),
+    .i_trace_data_valid(trace_data_valid),
+    .i_trace_data_ptr(trace_data_ptr)
   );
 
   // mesh: router and mesh interface
