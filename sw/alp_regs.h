@@ -199,7 +199,7 @@
 #define ALP_IRQ_MESH_DROP       0x2
 #define ALP_IRQ_BLOCK_DONE      0x4
 #define ALP_IRQ_BLOCK_ERROR     0x8
-#define ALP_IRQ_MASK            0xF
+#define ALP_IRQ_MASK            0x3F
 
 /* error counters saturate here; a write of any value clears one */
 #define ALP_ERR_COUNTER_MAX     0xFFFFFFFF
