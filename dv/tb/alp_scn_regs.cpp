@@ -24,13 +24,20 @@ constexpr unsigned kQueueDepth = ALP_BLK_QUEUE_DEPTH;
 constexpr uint64_t kFarBase = 0x100000;
 constexpr uint64_t kDoneLimit = 60000;
 
-constexpr uint32_t kIrqBlockDone = 0x4;
-constexpr uint32_t kIrqBlockError = 0x8;
+constexpr uint32_t kIrqBlockDone = ALP_IRQ_BLOCK_DONE;
+constexpr uint32_t kIrqBlockError = ALP_IRQ_BLOCK_ERROR;
+constexpr uint32_t kIrqTraceFull = ALP_IRQ_TRACE_FULL;
+constexpr uint32_t kIrqTraceStopped = ALP_IRQ_TRACE_STOPPED;
+constexpr uint32_t kIrqBits = ALP_IRQ_MASK;
+constexpr uint32_t kTracePtrMask = ALP_TRACE_PTR_MASK;
+constexpr uint64_t kTraceStatusLimit = 2000;
 
 struct RegTest {
   Tb &tb;
   uint32_t access_errors = 0;
   unsigned probes = 0;
+  // TRACE_DATA_HI reads since TRACE_RPTR was last written, each of which moves it on by one
+  uint32_t trace_reads = 0;
 
   uint32_t thread_mask() const { return tb.cfg.threads() >= 32 ? 0xFFFFFFFFu : (1u << tb.cfg.threads()) - 1; }
   uint32_t absent_banks() const { return 0xFFu & ~((1u << tb.cfg.banks) - 1); }
@@ -87,15 +94,22 @@ struct RegTest {
     if (got != access_errors) tb.error("regs: ERR_ACCESS reads %u %s, expected %u", got, when, access_errors);
   }
 
-  unsigned compare_map(const std::map<uint32_t, uint32_t> &want, uint32_t alias, const char *what) {
+  // The trace buffer's contents are undefined after reset, so TRACE_DATA may read any value. The
+  // map reads TRACE_RPTR before TRACE_DATA_HI, whose read moves the pointer on.
+  static bool any_value(uint32_t off) { return off == REG_TRACE_DATA_LO || off == REG_TRACE_DATA_HI; }
+
+  unsigned compare_map(std::map<uint32_t, uint32_t> want, uint32_t alias, const char *what) {
+    want[REG_TRACE_RPTR] = trace_reads & kTracePtrMask;
     std::vector<std::pair<uint32_t, LiteOpP>> ops;
     for (auto &w : want) ops.push_back({w.first, tb.lite.read(alias | w.first)});
     tb.run_until([&] { return tb.lite.idle(); }, 40 * ops.size() + 2000, "the register map reads");
+    trace_reads++;
     unsigned wrong = 0;
     for (auto &o : ops) {
       probes++;
       uint32_t expect = want.at(o.first);
-      if (o.second->done && o.second->resp == kRespOkay && o.second->rdata == expect) continue;
+      bool value_ok = any_value(o.first) || o.second->rdata == expect;
+      if (o.second->done && o.second->resp == kRespOkay && value_ok) continue;
       if (wrong++ < 8)
         tb.error("regs: %s: offset %#05x (address %#x) reads %#x resp %u, expected %#x OKAY", what, o.first,
                  alias | o.first, o.second->rdata, o.second->resp, expect);
@@ -121,6 +135,10 @@ struct RegTest {
       case REG_IRQ_STATUS:
       case REG_BLK_CMD_LO:
       case REG_BLK_CMD_HI:
+      case REG_TRACE_CTRL:
+      case REG_TRACE_MASK:
+      case REG_TRACE_LOST:
+      case REG_TRACE_RPTR:
         return false;
       default:
         break;
@@ -151,9 +169,12 @@ struct RegTest {
     };
     const Rw rw[] = {{REG_BOOT_PC, 0xC0DE0004, 0xC0DE0004}, {REG_BAR_SCOPE, 0xFFFFFFFF, 0xF},
                      {REG_BAR_SCOPE, 0xFFFFFFF0, 0x0},         {REG_TICK_PERIOD, 0xFFFFFFFF, 0xFFFFFFFF},
-                     {REG_TICK_PERIOD, 0x1, 0x1},               {REG_IRQ_ENABLE, 0xFFFFFFF0, 0x0},
-                     {REG_IRQ_ENABLE, 0xFFFFFFFF, 0xF},        {REG_BLK_CMD_LO, 0xFFFFFFFF, 0xFFFFFFFF},
-                     {REG_MAILBOX + 4 * 31, 0xFFFFFFFF, 0xFFFFFFFF}};
+                     {REG_TICK_PERIOD, 0x1, 0x1},               {REG_IRQ_ENABLE, 0xFFFFFFC0, 0x0},
+                     {REG_IRQ_ENABLE, 0xFFFFFFF0, 0x30},       {REG_IRQ_ENABLE, 0xFFFFFFFF, kIrqBits},
+                     {REG_BLK_CMD_LO, 0xFFFFFFFF, 0xFFFFFFFF}, {REG_MAILBOX + 4 * 31, 0xFFFFFFFF, 0xFFFFFFFF},
+                     {REG_TRACE_CTRL, 0xFFFFFFFE, 0x6},        {REG_TRACE_CTRL, 0x2, 0x2},
+                     {REG_TRACE_MASK, 0xFFFFFFFF, thread_mask()}, {REG_TRACE_MASK, 0x5A5A5A5A, 0x5A5A5A5A & thread_mask()},
+                     {REG_TRACE_RPTR, 0xFFFFFFFF, kTracePtrMask}, {REG_TRACE_RPTR, 0x12345, 0x345}};
     for (const Rw &r : rw) {
       write_ok(r.reg, r.write, "read/write field");
       expect(r.reg, r.read, "read/write field");
@@ -163,6 +184,10 @@ struct RegTest {
     write_ok(REG_IRQ_ENABLE, 0, "restore");
     write_ok(REG_BLK_CMD_LO, 0, "restore");
     write_ok(REG_MAILBOX + 4 * 31, 0, "restore");
+    write_ok(REG_TRACE_CTRL, 0, "restore");
+    write_ok(REG_TRACE_MASK, 0, "restore");
+    write_ok(REG_TRACE_RPTR, 0, "restore");
+    trace_reads = 0;
     for (uint32_t t = 0; t < kMailboxes; t++) write_ok(REG_MAILBOX + 4 * t, 0x3C000000u ^ (t * 0x01010101u), "mailbox");
     for (uint32_t t = 0; t < kMailboxes; t++) expect(REG_MAILBOX + 4 * t, 0x3C000000u ^ (t * 0x01010101u), "mailbox");
     for (uint32_t t = 0; t < kMailboxes; t++) write_ok(REG_MAILBOX + 4 * t, 0, "mailbox");
@@ -213,6 +238,46 @@ struct RegTest {
     expect(REG_MSIP, 0, "MSIP after a clear of every bit");
     write_ok(REG_BAR_PRESET, 0xFF, "BAR_PRESET");
     expect(REG_BAR_PRESET, 0, "BAR_PRESET");
+  }
+
+  uint32_t trace_status_wait(uint32_t want, const char *what) {
+    uint64_t start = tb.cycle;
+    uint32_t status = tb.reg_read(REG_TRACE_STATUS);
+    while (status != want && tb.cycle - start < kTraceStatusLimit && !tb.watchdog_fired)
+      status = tb.reg_read(REG_TRACE_STATUS);
+    probes++;
+    if (status != want) tb.error("regs: TRACE_STATUS reads %#x %s, expected %#x", status, what, want);
+    return status;
+  }
+
+  // A trace of no thread: enabled, it is active and TRACE_DATA reads 0 without moving the read
+  // pointer; disabled, it stops, raises IRQ_STATUS bit 5 and leaves no record.
+  void trace() {
+    write_ok(REG_TRACE_RPTR, 7, "TRACE_RPTR");
+    write_ok(REG_TRACE_CTRL, 0x1, "TRACE_CTRL enable");
+    trace_status_wait(0x1, "after the enable");
+    expect(REG_TRACE_CTRL, 0x1, "TRACE_CTRL while tracing");
+    expect(REG_TRACE_DATA_LO, 0, "TRACE_DATA_LO while tracing");
+    expect(REG_TRACE_DATA_HI, 0, "TRACE_DATA_HI while tracing");
+    expect(REG_TRACE_RPTR, 7, "TRACE_RPTR after TRACE_DATA_HI reads while tracing");
+    write_ok(REG_TRACE_CTRL, 0x0, "TRACE_CTRL disable");
+    trace_status_wait(0x4, "after the disable");
+    expect(REG_TRACE_WPTR, 0, "TRACE_WPTR after a trace of no thread");
+    expect(REG_TRACE_LOST, 0, "TRACE_LOST after a trace of no thread");
+    expect(REG_IRQ_STATUS, kIrqTraceStopped, "IRQ_STATUS after the trace stopped");
+    write_ok(REG_IRQ_STATUS, kIrqTraceFull | kIrqTraceStopped, "IRQ_STATUS clear");
+    expect(REG_IRQ_STATUS, 0, "IRQ_STATUS after its clear");
+
+    // a stopped trace reads records, and TRACE_DATA_HI moves the pointer on, wrapping
+    tb.reg_read(REG_TRACE_DATA_LO);
+    tb.reg_read(REG_TRACE_DATA_HI);
+    expect(REG_TRACE_RPTR, 8, "TRACE_RPTR after a TRACE_DATA_HI read");
+    write_ok(REG_TRACE_RPTR, kTracePtrMask, "TRACE_RPTR at the last record");
+    tb.reg_read(REG_TRACE_DATA_HI);
+    expect(REG_TRACE_RPTR, 0, "TRACE_RPTR after a read of the last record");
+    write_ok(REG_TRACE_LOST, 0xFFFFFFFF, "TRACE_LOST clear");
+    expect(REG_TRACE_LOST, 0, "TRACE_LOST after a write");
+    expect(REG_TRACE_STATUS, 0x4, "TRACE_STATUS once stopped");
   }
 
   // The refused window accesses come first, while memory holds the zeros of the sweep, so
@@ -507,6 +572,7 @@ int scenario_regs(Tb &tb) {
   t.defect_maps();
   t.msip();
   t.compare_map(map, 0, "after the read/write registers were restored");
+  t.trace();
   t.access_rules();
   t.block_and_window();
   t.count_check("at the end");

@@ -309,6 +309,14 @@ constexpr uint32_t kRegBlkCmdHi = 0x0A4;
 constexpr uint32_t kRegBlkStatus = 0x0A8;
 constexpr uint32_t kRegBlkDone = 0x0AC;
 constexpr uint32_t kRegBlkError = 0x0B0;
+constexpr uint32_t kRegTraceCtrl = 0x0C0;
+constexpr uint32_t kRegTraceMask = 0x0C4;
+constexpr uint32_t kRegTraceStatus = 0x0C8;
+constexpr uint32_t kRegTraceWptr = 0x0CC;
+constexpr uint32_t kRegTraceRptr = 0x0D4;
+constexpr uint32_t kRegTraceDataHi = 0x0DC;
+constexpr uint32_t kTracePtrMask = 0x3FF;
+constexpr uint32_t kIrqBits = 0x3F;
 constexpr uint32_t kRegMailbox = 0x100;
 constexpr uint32_t kMailboxes = 32;
 constexpr uint32_t kClusterMagic = 0x414C0101;
@@ -332,7 +340,7 @@ std::optional<Stored> stored(uint32_t reg) {
     case kRegQuadDefect: return Stored{0, 0xFF};
     case kRegBarScope: return Stored{0, 0xF};
     case kRegTickPeriod: return Stored{0x1000, 0xFFFFFFFF};
-    case kRegIrqEnable: return Stored{0, 0xF};
+    case kRegIrqEnable: return Stored{0, kIrqBits};
     case kRegBlkCmdLo: return Stored{0, 0xFFFFFFFF};
     default: return std::nullopt;
   }
@@ -347,7 +355,8 @@ bool reads_zero(uint32_t reg) {
     }
   }
   return reg == 0x02C || reg == 0x04C || (reg >= 0x058 && reg < 0x080) || reg == 0x098 || reg == 0x09C ||
-         (reg >= 0x0B4 && reg < kRegMailbox) || reg >= kRegMailbox + 4 * kMailboxes;
+         (reg >= 0x0B4 && reg < kRegTraceCtrl) || (reg > kRegTraceDataHi && reg < kRegMailbox) ||
+         reg >= kRegMailbox + 4 * kMailboxes;
 }
 
 uint32_t absent_bits(unsigned present) { return 0xFFu & ~((1u << present) - 1); }
@@ -450,8 +459,25 @@ std::string check_register(const Instance &inst, uint32_t reg, uint32_t value, u
   if (reg == kRegMemStatus && (value & ~1u)) {
     return fail("bits beyond MEM_STATUS[0] read 0");
   }
-  if (reg == kRegIrqStatus && (value & ~0xFu)) {
-    return fail("bits beyond IRQ_STATUS[3:0] read 0");
+  if (reg == kRegIrqStatus && (value & ~kIrqBits)) {
+    return fail("bits beyond IRQ_STATUS[5:0] read 0");
+  }
+  // the trace registers follow the trace unit and the read pointer, so only their fields are
+  // checked here; TRACE_LOST and TRACE_DATA may hold any value
+  if (reg == kRegTraceCtrl && (value & ~0x7u)) {
+    return fail("bits beyond TRACE_CTRL[2:0] read 0");
+  }
+  if (reg == kRegTraceMask && (value & absent_threads)) {
+    return fail("absent threads read 0 in TRACE_MASK");
+  }
+  if (reg == kRegTraceStatus && (value & ~0xFu)) {
+    return fail("bits beyond TRACE_STATUS[3:0] read 0");
+  }
+  if ((reg == kRegTraceWptr || reg == kRegTraceRptr) && (value & ~kTracePtrMask)) {
+    return fail("a trace pointer has 10 bits");
+  }
+  if (reg >= kRegTraceCtrl && reg <= kRegTraceDataHi) {
+    return "";
   }
   if (reg == kRegBlkStatus && ((value & ~0x17Fu) || ((value >> 4) & 7) > 4)) {
     return fail("BLK_STATUS holds a tag, 0 to 4 open commands and busy");
