@@ -431,12 +431,17 @@ module alp_ctrl_regs
   assign irq_set[IRQ_TRACE_STOPPED] = i_trace_stopped_set;
 
   // The record at the read pointer is ready once the trace unit reports it for the pointer
-  // held here. A pointer that moves in this cycle is not ready in the next.
+  // held here. The report lags the pointer by two cycles, so a pointer that moved in either
+  // of the last two cycles is not ready, even if the report names the same index.
+  logic trace_moved_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      trace_moved_r <= 1'b0;
       trace_data_ready_r <= 1'b0;
     end else begin
-      trace_data_ready_r <= !trace_rptr_moves && i_trace_data_valid
+      trace_moved_r <= trace_rptr_moves;
+      trace_data_ready_r <= !trace_rptr_moves && !trace_moved_r && i_trace_data_valid
                             && (i_trace_data_ptr == trace_rptr_r);
     end
   end

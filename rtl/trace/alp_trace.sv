@@ -65,23 +65,20 @@ module alp_trace
     TRACE_LAST
   } trace_state_e;
 
-  // control inputs, registered at the edge
-  logic enable_r;
-  logic stall_r;
+  // Control inputs pass one register, as the events do, so that a control change and an event
+  // sampled at the same edge are ordered alike in every former. The enable reaches the state
+  // register directly, and the hold takes the inputs directly, so that it follows a change
+  // one cycle late at most.
   logic stop_mode_r;
   logic [THREADS-1:0] mask_r;
   logic lost_clear_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r <= 1'b0;
-      stall_r <= 1'b0;
       stop_mode_r <= 1'b0;
       mask_r <= '0;
       lost_clear_r <= 1'b0;
     end else begin
-      enable_r <= i_enable;
-      stall_r <= i_stall;
       stop_mode_r <= i_stop_mode;
       mask_r <= i_mask;
       lost_clear_r <= i_lost_clear;
@@ -96,6 +93,7 @@ module alp_trace
   logic full_set_r;
   logic stopped_set_r;
   logic [1:0] drain_wait_r;
+  logic full_hold_r;
   logic busy_r;
   logic start;
   logic flush;
@@ -104,7 +102,8 @@ module alp_trace
   logic wrapped;
   logic write_busy;
 
-  assign start = (state_r == TRACE_IDLE) && enable_r;
+  // a trace stopped by a full buffer starts again only after the enable has been low
+  assign start = (state_r == TRACE_IDLE) && i_enable && !full_hold_r;
   assign flush = (state_r == TRACE_FLUSH);
   assign full_due = stop_mode_r && (int'(wptr) >= int'(FULL_AT) || wrapped);
 
@@ -117,12 +116,16 @@ module alp_trace
       full_set_r <= 1'b0;
       stopped_set_r <= 1'b0;
       drain_wait_r <= '0;
+      full_hold_r <= 1'b0;
     end else begin
       full_set_r <= 1'b0;
       stopped_set_r <= 1'b0;
+      if (!i_enable) begin
+        full_hold_r <= 1'b0;
+      end
       case (state_r)
         TRACE_IDLE: begin
-          if (enable_r) begin
+          if (start) begin
             state_r <= TRACE_RUN;
             trace_on_r <= 1'b1;
             full_r <= 1'b0;
@@ -130,14 +133,15 @@ module alp_trace
           end
         end
         TRACE_RUN: begin
-          if (!enable_r || full_due) begin
+          if (!i_enable || full_due) begin
             state_r <= TRACE_DRAIN;
             trace_on_r <= 1'b0;
             drain_wait_r <= 2'(DRAIN_WAIT);
           end
-          if (enable_r && full_due) begin
+          if (i_enable && full_due) begin
             full_r <= 1'b1;
             full_set_r <= 1'b1;
+            full_hold_r <= 1'b1;
           end
         end
         TRACE_DRAIN: begin
@@ -179,7 +183,7 @@ module alp_trace
       .i_evt(i_evt[t]),
       .i_trace_on(trace_on_r),
       .i_mask(mask_r[t]),
-      .i_stall(stall_r),
+      .i_hold_allow(i_stall && i_enable && i_mask[t]),
       .i_room(room[t]),
       .o_push_count(push_count[t]),
       .o_push_rec(push_rec[t]),

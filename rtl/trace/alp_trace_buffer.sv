@@ -161,7 +161,7 @@ module alp_trace_buffer
 
   a_no_record_while_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_active);
-  a_no_read_while_active :
+  a_read_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r |-> !write_r);
   a_flush_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_valid && !write_r);

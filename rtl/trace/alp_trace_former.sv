@@ -13,10 +13,11 @@ module alp_trace_former
   input tid_t     i_thread,
   input trc_evt_t i_evt,
 
-  // tracing runs, the thread's mask bit, stall mode
+  // tracing runs, the thread's mask bit, and the hold is allowed (stall mode, enable and mask
+  // bit, as they are at the unit's inputs)
   input logic i_trace_on,
   input logic i_mask,
-  input logic i_stall,
+  input logic i_hold_allow,
 
   // records into the thread's queue, in order
   input  logic     [  ROOM_W-1:0] i_room,
@@ -37,7 +38,7 @@ module alp_trace_former
   localparam logic [TRACE_COUNT_W-1:0] SYNC_ARMED = TRACE_COUNT_W'(0);
   localparam logic [TRACE_COUNT_W-1:0] SYNC_STARTED = TRACE_COUNT_W'(1);
   localparam logic [TRACE_COUNT_W-1:0] SYNC_AFTER_LOSS = TRACE_COUNT_W'(2);
-  localparam int unsigned STALL_SETTLE = 15;
+  localparam int unsigned HOLD_SETTLE = 15;
 
   if (HOLD_ROOM > QUEUE_DEPTH) begin : g_hold_check
     $error("alp_trace_former: HOLD_ROOM exceeds QUEUE_DEPTH");
@@ -65,18 +66,14 @@ module alp_trace_former
 
   // stretch open and close
   logic armed;
-  logic room_ok;
   logic opening;
   logic closing;
   logic open_nxt;
   logic traced;
 
-  // In stall mode a mask change waits for the hold room, so that its SYNC or CLOSE never
-  // takes room that the instructions in flight may still need.
   assign armed = i_trace_on && i_mask;
-  assign room_ok = !i_stall || (int'(i_room) >= int'(HOLD_ROOM));
-  assign opening = !open_r && armed && !evt_r.stop && (evt_r.start || (run_r && room_ok));
-  assign closing = open_r && (evt_r.stop || !i_trace_on || (!i_mask && room_ok));
+  assign opening = !open_r && armed && !evt_r.stop && (evt_r.start || run_r);
+  assign closing = open_r && (evt_r.stop || !armed);
   assign open_nxt = opening || (open_r && !closing);
   assign traced = (open_r || opening) && !closing;
 
@@ -233,7 +230,7 @@ module alp_trace_former
       end
       retired_r <= retired_nxt;
       elapsed_r <= elapsed_nxt;
-      hold_r <= i_stall && armed && (int'(i_room) - int'(written) < int'(HOLD_ROOM));
+      hold_r <= i_hold_allow && i_trace_on && (int'(i_room) - int'(written) < int'(HOLD_ROOM));
     end
   end
 
@@ -242,14 +239,14 @@ module alp_trace_former
   assign o_lost = lost;
   assign o_hold = hold_r;
 
-  // cycles since stall mode was set, for the no-loss rule
-  logic [3:0] stall_age_r;
+  // cycles since the hold was allowed, for the no-loss rule of stall mode
+  logic [3:0] hold_age_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_stall) begin
-      stall_age_r <= '0;
-    end else if (stall_age_r != 4'(STALL_SETTLE)) begin
-      stall_age_r <= stall_age_r + 1'b1;
+    if (!i_rst_n || !i_hold_allow) begin
+      hold_age_r <= '0;
+    end else if (hold_age_r != 4'(HOLD_SETTLE)) begin
+      hold_age_r <= hold_age_r + 1'b1;
     end
   end
 
@@ -275,6 +272,6 @@ module alp_trace_former
     !i_trace_on && !open_r |-> (offered == '0));
   a_stall_no_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stall_age_r == 4'(STALL_SETTLE) |-> (lost == '0));
+    hold_age_r == 4'(HOLD_SETTLE) |-> (lost == '0));
 
 endmodule
