@@ -108,6 +108,9 @@ POPPY_ROUTER_F := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(filter rtl/m
   dv/formal/router/alp_router_formal.sv dv/formal/router/sim/alp_router_formal_sim.sv
 POPPY_MESH_IF_F := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv $(filter rtl/mesh/alp_mesh_if%,$(shell cat rtl/mesh/alp_mesh.f)) \
   dv/formal/mesh_if/alp_mesh_if_formal.sv dv/formal/mesh_if/sim/alp_mesh_if_formal_sim.sv
+POPPY_TRACE_F := $(POPPY_PKG_reduced) rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv \
+  $(addprefix rtl/trace/,alp_trace_former.sv alp_trace_queue.sv alp_trace_merge.sv) \
+  dv/formal/trace/alp_trace_formal.sv dv/formal/trace/sim/alp_trace_formal_sim.sv
 POPPY_BLOCK_F := $(addprefix rtl/common/,alp_fifo.sv alp_rr_arb.sv alp_secded_enc.sv alp_secded_syn.sv \
   alp_secded_fix.sv alp_secded_dec.sv) $(shell cat rtl/block/alp_block.f) \
   dv/formal/block/alp_block_formal.sv dv/formal/block/sim/alp_block_formal_sim.sv
@@ -149,6 +152,7 @@ $(foreach r,$(POPPY_SWITCH_DST),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call 
 $(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,mem_switch_$(call run_name,$(r))_$(s),alp_mem_switch_formal_sim,$(s),$(call run_opts,$(r)) $(POPPY_MEM_SWITCH_F),^PASS mem_switch_formal))))
 $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,mesh_if_$(c)_$(s),alp_mesh_if_formal_sim,$(s),-GWATCH=$(POPPY_WATCH_$(s)) $(POPPY_PKG_$(c)) $(POPPY_MESH_IF_F),^PASS mesh_if_formal))))
 $(foreach k,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,block_ticks$(k)_$(s),alp_block_formal_sim,$(s),-GTICKS=$(k) $(POPPY_PKG_reduced) $(POPPY_BLOCK_F),^PASS block_formal))))
+$(foreach k,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),$(eval $(call poppy_formal_run,trace_stall$(k)_$(s),alp_trace_formal_sim,$(s),-GSTALL=$(k) -GWATCH=$(POPPY_WATCH_$(s)) $(POPPY_TRACE_F),^PASS trace_formal))))
 
 POPPY_FORMAL_RUNS := $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),fifo_depth$(d)_$(s))) \
   $(foreach n,4 5 9,$(foreach s,$(POPPY_FORMAL_SEEDS),rr_arb_n$(n)_$(s))) \
@@ -161,7 +165,8 @@ POPPY_FORMAL_RUNS := $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),fifo_de
   $(foreach r,$(POPPY_SWITCH_DST),$(foreach s,$(POPPY_FORMAL_SEEDS),switch_rsp_dst_$(call run_name,$(r))_$(s))) \
   $(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),mem_switch_$(call run_name,$(r))_$(s))) \
   $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),mesh_if_$(c)_$(s))) \
-  $(foreach k,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),block_ticks$(k)_$(s)))
+  $(foreach k,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),block_ticks$(k)_$(s))) \
+  $(foreach k,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),trace_stall$(k)_$(s)))
 
 formal-sim-poppy:
 	@mkdir -p $(POPPY_BUILD)
