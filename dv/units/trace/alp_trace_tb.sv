@@ -6,7 +6,10 @@ module alp_trace_tb
     // cycles a read may wait for its record
     parameter int unsigned READ_WAIT = 32,
     // a traced thread closes in the cycle a full buffer stops the trace
-    parameter bit CLOSE_AT_FULL = 1'b1
+    parameter bit CLOSE_AT_FULL = 1'b1,
+    // cycles from a change of the enable or of the mask at the port to the records it forms
+    parameter int unsigned ENABLE_LATENCY = 1,
+    parameter int unsigned MASK_LATENCY = 0
 );
 
   localparam int unsigned THREADS = NUM_THREADS;
@@ -118,9 +121,11 @@ module alp_trace_tb
       .o_data_ptr   (data_ptr)
   );
 
-  // interrupt events of the trace
+  // interrupt events of the trace, and the pointer and lost count as it stopped
   int full_sets;
   int stopped_sets;
+  logic [31:0] lost_at_stop;
+  logic [TRACE_PTR_W-1:0] wptr_at_stop;
 
   // logs of every input the model replays
   event_entry_t event_log[THREADS][$];
@@ -152,7 +157,8 @@ module alp_trace_tb
   logic enable_last;
   logic [THREADS-1:0] mask_last;
   logic [THREADS-1:0] mask_before;
-  logic enable_before;
+  // the enable as sampled in the last cycles, the hold may follow it late by one
+  logic [ENABLE_LATENCY+1:0] enable_history;
   int issued[THREADS];
 
   function automatic slot_kind_e draw_kind();
@@ -260,28 +266,48 @@ module alp_trace_tb
       if (e != '0) event_log[t].push_back('{sample, e});
     end
 
-    // hold only for traced threads of a running stall-mode trace, a cycle late at most
+    // hold only for traced threads of a running stall-mode trace, late by the control latency
     check((hold & ~(mask | mask_before)) == '0, $sformatf("hold %h outside mask %h", hold, mask));
     check(stall_mode || hold == '0, $sformatf("hold %h in drop mode", hold));
-    check(enable || enable_before || hold == '0, $sformatf("hold %h after enable clear", hold));
+    check(enable_history != '0 || hold == '0, $sformatf(
+          "hold %h %0d cycles after enable clear", hold, ENABLE_LATENCY + 2));
     check(!stopped || hold == '0, $sformatf("hold %h after the trace stopped", hold));
     check(full_seen <= 2 || hold == '0, $sformatf("hold %h while the full buffer drains", hold));
     mask_before = mask;
-    enable_before = enable;
+    enable_history = {enable_history[ENABLE_LATENCY:0], enable_set};
 
     enable = enable_set;
     stall_mode = stall_set;
     stop_full = stop_full_set;
     mask = mask_set;
-    if (enable_set != enable_last || mask_set != mask_last) begin
-      control_log.push_back('{sample, enable_set, mask_set});
-      if (enable_last && !enable_set) enable_fall_cycle = sample;
-      enable_last = enable_set;
+    // the two latencies differ, so each change is logged at the cycle it takes effect
+    if (mask_set != mask_last) begin
+      log_control(sample + MASK_LATENCY, 1'b1, enable_last, mask_set);
       mask_last = mask_set;
+    end
+    if (enable_set != enable_last) begin
+      log_control(sample + ENABLE_LATENCY, 1'b0, enable_set, mask_last);
+      if (!enable_set) enable_fall_cycle = sample + ENABLE_LATENCY;
+      enable_last = enable_set;
     end
     if (full && full_cycle < 0) full_cycle = cycle;
     if (full_set) full_sets++;
     if (stopped_set) stopped_sets++;
+  endtask
+
+  // keep the log in cycle order and carry each change into the later entries
+  task automatic log_control(input int at, input bit is_mask, input logic enable_value,
+                             input logic [THREADS-1:0] mask_value);
+    control_entry_t entry;
+    int i;
+    entry = '{at, enable_value, mask_value};
+    i = control_log.size();
+    while (i > 0 && control_log[i-1].cycle > at) i--;
+    control_log.insert(i, entry);
+    for (int j = i + 1; j < control_log.size(); j++) begin
+      if (is_mask) control_log[j].mask = mask_value;
+      else control_log[j].enable = enable_value;
+    end
   endtask
 
   // the stop-mode full flag may take two cycles to silence the hold
@@ -333,7 +359,7 @@ module alp_trace_tb
     enable_last = 1'b0;
     mask_last = '0;
     mask_before = '0;
-    enable_before = 1'b0;
+    enable_history = '0;
     lost_clear = 1'b0;
     rptr = '0;
     for (int t = 0; t < int'(THREADS); t++) begin
@@ -516,6 +542,8 @@ module alp_trace_tb
     end
     check(stopped, $sformatf("%s: expected TRACE_STATUS stopped within %0d cycles, observed %0b",
                              why, limit, stopped));
+    wptr_at_stop = wptr;
+    lost_at_stop = lost;
     check(!active, "stopped trace still reads active");
     run(2);
     check(stopped_sets == 1, $sformatf("%s: expected one stopped event, observed %0d", why,
@@ -669,6 +697,15 @@ module alp_trace_tb
   endtask
 
   // stop the trace, read it back and compare with the model
+  task automatic dump_thread(input int t);
+    int d;
+    if (!$value$plusargs("dump_thread=%d", d) || d != t) return;
+    foreach (expected[t][i]) $display("  model %0d cycle %0d %s", i, expected[t][i].cycle,
+                                      show(expected[t][i].rec));
+    foreach (observed[t][i]) $display("  read  %0d %s", i, show(observed[t][i]));
+    foreach (event_log[t][i]) $display("  event cycle %0d %p", event_log[t][i].cycle, event_log[t][i].evt);
+  endtask
+
   task automatic finish_exact(input string why);
     int records;
     int bad;
@@ -683,7 +720,10 @@ module alp_trace_tb
           "%s: %0d records, expected wrapped %0b, observed %0b", why, total_expected,
           total_expected >= int'(TRACE_RECORDS), wrapped));
     bad = 0;
-    for (int t = 0; t < int'(THREADS); t++) compare_thread(t, wrapped, 1'b1, bad);
+    for (int t = 0; t < int'(THREADS); t++) begin
+      compare_thread(t, wrapped, 1'b1, bad);
+      dump_thread(t);
+    end
     $display("  %s: %0d records formed, %0d read back, %0d threads differ", why, total_expected,
              records, bad);
   endtask
@@ -884,6 +924,14 @@ module alp_trace_tb
           lost));
     check(!wrapped, "full: stop mode wrapped");
     load('0, 0);
+
+    // the trace stays stopped until the host clears the enable
+    run(20);
+    check(stopped && !active && wptr == wptr_at_stop && lost == lost_at_stop, $sformatf(
+          "%s: TRACE_CTRL[0] still set 20 cycles after the stop: expected stopped, WPTR %0d, LOST %0d, observed stopped %0b active %0b WPTR %0d LOST %0d",
+          name, wptr_at_stop, lost_at_stop, stopped, active, wptr, lost));
+    enable_set = 1'b0;
+    run(3);
     collect(records);
     if (stall) check(lost == 0, $sformatf("%s: expected TRACE_LOST 0, observed %0d", name, lost));
 
