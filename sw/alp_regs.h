@@ -166,6 +166,42 @@
 #define ALP_MBAR_BIT(k, phase)  (1 << (2 * (k) + (phase)))
 #define ALP_MSTERR_STORE        0x1
 
+/* performance counters: CSR numbers, mcountinhibit and mcounteren bits, event numbers */
+#define ALP_CSR_MCOUNTINHIBIT   0x320
+#define ALP_CSR_MHPMEVENT3      0x323
+#define ALP_CSR_MHPMCOUNTER3    0xB03
+#define ALP_CSR_HPMCOUNTER3     0xC03
+#define ALP_CSR_MHPMEVENT(n)    (0x320 + (n))
+#define ALP_CSR_MHPMCOUNTER(n)  (0xB00 + (n))
+#define ALP_CSR_HPMCOUNTER(n)   (0xC00 + (n))
+#define ALP_HPM_FIRST           3
+#define ALP_HPM_COUNTERS        4
+#define ALP_HPM_EVENT_MASK      0x1F
+#define ALP_COUNT_CY            0x1
+#define ALP_COUNT_TM            0x2
+#define ALP_COUNT_IR            0x4
+#define ALP_COUNT_HPM(n)        (1 << (n))
+#define ALP_COUNTINHIBIT_MASK   0x7D
+#define ALP_COUNTEREN_MASK      0x7F
+
+#define ALP_EVENT_NONE          0
+#define ALP_EVENT_LOAD          1
+#define ALP_EVENT_STORE         2
+#define ALP_EVENT_ATOMIC        3
+#define ALP_EVENT_REMOTE        4
+#define ALP_EVENT_MISS          5
+#define ALP_EVENT_STALL_LOAD    6
+#define ALP_EVENT_STALL_FPU     7
+#define ALP_EVENT_MEM_WAIT      8
+#define ALP_EVENT_FETCH_EMPTY   9
+#define ALP_EVENT_TAKEN         10
+#define ALP_EVENT_TRAP          11
+#define ALP_EVENT_WFI           12
+#define ALP_EVENT_ORDER         13
+#define ALP_EVENT_FP            14
+#define ALP_EVENT_MULDIV        15
+#define ALP_EVENTS              16
+
 /* test convention */
 #define ALP_MAILBOX_PASS        0x600D
 #define ALP_MAILBOX_FAIL(code)  (0xBAD00000 | ((code) & 0xFFFFF))
