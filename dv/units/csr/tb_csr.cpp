@@ -21,6 +21,8 @@ enum : unsigned {
   kMieReg = 0x304,
   kMtvec = 0x305,
   kMcounteren = 0x306,
+  kMcountinhibit = 0x320,
+  kMhpmevent3 = 0x323,
   kMenvcfg = 0x30A,
   kMscratch = 0x340,
   kMepc = 0x341,
@@ -33,6 +35,8 @@ enum : unsigned {
   kPmpaddr0 = 0x3B0,
   kMcycle = 0xB00,
   kMinstret = 0xB02,
+  kMhpmcounter3 = 0xB03,
+  kHpmcounter3 = 0xC03,
   kMvendorid = 0xF11,
   kMhartid = 0xF14,
   kMbar = 0x7C0,
@@ -51,6 +55,18 @@ constexpr uint64_t kFsDirty = 3ULL << 13;
 constexpr uint64_t kMprv = 1ULL << 17;
 constexpr uint64_t kTw = 1ULL << 21;
 constexpr uint64_t kSd = 1ULL << 63;
+
+constexpr unsigned kCounters = 4;
+constexpr unsigned kInhibitMask = 0x7D;
+constexpr unsigned kCounterenMask = 0x7F;
+constexpr unsigned kEventMask = 0x1F;
+constexpr unsigned kInhibitCy = 1u << 0;
+constexpr unsigned kInhibitIr = 1u << 2;
+
+constexpr unsigned inhibit_bit(unsigned counter) { return 1u << (3 + counter); }
+
+// an event number that counts, and the cycle's event vector
+bool event_counts(unsigned event, uint32_t events) { return event >= 1 && event <= 15 && ((events >> event) & 1); }
 
 struct Access {
   uint64_t data;
@@ -102,6 +118,7 @@ class Bench {
     dut_->i_fflags = 0;
     dut_->i_fs_dirty = 0;
     dut_->i_store_err = 0;
+    dut_->i_hpm_events = 0;
   }
 
   void clock() {
@@ -199,7 +216,7 @@ void test_reset_values(Bench& b) {
   b.check_eq(b.read(kPmpcfg0), 0, "reset: pmpcfg0");
   b.check(b.illegal_read(kFflags), "reset: FS off makes fflags illegal");
   b.check(b.illegal_read(0x7FF), "unknown CSR");
-  b.check(b.illegal_read(0x320), "mcountinhibit is not implemented");
+  b.check(!b.illegal_read(kMcountinhibit), "mcountinhibit exists");
   b.check(b.illegal_read(kPmpcfg1), "pmpcfg1 does not exist in RV64");
   b.check(!b.illegal_read(kMhartid), "read-only CSR read");
   b.check(b.illegal_write(kMhartid, 1), "write to mhartid");
@@ -683,6 +700,356 @@ void test_start(Bench& b) {
 }
 
 
+void select_events(Bench& b, unsigned e3, unsigned e4, unsigned e5, unsigned e6) {
+  const unsigned events[kCounters] = {e3, e4, e5, e6};
+  for (unsigned c = 0; c < kCounters; c++) b.write(kMhpmevent3 + c, events[c]);
+}
+
+void clear_counters(Bench& b) {
+  for (unsigned c = 0; c < kCounters; c++) b.write(kMhpmcounter3 + c, 0);
+}
+
+// one cycle with the given events, and a read of a counter in that cycle
+uint64_t read_with_events(Bench& b, unsigned addr, uint32_t events) {
+  b.dut()->i_hpm_events = events;
+  return b.read(addr);
+}
+
+void count_cycles(Bench& b, uint32_t events, unsigned cycles) {
+  for (unsigned i = 0; i < cycles; i++) {
+    b.dut()->i_hpm_events = events;
+    b.clock();
+  }
+}
+
+void test_hpm_access(Bench& b) {
+  auto* d = b.dut();
+  b.check_eq(b.read(kMcountinhibit), 0, "reset: mcountinhibit");
+  for (unsigned c = 0; c < kCounters; c++) {
+    b.check_eq(b.read(kMhpmevent3 + c), 0, "reset: mhpmevent" + std::to_string(3 + c));
+    b.check_eq(b.read(kMhpmcounter3 + c), 0, "reset: mhpmcounter" + std::to_string(3 + c));
+  }
+
+  // legal and illegal addresses in machine mode
+  for (unsigned n = 3; n < 32; n++) {
+    const std::string name = std::to_string(n);
+    b.check(!b.illegal_read(0xB00 + n), "mhpmcounter" + name + " read");
+    b.check(!b.illegal_write(0xB00 + n, 0), "mhpmcounter" + name + " write");
+    b.check(!b.illegal_read(0x320 + n), "mhpmevent" + name + " read");
+    b.check(!b.illegal_write(0x320 + n, 0), "mhpmevent" + name + " write");
+    b.check(!b.illegal_read(0xC00 + n), "hpmcounter" + name + " read in M");
+    b.check(b.illegal_write(0xC00 + n, 0), "hpmcounter" + name + " is read-only");
+  }
+  const unsigned absent[] = {0x321, 0x322, 0x31F, 0xB01, 0xB20, 0xC20, 0xB3F, 0xC3F};
+  for (const unsigned a : absent) {
+    b.check(b.illegal_read(a), "absent counter CSR " + std::to_string(a));
+  }
+
+  // fields
+  b.write(kMcountinhibit, ~0ULL);
+  b.check_eq(b.read(kMcountinhibit), kInhibitMask, "mcountinhibit fields, bit 1 reads 0");
+  b.write(kMcountinhibit, 0);
+  b.check_eq(b.read(kMcountinhibit), 0, "mcountinhibit cleared");
+  b.write(kMcounteren, ~0ULL);
+  b.check_eq(b.read(kMcounteren), kCounterenMask, "mcounteren CY, TM, IR and HPM3 to HPM6");
+  b.check_eq(d->o_mcounteren & 7, 7, "o_mcounteren");
+  b.write(kMcounteren, 0);
+  for (unsigned c = 0; c < kCounters; c++) {
+    const std::string name = std::to_string(3 + c);
+    b.write(kMhpmevent3 + c, ~0ULL);
+    b.check_eq(b.read(kMhpmevent3 + c), kEventMask, "mhpmevent" + name + " holds 5 bits");
+    b.write(kMhpmevent3 + c, 0x20 | (c + 1));
+    b.check_eq(b.read(kMhpmevent3 + c), c + 1, "mhpmevent" + name + " drops bit 5");
+    b.csr(kRs, kMhpmevent3 + c, 0x10);
+    b.check_eq(b.read(kMhpmevent3 + c), 0x10 | (c + 1), "csrrs mhpmevent" + name);
+    b.csr(kRc, kMhpmevent3 + c, 0x10);
+    b.check_eq(b.read(kMhpmevent3 + c), c + 1, "csrrc mhpmevent" + name);
+  }
+  for (unsigned c = 0; c < kCounters; c++) {
+    const uint64_t value = 0x0123456789ABCDEFULL ^ (0x1111111111111111ULL * c);
+    b.write(kMhpmcounter3 + c, value);
+    b.check_eq(b.read(kMhpmcounter3 + c), value, "mhpmcounter" + std::to_string(3 + c) + " holds 64 bits");
+    b.check_eq(b.read(kHpmcounter3 + c), value, "hpmcounter" + std::to_string(3 + c) + " reads it");
+  }
+  b.csr(kRs, kMhpmcounter3, 0x8000000000000000ULL);
+  b.check_eq(b.read(kMhpmcounter3), 0x8123456789ABCDEFULL, "csrrs mhpmcounter3");
+  b.csr(kRc, kMhpmcounter3, 0xFFFFFFFF00000000ULL);
+  b.check_eq(b.read(kMhpmcounter3), 0x0000000089ABCDEFULL, "csrrc mhpmcounter3");
+
+  // counters and selectors 7 to 31 read 0 and ignore writes
+  for (unsigned n = 7; n < 32; n++) {
+    const std::string name = std::to_string(n);
+    b.write(0xB00 + n, ~0ULL);
+    b.write(0x320 + n, ~0ULL);
+    b.check_eq(b.read(0xB00 + n), 0, "mhpmcounter" + name + " reads 0");
+    b.check_eq(b.read(0x320 + n), 0, "mhpmevent" + name + " reads 0");
+    b.check_eq(b.read(0xC00 + n), 0, "hpmcounter" + name + " reads 0");
+  }
+  for (unsigned c = 0; c < kCounters; c++) {
+    const uint64_t value = 0x0123456789ABCDEFULL ^ (0x1111111111111111ULL * c);
+    b.check_eq(b.read(kMhpmcounter3 + c), c == 0 ? 0x0000000089ABCDEFULL : value,
+               "mhpmcounter" + std::to_string(3 + c) + " untouched by writes above 6");
+  }
+  select_events(b, 0, 0, 0, 0);
+  clear_counters(b);
+}
+
+// user-mode reads of hpmcounter3 to 6 by mcounteren, and every other counter CSR
+void test_hpm_user(Bench& b) {
+  auto* d = b.dut();
+  for (unsigned c = 0; c < kCounters; c++) b.write(kMhpmcounter3 + c, 0x100 + c);
+  const unsigned enables[] = {0x28, 0x50, 0x7F, 0x07, 0x00};
+  for (const unsigned enable : enables) {
+    b.write(kMcounteren, enable);
+    b.write(kMstatus, 0);
+    b.mret();
+    b.check(!d->o_priv_m, "in U");
+    for (unsigned c = 0; c < kCounters; c++) {
+      const std::string name = "U hpmcounter" + std::to_string(3 + c) + " with mcounteren " + std::to_string(enable);
+      const Access a = b.csr(kRs, kHpmcounter3 + c, 0, false);
+      const bool allowed = (enable >> (3 + c)) & 1;
+      b.check_eq(a.illegal, !allowed, name + ": illegal");
+      if (allowed) b.check_eq(a.data, 0x100 + c, name + ": value");
+      b.check(b.illegal_read(kMhpmcounter3 + c), "U mhpmcounter" + std::to_string(3 + c));
+      b.check(b.illegal_read(kMhpmevent3 + c), "U mhpmevent" + std::to_string(3 + c));
+    }
+    for (unsigned n = 7; n < 32; n++) {
+      b.check(b.illegal_read(0xC00 + n), "U hpmcounter" + std::to_string(n));
+    }
+    b.check(b.illegal_read(kMcountinhibit), "U mcountinhibit");
+    b.check(b.illegal_write(kHpmcounter3, 0), "U write hpmcounter3");
+    b.trap(2, 0x80000000ULL, 0);
+  }
+  b.write(kMcounteren, 0);
+  clear_counters(b);
+}
+
+// every event number on every counter, and all four counters at once
+void test_hpm_events(Bench& b) {
+  for (unsigned c = 0; c < kCounters; c++) {
+    for (unsigned event = 0; event < 32; event++) {
+      const std::string name = "mhpmcounter" + std::to_string(3 + c) + " event " + std::to_string(event);
+      b.write(kMhpmevent3 + c, event);
+      b.write(kMhpmcounter3 + c, 0);
+      const bool counts = event >= 1 && event <= 15;
+      const uint32_t own = event < 16 ? 1u << event : 0xFFFF;
+      count_cycles(b, 0xFFFF, 3);
+      b.check_eq(b.read(kMhpmcounter3 + c), counts ? 3 : 0, name + ": every event");
+      count_cycles(b, 0xFFFF & ~own, 2);
+      b.check_eq(b.read(kMhpmcounter3 + c), counts ? 3 : 0, name + ": every other event");
+      count_cycles(b, own, 2);
+      b.check_eq(b.read(kMhpmcounter3 + c), counts ? 5 : 0, name + ": its own event");
+    }
+    b.write(kMhpmevent3 + c, 0);
+  }
+
+  std::mt19937 rng(0x68706D);
+  const unsigned events[kCounters] = {1, 15, 9, 9};
+  select_events(b, events[0], events[1], events[2], events[3]);
+  clear_counters(b);
+  uint64_t expected[kCounters] = {};
+  for (int cycle = 0; cycle < 200; cycle++) {
+    const uint32_t vector = static_cast<uint32_t>(rng()) & 0xFFFF;
+    for (unsigned c = 0; c < kCounters; c++) expected[c] += event_counts(events[c], vector);
+    count_cycles(b, vector, 1);
+  }
+  for (unsigned c = 0; c < kCounters; c++) {
+    b.check_eq(b.read(kMhpmcounter3 + c), expected[c], "four counters at once, counter " + std::to_string(3 + c));
+  }
+  select_events(b, 0, 0, 0, 0);
+  clear_counters(b);
+}
+
+void test_hpm_inhibit(Bench& b) {
+  auto* d = b.dut();
+  select_events(b, 2, 2, 2, 2);
+  clear_counters(b);
+  b.write(kMcountinhibit, inhibit_bit(1));
+  count_cycles(b, 1u << 2, 5);
+  for (unsigned c = 0; c < kCounters; c++) {
+    b.check_eq(b.read(kMhpmcounter3 + c), c == 1 ? 0 : 5, "inhibit of counter 4 alone, counter " + std::to_string(3 + c));
+  }
+
+  // a write of mcountinhibit governs the cycles after it
+  b.write(kMcountinhibit, 0);
+  clear_counters(b);
+  d->i_hpm_events = 1u << 2;
+  b.write(kMcountinhibit, inhibit_bit(0));
+  count_cycles(b, 1u << 2, 3);
+  b.check_eq(b.read(kMhpmcounter3), 1, "inhibit set: its own cycle counts, later ones do not");
+  d->i_hpm_events = 1u << 2;
+  b.write(kMcountinhibit, 0);
+  b.check_eq(b.read(kMhpmcounter3), 1, "inhibit cleared: its own cycle does not count");
+  count_cycles(b, 1u << 2, 2);
+  b.check_eq(b.read(kMhpmcounter3), 3, "counting after the clear");
+  b.check_eq(b.read(kMhpmcounter3 + 1), 7, "counter 4 counted throughout");
+
+  // an inhibited counter keeps its written value and does not carry
+  b.write(kMhpmcounter3 + 2, 0x00000003FFFFFFFFULL);
+  b.write(kMcountinhibit, inhibit_bit(2));
+  count_cycles(b, 1u << 2, 3);
+  b.check_eq(b.read(kMhpmcounter3 + 2), 0x00000003FFFFFFFFULL, "inhibited at the end of the low word");
+  b.write(kMcountinhibit, 0);
+  count_cycles(b, 1u << 2, 1);
+  b.check_eq(b.read(kMhpmcounter3 + 2), 0x0000000400000000ULL, "carry once the inhibit clears");
+
+  // mcycle
+  b.write(kMcycle, 100);
+  b.write(kMcountinhibit, kInhibitCy);
+  b.check_eq(b.read(kMcycle), 101, "mcycle counts the cycle of the inhibit write");
+  b.check_eq(b.read(kCycle), 101, "mcycle inhibited");
+  b.write(kMcountinhibit, 0);
+  b.check_eq(b.read(kMcycle), 101, "mcycle inhibited in the cycle of the clear");
+  b.check_eq(b.read(kMcycle), 102, "mcycle counts again");
+  b.write(kMcycle, 0x00000005FFFFFFFFULL);
+  b.write(kMcountinhibit, kInhibitCy);
+  b.check_eq(b.read(kMcycle), 0x0000000600000000ULL, "mcycle carries in the cycle of the inhibit write");
+  b.write(kMcycle, 0x00000006FFFFFFFFULL);
+  b.check_eq(b.read(kMcycle), 0x00000006FFFFFFFFULL, "mcycle inhibited at the end of the low word");
+  b.check_eq(b.read(kMcycle), 0x00000006FFFFFFFFULL, "mcycle inhibited, no carry");
+  b.write(kMcountinhibit, 0);
+  b.check_eq(b.read(kMcycle), 0x00000006FFFFFFFFULL, "mcycle inhibited in the cycle of the clear");
+  b.check_eq(b.read(kMcycle), 0x0000000700000000ULL, "mcycle carries after the clear");
+
+  // minstret, with the rule for the writing instruction
+  b.write(kMinstret, 10);
+  d->i_retire = 1;
+  b.clock();
+  d->i_retire = 1;
+  b.write(kMcountinhibit, kInhibitIr);
+  b.check_eq(b.read(kMinstret), 11, "minstret counts the cycle of the inhibit write");
+  for (int i = 0; i < 3; i++) {
+    d->i_retire = 2;
+    b.clock();
+  }
+  d->i_retire = 2;
+  b.check_eq(b.read(kInstret), 11, "instret view inhibited");
+  d->i_retire = 1;
+  b.write(kMcountinhibit, 0);
+  d->i_retire = 1;
+  b.clock();
+  d->i_retire = 2;
+  b.check_eq(b.read(kInstret), 14, "minstret counts again, same-cycle view included");
+  // the writer retires while counting is inhibited, and the next retirement counts
+  b.write(kMcountinhibit, kInhibitIr);
+  b.write(kMinstret, 50);
+  d->i_retire = 1;
+  b.clock();
+  b.write(kMcountinhibit, 0);
+  d->i_retire = 1;
+  b.clock();
+  b.check_eq(b.read(kMinstret), 51, "writer retired while inhibited, later retirement counted");
+
+  b.write(kMcountinhibit, 0);
+  select_events(b, 0, 0, 0, 0);
+  clear_counters(b);
+}
+
+// a write in the cycle of an event leaves the written value
+void test_hpm_write_race(Bench& b) {
+  auto* d = b.dut();
+  select_events(b, 3, 3, 3, 3);
+  for (unsigned c = 0; c < kCounters; c++) {
+    const std::string name = "mhpmcounter" + std::to_string(3 + c);
+    b.write(kMhpmcounter3 + c, 5);
+    d->i_hpm_events = 1u << 3;
+    b.write(kMhpmcounter3 + c, 100);
+    b.check_eq(b.read(kMhpmcounter3 + c), 100, name + ": write beside an event");
+    b.write(kMhpmcounter3 + c, 0x10);
+    d->i_hpm_events = 1u << 3;
+    const Access old = b.csr(kRs, kMhpmcounter3 + c, 0x3);
+    b.check_eq(old.data, 0x10, name + ": csrrs reads the value before the event");
+    b.check_eq(b.read(kMhpmcounter3 + c), 0x13, name + ": csrrs beside an event");
+    d->i_hpm_events = 1u << 3;
+    b.csr(kRc, kMhpmcounter3 + c, 0x1);
+    b.check_eq(b.read(kMhpmcounter3 + c), 0x12, name + ": csrrc beside an event");
+    d->i_hpm_events = 1u << 3;
+    b.csr(kRw, kMhpmcounter3 + c, 0, true, false, false);
+    b.check_eq(b.read(kMhpmcounter3 + c), 0x13, name + ": an uncommitted write leaves the event");
+  }
+  select_events(b, 0, 0, 0, 0);
+  clear_counters(b);
+}
+
+// the two words change in the same cycle, and a read in every cycle sees one value
+void test_hpm_wrap(Bench& b) {
+  const uint32_t event = 1u << 4;
+  select_events(b, 4, 4, 4, 4);
+  for (unsigned c = 0; c < kCounters; c++) {
+    const std::string name = "mhpmcounter" + std::to_string(3 + c);
+    const uint64_t starts[] = {0x00000001FFFFFFFDULL, 0x00000000FFFFFFFEULL, 0x7FFFFFFFFFFFFFFDULL,
+                               0xFFFFFFFFFFFFFFFDULL};
+    for (const uint64_t start : starts) {
+      b.write(kMhpmcounter3 + c, start);
+      for (uint64_t i = 0; i < 6; i++) {
+        const unsigned addr = (i % 2 ? kHpmcounter3 : kMhpmcounter3) + c;
+        b.check_eq(read_with_events(b, addr, event), start + i, name + ": read in every cycle across the wrap");
+      }
+    }
+
+    // at the end of the low word without events nothing carries
+    b.write(kMhpmcounter3 + c, 0x00000007FFFFFFFFULL);
+    for (int i = 0; i < 3; i++) {
+      b.check_eq(b.read(kMhpmcounter3 + c), 0x00000007FFFFFFFFULL, name + ": held without events");
+    }
+    b.check_eq(read_with_events(b, kMhpmcounter3 + c, event), 0x00000007FFFFFFFFULL, name + ": before the event");
+    b.check_eq(b.read(kMhpmcounter3 + c), 0x0000000800000000ULL, name + ": one event carries");
+
+    // a write in the wrap cycle, and the flag taken from the written value
+    b.write(kMhpmcounter3 + c, 0x00000001FFFFFFFEULL);
+    count_cycles(b, event, 1);
+    b.dut()->i_hpm_events = event;
+    b.write(kMhpmcounter3 + c, 0x0000000500000010ULL);
+    b.check_eq(read_with_events(b, kMhpmcounter3 + c, event), 0x0000000500000010ULL, name + ": write in the wrap cycle");
+    b.check_eq(b.read(kMhpmcounter3 + c), 0x0000000500000011ULL, name + ": no carry after that write");
+    b.write(kMhpmcounter3 + c, 0x0000000200000005ULL);
+    b.dut()->i_hpm_events = event;
+    b.write(kMhpmcounter3 + c, 0x00000009FFFFFFFFULL);
+    b.check_eq(read_with_events(b, kMhpmcounter3 + c, event), 0x00000009FFFFFFFFULL, name + ": written all ones low");
+    b.check_eq(b.read(kMhpmcounter3 + c), 0x0000000A00000000ULL, name + ": carry after that write");
+
+    // set and clear of one word in the wrap cycle
+    b.write(kMhpmcounter3 + c, 0x00000003FFFFFFFFULL);
+    b.dut()->i_hpm_events = event;
+    b.csr(kRc, kMhpmcounter3 + c, 0xFFFFFFFF00000000ULL);
+    b.check_eq(read_with_events(b, kMhpmcounter3 + c, event), 0x00000000FFFFFFFFULL, name + ": csrrc of the high word");
+    b.check_eq(b.read(kMhpmcounter3 + c), 0x0000000100000000ULL, name + ": carry after csrrc");
+    b.write(kMhpmcounter3 + c, 0x0000000400000000ULL);
+    b.dut()->i_hpm_events = event;
+    b.csr(kRs, kMhpmcounter3 + c, 0xFFFFFFFFULL);
+    b.check_eq(read_with_events(b, kMhpmcounter3 + c, event), 0x00000004FFFFFFFFULL, name + ": csrrs of the low word");
+    b.check_eq(b.read(kMhpmcounter3 + c), 0x0000000500000000ULL, name + ": carry after csrrs");
+  }
+  select_events(b, 0, 0, 0, 0);
+  clear_counters(b);
+}
+
+void test_hpm_start(Bench& b) {
+  auto* d = b.dut();
+  select_events(b, 1, 6, 11, 14);
+  for (unsigned c = 0; c < kCounters; c++) b.write(kMhpmcounter3 + c, 0x00000002FFFFFFFFULL);
+  b.write(kMcounteren, kCounterenMask);
+  b.write(kMcountinhibit, kInhibitMask);
+  d->i_start = 1;
+  b.clock();
+  b.check_eq(b.read(kMcountinhibit), 0, "start clears mcountinhibit");
+  b.check_eq(b.read(kMcounteren), 0, "start clears mcounteren");
+  for (unsigned c = 0; c < kCounters; c++) {
+    const std::string name = std::to_string(3 + c);
+    b.check_eq(b.read(kMhpmevent3 + c), 0, "start clears mhpmevent" + name);
+    b.check_eq(b.read(kMhpmcounter3 + c), 0, "start clears mhpmcounter" + name);
+  }
+  count_cycles(b, 0xFFFF, 3);
+  for (unsigned c = 0; c < kCounters; c++) {
+    b.check_eq(b.read(kMhpmcounter3 + c), 0, "no event selected after start");
+  }
+  b.write(kMhpmevent3, 1);
+  count_cycles(b, 0xFFFF, 2);
+  b.check_eq(b.read(kMhpmcounter3), 2, "no carry from the flag before start");
+  b.write(kMhpmevent3, 0);
+  clear_counters(b);
+}
+
 // Reference of the CSR file for random sequences, written from the privileged
 // specification and the legal values this design keeps.
 struct Model {
@@ -712,6 +1079,9 @@ struct Model {
   uint64_t mcycle = 0;
   uint64_t minstret = 0;
   bool minstret_written = false;
+  unsigned inhibit = 0;
+  unsigned event[kCounters] = {};
+  uint64_t counter[kCounters] = {};
 
   static unsigned mode(uint8_t c) { return (c >> 3) & 3; }
 
@@ -747,8 +1117,16 @@ struct Model {
       case kMinstret: case kMvendorid: case 0xF12: case 0xF13: case kMhartid: case kMbar: case kMsterr:
         return true;
       default:
-        return a >= 0x3B0 && a <= 0x3BF;
+        return (a >= 0x3B0 && a <= 0x3BF) || (a >= kMcountinhibit && a <= 0x33F && a != 0x321 && a != 0x322) ||
+               (a >= kMhpmcounter3 && a <= 0xB1F) || (a >= kHpmcounter3 && a <= 0xC1F);
     }
+  }
+
+  // counters 3 to 6 of an address, or -1
+  static int hpm_index(unsigned a) {
+    const unsigned n = a & 0x1F;
+    const bool counter = (a & ~0x1Fu) == 0xB00 || (a & ~0x1Fu) == 0xC00 || (a & ~0x1Fu) == 0x320;
+    return counter && n >= 3 && n < 3 + kCounters ? static_cast<int>(n - 3) : -1;
   }
 
   bool illegal(unsigned a, bool write) const {
@@ -756,7 +1134,10 @@ struct Model {
     if (!priv_m && ((a >> 8) & 3) != 0) return true;
     if (write && ((a >> 10) & 3) == 3) return true;
     if (a <= kFcsr && fs == 0) return true;
-    if (a >= kCycle && a <= kInstret && !priv_m && !((mcounteren >> (a & 3)) & 1)) return true;
+    if (a >= kCycle && a <= 0xC1F && !priv_m) {
+      const unsigned n = a & 0x1F;
+      if (n >= 7 || !((mcounteren >> n) & 1)) return true;
+    }
     return false;
   }
 };
@@ -776,7 +1157,10 @@ void test_random(Bench& b) {
                                 kMcause,   kMtval,    kMip,      kPmpcfg0,  kPmpcfg2,  kPmpcfg1,  kMcycle,
                                 kMinstret, kMvendorid, kMhartid, kMbar,     kMsterr,   0x7FF,     0x100,
                                 0x320,     0xC03,     0x3C0,     0x7C2,     kPmpaddr0, kPmpaddr0 + 3, kPmpaddr0 + 7,
-                                kPmpaddr0 + 12, kMstatus, kMscratch, kPmpcfg0, kPmpaddr0 + 1, kPmpaddr0 + 2};
+                                kPmpaddr0 + 12, kMstatus, kMscratch, kPmpcfg0, kPmpaddr0 + 1, kPmpaddr0 + 2,
+                                kMcountinhibit, kMcountinhibit, 0x321, 0x323, 0x324, 0x325, 0x326, 0x327,
+                                0x33F, 0xB03, 0xB04, 0xB05, 0xB06, 0xB07, 0xB1F, 0xC04, 0xC05, 0xC06,
+                                0xC07, 0xC1F, 0xB03, 0xB06, kMcounteren};
   const size_t address_count = sizeof(addresses) / sizeof(addresses[0]);
   const int steps = 200000;
   long mismatches = 0;
@@ -785,6 +1169,9 @@ void test_random(Bench& b) {
   long writes = 0;
   long traps = 0;
   long carries = 0;
+  long hpm_carries = 0;
+  long hpm_counts = 0;
+  long hpm_write_races = 0;
 
   auto expect = [&](uint64_t got, uint64_t want, const char* what, int step) {
     if (got != want && mismatches < 10) {
@@ -803,6 +1190,8 @@ void test_random(Bench& b) {
     const unsigned flags = static_cast<unsigned>(rng() % 32);
     const bool fs_dirty = rng() % 8 == 0;
     const bool store_err = rng() % 40 == 0;
+    uint32_t events = static_cast<uint32_t>(rng()) & 0xFFFF;
+    if (rng() % 4 == 0) events = 0;
     d->i_msip = msip;
     d->i_mbar_view = view;
     d->i_retire = retire;
@@ -814,14 +1203,22 @@ void test_random(Bench& b) {
     // what this cycle's events do, before any write
     const unsigned fflags_seen = m.fflags | (flags_valid ? flags : 0);
     const unsigned fs_seen = ((flags_valid || fs_dirty) && m.fs != 0) ? 3 : m.fs;
-    const uint64_t minstret_seen = m.minstret + retire - ((retire != 0 && m.minstret_written) ? 1 : 0);
+    const bool ir_on = !(m.inhibit & kInhibitIr);
+    const uint64_t minstret_seen =
+        ir_on ? m.minstret + retire - ((retire != 0 && m.minstret_written) ? 1 : 0) : m.minstret;
 
     Model next = m;
     next.fflags = fflags_seen;
     next.fs = fs_seen;
-    next.mcycle = m.mcycle + 1;
+    next.mcycle = (m.inhibit & kInhibitCy) ? m.mcycle : m.mcycle + 1;
     next.minstret = minstret_seen;
     next.minstret_written = m.minstret_written && retire == 0;
+
+    // counter events of the cycle, under the inhibit bits that the cycle started with
+    int written_counter = -1;
+    for (unsigned c = 0; c < kCounters; c++) {
+      if (event_counts(m.event[c], events) && !(m.inhibit & inhibit_bit(c))) next.counter[c] = m.counter[c] + 1;
+    }
 
     const unsigned kind = static_cast<unsigned>(rng() % 16);
     if (kind < 12) {
@@ -837,6 +1234,11 @@ void test_random(Bench& b) {
       // counter values a few counts below the end of the low word or of the whole register
       if (rng() % 6 == 0) wdata = (wdata & 0xFFFFFFFF00000000ULL) | (0xFFFFFFFFULL - rng() % 4);
       if (rng() % 16 == 0) wdata = ~0ULL - rng() % 4;
+      if (a >= kMcountinhibit && a <= 0x33F && rng() % 2 == 0) wdata &= 0x3F;
+
+      // the selected event of a selector written in this cycle is left open by the
+      // specification, so such a cycle has no events
+      if (Model::hpm_index(a) >= 0 && (a & ~0x1Fu) == 0x320 && write && commit) events = 0;
 
       d->i_csr_valid = 1;
       d->i_csr_op = op;
@@ -844,6 +1246,7 @@ void test_random(Bench& b) {
       d->i_csr_wdata = wdata;
       d->i_csr_wpoison = wpoison;
       d->i_csr_write = write;
+      d->i_hpm_events = events;
       d->eval();
 
       const bool illegal = m.illegal(a, write);
@@ -869,10 +1272,15 @@ void test_random(Bench& b) {
         case kMip: rv = msip ? 8 : 0; break;
         case kPmpcfg0: rv = m.pmpcfg0(); break;
         case kMhartid: rv = kHartId; break;
+        case kMcountinhibit: rv = m.inhibit; break;
         case kMbar: rv = view; break;
         case kMsterr: rv = m.msterr; break;
         default:
           if (a >= kPmpaddr0 && a < kPmpaddr0 + 8) rv = m.addr_view(static_cast<int>(a - kPmpaddr0));
+          if (Model::hpm_index(a) >= 0) {
+            const unsigned c = static_cast<unsigned>(Model::hpm_index(a));
+            rv = (a & ~0x1Fu) == 0x320 ? m.event[c] : m.counter[c];
+          }
           break;
       }
       if (!illegal) {
@@ -908,7 +1316,8 @@ void test_random(Bench& b) {
             }
             case kMieReg: next.msie = (v >> 3) & 1; break;
             case kMtvec: if (!(v & 2)) next.mtvec = v; break;
-            case kMcounteren: next.mcounteren = v & 7; break;
+            case kMcounteren: next.mcounteren = v & kCounterenMask; break;
+            case kMcountinhibit: next.inhibit = v & kInhibitMask; break;
             case kMenvcfg:
               if (((v >> 4) & 3) != 2) next.cbie = (v >> 4) & 3;
               next.cbcfe = (v >> 6) & 1;
@@ -934,6 +1343,15 @@ void test_random(Bench& b) {
               if (a >= kPmpaddr0 && a < kPmpaddr0 + 8) {
                 const int i = static_cast<int>(a - kPmpaddr0);
                 if (!m.addr_locked(i)) next.addr[i] = v & 0x3FFFFFFFULL;
+              }
+              if (Model::hpm_index(a) >= 0 && (a & ~0x1Fu) == 0x320) {
+                next.event[Model::hpm_index(a)] = v & kEventMask;
+              }
+              if (Model::hpm_index(a) >= 0 && (a & ~0x1Fu) == 0xB00) {
+                const unsigned c = static_cast<unsigned>(Model::hpm_index(a));
+                next.counter[c] = v;
+                hpm_write_races += event_counts(m.event[c], events) && !(m.inhibit & inhibit_bit(c));
+                written_counter = static_cast<int>(c);
               }
               break;
           }
@@ -975,6 +1393,12 @@ void test_random(Bench& b) {
     }
 
     if (store_err) next.msterr = true;
+    d->i_hpm_events = events;
+    for (unsigned c = 0; c < kCounters; c++) {
+      if (static_cast<int>(c) == written_counter || next.counter[c] == m.counter[c]) continue;
+      hpm_counts++;
+      if ((next.counter[c] >> 32) != (m.counter[c] >> 32)) hpm_carries++;
+    }
     user_steps += !m.priv_m;
     // counts that carry into the high word
     if (next.mcycle == m.mcycle + 1 && (next.mcycle >> 32) != (m.mcycle >> 32)) carries++;
@@ -990,7 +1414,7 @@ void test_random(Bench& b) {
     expect(d->o_tw, m.tw, "o_tw", step);
     expect(d->o_fs, m.fs, "o_fs", step);
     expect(d->o_frm, m.frm, "o_frm", step);
-    expect(d->o_mcounteren, m.mcounteren, "o_mcounteren", step);
+    expect(d->o_mcounteren & 7, m.mcounteren & 7, "o_mcounteren", step);
     expect(d->o_cbie, m.cbie, "o_cbie", step);
     expect(d->o_cbcfe, m.cbcfe, "o_cbcfe", step);
     expect(d->o_pmp_cfg, m.pmpcfg0(), "o_pmp_cfg", step);
@@ -1011,7 +1435,10 @@ void test_random(Bench& b) {
   d->i_mbar_view = 0;
   std::printf("random: %d steps, %ld in U mode, %ld illegal accesses, %ld writes, %ld traps, %ld counter carries\n",
               steps, user_steps, illegal_seen, writes, traps, carries);
+  std::printf("random: %ld event counts, %ld event counter carries, %ld counter writes beside an event\n", hpm_counts,
+              hpm_carries, hpm_write_races);
   b.check(carries > 0, "random: counters carried into the high word");
+  b.check(hpm_carries > 0 && hpm_write_races > 0, "random: event counters carried and were written beside events");
 }
 
 }  // namespace
@@ -1031,6 +1458,13 @@ int main(int argc, char** argv) {
   test_envcfg(b);
   test_pmp(b);
   test_start(b);
+  test_hpm_access(b);
+  test_hpm_user(b);
+  test_hpm_events(b);
+  test_hpm_inhibit(b);
+  test_hpm_write_race(b);
+  test_hpm_wrap(b);
+  test_hpm_start(b);
   test_random(b);
   return b.finish();
 }
