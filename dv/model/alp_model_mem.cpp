@@ -348,6 +348,7 @@ Expect MemModel::apply_mem(unsigned slice, const Request &req) {
   Cell &cell = state.words[index];
   Expect e;
   e.ack = is_ack_op(req.op);
+  e.missed = (req.op == Op::kLoad || req.op == Op::kLr || req.op == Op::kAmo) && !(state.holders & self);
 
   // a partly known word is given up by any write of some of its bytes
   bool partial_write = (req.op == Op::kStore && size != kSizeD) || req.op == Op::kSc || req.op == Op::kAmo;

@@ -134,6 +134,9 @@ struct Outcome {
 struct Expect {
   bool checked = true;
   bool ack = false;
+  // a load, LR or AMO that found its line absent from the slice; the answer carries the missed
+  // bit. A request that waits behind such a miss carries it too, which the model does not tell
+  bool missed = false;
   std::vector<Outcome> outcomes;
 
   bool matches(const Response &rsp, const Request &req, std::string *why) const;
