@@ -545,6 +545,77 @@ assertions on, and begin their port checks, only from the cycle after the reset 
 acknowledgments of line writes sent before such a reset still arrive after it, and the
 specification does not say whether they are counted.
 
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+The counters are checked in the CSR unit test and by three programs that run on both builds
+in ``make test-top``, and alone in ``make test-top-perf``. A program opens a window by
+clearing ``mcountinhibit`` and closes it by setting every bit, both from one block of
+assembly, so an instruction counts exactly when it retires between the two writes. Cycle
+events are held between bounds that follow from the latencies the design states, and no
+count is taken from the design.
+
+``make test-csr`` drives ``i_hpm_events`` of ``alp_thread_csr`` directly. Its directed cases
+read and write every counter, selector and inhibit bit, read ``mhpmcounter7`` to ``31``,
+``mhpmevent7`` to ``31`` and ``hpmcounter7`` to ``31`` as zero after writes, check user-mode
+reads of ``hpmcounter3`` to ``6`` under several ``mcounteren`` values and every other
+user-mode counter read as illegal, select all 32 event numbers on every counter, and write a
+counter, set or clear one of its words in the cycle of its event. Around the end of the low
+word a counter is read in every cycle, held there without events, and written in the wrap
+cycle with and without a low word of all ones. ``mcycle`` and ``minstret`` are inhibited
+in and after the cycle of the write, including a ``minstret`` writer that retires while
+inhibited, and a start clears counters, selectors and ``mcountinhibit`` while a low word
+is all ones. The random run adds a model of the four counters and ``mcountinhibit`` with
+random events every cycle. A selector written in the cycle of an event is left open by the
+specification, so the random run has no events in such a cycle.
+
+.. list-table:: Counter programs
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``top-perf_retire-full``, ``-reduced``
+     - Thread 0 counts four windows of straight-line code, each repeated four times:
+       every load, store, AMO, LR and SC kind and every multiply and divide (LOAD 36,
+       STORE 24, ATOMIC 20, MULDIV 52), taken and untaken branches, JAL, JALR, and traps
+       of a faulting load and store, a misaligned load, ECALL and EBREAK, which retire
+       nothing (TAKEN 12, TRAP 20, LOAD 4, STORE 4), and 15 FP operations with loads and
+       stores to another cluster and to the own cluster's id through the remote window (FP
+       60, REMOTE 12, LOAD 12, STORE 8). The mesh neighbors are live (``+mesh_live=0xF``).
+       Every count is exact.
+   * - ``top-perf_cycles-full``, ``-reduced``
+     - Thread 0 alone: 32 dependent loads that hit (STALL_LOAD 93 to 104, from a
+       load-to-use of 4), 16 dependent FP adds (STALL_FPU at least 6 a dependent, from the
+       pipe's 7 cycles), 8 dependent divides of a 16-bit dividend (STALL_FPU at least 20
+       each, at most 48), 8 fences each behind a load of a flushed line (ORDER 6 to 32 each,
+       from a miss path of at least 10 cycles and a miss load-to-use of at most 24), jumps
+       through 8 lines of code never fetched (FETCH_EMPTY at least 4 each) and 4 WFIs woken
+       by the thread's own ``MSIP_SET`` store (WFI at least 2 each). Then every thread stores
+       16 times into one line of slice 0 at once. A slice takes one request a cycle, so the
+       k-th thread to finish waited for the stores of k - 1 others, and the sum of MEM_WAIT
+       must reach a quarter of 16 T (T - 1) / 2 for T threads, while no thread waits more
+       than 64 cycles a store. The other events of each window are checked exactly (zero
+       where none can occur), and no count may exceed the window's cycles.
+   * - ``top-perf_miss-full``, ``-reduced``
+     - Eight threads of quads 0 and 1 take turns, between barriers, in 25 single accesses
+       of a known pattern on a freshly reset cluster: first touches and repeats of one line
+       by several threads of a quad, a quad's own copy of a line that another quad's slice
+       holds, a read of that slice's copy from the other quad, LR and AMO first touches,
+       a store that brings its line in, a load into ``x0``, a flushed clean line read
+       again, hashed and pair placements and a control register read. MISS, LOAD, ATOMIC
+       and STORE of every thread are compared with the counts of the reference model,
+       which replays the steps in program order (``alp_miss_expect``).
+
+The expected MISS counts come from the reference model's per-slice line presence. A line
+counts as held by a slice once the slice has served a request to it, until a flush or
+invalidate of that slice removes it, so the model is exact only while no line is evicted
+and no two requests to one line of one slice overlap. The miss program keeps to both: its
+eight lines fit in every build, each access waits in its window for its answer, and the
+steps are separated by barriers.
+
+The programs of the instruction-set comparison, the random streams and the reference
+programs, read no counters, so the comparison masks nothing.
+
 Invariants
 ----------
 
