@@ -76,7 +76,7 @@ std::string to_string(const Response &rsp) {
   std::ostringstream out;
   out << "dst=" << source(rsp.dst) << " ack=" << rsp.ack << " slot=" << unsigned{rsp.slot}
       << " gen=" << unsigned{rsp.gen} << " epoch=" << unsigned{rsp.epoch}
-      << " data=" << hex(rsp.data) << " poison=" << rsp.poison << " err=" << rsp.err;
+      << " data=" << hex(rsp.data) << " poison=" << rsp.poison << " err=" << rsp.err << " missed=" << rsp.missed;
   return out.str();
 }
 

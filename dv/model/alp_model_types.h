@@ -118,6 +118,7 @@ struct Response {
   uint64_t data = 0;
   bool poison = false;
   bool err = false;
+  bool missed = false;
 };
 
 // one allowed answer; a poisoned answer leaves data unchecked

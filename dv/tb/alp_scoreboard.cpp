@@ -260,6 +260,18 @@ void answer(Instance &inst, unsigned slice, const ref::Response &rsp) {
       report(inst, "slice " + std::to_string(slice) + " " + ref::to_string(p.req) + " -> " + ref::to_string(rsp) +
                        ": " + why);
     }
+
+    // The model knows a line to be absent, not present, so a hit is never required. Only
+    // memory answers that fetched a line may carry the bit.
+    inst.totals.misses_checked += p.expect.missed;
+    if (p.expect.missed && !rsp.missed && !rsp.err) {
+      report(inst, "slice " + std::to_string(slice) + " " + ref::to_string(p.req) +
+                       " found its line absent but was answered without the missed bit");
+    }
+    if (rsp.missed && (rsp.err || p.req.space != ref::Space::kMem)) {
+      report(inst, "slice " + std::to_string(slice) + " " + ref::to_string(p.req) + " -> " + ref::to_string(rsp) +
+                       ": missed bit on an answer that fetched no line");
+    }
     retire_pending(inst, slice, p);
     return;
   }
@@ -882,16 +894,16 @@ void finish(unsigned instance) {
 std::string summary(unsigned instance) {
   const Instance &inst = instances_.at(instance);
   const Totals &t = inst.totals;
-  char text[480];
+  char text[560];
   std::snprintf(text, sizeof text,
                 "scoreboard: cluster %u, %" PRIu64 " requests applied (%" PRIu64 " unchecked), %" PRIu64
                 " answered, %" PRIu64 " killed, %" PRIu64 " routes checked, %" PRIu64
                 " shared lines at one slice each (%" PRIu64 " from several threads), %" PRIu64 " window writes, %" PRIu64
                 " window reads checked, %" PRIu64 " register reads checked from AXI4-Lite and %" PRIu64
-                " from threads, %" PRIu64 " lines written past the model",
+                " from threads, %" PRIu64 " lines written past the model, %" PRIu64 " missed bits checked",
                 inst.cluster, t.applied, t.unchecked, t.answered, t.killed, t.routing_checked, t.shared_lines,
                 t.shared_lines_many_threads, t.window_writes, t.window_reads, t.register_reads,
-                t.thread_register_reads, t.lines_forgotten);
+                t.thread_register_reads, t.lines_forgotten, t.misses_checked);
   return text;
 }
 
@@ -982,7 +994,7 @@ extern "C" void alp_sb_request(int handle, int slice, int op, int amo, int size,
 }
 
 extern "C" void alp_sb_response(int handle, int slice, svBit mesh, int cluster, int id, svBit ack, int slot, int gen,
-                                int epoch, long long data, svBit poison, svBit err) {
+                                int epoch, long long data, svBit poison, svBit err, svBit missed) {
   using namespace alp::scoreboard;
   Instance *inst = find(handle);
   if (inst == nullptr) {
@@ -999,6 +1011,7 @@ extern "C" void alp_sb_response(int handle, int slice, svBit mesh, int cluster, 
   rsp.data = static_cast<uint64_t>(data);
   rsp.poison = poison;
   rsp.err = err;
+  rsp.missed = missed;
   answer(*inst, static_cast<unsigned>(slice), rsp);
 }
 

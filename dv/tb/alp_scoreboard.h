@@ -37,6 +37,7 @@ struct Totals {
   uint64_t register_reads = 0;
   uint64_t thread_register_reads = 0;
   uint64_t lines_forgotten = 0;
+  uint64_t misses_checked = 0;
 };
 
 // a register write that a thread sent to the control block

@@ -78,7 +78,8 @@ module alp_scoreboard_mon
     input int     epoch,
     input longint data,
     input bit     poison,
-    input bit     err
+    input bit     err,
+    input bit     missed
   );
   import "DPI-C" function void alp_sb_lite(
     input int handle,
@@ -123,7 +124,7 @@ module alp_scoreboard_mon
           alp_sb_response(handle, s, i_slice_rsp[s].dst.mesh, int'(i_slice_rsp[s].dst.cluster),
                           int'(i_slice_rsp[s].dst.id), i_slice_rsp[s].ack, int'(i_slice_rsp[s].slot),
                           int'(i_slice_rsp[s].gen), int'(i_slice_rsp[s].epoch), i_slice_rsp[s].data,
-                          i_slice_rsp[s].poison, i_slice_rsp[s].err);
+                          i_slice_rsp[s].poison, i_slice_rsp[s].err, i_slice_rsp[s].missed);
         end
       end
     end
