@@ -68,6 +68,16 @@ A full 8-byte store makes a word exact again. A flush or clean of a line that on
 holds makes the bank value equal to the slice value. Sets are limited to 64 members, past
 which the word is unchecked until the next full store.
 
+The model also keeps, per line, the slices that may hold it. A slice may hold a line once it
+has accepted any request to it, and no longer after its flush or invalidate of the line. The
+model knows nothing of evictions, so it can say that a line is absent but never that it is
+present. ``Expect::missed`` is set for a load, LR or AMO whose slice cannot hold the line,
+which the slice must answer with the missed bit. A request that waits behind another
+request's miss to the same line carries the bit as well, and the model does not say so. The
+scoreboard checks the bit where the model sets it, and checks it clear on error answers and on
+scratchpad and register answers. ``alp_miss_expect`` replays the steps of the counter program
+``perf_miss`` through the model and writes the program's expected MISS counts.
+
 A set also names the bytes that no member fixes. A word written past the model
 (``forget``) is unknown in all eight bytes. A window write fixes the bytes it writes and leaves
 the others unknown, so a read of the other half of the code word accepts any value while the

@@ -61,8 +61,9 @@ and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
    * - scoreboard
      - The reference model at every slice entry and response, in every run.
        Checks every answer against the model, one answer per request, the
-       home slice of every thread access and a single slice for every line
-       of a shared tag. Described in the reference model chapter.
+       home slice of every thread access, a single slice for every line
+       of a shared tag and the missed bit of answers whose line the model
+       knows to be absent. Described in the reference model chapter.
 
 Apart from the retire trace, the harness reads only the slice entry and
 response nets and the control block's thread port at the cache switch, which
