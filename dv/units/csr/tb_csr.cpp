@@ -1214,12 +1214,7 @@ void test_random(Bench& b) {
     next.minstret = minstret_seen;
     next.minstret_written = m.minstret_written && retire == 0;
 
-    // counter events of the cycle, under the inhibit bits that the cycle started with
     int written_counter = -1;
-    for (unsigned c = 0; c < kCounters; c++) {
-      if (event_counts(m.event[c], events) && !(m.inhibit & inhibit_bit(c))) next.counter[c] = m.counter[c] + 1;
-    }
-
     const unsigned kind = static_cast<unsigned>(rng() % 16);
     if (kind < 12) {
       // one CSR instruction
@@ -1393,7 +1388,13 @@ void test_random(Bench& b) {
     }
 
     if (store_err) next.msterr = true;
+
+    // counter events of the cycle, under the inhibit bits that the cycle started with
     d->i_hpm_events = events;
+    for (unsigned c = 0; c < kCounters; c++) {
+      const bool counts = event_counts(m.event[c], events) && !(m.inhibit & inhibit_bit(c));
+      if (counts && static_cast<int>(c) != written_counter) next.counter[c] = m.counter[c] + 1;
+    }
     for (unsigned c = 0; c < kCounters; c++) {
       if (static_cast<int>(c) == written_counter || next.counter[c] == m.counter[c]) continue;
       hpm_counts++;
