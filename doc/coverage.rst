@@ -220,6 +220,13 @@ Cover points
      - each class of error report into the counters
    * - ``tick``
      - a remote-timeout tick
+   * - ``hpm_*``
+     - each of the 15 counter events on ``i_hpm_events`` of a thread's CSR file
+       (``alp_cov_hpm``, bound into ``alp_thread_csr``), whether or not a counter
+       selects it
+   * - ``hpm_miss_and_load``, ``hpm_miss_and_stall``
+     - a missed answer taken in the cycle in which a load retires, and in a cycle
+       in which ID stalls on a load
 
 .. list-table:: Mesh cover points
    :header-rows: 1

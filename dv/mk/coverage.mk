@@ -8,7 +8,8 @@ COV_MIN ?= 90
 COV_DIR := dv/coverage
 COV_DUMP_SV := $(COV_DIR)/alp_cov_dump.sv
 COV_DUMP_CPP := $(abspath $(COV_DIR)/alp_cov_dump.cpp)
-COV_CLUSTER_SV := $(COV_DUMP_SV) $(COV_DIR)/alp_cov_cluster.sv $(COV_DIR)/alp_cov_bind_cluster.sv
+COV_CLUSTER_SV := $(COV_DUMP_SV) $(COV_DIR)/alp_cov_cluster.sv $(COV_DIR)/alp_cov_bind_cluster.sv \
+  $(COV_DIR)/alp_cov_hpm.sv $(COV_DIR)/alp_cov_bind_hpm.sv
 
 # folders that hold the data files, and every run that must have written one
 COV_FROM ?= $(COV_BUILD)/dat
