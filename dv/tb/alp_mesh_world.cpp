@@ -130,6 +130,8 @@ void WorldCluster::write(uint64_t offset, unsigned bytes, uint64_t value) {
 }
 
 MeshWorld::MeshWorld(Tb &tb) : tb_(tb) {
+  // the neighbors' memory is as large as the cluster's until a scenario reads MEM_SIZE
+  mem_size = uint64_t{tb.cfg.banks} * tb.cfg.bank_bytes;
   for (unsigned d = 0; d < kMeshDirs; d++) links_.emplace_back(new MeshLink(tb, *this, d));
   for (unsigned c = 0; c < kMeshClusters; c++) {
     clusters_[c].id = c;

@@ -2,8 +2,8 @@
 
 // bounds of the cycle events, from the latencies that the design states:
 // local hit load-to-use 4, FPU pipe 7 cycles from issue, integer divide 9 plus the dividend's
-// significant bits, a slice miss at least 10 cycles and its load-to-use at most 24, a waiting
-// request served within 64 cycles, and one request a cycle into a slice
+// significant bits, a slice miss at least 10 cycles and its load-to-use at most 24, and hits
+// to one slice taken one a cycle, in which a waiting request is served within 64 cycles
 #define CHAIN 32
 #define FP_CHAIN 16
 #define DIVIDES 8
@@ -23,7 +23,7 @@ struct bound {
 
 static uint64_t chain_word[8] __attribute__((aligned(64)));
 static uint64_t fence_lines[FENCES][8] __attribute__((aligned(64)));
-static uint64_t hot_line[8] __attribute__((aligned(64)));
+static uint64_t hot_lines[ALP_MAX_THREADS][8] __attribute__((aligned(64)));
 static uint64_t wait_table[ALP_MAX_THREADS][8] __attribute__((aligned(64)));
 
 // every count within its bounds, and none above the window's cycles
@@ -157,15 +157,18 @@ static int window_wfi(unsigned tid) {
   return check(5, b, &c);
 }
 
-// every thread stores into one line of slice 0 at once
+// every thread stores into a line of its own in slice 0, all at once, after a first store
+// has brought the line in
 static int window_contention(unsigned tid) {
   static const struct bound b[] = {{ALP_EVENT_MEM_WAIT, 0, HOT_STORES * FAIRNESS_LIMIT},
                                    {ALP_EVENT_STORE, HOT_STORES, HOT_STORES},
                                    {ALP_EVENT_ORDER, 0, 0},
                                    {ALP_EVENT_LOAD, 0, 0}};
   struct perf_counts c;
-  volatile uint64_t *hot = alp_tag(hot_line, ALP_PTAG_SLICE(0));
+  volatile uint64_t *hot = alp_tag(hot_lines[tid], ALP_PTAG_SLICE(0));
   volatile uint64_t *table = alp_tag(wait_table, ALP_PTAG_SLICE(1));
+  *hot = tid;
+  alp_fence();
   arm(b);
   alp_barrier(1);
   __asm__ volatile(PERF_OPEN REP(HOT_STORES) "sd %1, 0(%0)\n .endr\n" PERF_CLOSE
