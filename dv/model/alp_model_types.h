@@ -118,6 +118,7 @@ struct Response {
   uint64_t data = 0;
   bool poison = false;
   bool err = false;
+  bool missed = false;
 };
 
 // one allowed answer; a poisoned answer leaves data unchecked
@@ -134,6 +135,9 @@ struct Outcome {
 struct Expect {
   bool checked = true;
   bool ack = false;
+  // a load, LR or AMO that found its line absent from the slice; the answer carries the missed
+  // bit. A request that waits behind such a miss carries it too, which the model does not tell
+  bool missed = false;
   std::vector<Outcome> outcomes;
 
   bool matches(const Response &rsp, const Request &req, std::string *why) const;
