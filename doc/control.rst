@@ -71,6 +71,23 @@ Port                        Dir   Width Description
 ``i_block_err``             in    1     It completed with an error
 ``i_block_err_corrected``   in    4     Corrected-error pulse per word of a block engine beat
 ``i_block_err_uncorrected`` in    4     Uncorrectable-error pulse per word of a block engine beat
+``o_trace_enable``          out   1     ``TRACE_CTRL[0]``
+``o_trace_stall``           out   1     ``TRACE_CTRL[1]``
+``o_trace_stop_mode``       out   1     ``TRACE_CTRL[2]``
+``o_trace_mask``            out   T     ``TRACE_MASK``
+``o_trace_rptr``            out   10    ``TRACE_RPTR``
+``o_trace_lost_clear``      out   1     Pulse on a ``TRACE_LOST`` write
+``i_trace_active``          in    1     ``TRACE_STATUS[0]``
+``i_trace_full``            in    1     ``TRACE_STATUS[1]``
+``i_trace_stopped``         in    1     ``TRACE_STATUS[2]``
+``i_trace_wrapped``         in    1     ``TRACE_STATUS[3]``
+``i_trace_wptr``            in    10    ``TRACE_WPTR``
+``i_trace_lost``            in    32    ``TRACE_LOST``
+``i_trace_full_set``        in    1     The buffer has become full, ``IRQ_STATUS`` bit 4
+``i_trace_stopped_set``     in    1     Tracing has stopped, ``IRQ_STATUS`` bit 5
+``i_trace_data``            in    64    Record at ``i_trace_data_ptr``
+``i_trace_data_valid``      in    1     ``i_trace_data`` is valid
+``i_trace_data_ptr``        in    10    Read pointer of ``i_trace_data``
 =========================== ===== ===== =======================================================================
 
 T is ``NUM_THREADS`` (32 in the full build, 8 in the reduced one), N is ``NUM_SLICES`` (8
@@ -173,6 +190,25 @@ wide as its largest increment, take the add, and the high bits choose between th
 its increment, both formed from the register, by the carry of the low bits.
 
 ``o_irq`` is a register that holds the OR of the bits set in both IRQ_STATUS and IRQ_ENABLE.
+Both registers have six bits. Bits 0 to 3 are set by an uncorrectable error, a mesh drop, a block
+completion and a block error, and bits 4 and 5 by the trace unit's pulses when the buffer becomes
+full in stop mode and when tracing has stopped.
+
+Trace registers
+---------------
+
+TRACE_CTRL, TRACE_MASK and TRACE_RPTR are held here and passed to the trace unit. The trace unit
+holds the state, the write pointer, the flags and TRACE_LOST, which are read through this block,
+and a TRACE_LOST write sends it a clear pulse. The trace unit's full pulse clears TRACE_CTRL[0]
+unless a TRACE_CTRL write in the same cycle sets it.
+
+A granted read of TRACE_DATA_HI while ``i_trace_active`` is low advances TRACE_RPTR by one. A read
+of TRACE_DATA_LO or TRACE_DATA_HI from the read port or the thread port is not granted while tracing
+is not active and the record is not ready. The record is ready when the trace unit reported a valid
+record for the pointer held here in the previous cycle and the pointer has not changed in the last
+two cycles, because the report lags a change by two cycles. A read therefore never returns the
+record of an old pointer, and the port waits a few cycles instead. While tracing is active both
+registers read 0 without waiting.
 
 Memory window
 -------------
@@ -271,6 +307,8 @@ answered with OKAY and read back.
 fabric memory model that checks burst framing and at times waits for write data before it takes
 an address. It resets each side alone in mid-burst, and resets the cluster while the fabric holds
 off an address.
+The control block's trace ports are tied to an idle trace unit there, whose record is always
+ready, so the trace registers are checked at the top level (``make top-regs``).
 Counter saturation, a carry from the low into the high bits, a count that fills the high bits
 without saturating, and a clear in a cycle with an event are checked from counts that the
 testbench places in the counter.

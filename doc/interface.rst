@@ -599,19 +599,19 @@ Offset    Name                Access    Reset           Description
 ``0x0A8`` ``BLK_STATUS``      RO        0               [3:0] tag of the next command, [6:4] commands open (0 to 4), [8] busy
 ``0x0AC`` ``BLK_DONE``        RO        0               Bit t, the command with tag t has completed
 ``0x0B0`` ``BLK_ERROR``       RO        0               Bit t, the command with tag t completed with an error
-``0x0C0`` ``TRACE_CTRL``      RW        0               [0] enable, [1] stall mode, [2] stop when full
+``0x0C0`` ``TRACE_CTRL``      RW        0               [0] enable, [1] stall mode, [2] stop when full. [0] clears when the buffer becomes full
 ``0x0C4`` ``TRACE_MASK``      RW        0               Bit t, thread t is traced
 ``0x0C8`` ``TRACE_STATUS``    RO        0               [0] active, [1] full, [2] stopped, [3] wrapped
 ``0x0CC`` ``TRACE_WPTR``      RO        0               [9:0] index of the next record written
-``0x0D0`` ``TRACE_LOST``      RO, W clr 0               Records lost in drop mode
+``0x0D0`` ``TRACE_LOST``      RO, W clr 0               Records lost in drop mode, saturating
 ``0x0D4`` ``TRACE_RPTR``      RW        0               [9:0] index of the record that ``TRACE_DATA`` reads
-``0x0D8`` ``TRACE_DATA_LO``   RO        0               Bits 31:0 of the record at ``TRACE_RPTR``
-``0x0DC`` ``TRACE_DATA_HI``   RO        0               Bits 63:32 of that record. A read advances ``TRACE_RPTR``
+``0x0D8`` ``TRACE_DATA_LO``   RO        undefined       Bits 31:0 of the record at ``TRACE_RPTR``, 0 while tracing is active
+``0x0DC`` ``TRACE_DATA_HI``   RO        undefined       Bits 63:32 of that record. A read advances ``TRACE_RPTR`` unless tracing is active
 ``0x100`` ``MAILBOX[t]``      RW        0               32 registers at ``0x100 + 4t``
 ========= =================== ========= =============== =======================================================================
 
 Bits that a field does not cover read 0 and are ignored on a write. Bits of threads that
-the build does not have read 0 in ``RUNNING`` and ``MSIP`` and 1 in ``STOPPED``. Write-only
+the build does not have read 0 in ``RUNNING``, ``MSIP`` and ``TRACE_MASK`` and 1 in ``STOPPED``. Write-only
 registers and offsets without a register read 0. Writes to read-only registers and to offsets
 without a register are ignored. Both get an OKAY response. ``MEM_SIZE`` and ``SLICE_SUBST`` read
 0 in the first cycle after reset and follow a defect-map write one cycle after it.
@@ -693,9 +693,42 @@ sets the wrapped flag. In stop mode the buffer counts as full while it still has
 record that the queues and merge stages can hold. From the cycle in which it is full, and from
 the cycle in which ``TRACE_CTRL[0]`` is cleared, no thread emits a further record or stalls for
 the trace, and the records already queued drain into the buffer, ending with the last partial
-row. Only then is tracing stopped (``TRACE_STATUS[2]``), and ``IRQ_STATUS`` bit 5 is set; bit 4
-is set when the buffer becomes full. A cluster reset clears the pointers, the flags and the
-lost count, and leaves the buffer's contents undefined.
+row. Only then is tracing stopped (``TRACE_STATUS[2]``), and ``IRQ_STATUS`` bit 5 is set. Bit 4
+is set when the buffer becomes full.
+
+Tracing is active (``TRACE_STATUS[0]``) from the cycle after ``TRACE_CTRL[0]`` is set until it
+has stopped. Starting a trace clears ``TRACE_WPTR``, ``TRACE_LOST`` and the full, stopped and
+wrapped flags, and leaves ``TRACE_RPTR`` and the buffer alone. Writing ``TRACE_CTRL[0]`` as 1
+while tracing runs changes nothing. When the buffer becomes full in stop mode,
+``TRACE_CTRL[0]`` clears, unless a ``TRACE_CTRL`` write in that cycle sets it, and a new trace
+starts only after ``TRACE_CTRL[0]`` has been 0. An enable set while a trace still drains starts
+a new trace once the old one has stopped, so stopped reads 1 for one cycle only. The first
+record of a trace counts its delta from the cycle in which ``TRACE_CTRL[0]`` is set.
+
+``TRACE_MASK`` and the two mode bits may be written while tracing runs. A mask bit that sets or
+clears gives the ``SYNC`` or ``CLOSE`` of the table above in the next cycle. Stall mode holds and
+releases the traced threads from the next cycle, and records may be lost while stall mode has
+been set for fewer than 15 cycles. Stop mode set while ``TRACE_WPTR`` is at or past the full point
+(record 494, or 890 in the reduced build) or after the buffer has wrapped stops the trace at once,
+and the queued records are then written past ``TRACE_WPTR``, wrapping at 1,023 if need be.
+
+In wrap mode the oldest complete row after a wrap is the row after the one that holds
+``TRACE_WPTR``. The records of the last row above ``TRACE_WPTR`` read 0, and a record of 0 is none
+that the trace forms (a ``BRANCH`` counts at least one instruction).
+
+Records are read once tracing has stopped, at any ``TRACE_RPTR``. ``TRACE_DATA_LO`` and
+``TRACE_DATA_HI`` return the two halves of the record at ``TRACE_RPTR``, and the read of
+``TRACE_DATA_HI`` then advances ``TRACE_RPTR`` by one, modulo 1,024. A read of either register
+waits until the record has been fetched from the buffer, at most six cycles after the pointer
+moved. While tracing is active both read 0 and ``TRACE_RPTR`` does not move. A thread reads a
+record with ``lw`` of ``TRACE_DATA_LO`` and then of ``TRACE_DATA_HI``, because a 64-bit load of
+``0x4010_00D8`` raises a load access fault (section Access rules). ``TRACE_LOST`` stops at
+``0xFFFF_FFFF``, and a write of any value clears it. Records lost in the three cycles before the
+write may be counted after it.
+
+A cluster reset clears ``TRACE_CTRL``, ``TRACE_MASK``, both pointers, the flags and the lost count,
+and leaves the buffer's contents undefined. The trace unit's structure and the stall-mode hold
+are described in the trace chapter.
 
 Access rules
 ~~~~~~~~~~~~
