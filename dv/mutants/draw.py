@@ -30,13 +30,23 @@ UNITS = {
     "router": "test-router",
     "mesh_if": "test-meshif",
     "block": "test-block",
+    "trace": "test-trace",
+    "counter": "test-csr",
 }
 
-# units that share their folder with another unit: folder and file pattern under rtl/
+# units that share their folder with another unit: file patterns under rtl/
 UNIT_FILES = {
-    "router": "mesh/alp_router*.sv",
-    "mesh_if": "mesh/alp_mesh_if*.sv",
-    "block": "block/alp_block*.sv",
+    "router": ["mesh/alp_router*.sv"],
+    "mesh_if": ["mesh/alp_mesh_if*.sv"],
+    "block": ["block/alp_block*.sv"],
+    "trace": ["trace/alp_trace*.sv"],
+    "counter": ["thread/alp_thread_hpm.sv", "thread/alp_thread_csr.sv"],
+}
+
+# units that take only some lines of a file: the lines that match
+UNIT_LINES = {
+    ("counter", "rtl/thread/alp_thread_csr.sv"):
+        re.compile(r"mcycle|minstret|mcounteren|counter|inhibit|retire_count|hpm"),
 }
 
 # files whose own unit test is not the one of their folder
@@ -73,7 +83,10 @@ OPERATORS = [
 def candidates(unit_dirs):
     rows = []
     for unit, directory in unit_dirs:
-        for path in sorted((ROOT / "rtl").glob(UNIT_FILES.get(unit, f"{directory}/*.sv"))):
+        patterns = UNIT_FILES.get(unit, [f"{directory}/*.sv"])
+        for path in sorted({path for pattern in patterns for path in (ROOT / "rtl").glob(pattern)}):
+            name = str(path.relative_to(ROOT))
+            wanted = UNIT_LINES.get((unit, name))
             in_assert = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 code = text.split("//")[0].rstrip()
@@ -90,8 +103,10 @@ def candidates(unit_dirs):
                     continue
                 if not re.search(r"(<=|=)|\bif\s*\(", stripped) or re.match(r"^for\s*\(", stripped):
                     continue
+                if wanted and not wanted.search(stripped):
+                    continue
                 kind = "control" if (CONTROL_TOKENS.search(stripped) or CONTROL_NAMES.search(stripped)) else "data"
-                rows.append((unit, str(path.relative_to(ROOT)), number, kind, code))
+                rows.append((unit, name, number, kind, code))
     return rows
 
 
@@ -128,9 +143,12 @@ def main():
     if TABLE.exists():
         existing = [row for row in csv.DictReader(l for l in TABLE.read_text().splitlines() if not l.startswith("#"))]
     taken = {(row["file"], row["line"]) for row in existing}
+    # a row's line may have moved since its draw, so its text is taken as well
+    taken_text = {(row["file"], row["old"]) for row in existing}
 
     unit_dirs = [(unit, unit) for unit in (args.units or UNITS)]
-    pool = [row for row in candidates(unit_dirs) if (row[1], str(row[2])) not in taken]
+    pool = [row for row in candidates(unit_dirs)
+            if (row[1], str(row[2])) not in taken and (row[1], row[4].strip()) not in taken_text]
     keyed = {f"{row[1]}:{row[2]}": row for row in pool}
     control = [key for key, row in keyed.items() if row[3] == "control"]
     data = [key for key, row in keyed.items() if row[3] == "data"]
