@@ -8,9 +8,10 @@ TRACE_SRCS := $(TRACE_RTL) dv/units/trace/alp_trace_tb.sv
 TRACE_SEEDS ?= 1 2
 
 # one target per group of phases, so that a failing phase is reported on its own
-TRACE_GROUPS := kinds stall wrap drop full reset
+TRACE_GROUPS := kinds stall mask wrap drop full reset
 trace_phases_kinds := kinds,seq_time
 trace_phases_stall := stall,queued
+trace_phases_mask := mask_busy
 trace_phases_wrap := wrap
 trace_phases_drop := drop
 trace_phases_full := full
@@ -29,7 +30,7 @@ $(addprefix test-trace-,$(TRACE_GROUPS)): test-trace-%: $(TRACE_BUILD)/Valp_trac
 	  log=$(TRACE_BUILD)/run_$*_$$s.log; \
 	  $(TRACE_BUILD)/Valp_trace_tb +verilator+seed+$$s +verilator+rand+reset+2 +phases=$(trace_phases_$*) \
 	    $(call cov_file,trace_$*_$$s) > $$log 2>&1 || true; \
-	  grep -E '^(FAIL|PASS|  )' $$log | head -40; \
+	  grep -E '^(FAIL|PASS|  |%Error)' $$log | head -40; \
 	  rc=0; grep -q '^PASS trace' $$log || rc=1; \
 	  $(call cov_rc,trace_$*_$$s) [ $$rc -eq 0 ] || exit 1; \
 	done

@@ -728,6 +728,25 @@ module alp_trace_tb
              records, bad);
   endtask
 
+  // every kind in the list must be among the records read back
+  task automatic need_kinds(input string why, input trc_kind_e kinds[$]);
+    int seen[8];
+    string line;
+    trc_kind_e kind;
+    foreach (seen[k]) seen[k] = 0;
+    foreach (buffer_records[i]) seen[buffer_records[i].kind]++;
+    line = "";
+    foreach (seen[k]) begin
+      kind = trc_kind_e'(k);
+      line = {line, $sformatf(" %s %0d", kind.name(), seen[k])};
+    end
+    $display("  %s: read%s", why, line);
+    foreach (kinds[i]) begin
+      check(seen[kinds[i]] > 0, $sformatf("%s: expected a %s record, observed none", why,
+                                          kinds[i].name()));
+    end
+  endtask
+
   // phases
 
   task automatic begin_phase(input string name);
@@ -785,6 +804,7 @@ module alp_trace_tb
     run(200);
     disable_trace();
     finish_exact("kinds");
+    need_kinds("kinds", '{TRC_BRANCH, TRC_TRAP, TRC_HANDLER, TRC_MRET, TRC_SYNC, TRC_CLOSE, TRC_TIME});
     end_phase();
   endtask
 
@@ -803,6 +823,7 @@ module alp_trace_tb
     run(50);
     disable_trace();
     finish_exact("seq_time");
+    need_kinds("seq_time", '{TRC_SYNC, TRC_SEQ, TRC_TIME, TRC_CLOSE});
     end_phase();
   endtask
 
@@ -989,6 +1010,26 @@ module alp_trace_tb
     end_phase();
   endtask
 
+  // mask bits toggled on busy threads in stall mode, with no quiet time around the change
+  task automatic phase_mask_busy();
+    begin_phase("mask_busy");
+    reset_all(4);
+    start_threads('1);
+    taken_percent = 40;
+    trap_percent = 4;
+    mret_percent = 2;
+    enable_trace(1'b1, 1'b0, '1);
+    load('1, 90);
+    for (int i = 0; i < 20; i++) begin
+      run(60);
+      mask_set = mask_set ^ THREADS'({$urandom, $urandom} & {$urandom, $urandom});
+    end
+    run(60);
+    disable_trace();
+    finish_exact("mask_busy");
+    end_phase();
+  endtask
+
   // a reset while a partial row is held clears pointers, flags and the lost count
   task automatic phase_reset();
     begin_phase("reset");
@@ -1054,6 +1095,7 @@ module alp_trace_tb
       phase_full(1'b0, "full_drop");
     end
     if (want("queued")) phase_queued();
+    if (want("mask_busy")) phase_mask_busy();
     if (want("reset")) phase_reset();
     if (errors == 0) $display("PASS trace: %0d checks", checks);
     else $display("FAIL trace: %0d errors in %0d checks", errors, checks);
