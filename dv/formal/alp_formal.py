@@ -145,7 +145,7 @@ def run_sby(sby, workdir, rtl, task, timeout):
     return status, log, usage.ru_utime + usage.ru_stime
 
 
-def proofs(selected):
+def proofs(selected, excluded=()):
     found = []
     for sby in sorted(FORMAL.glob("*/*.sby")):
         tasks = []
@@ -159,6 +159,8 @@ def proofs(selected):
         name = sby.parent.name
         for task in tasks or [None]:
             label = f"{name}_{task}" if task else name
+            if label in excluded or name in excluded:
+                continue
             if not selected or name in selected or label in selected:
                 found.append((label, sby, task))
     return found
@@ -170,6 +172,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--faults", action="store_true")
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--exclude", action="append", default=[])
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
@@ -204,7 +207,7 @@ def main():
             jobs.append((f"fault {index:02d} {fault['proof']}", fault["proof"], sby, task,
                          copy.parent / "run", copy, fault))
     else:
-        for label, sby, task in proofs(args.only):
+        for label, sby, task in proofs(args.only, args.exclude):
             jobs.append((label, label, sby, task, build / label, rtl, None))
     if not jobs:
         sys.exit("no proof selected")

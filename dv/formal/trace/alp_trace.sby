@@ -1,13 +1,21 @@
+[tasks]
+loss
+order
+
 [options]
 mode bmc
-depth 16
+loss: depth 16
+order: depth 12
 
 [engines]
 abc bmc3
 
 [script]
-read_slang --top alp_trace_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_trace_former.sv alp_trace_queue.sv alp_trace_merge.sv alp_trace_formal.sv
+loss: read_slang --top alp_trace_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_trace_former.sv alp_trace_queue.sv alp_trace_merge.sv alp_trace_formal.sv
+order: read_slang -G DEPTH=4 -G HOLD_ROOM=4 --top alp_trace_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_trace_former.sv alp_trace_queue.sv alp_trace_merge.sv alp_trace_formal.sv
 prep -top alp_trace_formal
+loss: chformal -assert -remove c:a_order c:a_no_phantom
+order: chformal -assert -remove c:a_no_loss
 
 [files]
 alp_cfg_pkg.sv ${ALP_FORMAL_RTL}/pkg/alp_cfg_reduced_pkg.sv

@@ -166,7 +166,7 @@ module alp_trace_formal
   m_inputs :
   assume property (@(posedge i_clk) inputs_ok);
 
-  // reference: the watched thread's records in, counted, and one marked by the proof
+  // reference: the watched thread's records in, counted, and one at a time marked by the proof
   logic [SEQ_W-1:0] in_seq_r;
   logic [SEQ_W-1:0] out_seq_r;
   logic [SEQ_W-1:0] mark_seq_r;
@@ -188,6 +188,9 @@ module alp_trace_formal
     end else begin
       in_seq_r <= in_seq_r + SEQ_W'(watch_push);
       if (out_watched) out_seq_r <= out_seq_r + 1'b1;
+
+      // the mark is freed once its record has left, so a long run marks again
+      if (out_watched && marked_r && out_seq_r == mark_seq_r) marked_r <= 1'b0;
       if (take_mark) begin
         marked_r <= 1'b1;
         mark_seq_r <= in_seq_r + SEQ_W'(i_mark_slot);
