@@ -14,6 +14,7 @@
 #define WFIS 4
 #define HOT_STORES 16
 #define FAIRNESS_LIMIT 64
+#define QUIET_CYCLES 1000
 
 struct bound {
   unsigned event;
@@ -157,8 +158,7 @@ static int window_wfi(unsigned tid) {
   return check(5, b, &c);
 }
 
-// every thread stores into a line of its own in slice 0, all at once, after a first store
-// has brought the line in
+// every thread stores into a line of its own in slice 0, all at once
 static int window_contention(unsigned tid) {
   static const struct bound b[] = {{ALP_EVENT_MEM_WAIT, 0, HOT_STORES * FAIRNESS_LIMIT},
                                    {ALP_EVENT_STORE, HOT_STORES, HOT_STORES},
@@ -167,8 +167,6 @@ static int window_contention(unsigned tid) {
   struct perf_counts c;
   volatile uint64_t *hot = alp_tag(hot_lines[tid], ALP_PTAG_SLICE(0));
   volatile uint64_t *table = alp_tag(wait_table, ALP_PTAG_SLICE(1));
-  *hot = tid;
-  alp_fence();
   arm(b);
   alp_barrier(1);
   __asm__ volatile(PERF_OPEN REP(HOT_STORES) "sd %1, 0(%0)\n .endr\n" PERF_CLOSE
@@ -199,7 +197,16 @@ static int window_contention(unsigned tid) {
 
 int alp_main(unsigned tid) {
   int code = 0;
+
+  // The contention lines are brought in first, and thread 0 starts its windows once the
+  // others have gone on to poll the next barrier, so that no other access meets its own.
+  *(volatile uint64_t *)alp_tag(hot_lines[tid], ALP_PTAG_SLICE(0)) = tid;
+  alp_fence();
+  alp_barrier(0);
   if (tid == 0) {
+    uint64_t until = alp_rdcycle() + QUIET_CYCLES;
+    while (alp_rdcycle() < until) {
+    }
     code = window_load_chain();
     if (!code) code = window_fp_chain();
     if (!code) code = window_divide_chain();
