@@ -88,3 +88,7 @@ mutant-meshif-%: $$(MESH_IF_BUILD)/$$(basename $$*)/Valp_mesh_if_tb
 # block engine: one seed
 mutant-block-%: $$(BLOCK_BUILD)/Valp_block_tb
 	$(call mutant_run,$< +verilator+seed+$* +verilator+rand+reset+2,$(BLOCK_BUILD)/mutant_run_$*.log,^PASS block)
+
+# trace: one phase of the unit testbench on one seed, named <phase>.<seed>
+mutant-trace-%: $$(TRACE_BUILD)/Valp_trace_tb
+	$(call mutant_run,$< +verilator+seed+$(patsubst .%,%,$(suffix $*)) +verilator+rand+reset+2 +phases=$(basename $*),$(<D)/mutant_run.log,^PASS trace)
