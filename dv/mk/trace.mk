@@ -8,13 +8,14 @@ TRACE_SRCS := $(TRACE_RTL) dv/units/trace/alp_trace_tb.sv
 TRACE_SEEDS ?= 1 2
 
 # one target per group of phases, so that a failing phase is reported on its own
-TRACE_GROUPS := kinds stall mask wrap drop full reset
+TRACE_GROUPS := kinds stall mask wrap drop full full_clear reset
 trace_phases_kinds := kinds,seq_time
 trace_phases_stall := stall,queued
 trace_phases_mask := mask_busy
 trace_phases_wrap := wrap
 trace_phases_drop := drop
 trace_phases_full := full
+trace_phases_full_clear := full_clear
 trace_phases_reset := reset
 
 .PHONY: $(addprefix test-trace-,$(TRACE_GROUPS))

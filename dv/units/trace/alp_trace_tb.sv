@@ -917,8 +917,9 @@ module alp_trace_tb
     end_phase();
   endtask
 
-  // stop when full: no emission and no hold from the full cycle, drain, then stopped
-  task automatic phase_full(input bit stall, input string name);
+  // Stop when full: no emission and no hold from the full cycle, drain, then stopped. With
+  // clear set the host clears the enable while the queues drain.
+  task automatic phase_full(input bit stall, input bit clear, input string name);
     int records;
     int bad;
     int best;
@@ -937,6 +938,7 @@ module alp_trace_tb
     check(full, "full: expected TRACE_STATUS full under load in stop mode");
     run(4);
     lost_at_full = lost;
+    if (clear) enable_set = 1'b0;
     run(36);
     check(hold == '0, $sformatf("full: expected no hold after full, observed %h", hold));
     wait_stopped(20000, name);
@@ -948,7 +950,7 @@ module alp_trace_tb
 
     // the trace stays stopped until the host clears the enable
     run(20);
-    check(stopped && !active && wptr == wptr_at_stop && lost == lost_at_stop, $sformatf(
+    check(clear || (stopped && !active && wptr == wptr_at_stop && lost == lost_at_stop), $sformatf(
           "%s: TRACE_CTRL[0] still set 20 cycles after the stop: expected stopped, WPTR %0d, LOST %0d, observed stopped %0b active %0b WPTR %0d LOST %0d",
           name, wptr_at_stop, lost_at_stop, stopped, active, wptr, lost));
     enable_set = 1'b0;
@@ -1091,8 +1093,12 @@ module alp_trace_tb
     end
     if (want("drop")) phase_drop();
     if (want("full")) begin
-      phase_full(1'b1, "full_stall");
-      phase_full(1'b0, "full_drop");
+      phase_full(1'b1, 1'b0, "full_stall");
+      phase_full(1'b0, 1'b0, "full_drop");
+    end
+    if (want("full_clear")) begin
+      phase_full(1'b1, 1'b1, "full_stall_clear");
+      phase_full(1'b0, 1'b1, "full_drop_clear");
     end
     if (want("queued")) phase_queued();
     if (want("mask_busy")) phase_mask_busy();
