@@ -3,8 +3,8 @@ Formal proofs
 
 The formal proofs cover the blocks in which an ordering, ownership or progress fault is least
 likely to show in simulation: the common FIFO and round-robin arbiter, the cache switch, the
-memory switch with its bank remap, the barrier OR tree with its held view, and the mesh
-router. Each proof is a small harness module in ``dv/formal/<proof>/`` that instantiates the
+memory switch with its bank remap, the barrier OR tree with its held view, the mesh
+router, and the record queues and merge of the trace unit. Each proof is a small harness module in ``dv/formal/<proof>/`` that instantiates the
 unit, constrains its inputs to the interface rules of the unit's chapter, and holds the
 reference state that the properties compare against. SymbiYosys runs it from the ``.sby``
 file beside it.
@@ -108,6 +108,8 @@ Proof                     Unit and size             Engine                 Depth
 ``mesh_if_egress``        mesh interface, reduced   ``dc2; bmc3``          12 cycles  31 s
 ``block_timeout``         block engine, reduced     bmc3                   20 cycles  26 s
 ``block_data``            block engine, reduced     bmc3                   20 cycles  88 s
+``trace_order``           trace queues, 2 x 4       bmc3                   12 cycles  29 s
+``trace_loss``            trace queues, 2 x 16      bmc3                   16 cycles  2 s
 ========================= ========================= ====================== ========== =========
 
 The processor times come from one ``make formal FORMAL_JOBS=2`` on eight cores shared with
@@ -196,6 +198,7 @@ Proof                     Why the depth suffices
                           are unbounded.
 ``mesh_if_*``             A request crosses the interface and its answer could be injected
                           twice within the bound, as described under Mesh interface.
+``trace_*``               Described under Trace unit.
 ========================= ==================================================================
 
 The reduced cache switch has 8 threads, 2 slices and 3 ports per target. The memory switch is
@@ -592,6 +595,51 @@ slot comes with the ninth row read, about eleven cycles after the first, so ``bl
 covers the first reuse of every slot. Owed counts that earlier timeouts raised to three, and
 later reuses of a slot, lie beyond the depth and are covered by the unit testbench only.
 
+Trace unit
+----------
+
+The trace proof reads two ``alp_trace_former`` instances, each with its own
+``alp_trace_queue``, and one ``alp_trace_merge`` of two inputs, in the reduced package. The
+buffer, the cluster merge and the control of ``alp_trace`` are left out, and the merge's
+output is taken when a free input allows, so that a queue can stay full for any number of
+cycles. Each thread follows the rules of a real one. It issues only while its hold is low and
+retires or traps only what it issued, at most four instructions past issue, at any cycle after
+issue. It stops only with nothing in flight and starts only while stopped. The stall mode and
+the watched thread hold from reset, and the enable and the mask change at most once every
+four cycles, as register writes do. The proof chooses the mode, the events, the enable and the
+mask freely within these rules.
+
+======================== ==================================================================
+Property                 Statement
+======================== ==================================================================
+``a_no_loss``            In stall mode no former reports a lost record and none pushes more
+                         records than its queue has room for (``trace_loss``)
+``a_order``              The n-th record of the watched thread that leaves the merge equals
+                         the n-th record its former pushed, for an n that the proof marks
+                         (``trace_order``)
+``a_no_phantom``         No record of the watched thread leaves the merge before its former
+                         has pushed it (``trace_order``)
+======================== ==================================================================
+
+``trace_loss`` runs at the unit's sizes, a queue of 16 records and a hold at 12 records of
+room, because the hold rule depends on them. ``trace_order`` uses queues of four records, the
+smallest the queue accepts, with the hold at four. A former pushes up to four records a
+cycle, so a queue of four fills in one cycle and its pointers wrap after two. Twelve cycles
+hold a reset, the first records, a full queue behind a merge that takes nothing, and several
+wraps of both queues, with the marked record anywhere in them. With ``bmc3`` each further
+step took about three times as long as the one before (42 s for step 11), and bitwuzla took
+237 s for 16 cycles, so ``trace_order`` is bounded at 12. Sixteen cycles are enough for a queue
+of 16 to fill from empty while the merge takes nothing and then to meet the records of the
+four instructions in flight. ``trace_loss`` fails at step 13 (see Findings), so its time is
+that of the counterexample.
+
+The harness runs in simulation with a random driver
+(``dv/formal/trace/sim/alp_trace_formal_sim.sv``), which adds concurrent assertions over every
+record rather than a marked one. ``a_sim_order`` compares each record that leaves the merge
+with the oldest record its thread pushed, and ``a_sim_no_loss`` states ``a_no_loss`` as an
+implication. The second simulator runs it for 20,000 cycles on seeds 1 and 2, in drop mode in
+``formal-sim-poppy`` and in stall mode in ``formal-sim-poppy-trace-loss``.
+
 What the proofs leave out
 -------------------------
 
@@ -617,6 +665,8 @@ What the proofs leave out
   mesh interface is proved only to a bound, in the reduced build, with line writes to the
   interface left to simulation, and that every accepted packet is answered at least once is
   shown by the unit testbench, not by the proof.
+* The trace proof covers two threads and one merge. The record fields, the buffer, the
+  cluster merge, stop mode and the enable's effect on the hold are left to the unit testbench.
 
 Planted faults
 --------------
@@ -654,7 +704,14 @@ Two runs share the copy of the RTL in the build folder, so only one ``make forma
 Findings
 --------
 
-Every property that was decided holds on the RTL. The architecture counts at most four turns of the
+Every property that was decided holds on the RTL except ``a_no_loss`` of ``trace_loss``,
+which fails at step 13. A traced thread's mask bit clears while its queue is short of room.
+The thread is no longer held, because its mask bit is clear, but its former keeps forming its
+records until the ``CLOSE`` fits, and a trap with its two records then finds no room. The
+proof runs as ``make formal-trace-loss`` apart from ``make formal`` and is listed in
+``dv/known_failures.txt``. The unit testbench shows the same fault (``test-trace-mask``).
+
+The architecture counts at most four turns of the
 requester's quad port, 4 x 9 grants, before a request reaches a saturated target. When the
 request is presented, the two-entry target buffer and the concentrator register can hold three
 requests of other threads, and two more threads can win the concentrator before it, so five

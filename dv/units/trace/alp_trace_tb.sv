@@ -1039,9 +1039,12 @@ module alp_trace_tb
     start_threads(32'h0000_0003);
     taken_percent = 100;
     enable_trace(1'b0, 1'b0, 32'h0000_0003);
+
+    // two syncs and one branch, fewer than a row, then time to reach the row register
     load(32'h0000_0001, 100);
-    run(PIPE + 2);
+    run(1);
     load('0, 0);
+    run(PIPE + 12);
     @(negedge clk);
     rst_n = 1'b0;
     evt = '0;
