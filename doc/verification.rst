@@ -1460,8 +1460,11 @@ holds at least the share of rows that its share of the RTL lines calls for, afte
 The block engine's AXI4 timeout removed the line of M33, so M33 left the table and M40 was
 drawn for the block engine by the same script. The cache switch and the control block had no
 row until six were drawn for them with the same script, two and four by their share of the
-RTL lines in a table of 45 rows, half of each from control logic (M41 to M46). Row names are
-never reused. A draw is
+RTL lines in a table of 45 rows, half of each from control logic (M41 to M46). The trace unit
+and the thread's event counters came with ten rows from the same script, six and four, half of
+each from control logic (M47 to M56). The counter unit is ``alp_thread_hpm.sv`` and the
+counter lines of ``alp_thread_csr.sv``, whose test is the CSR testbench. These lines are also
+counted in the thread unit. Row names are never reused. A draw is
 committed before any of its rows is run. Rows are only added, and a row leaves the table only
 if its line no longer exists or no longer builds.
 
@@ -1473,23 +1476,25 @@ The table below counts the lines of each unit that hold code, and all RTL lines 
 packages, the common cells and the top. Every row is killed or proved equivalent, and none is
 waived. M44 (any register write clears the AXI error counter) survived the first run, and the
 control block testbench then gained a case in which a write clears its own error counter and no
-other, which kills it.
+other, which kills it. The line counts are those of the tree that M47 to M56 were drawn from.
 
 =========== ========= ====== ====== ================== ======
 Unit        RTL lines Rows   Killed Proved equivalent  Waived
 =========== ========= ====== ====== ================== ======
-thread      3791      13     11     2                  0
-fpu         1986      6      6      0                  0
-slice       2810      6      6      0                  0
+thread      4253      13     11     2                  0
+fpu         2000      6      6      0                  0
+slice       2834      6      6      0                  0
 switch      918       2      2      0                  0
 icache      683       2      2      0                  0
 mem         484       2      2      0                  0
-ctrl        1631      4      4      0                  0
+ctrl        1800      4      4      0                  0
 barrier     225       1      1      0                  0
 router      560       3      2      1                  0
-mesh_if     1242      3      3      0                  0
+mesh_if     1244      3      3      0                  0
 block       1444      3      3      0                  0
-all         17303     45     42     3                  0
+trace       867       6      5      1                  0
+counter     249       4      4      0                  0
+all         19013     55     51     4                  0
 =========== ========= ====== ====== ================== ======
 
 ``make mutants-ci`` runs every row that is neither proved equivalent nor waived against its
@@ -1518,3 +1523,10 @@ mutation that changes the size of a function moves every later split, and such a
 recompiles most of its testbench (M40 in the run of 80d3b4e). An earlier run on two cores,
 before these settings, killed 41 of 42 rows in 51 processor minutes, with M44 surviving.
 The per-row figures of that run are in the mutant folder's README.
+
+The trace rows run against the drop phase of the trace unit testbench (``mutant-trace-drop.1``),
+because every other phase fails on the unchanged unit as merged, and the counter rows against
+the CSR bench alone (``test-csr-csr``). The nine rows of M47 to M56 that run were each killed,
+in 1.7 processor minutes together on a warm compiler cache. ``make test-mutants`` proved M49
+in 10 processor seconds, and still proves the other three. No full ``make mutants-ci`` run was
+made with the new rows.
