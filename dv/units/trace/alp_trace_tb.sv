@@ -8,8 +8,10 @@ module alp_trace_tb
     // a traced thread closes in the cycle a full buffer stops the trace
     parameter bit CLOSE_AT_FULL = 1'b1,
     // cycles from a change of the enable or of the mask at the port to the records it forms
-    parameter int unsigned ENABLE_LATENCY = 1,
-    parameter int unsigned MASK_LATENCY = 0
+    parameter int unsigned ENABLE_LATENCY = 0,
+    parameter int unsigned MASK_LATENCY = 0,
+    // records per thread queue, which sets the stop-mode reserve
+    parameter int unsigned QUEUE_DEPTH = 16
 );
 
   localparam int unsigned THREADS = NUM_THREADS;
@@ -17,6 +19,7 @@ module alp_trace_tb
   localparam int unsigned TIME_MAX = (1 << TRACE_TARGET_W) - 1;
   localparam int unsigned HOLD_LIMIT = 20000;
   localparam int NO_CUT = 32'h7FFF_FFFF;
+  localparam int FULL_AT = TRACE_RECORDS - (THREADS * QUEUE_DEPTH + 2 * THREADS / 4 + 2);
 
   typedef logic [TRACE_TARGET_W-1:0] word_t;
 
@@ -126,6 +129,7 @@ module alp_trace_tb
   int stopped_sets;
   logic [31:0] lost_at_stop;
   logic [TRACE_PTR_W-1:0] wptr_at_stop;
+  logic [TRACE_PTR_W-1:0] full_wptr;
 
   // logs of every input the model replays
   event_entry_t event_log[THREADS][$];
@@ -225,6 +229,9 @@ module alp_trace_tb
     for (int t = 0; t < int'(THREADS); t++) begin
       e = '0;
       if (slot_valid[t][PIPE-1]) e = make_event(t, slot_kind[t][PIPE-1]);
+
+      // a trap flushes every younger instruction
+      if (e.trap) slot_valid[t] = '0;
       for (int s = PIPE - 1; s > 0; s--) begin
         slot_valid[t][s] = slot_valid[t][s-1];
         slot_kind[t][s]  = slot_kind[t][s-1];
@@ -290,7 +297,10 @@ module alp_trace_tb
       if (!enable_set) enable_fall_cycle = sample + ENABLE_LATENCY;
       enable_last = enable_set;
     end
-    if (full && full_cycle < 0) full_cycle = cycle;
+    if (full && full_cycle < 0) begin
+      full_cycle = cycle;
+      full_wptr = wptr;
+    end
     if (full_set) full_sets++;
     if (stopped_set) stopped_sets++;
   endtask
@@ -936,6 +946,10 @@ module alp_trace_tb
     load('1, 80);
     while (!full && cycle < 200000) run(1);
     check(full, "full: expected TRACE_STATUS full under load in stop mode");
+
+    // full once the pointer reaches the room of every queue entry and merge register
+    check(int'(full_wptr) >= FULL_AT && int'(full_wptr) <= FULL_AT + 1, $sformatf(
+          "%s: expected full at TRACE_WPTR %0d, observed at %0d", name, FULL_AT, full_wptr));
     run(4);
     lost_at_full = lost;
     if (clear) enable_set = 1'b0;
@@ -1032,6 +1046,31 @@ module alp_trace_tb
     end_phase();
   endtask
 
+  // A mask bit cleared and set again five cycles later on a busy thread in stall mode, while
+  // its queue still holds the records from before the clear.
+  task automatic phase_mask_flip();
+    logic [THREADS-1:0] flip;
+    begin_phase("mask_flip");
+    reset_all(4);
+    start_threads('1);
+    taken_percent = 40;
+    trap_percent = 10;
+    mret_percent = 2;
+    enable_trace(1'b1, 1'b0, '1);
+    load('1, 90);
+    for (int i = 0; i < 40; i++) begin
+      run(40);
+      flip = THREADS'({$urandom, $urandom} & {$urandom, $urandom});
+      mask_set = mask_set & ~flip;
+      run(5);
+      mask_set = mask_set | flip;
+    end
+    run(60);
+    disable_trace();
+    finish_exact("mask_flip");
+    end_phase();
+  endtask
+
   // a reset while a partial row is held clears pointers, flags and the lost count
   task automatic phase_reset();
     begin_phase("reset");
@@ -1105,6 +1144,7 @@ module alp_trace_tb
     end
     if (want("queued")) phase_queued();
     if (want("mask_busy")) phase_mask_busy();
+    if (want("mask_flip")) phase_mask_flip();
     if (want("reset")) phase_reset();
     if (errors == 0) $display("PASS trace: %0d checks", checks);
     else $display("FAIL trace: %0d errors in %0d checks", errors, checks);
