@@ -1,17 +1,23 @@
 [tasks]
 loss
 order
+reach
 
 [options]
-mode bmc
-loss: depth 16
+loss: mode prove
+order: mode bmc
 order: depth 12
+reach: mode cover
+reach: depth 16
 
 [engines]
-abc bmc3
+loss: abc pdr
+order: abc bmc3
+reach: btor btormc
 
 [script]
 loss: read_slang --top alp_trace_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_trace_former.sv alp_trace_queue.sv alp_trace_merge.sv alp_trace_formal.sv
+reach: read_slang --top alp_trace_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_trace_former.sv alp_trace_queue.sv alp_trace_merge.sv alp_trace_formal.sv
 order: read_slang -G DEPTH=4 -G HOLD_ROOM=4 --top alp_trace_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_trace_former.sv alp_trace_queue.sv alp_trace_merge.sv alp_trace_formal.sv
 prep -top alp_trace_formal
 loss: chformal -assert -remove c:a_order c:a_no_phantom

@@ -20,7 +20,7 @@ module alp_trace_formal
     input logic                              i_rst_n,
     input trc_evt_t    [THREADS-1:0]         i_evt,
     input logic        [THREADS-1:0]         i_issue,
-    input logic                              i_trace_on,
+    input logic                              i_enable,
     input logic        [THREADS-1:0]         i_mask,
     input logic                              i_stall,
     input logic                              i_ready,
@@ -28,6 +28,11 @@ module alp_trace_formal
     input logic                              i_mark,
     input logic        [  PUSH_W-1:0]        i_mark_slot
 );
+
+  // the unit registers the enable into its state and the mask, and reads both unregistered
+  // for the hold
+  logic trace_on_r;
+  logic [THREADS-1:0] mask_r;
 
   // formers and queues of the threads, one merge
   logic [THREADS-1:0][ROOM_W-1:0] room;
@@ -50,9 +55,9 @@ module alp_trace_formal
         .i_rst_n     (i_rst_n),
         .i_thread    (tid_t'(t)),
         .i_evt       (i_evt[t]),
-        .i_trace_on  (i_trace_on),
-        .i_mask      (i_mask[t]),
-        .i_stall     (i_stall),
+        .i_trace_on  (trace_on_r),
+        .i_mask      (mask_r[t]),
+        .i_hold_allow(i_stall && i_enable && i_mask[t]),
         .i_room      (room[t]),
         .o_push_count(push_count[t]),
         .o_push_rec  (push_rec[t]),
@@ -100,8 +105,6 @@ module alp_trace_formal
   logic [THREADS-1:0][FLIGHT_W-1:0] flight_r;
   logic [THREADS-1:0] retiring;
   logic [GAP_W-1:0] gap_r;
-  logic trace_on_r;
-  logic [THREADS-1:0] mask_r;
   logic stall_r;
   logic [THREAD_W-1:0] watch_r;
 
@@ -114,19 +117,23 @@ module alp_trace_formal
   always_ff @(posedge i_clk) begin
     stall_r <= i_stall;
     watch_r <= i_watch;
-    trace_on_r <= i_trace_on;
     mask_r <= i_mask;
     if (!i_rst_n) begin
+      trace_on_r <= 1'b0;
       running_r <= '0;
       flight_r <= '0;
       gap_r <= '0;
     end else begin
+      trace_on_r <= i_enable;
       for (int t = 0; t < THREADS; t++) begin
         if (i_evt[t].start) running_r[t] <= 1'b1;
         if (i_evt[t].stop) running_r[t] <= 1'b0;
-        flight_r[t] <= flight_r[t] + FLIGHT_W'(i_issue[t]) - FLIGHT_W'(retiring[t]);
+
+        // a trap flushes every younger instruction, also the one issued with it
+        if (i_evt[t].trap) flight_r[t] <= '0;
+        else flight_r[t] <= flight_r[t] + FLIGHT_W'(i_issue[t]) - FLIGHT_W'(retiring[t]);
       end
-      if (i_trace_on != trace_on_r || i_mask != mask_r) gap_r <= GAP_W'(WRITE_GAP);
+      if (i_enable != trace_on_r || i_mask != mask_r) gap_r <= GAP_W'(WRITE_GAP);
       else if (gap_r != '0) gap_r <= gap_r - 1'b1;
     end
   end
@@ -145,7 +152,7 @@ module alp_trace_formal
     inputs_ok = int'(i_watch) < THREADS;
     if (reset_seen_r) begin
       inputs_ok = inputs_ok && (i_watch == watch_r) && (!i_rst_n || i_stall == stall_r);
-      if (i_rst_n && (i_trace_on != trace_on_r || i_mask != mask_r)) begin
+      if (i_rst_n && (i_enable != trace_on_r || i_mask != mask_r)) begin
         inputs_ok = inputs_ok && (gap_r == '0);
       end
     end
@@ -157,7 +164,7 @@ module alp_trace_formal
         inputs_ok = inputs_ok && (!retiring[t] || (running_r[t] && flight_r[t] != '0))
           && (!e.start || !running_r[t])
           && (!e.stop || (running_r[t] && flight_r[t] == '0 && !i_issue[t]))
-          && (!i_issue[t] || (running_r[t] && !e.stop && !hold[t]))
+          && (!i_issue[t] || (running_r[t] && !e.stop && !e.trap && !hold[t]))
           && (int'(flight_r[t]) + int'(i_issue[t]) - int'(retiring[t]) <= int'(INFLIGHT));
       end
     end
@@ -225,5 +232,16 @@ module alp_trace_formal
 
   a_no_phantom :
   assert property (@(posedge i_clk) !checking || !out_watched || (out_seq_r != in_seq_r));
+
+  // reach: a held thread whose queue takes more than four records past the hold level, and
+  // a marked record that leaves
+  c_held :
+  cover property (@(posedge i_clk) checking && i_stall && (hold != '0));
+
+  c_tight :
+  cover property (@(posedge i_clk) checking && i_stall && (int'(room[i_watch]) + 4 < HOLD_ROOM));
+
+  c_marked_out :
+  cover property (@(posedge i_clk) checking && out_watched && marked_r && (out_seq_r == mark_seq_r));
 
 endmodule

@@ -16,7 +16,7 @@ module alp_trace_formal_sim
   logic                            rst_n;
   trc_evt_t    [ THREADS-1:0]      evt;
   logic        [ THREADS-1:0]      issue;
-  logic                            trace_on;
+  logic                            enable;
   logic        [ THREADS-1:0]      mask;
   logic                            stall;
   logic                            ready;
@@ -32,7 +32,7 @@ module alp_trace_formal_sim
       .i_rst_n    (rst_n),
       .i_evt      (evt),
       .i_issue    (issue),
-      .i_trace_on (trace_on),
+      .i_enable   (enable),
       .i_mask     (mask),
       .i_stall    (stall),
       .i_ready    (ready),
@@ -44,8 +44,8 @@ module alp_trace_formal_sim
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Every thread follows the harness rules: events only for what it issued, a stop once
-  // drained, and issue only while not held. The hold is read after the events are set,
+  // Every thread follows the harness rules: events only for what it issued, nothing issued
+  // with a trap, a stop once drained, and issue only while not held. The hold is read after the events are set,
   // because it may depend on them.
   task automatic drive_threads();
     trc_evt_t e;
@@ -77,7 +77,7 @@ module alp_trace_formal_sim
     issue = '0;
     #1;
     for (int t = 0; t < int'(THREADS); t++) begin
-      if (u_harness.running_r[t] && !evt[t].stop && !u_harness.hold[t] &&
+      if (u_harness.running_r[t] && !evt[t].stop && !evt[t].trap && !u_harness.hold[t] &&
           int'(u_harness.flight_r[t]) - int'(u_harness.retiring[t]) < int'(INFLIGHT) &&
           $urandom_range(0, 99) < 85) begin
         issue[t] = 1'b1;
@@ -91,7 +91,7 @@ module alp_trace_formal_sim
     rst_n = 1'b0;
     evt = '0;
     issue = '0;
-    trace_on = 1'b0;
+    enable = 1'b0;
     mask = '0;
     ready = 1'b0;
     mark = 1'b0;
@@ -100,10 +100,11 @@ module alp_trace_formal_sim
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       rst_n = ($urandom_range(0, 1999) != 0);
       if (u_harness.gap_r == 0 && $urandom_range(0, 99) < 3) begin
-        if ($urandom_range(0, 3) == 0) trace_on = !trace_on;
+        if ($urandom_range(0, 3) == 0) enable = !enable;
         else mask = THREADS'($urandom);
       end
-      ready = ($urandom_range(0, 99) < 60);
+      // drop mode takes fewer records, so that the queues overflow
+      ready = ($urandom_range(0, 99) < (STALL ? 60 : 20));
       mark = ($urandom_range(0, 99) < 5);
       mark_slot = PUSH_W'($urandom_range(0, PUSH_MAX - 1));
       drive_threads();
@@ -155,6 +156,7 @@ module alp_trace_formal_sim
   // exercise counts
   int unsigned n_held;
   int unsigned n_low_room;
+  int min_room = 99;
   int unsigned n_marked;
   int unsigned n_out;
   int unsigned n_multi;
@@ -165,7 +167,8 @@ module alp_trace_formal_sim
     if (u_harness.checking) begin
       if (u_harness.hold != '0) n_held++;
       for (int t = 0; t < int'(THREADS); t++) begin
-        if (int'(u_harness.room[t]) < int'(PUSH_MAX)) n_low_room++;
+        if (int'(u_harness.room[t]) < 12) n_low_room++;
+        if (int'(u_harness.room[t]) < min_room) min_room = u_harness.room[t];
         if (u_harness.push_count[t] > 1) n_multi++;
       end
       if (u_harness.out_watched && u_harness.marked_r &&
@@ -194,7 +197,8 @@ module alp_trace_formal_sim
     ok = n_out && n_marked && n_multi && n_reset;
     if (STALL) begin
       need("a_no_loss (held)", n_held);
-      need("a_no_loss (room below four)", n_low_room);
+      need("a_no_loss (room below the hold level of 12)", n_low_room);
+      $display("  least room: %0d", min_room);
       ok = ok && n_held && n_low_room;
     end else begin
       need("records lost in drop mode", n_lost);
