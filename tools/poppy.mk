@@ -9,7 +9,7 @@ POPPY_FORMAL := $(POPPY_BUILD)/formal
 POPPY_PKG_full := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv
 POPPY_PKG_reduced := rtl/pkg/alp_cfg_reduced_pkg.sv rtl/pkg/alp_pkg.sv
 
-.PHONY: sim-poppy sim-poppy-sv sim-poppy-cc formal-sim-poppy formal-sim-poppy-trace-loss
+.PHONY: sim-poppy sim-poppy-sv sim-poppy-cc formal-sim-poppy
 
 # one SystemVerilog run: $(1) name, $(2) top, $(3) seed, $(4) sources and options, $(5) pass line
 define poppy_sv_run
@@ -166,7 +166,7 @@ POPPY_FORMAL_RUNS := $(foreach d,1 3 4,$(foreach s,$(POPPY_FORMAL_SEEDS),fifo_de
   $(foreach r,$(POPPY_MEM_SWITCH),$(foreach s,$(POPPY_FORMAL_SEEDS),mem_switch_$(call run_name,$(r))_$(s))) \
   $(foreach c,full reduced,$(foreach s,$(POPPY_FORMAL_SEEDS),mesh_if_$(c)_$(s))) \
   $(foreach k,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),block_ticks$(k)_$(s))) \
-  $(foreach s,$(POPPY_FORMAL_SEEDS),trace_stall0_$(s))
+  $(foreach k,0 1,$(foreach s,$(POPPY_FORMAL_SEEDS),trace_stall$(k)_$(s)))
 
 formal-sim-poppy:
 	@mkdir -p $(POPPY_BUILD)
@@ -176,8 +176,5 @@ formal-sim-poppy:
 	  echo "formal-sim-poppy: $$passed of $(words $(POPPY_FORMAL_RUNS)) runs passed"; \
 	  test $$passed -eq $(words $(POPPY_FORMAL_RUNS))
 
-# the trace harness in stall mode, apart because it fails for a known reason
-formal-sim-poppy-trace-loss: $(foreach s,$(POPPY_FORMAL_SEEDS),poppy-formal-trace_stall1_$(s))
-
 # second-simulator runs that CI takes as jobs of their own
-CI_TARGETS += sim-poppy-sv formal-sim-poppy formal-sim-poppy-trace-loss $(addprefix poppy-cc-,$(POPPY_CC_SUITES))
+CI_TARGETS += sim-poppy-sv formal-sim-poppy $(addprefix poppy-cc-,$(POPPY_CC_SUITES))
