@@ -1128,11 +1128,15 @@ extern "C" void alp_sb_ctrl_request(int handle, int op, int size, int addr, long
   ctrl_request(*inst, a);
 }
 
-extern "C" void alp_sb_ctrl_response(int handle, int id, svBit ack, long long data, svBit poison, svBit err) {
+extern "C" void alp_sb_ctrl_response(int handle, int id, svBit ack, long long data, svBit poison, svBit err,
+                                     svBit missed) {
   using namespace alp::scoreboard;
   Instance *inst = ctrl_instance(handle);
   if (inst == nullptr || inst->in_reset) {
     return;
+  }
+  if (missed && !ack) {
+    report(*inst, "control block read answer to thread " + std::to_string(id) + " carries the missed bit");
   }
   ctrl_response(*inst, static_cast<unsigned>(id), ack, static_cast<uint64_t>(data), poison, err);
 }

@@ -173,7 +173,8 @@ module alp_scoreboard_ctrl_mon
     input bit     ack,
     input longint data,
     input bit     poison,
-    input bit     err
+    input bit     err,
+    input bit     missed
   );
 
   int handle;
@@ -190,7 +191,7 @@ module alp_scoreboard_ctrl_mon
       end
       if (i_rsp_valid && i_rsp_ready) begin
         alp_sb_ctrl_response(handle, int'(i_rsp.dst.id), i_rsp.ack, i_rsp.data, i_rsp.poison,
-                             i_rsp.err);
+                             i_rsp.err, i_rsp.missed);
       end
     end
   end
