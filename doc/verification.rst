@@ -1524,9 +1524,8 @@ recompiles most of its testbench (M40 in the run of 80d3b4e). An earlier run on 
 before these settings, killed 41 of 42 rows in 51 processor minutes, with M44 surviving.
 The per-row figures of that run are in the mutant folder's README.
 
-The trace rows run against the drop phase of the trace unit testbench (``mutant-trace-drop.1``),
-because every other phase fails on the unchanged unit as merged, and the counter rows against
-the CSR bench alone (``test-csr-csr``). The nine rows of M47 to M56 that run were each killed,
-in 1.7 processor minutes together on a warm compiler cache. ``make test-mutants`` proved M49
-in 10 processor seconds, and still proves the other three. No full ``make mutants-ci`` run was
-made with the new rows.
+The trace rows run against the reset phase of the trace unit testbench
+(``mutant-trace-reset.1``) and the counter rows against the CSR bench alone
+(``test-csr-csr``). The nine rows of M47 to M56 that run were each killed, in 1.0 processor
+minutes together on a warm compiler cache. ``make test-mutants`` proved M49 in 10 processor
+seconds, and still proves the other three.
