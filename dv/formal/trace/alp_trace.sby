@@ -4,14 +4,15 @@ order
 reach
 
 [options]
-loss: mode prove
+loss: mode bmc
+loss: depth 48
 order: mode bmc
 order: depth 12
 reach: mode cover
 reach: depth 16
 
 [engines]
-loss: abc pdr
+loss: abc bmc3
 order: abc bmc3
 reach: btor btormc
 

@@ -6,14 +6,17 @@ module alp_trace_formal
     parameter  int unsigned HOLD_ROOM = 12,
     // instructions past issue that a held thread still retires
     parameter  int unsigned INFLIGHT  = 4,
-    // cycles between two changes of the trace enable or the mask
-    parameter  int unsigned WRITE_GAP = 4,
+    // cycles between two host actions: a change of the enable or the mask, a start, a stop
+    parameter  int unsigned WRITE_GAP = 16,
+    // cycles within which the cluster merge takes an offered record
+    parameter  int unsigned READY_GAP = 8,
     localparam int unsigned PUSH_MAX  = 4,
     localparam int unsigned PUSH_W    = $clog2(PUSH_MAX + 1),
     localparam int unsigned ROOM_W    = $clog2(DEPTH + 1),
     localparam int unsigned THREAD_W  = (THREADS > 1) ? $clog2(THREADS) : 1,
     localparam int unsigned FLIGHT_W  = $clog2(INFLIGHT + 1),
     localparam int unsigned GAP_W     = $clog2(WRITE_GAP + 1),
+    localparam int unsigned WAIT_W    = $clog2(READY_GAP + 1),
     localparam int unsigned SEQ_W     = 8
 ) (
     input logic                              i_clk,
@@ -105,12 +108,16 @@ module alp_trace_formal
   logic [THREADS-1:0][FLIGHT_W-1:0] flight_r;
   logic [THREADS-1:0] retiring;
   logic [GAP_W-1:0] gap_r;
+  logic [WAIT_W-1:0] wait_r;
+  logic host_action;
   logic stall_r;
   logic [THREAD_W-1:0] watch_r;
 
   always_comb begin
+    host_action = (i_enable != trace_on_r) || (i_mask != mask_r);
     for (int t = 0; t < THREADS; t++) begin
       retiring[t] = i_evt[t].retire || i_evt[t].trap;
+      host_action = host_action || i_evt[t].start || i_evt[t].stop;
     end
   end
 
@@ -123,6 +130,7 @@ module alp_trace_formal
       running_r <= '0;
       flight_r <= '0;
       gap_r <= '0;
+      wait_r <= '0;
     end else begin
       trace_on_r <= i_enable;
       for (int t = 0; t < THREADS; t++) begin
@@ -133,15 +141,18 @@ module alp_trace_formal
         if (i_evt[t].trap) flight_r[t] <= '0;
         else flight_r[t] <= flight_r[t] + FLIGHT_W'(i_issue[t]) - FLIGHT_W'(retiring[t]);
       end
-      if (i_enable != trace_on_r || i_mask != mask_r) gap_r <= GAP_W'(WRITE_GAP);
+      if (host_action) gap_r <= GAP_W'(WRITE_GAP);
       else if (gap_r != '0) gap_r <= gap_r - 1'b1;
+      if (!out_valid || i_ready) wait_r <= '0;
+      else wait_r <= wait_r + 1'b1;
     end
   end
 
   // Input rules. A thread issues only while not held and retires or traps only what it
   // issued. A stop comes once the thread has drained, and a start only while it is stopped.
-  // The modes and the watched thread hold from reset, and the enable and the mask change
-  // like register writes.
+  // The modes and the watched thread hold from reset. Host actions come one at a time and
+  // far enough apart that the records they form alone cannot fill a queue, and the cluster
+  // merge takes the group's record within its round.
   logic inputs_ok;
   trc_evt_t e;
 
@@ -152,8 +163,15 @@ module alp_trace_formal
     inputs_ok = int'(i_watch) < THREADS;
     if (reset_seen_r) begin
       inputs_ok = inputs_ok && (i_watch == watch_r) && (!i_rst_n || i_stall == stall_r);
-      if (i_rst_n && (i_enable != trace_on_r || i_mask != mask_r)) begin
+      if (i_rst_n && host_action) begin
         inputs_ok = inputs_ok && (gap_r == '0);
+      end
+      // a new trace starts only once the last one has drained
+      if (i_rst_n && i_enable && !trace_on_r) begin
+        inputs_ok = inputs_ok && (queue_valid == '0) && !out_valid;
+      end
+      if (i_rst_n && out_valid && int'(wait_r) + 1 >= int'(READY_GAP)) begin
+        inputs_ok = inputs_ok && i_ready;
       end
     end
     for (int t = 0; t < THREADS; t++) begin

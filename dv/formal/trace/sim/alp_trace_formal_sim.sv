@@ -45,7 +45,8 @@ module alp_trace_formal_sim
   always #5 clk = ~clk;
 
   // Every thread follows the harness rules: events only for what it issued, nothing issued
-  // with a trap, a stop once drained, and issue only while not held. The hold is read after the events are set,
+  // with a trap, a stop once drained, starts and stops as host actions, and issue only while
+  // not held. The hold is read after the events are set,
   // because it may depend on them.
   task automatic drive_threads();
     trc_evt_t e;
@@ -66,10 +67,11 @@ module alp_trace_formal_sim
         end
         e.epc = TRACE_TARGET_W'($urandom);
         e.target = TRACE_TARGET_W'($urandom);
-      end else if (!u_harness.running_r[t] && r < 8) begin
+      end else if (!u_harness.running_r[t] && u_harness.gap_r == 0 && r < 8) begin
         e.start = 1'b1;
         e.target = TRACE_TARGET_W'($urandom);
-      end else if (u_harness.running_r[t] && u_harness.flight_r[t] == 0 && r < 2) begin
+      end else if (u_harness.running_r[t] && u_harness.flight_r[t] == 0 && u_harness.gap_r == 0 &&
+                   r < 2) begin
         e.stop = 1'b1;
       end
       evt[t] = e;
@@ -100,11 +102,14 @@ module alp_trace_formal_sim
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       rst_n = ($urandom_range(0, 1999) != 0);
       if (u_harness.gap_r == 0 && $urandom_range(0, 99) < 3) begin
-        if ($urandom_range(0, 3) == 0) enable = !enable;
+        if ($urandom_range(0, 3) == 0) begin
+          if (enable || (u_harness.queue_valid == '0 && !u_harness.out_valid)) enable = !enable;
+        end
         else mask = THREADS'($urandom);
       end
       // drop mode takes fewer records, so that the queues overflow
-      ready = ($urandom_range(0, 99) < (STALL ? 60 : 20));
+      ready = ($urandom_range(0, 99) < (STALL ? 60 : 20)) ||
+          (u_harness.out_valid && u_harness.wait_r + 1 >= u_harness.READY_GAP);
       mark = ($urandom_range(0, 99) < 5);
       mark_slot = PUSH_W'($urandom_range(0, PUSH_MAX - 1));
       drive_threads();
