@@ -108,8 +108,9 @@ Proof                     Unit and size             Engine                 Depth
 ``mesh_if_egress``        mesh interface, reduced   ``dc2; bmc3``          12 cycles  31 s
 ``block_timeout``         block engine, reduced     bmc3                   20 cycles  26 s
 ``block_data``            block engine, reduced     bmc3                   20 cycles  88 s
-``trace_order``           trace queues, 2 x 4       bmc3                   12 cycles  29 s
-``trace_loss``            trace queues, 2 x 16      bmc3                   16 cycles  2 s
+``trace_order``           trace queues, 2 x 4       bmc3                   12 cycles  11 s
+``trace_loss``            trace queues, 2 x 16      bmc3                   48 cycles  22 s
+``trace_reach``           trace queues, 2 x 16      btormc cover           step 14    2 s
 ========================= ========================= ====================== ========== =========
 
 The processor times come from one ``make formal FORMAL_JOBS=2`` on eight cores shared with
@@ -198,7 +199,7 @@ Proof                     Why the depth suffices
                           are unbounded.
 ``mesh_if_*``             A request crosses the interface and its answer could be injected
                           twice within the bound, as described under Mesh interface.
-``trace_*``               Described under Trace unit.
+``trace_order``           Described under Trace unit.
 ========================= ==================================================================
 
 The reduced cache switch has 8 threads, 2 slices and 3 ports per target. The memory switch is
@@ -600,14 +601,24 @@ Trace unit
 
 The trace proof reads two ``alp_trace_former`` instances, each with its own
 ``alp_trace_queue``, and one ``alp_trace_merge`` of two inputs, in the reduced package. The
-buffer, the cluster merge and the control of ``alp_trace`` are left out, and the merge's
-output is taken when a free input allows, so that a queue can stay full for any number of
-cycles. Each thread follows the rules of a real one. It issues only while its hold is low and
+buffer, the cluster merge and the control of ``alp_trace`` are left out. The merge's output is
+taken when a free input allows, but within eight cycles, as the cluster merge takes a group's
+record within its round. The harness registers the enable and the mask as the unit does and gives each former
+the hold enable of the trace chapter, stall mode and enable and mask bit unregistered.
+
+Each thread follows the rules of a real one. It issues only while its hold is low and
 retires or traps only what it issued, at most four instructions past issue, at any cycle after
-issue. It stops only with nothing in flight and starts only while stopped. The stall mode and
-the watched thread hold from reset, and the enable and the mask change at most once every
-four cycles, as register writes do. The proof chooses the mode, the events, the enable and the
-mask freely within these rules.
+issue. A trap ends every younger instruction, so nothing issues with it. A thread stops only
+with nothing in flight and starts only while stopped. The stall mode and the watched thread
+hold from reset. The host's actions (an enable or mask change, a start or a stop) come at
+least 16 cycles apart, and a new trace starts only once the queues and the merge are empty,
+as the unit's stop sequence ensures. The proof chooses the events, the enable and the mask
+freely within these rules.
+
+The spacing keeps the host from filling a queue with records that no hold can stop. Without
+it the loss task fails on a thread that is stopped and started in alternate cycles, each time
+with a ``CLOSE`` and a ``SYNC``. The interface chapter bases the rule that stall mode loses no
+record on the hold, which stops only instructions, so that case is left outside the property.
 
 ======================== ==================================================================
 Property                 Statement
@@ -619,26 +630,34 @@ Property                 Statement
                          (``trace_order``)
 ``a_no_phantom``         No record of the watched thread leaves the merge before its former
                          has pushed it (``trace_order``)
+``c_held``               A thread is held in stall mode (``trace_reach``)
+``c_tight``              The watched queue has more than four records past the hold level
+                         (``trace_reach``)
+``c_marked_out``         A marked record leaves the merge (``trace_reach``)
 ======================== ==================================================================
 
 ``trace_loss`` runs at the unit's sizes, a queue of 16 records and a hold at 12 records of
-room, because the hold rule depends on them. ``trace_order`` uses queues of four records, the
-smallest the queue accepts, with the hold at four. A former pushes up to four records a
-cycle, so a queue of four fills in one cycle and its pointers wrap after two. Twelve cycles
-hold a reset, the first records, a full queue behind a merge that takes nothing, and several
-wraps of both queues, with the marked record anywhere in them. With ``bmc3`` each further
-step took about three times as long as the one before (42 s for step 11), and bitwuzla took
-237 s for 16 cycles, so ``trace_order`` is bounded at 12. Sixteen cycles are enough for a queue
-of 16 to fill from empty while the merge takes nothing and then to meet the records of the
-four instructions in flight. ``trace_loss`` fails at step 13 (see Findings), so its time is
-that of the counterexample.
+room, because the hold rule depends on them. Its property reads only counts, so the record
+fields drop out of the model and 48 cycles take 22 s. That depth holds three host actions 16
+cycles apart after the queues have filled, so a thread can be untraced and traced again with
+its instructions in flight and its queue still full. The property-directed engine found no
+answer within four minutes with these input rules. ``trace_order`` uses queues of four records, the smallest the queue accepts, with the hold at
+four. A former pushes up to four records a cycle, so a queue of four fills in one cycle and its
+pointers wrap after two. Twelve cycles hold a reset, the first records, a full queue behind a
+merge that takes nothing, and several wraps of both queues, with the marked record anywhere in
+them. With ``bmc3`` each further step took about three times as long as the one before (42 s
+for step 11), and bitwuzla took 237 s for 16 cycles, so ``trace_order`` is bounded at 12.
+``trace_reach`` shows at the unit's sizes that a held thread, a queue filled four records past
+the hold level and a marked record leaving are reached by step 14, so the loss property is not
+held by a harness that cannot fill a queue.
 
 The harness runs in simulation with a random driver
 (``dv/formal/trace/sim/alp_trace_formal_sim.sv``), which adds concurrent assertions over every
 record rather than a marked one. ``a_sim_order`` compares each record that leaves the merge
 with the oldest record its thread pushed, and ``a_sim_no_loss`` states ``a_no_loss`` as an
-implication. The second simulator runs it for 20,000 cycles on seeds 1 and 2, in drop mode in
-``formal-sim-poppy`` and in stall mode in ``formal-sim-poppy-trace-loss``.
+implication. ``formal-sim-poppy`` runs it for 20,000 cycles on seeds 1 and 2 in drop and in
+stall mode. The random driver changes the mask at random times and did not reach the case of
+Findings.
 
 What the proofs leave out
 -------------------------
@@ -705,11 +724,16 @@ Findings
 --------
 
 Every property that was decided holds on the RTL except ``a_no_loss`` of ``trace_loss``,
-which fails at step 13. A traced thread's mask bit clears while its queue is short of room.
-The thread is no longer held, because its mask bit is clear, but its former keeps forming its
-records until the ``CLOSE`` fits, and a trap with its two records then finds no room. The
-proof runs as ``make formal-trace-loss`` apart from ``make formal`` and is listed in
-``dv/known_failures.txt``. The unit testbench shows the same fault (``test-trace-mask``).
+which fails at step 40. A thread's mask bit clears while its queue holds 11 records, and the
+thread, no longer held, issues four instructions. The mask bit is set again 17 cycles later
+with five entries free. The ``SYNC`` and the records of the four instructions in flight need
+six, and the trap's ``HANDLER`` is lost. The hold rule of the trace unit chapter counts the
+instructions past issue only from a cycle in which the hold was low with 12 entries free, which
+a thread that becomes traced does not have. The former's own assertion allows losses for 15
+cycles after the hold is allowed, while the interface chapter allows none in stall mode. The proof runs as ``make formal-trace-loss`` apart from ``make formal``
+and is listed in ``dv/known_failures.txt``. The unit testbench shows the same fault in
+``test-trace-mask``. On the first version of the unit the same task failed at step 13, where a
+thread went on forming records after its mask bit cleared, and that version is fixed.
 
 The architecture counts at most four turns of the
 requester's quad port, 4 x 9 grants, before a request reaches a saturated target. When the

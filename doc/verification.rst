@@ -752,26 +752,25 @@ Trace unit
 ``alp_trace`` is verified on its own by ``dv/units/trace/alp_trace_tb.sv``, a SystemVerilog
 testbench under Verilator that drives the unit at full size (32 threads, 1,024 records) in
 place of the threads and the control block. It predicts every record of every thread, kind,
-count, delta and target, from its own model of the interface chapter (section Trace), and
-compares them with the buffer as read back through the read port.
+count, delta and target, from its own model of the interface chapter (section Trace) and the
+trace unit chapter, and compares them with the buffer as read back through the read port.
 
 Each thread of the testbench issues at most one instruction a cycle while its hold is low.
 An issued instruction reports its event four cycles later (EX, MEM, WB and the event
-register), so a held thread still retires up to four instructions. An instruction retires
-plain, as a taken branch (one in ten of them to the next instruction), as an MRET, or traps
-with an exception or an interrupt, whose ``mepc`` is the thread's next pc and whose handler is
-fixed per thread. A stop waits until the pipe is empty, and a start reports the boot pc. The
+register), so a held thread still retires up to four instructions, as the trace unit chapter
+(section Stall mode) allows. An instruction retires plain, as a taken branch (one in ten of
+them to the next instruction), as an MRET, or traps with an exception or an interrupt, whose
+``mepc`` is the thread's next pc and whose handler is fixed per thread. A trap ends every
+younger instruction in the pipe. A stop waits until the pipe is empty, and a start reports the boot pc. The
 testbench logs every event and every enable and mask change with the cycle in which the unit
 samples it.
 
 The model replays these logs per thread. It forms the records of the kind table in order,
 counts the delta from the thread's previous record or from the enable, and places a ``TIME``
-record (count 0, delta 0) before a record whose delta exceeds 8,191. The interface chapter
-does not give the cycle in which a write of the enable or the mask takes effect. The model
-takes the enable one cycle after the port and the mask in the same cycle, as the unit does,
-so a different latency shows as a delta that is off by one. To keep the comparison free of
-same-cycle rules, the testbench stops a thread's issue around an enable or mask change,
-except in ``mask_busy``.
+record (count 0, delta 0) before a record whose delta exceeds 8,191. An enable or mask change
+takes effect in the cycle in which the unit samples it, ahead of an event of the same cycle.
+Most phases stop a thread's issue around such a change, so that a fault in that order shows
+only in ``mask_busy`` and ``mask_flip``.
 
 The comparison reads the buffer from its oldest valid record. Once the buffer has wrapped,
 the rest of the row at ``TRACE_WPTR`` is lost to the last partial row write, so the oldest
@@ -785,10 +784,12 @@ record is the first of the next row. Records are sorted by thread and compared i
   record of the model in kind and target, with a count and delta no larger, and the sync's
   target must be a pc that the thread held in between. ``TRACE_LOST`` must be at least the
   number of such syncs.
-* In stop mode the model cuts the trace at the cycle in which ``TRACE_STATUS`` shows full,
-  less up to three cycles of status latency, and every traced thread that is running closes
-  in that cycle. No record may be formed after it, no loss may be counted after it, and the
-  hold must be low from two cycles after it.
+* In stop mode full must show at ``TRACE_WPTR`` 494 or 495, 1,024 less the reserve of the
+  trace unit chapter. The model cuts the trace at the cycle in which ``TRACE_STATUS`` shows
+  full, less up to three cycles of status latency, and every traced thread that is running
+  closes in that cycle. No record may be formed after it, no loss may be counted after it,
+  the hold must be low from two cycles after it, and the trace must stay stopped with its
+  pointer and lost count while the enable stays set.
 
 In every cycle the testbench also checks that the hold is set only for threads whose mask
 bit is set, never in drop mode, not later than two cycles after the enable clears, never
@@ -815,9 +816,9 @@ must be answered for its own pointer within 32 cycles.
        load, two threads stopped and restarted with records queued (design review case 28),
        and the enable cleared with records queued.
    * - ``test-trace-mask``
-     - ``mask_busy``
+     - ``mask_busy``, ``mask_flip``
      - Stall mode at full load, with random mask bits cleared and set on threads that keep
-       issuing.
+       issuing, every 60 cycles, and then cleared and set again five cycles later.
    * - ``test-trace-wrap``
      - ``wrap``
      - One thread forms exactly 1,023, 1,024, 1,025, 1,030 and 2,500 records in wrap mode.
@@ -836,13 +837,13 @@ must be answered for its own pointer within 32 cycles.
      - A reset 16 cycles after the trace formed three records, fewer than a row, then a
        short trace on the same threads.
 
-The eight targets take 14 s together after a build of about 50 s. A failing phase prints its
-first cases as the stimulus, the expected and the observed record, and the run ends with
-``PASS trace`` or ``FAIL trace``. ``+phases=a,b`` runs named phases and ``+dump_thread=N``
-prints one thread's model, read-back records and events.
+The eight targets take 16 s of processor time together after a build of about 50 s. A
+failing phase prints its first cases as the stimulus, the expected and the observed record,
+and the run ends with ``PASS trace`` or ``FAIL trace``. ``+phases=a,b`` runs named phases and
+``+dump_thread=N`` prints one thread's model, read-back records and events.
 
-On the unit as merged, ``test-trace-kinds``, ``-wrap``, ``-drop``, ``-full_clear`` and
-``-reset`` pass on both seeds. Three targets fail and are listed in ``dv/known_failures.txt``:
+On the unit of the trace unit chapter every target passes on both seeds except
+``test-trace-mask``, which is listed in ``dv/known_failures.txt``:
 
 .. list-table:: Trace unit failures
    :header-rows: 1
@@ -851,29 +852,26 @@ On the unit as merged, ``test-trace-kinds``, ``-wrap``, ``-drop``, ``-full_clear
      - stimulus
      - expected
      - observed
-   * - ``test-trace-stall``, seed 1
-     - Stall mode, full load, the mask bit of thread 13 cleared while its queue is full
-     - ``CLOSE`` with delta 34, in the cycle of the clear
-     - ``CLOSE`` with delta 39, formed five cycles later when its queue had room
-   * - ``test-trace-mask``
-     - Stall mode, full load, mask bits cleared on busy threads
-     - no record formed after the clear, ``TRACE_LOST`` 0
-     - the former keeps forming the thread's records without a hold until its ``CLOSE``
-       fits, and its own assertion ``a_stall_no_loss`` fails at cycle 1,095. The trace
-       proof shows the same case (Formal proofs chapter, section Trace unit).
-   * - ``test-trace-full``
-     - Stop mode, full load, the enable left set after the stop
-     - stopped, ``TRACE_WPTR`` 652, until the host clears the enable
-     - active again one cycle after stopped, ``TRACE_WPTR`` and ``TRACE_LOST`` cleared, and
-       the trace overwritten
+   * - ``test-trace-mask`` (``mask_flip``)
+     - Stall mode, 32 threads at full load, random mask bits cleared and set again five
+       cycles later while the threads keep issuing
+     - ``TRACE_LOST`` 0 and every record of the model
+     - ``TRACE_LOST`` 101 on seed 1 and 114 on seed 2, with ``SYNC`` records of count 2.
+       A thread traced again while its queue still holds older records is not held in time
+       for the records of its instructions in flight (Formal proofs chapter, Findings)
+
+The first version of the unit failed three more cases, which the version tested here fixes:
+a thread went on forming records without a hold after its mask bit cleared, until its
+``CLOSE`` fitted, and lost them (``mask_busy``, and a late ``CLOSE`` in ``stall``), and in stop
+mode a new trace started one cycle after the stop while the enable was still set.
 
 The testbench does not cover the control block's side of the registers (``TRACE_RPTR``
 advancing on a read of ``TRACE_DATA_HI``, ``IRQ_STATUS``), the saturation of a ``TIME``
-target at 2^30 - 1, traces longer than about 30,000 cycles, or the exact ``TRACE_LOST``
-count in drop mode. The model's reading of the interface chapter was written before the
-trace chapter, and its open points (the fields of ``TIME``, the ``CLOSE`` at a full buffer,
-the control latencies and the four instructions past issue) are the parameters at the top of
-the testbench.
+target at 2^30 - 1, the ``TIME`` record of a traced thread idle for 2^30 cycles, traces
+longer than about 30,000 cycles, or the exact ``TRACE_LOST`` count in drop mode. The
+readings that the chapters leave to the implementation (the ``CLOSE`` at a full buffer, the
+control latencies, the four instructions past issue and the queue depth behind the stop-mode
+reserve) are the parameters at the top of the testbench.
 
 Targets
 -------
