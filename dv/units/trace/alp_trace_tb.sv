@@ -99,7 +99,8 @@ module alp_trace_tb
   logic [TRACE_PTR_W-1:0] data_ptr;
 
   alp_trace #(
-      .THREADS(THREADS)
+      .THREADS    (THREADS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_trace (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -134,7 +135,6 @@ module alp_trace_tb
   // logs of every input the model replays
   event_entry_t event_log[THREADS][$];
   control_entry_t control_log[$];
-  int enable_fall_cycle;
   int full_cycle;
 
   // thread engines
@@ -217,7 +217,7 @@ module alp_trace_tb
     return e;
   endfunction
 
-  // One step a cycle, at the falling edge: every thread retires what leaves its pipe,
+  // One step a cycle, at the falling edge. Every thread retires what leaves its pipe,
   // reports a finished stop or a start, and issues unless held. Control and events are
   // logged with the cycle of the rising edge that samples them.
   task automatic step();
@@ -254,7 +254,7 @@ module alp_trace_tb
         end
       end
 
-      // a held thread issues nothing; what it issued before still retires
+      // a held thread issues nothing, and what it issued still retires
       if (hold[t]) begin
         hold_run[t]++;
         check(hold_run[t] < int'(HOLD_LIMIT), $sformatf(
@@ -287,14 +287,13 @@ module alp_trace_tb
     stall_mode = stall_set;
     stop_full = stop_full_set;
     mask = mask_set;
-    // the two latencies differ, so each change is logged at the cycle it takes effect
+    // each change is logged at the cycle in which it takes effect
     if (mask_set != mask_last) begin
       log_control(sample + MASK_LATENCY, 1'b1, enable_last, mask_set);
       mask_last = mask_set;
     end
     if (enable_set != enable_last) begin
       log_control(sample + ENABLE_LATENCY, 1'b0, enable_set, mask_last);
-      if (!enable_set) enable_fall_cycle = sample + ENABLE_LATENCY;
       enable_last = enable_set;
     end
     if (full && full_cycle < 0) begin
@@ -331,7 +330,7 @@ module alp_trace_tb
     end
   endtask
 
-  // Quiet a thread around a control change: it stops issuing until its pipe is empty, and
+  // Quiet a thread around a control change. It stops issuing until its pipe is empty, and
   // nothing of it is sampled within two cycles of the change.
   task automatic quiet_threads(input logic [THREADS-1:0] threads, input int cycles);
     for (int t = 0; t < int'(THREADS); t++) begin
@@ -387,7 +386,6 @@ module alp_trace_tb
       event_log[t].delete();
     end
     control_log.delete();
-    enable_fall_cycle = -1;
     full_cycle = -1;
     full_sets = 0;
     stopped_sets = 0;
@@ -542,7 +540,7 @@ module alp_trace_tb
                      r.target);
   endfunction
 
-  // the host reads only once the trace has stopped; nothing is sampled meanwhile
+  // the host reads only once the trace has stopped
   task automatic wait_stopped(input int limit, input string why);
     int waited;
     waited = 0;
@@ -563,7 +561,7 @@ module alp_trace_tb
           full_sets));
   endtask
 
-  // the read port answers for the pointer it names; every record is read at a random pace
+  // every record is read at a random pace, and the answer must name its pointer
   task automatic read_buffer(input int first, input int records);
     int waited;
     buffer_records.delete();
@@ -584,7 +582,7 @@ module alp_trace_tb
     end
   endtask
 
-  // valid records from the oldest: a wrapped buffer lost the rest of the row at wptr
+  // valid records from the oldest, since a wrapped buffer lost the rest of the row at wptr
   task automatic collect(output int records);
     int first;
     for (int t = 0; t < int'(THREADS); t++) observed[t].delete();
@@ -625,7 +623,7 @@ module alp_trace_tb
   endtask
 
   // Lossy comparison for drop mode. Every stretch after a SYNC with count 2 runs on the
-  // model's stream from some later record: the first record after the sync keeps kind and
+  // model's stream from some later record. The first record after the sync keeps kind and
   // target and has a count and delta no larger than the model's, and the sync's target is
   // a pc the thread held between the last record kept and that record.
   task automatic compare_lossy(input int t, input bit report, output int syncs, inout int bad);
@@ -879,7 +877,7 @@ module alp_trace_tb
     end_phase();
   endtask
 
-  // drop mode under heavy load: losses, lost count, syncs with count 2
+  // drop mode under heavy load, with losses, the lost count and syncs with count 2
   task automatic phase_drop();
     int records;
     int bad;
@@ -927,8 +925,8 @@ module alp_trace_tb
     end_phase();
   endtask
 
-  // Stop when full: no emission and no hold from the full cycle, drain, then stopped. With
-  // clear set the host clears the enable while the queues drain.
+  // Stop when full. From the full cycle nothing is formed or held, the queues drain, and then
+  // the trace stops. With clear set the host clears the enable while the queues drain.
   task automatic phase_full(input bit stall, input bit clear, input string name);
     int records;
     int bad;
@@ -972,7 +970,7 @@ module alp_trace_tb
     collect(records);
     if (stall) check(lost == 0, $sformatf("%s: expected TRACE_LOST 0, observed %0d", name, lost));
 
-    // the cut is the full cycle as the unit saw it; a few cycles of status latency are allowed
+    // the cut is the full cycle as the unit saw it, allowing a few cycles of status latency
     best = -1;
     best_cut = 0;
     for (int cut = full_cycle - 3; cut <= full_cycle + 1 && best != 0; cut++) begin
