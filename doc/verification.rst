@@ -856,7 +856,8 @@ On the unit of the trace unit chapter every target passes on both seeds except
      - Stall mode, 32 threads at full load, random mask bits cleared and set again five
        cycles later while the threads keep issuing
      - ``TRACE_LOST`` 0 and every record of the model
-     - ``TRACE_LOST`` 101 on seed 1 and 114 on seed 2, with ``SYNC`` records of count 2.
+     - ``TRACE_LOST`` 35 on seed 1 (101 and 114 when the phase runs alone on seeds 1 and 2),
+       with ``SYNC`` records of count 2.
        A thread traced again while its queue still holds older records is not held in time
        for the records of its instructions in flight (Formal proofs chapter, Findings)
 
