@@ -150,9 +150,9 @@ module alp_trace_formal
 
   // Input rules. A thread issues only while not held and retires or traps only what it
   // issued. A stop comes once the thread has drained, and a start only while it is stopped.
-  // The modes and the watched thread hold from reset. Host actions come one at a time and
-  // far enough apart that the records they form alone cannot fill a queue, and the cluster
-  // merge takes the group's record within its round.
+  // The modes and the watched thread hold from reset. Host actions come far enough apart
+  // that the records they form alone cannot fill a queue, and the cluster merge takes the
+  // group's record within its round.
   logic inputs_ok;
   trc_evt_t e;
 
