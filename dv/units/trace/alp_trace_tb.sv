@@ -164,6 +164,7 @@ module alp_trace_tb
   // the enable as sampled in the last cycles, the hold may follow it late by one
   logic [ENABLE_LATENCY+1:0] enable_history;
   int issued[THREADS];
+  int held_cycles;
 
   function automatic slot_kind_e draw_kind();
     int r;
@@ -256,6 +257,7 @@ module alp_trace_tb
 
       // a held thread issues nothing, and what it issued still retires
       if (hold[t]) begin
+        held_cycles++;
         hold_run[t]++;
         check(hold_run[t] < int'(HOLD_LIMIT), $sformatf(
               "thread %0d held for %0d cycles: expected the queue to drain", t, hold_run[t]));
@@ -389,6 +391,7 @@ module alp_trace_tb
     full_cycle = -1;
     full_sets = 0;
     stopped_sets = 0;
+    held_cycles = 0;
     taken_percent = 10;
     trap_percent = 1;
     mret_percent = 2;
@@ -732,8 +735,8 @@ module alp_trace_tb
       compare_thread(t, wrapped, 1'b1, bad);
       dump_thread(t);
     end
-    $display("  %s: %0d records formed, %0d read back, %0d threads differ", why, total_expected,
-             records, bad);
+    $display("  %s: %0d records formed, %0d read back, %0d threads differ, %0d held thread cycles",
+             why, total_expected, records, bad, held_cycles);
   endtask
 
   // every kind in the list must be among the records read back
@@ -853,6 +856,7 @@ module alp_trace_tb
       start_threads(~{THREADS{1'b0}});
     end
     disable_trace();
+    check(held_cycles > 0, "stall: expected traced threads to be held under full load");
     finish_exact("stall");
     end_phase();
   endtask
