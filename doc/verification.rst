@@ -761,9 +761,9 @@ register), so a held thread still retires up to four instructions, as the trace 
 (section Stall mode) allows. An instruction retires plain, as a taken branch (one in ten of
 them to the next instruction), as an MRET, or traps with an exception or an interrupt, whose
 ``mepc`` is the thread's next pc and whose handler is fixed per thread. A trap ends every
-younger instruction in the pipe. A stop waits until the pipe is empty, and a start reports the boot pc. The
-testbench logs every event and every enable and mask change with the cycle in which the unit
-samples it.
+younger instruction in the pipe. A stop waits until the pipe is empty, and a start reports the
+boot pc. The testbench logs every event and every enable and mask change with the cycle in
+which the unit samples it.
 
 The model replays these logs per thread. It forms the records of the kind table in order,
 counts the delta from the thread's previous record or from the enable, and places a ``TIME``
@@ -813,8 +813,8 @@ must be answered for its own pointer within 32 cycles.
      - ``stall``, ``queued``
      - Stall mode, 32 threads issuing in nine cycles of ten, half of them traced, random
        mask bits toggled and threads stopped and restarted. Then every thread traced at full
-       load, two threads stopped and restarted with records queued (design review case 28),
-       and the enable cleared with records queued.
+       load, two threads stopped and restarted with records queued, which must close and sync
+       behind them, and the enable cleared with records queued.
    * - ``test-trace-mask``
      - ``mask_busy``, ``mask_flip``
      - Stall mode at full load, with random mask bits cleared and set on threads that keep
@@ -828,7 +828,7 @@ must be answered for its own pointer within 32 cycles.
    * - ``test-trace-full``
      - ``full``
      - Stop mode at full load in stall and drop mode, with the enable left set after the
-       stop (design review case 26).
+       stop.
    * - ``test-trace-full_clear``
      - ``full_clear``
      - As ``test-trace-full``, with the enable cleared four cycles after full.
