@@ -585,7 +585,7 @@ specification, so the random run has no events in such a cycle.
        60, REMOTE 12, LOAD 12, STORE 8). The mesh neighbors are live (``+mesh_live=0xF``).
        Every count is exact.
    * - ``top-perf_cycles-full``, ``-reduced``
-     - Thread 0 alone: 32 dependent loads that hit (STALL_LOAD 93 to 104, from a
+     - Thread 0 alone, once the other threads poll a barrier: 32 dependent loads that hit (STALL_LOAD 93 to 104, from a
        load-to-use of 4), 16 dependent FP adds (STALL_FPU at least 6 a dependent, from the
        pipe's 7 cycles), 8 dependent divides of a 16-bit dividend (STALL_FPU at least 20
        each, at most 48), 8 fences each behind a load of a flushed line (ORDER 6 to 32 each,
@@ -617,6 +617,39 @@ steps are separated by barriers.
 
 The programs of the instruction-set comparison, the random streams and the reference
 programs, read no counters, so the comparison masks nothing.
+
+.. list-table:: Cycle events of ``top-perf_cycles`` on seed 7, the same on both builds
+   :header-rows: 1
+
+   * - window
+     - counted
+     - bounds
+   * - 32 dependent loads
+     - STALL_LOAD 95
+     - 93 to 104
+   * - 16 dependent FP adds
+     - STALL_FPU 159
+     - 96 to 272
+   * - 8 dependent divides
+     - STALL_FPU 215
+     - 160 to 432
+   * - 8 fences behind misses
+     - ORDER 96
+     - 48 to 256
+   * - 8 jumps into cold code
+     - FETCH_EMPTY 94
+     - at least 32
+   * - 4 WFIs
+     - WFI 12
+     - at least 8
+   * - stores of every thread into slice 0
+     - MEM_WAIT summed over the threads 13,654 (full, most 458 in one thread) and 777
+       (reduced, most 101)
+     - at least 1,984 and 112, at most 1,024 in a thread
+
+The counter programs and ``make test-csr`` pass, and the miss program also passes on seeds
+11 and 23 of the full build but for the count of a control register read (see Results). The
+cycle program and the retirement program on the reduced build pass on seeds 11 and 23.
 
 Invariants
 ----------
