@@ -109,6 +109,43 @@ after any event that can free a resource and leaves the queue only when it succe
 to one line keep their order. ``o_req_ready`` falls when the replay queue or the response queue could
 not take every request in flight, so S1 is never held.
 
+Missed bit
+~~~~~~~~~~
+
+The ``missed`` bit of an answer tells the thread that its load missed (interface chapter,
+section Performance counters). A lookup of a local-memory request counts as a miss when no
+good way of the set hits its line, or when an MSHR holds its line. The second case includes
+a line that is valid again while its MSHR still replays its queue. A request is marked at
+every lookup that counts as a miss, and the mark stays with it while it waits in an MSHR
+queue or in the replay queue.
+
+The answer of a load, LR or AMO sets ``missed`` exactly when its request is marked. Answers
+from a fill beat and from MSHR replays therefore always set it, and so does a replay-queue
+retry that hits after an earlier lookup of the request missed. A request that waited in the
+replay queue only behind an older request of a line that stayed valid is answered with the bit
+clear. Poisoned data does not change the bit. Every other answer has ``missed`` clear: hits at
+the first lookup, scratchpad and slice-register accesses, the answers of stores, SC and cbo
+operations, and the poison or error answers of requests that are not performed (a stale
+scratchpad access, or a dirty line whose tag copies both failed). The mark of a replay-queue
+entry is held in a flop beside the entry, and MSHR queue entries need none.
+
+Both slice testbenches check the bit against a model of the lines that the slice holds,
+built only from their own requests and the memory port. A line is absent after reset, and
+after a ``cbo.flush`` or ``cbo.inval`` of it or a ``FLUSH`` is answered, unless it was read in
+the meantime. It is being fetched from the read of its first row until one cycle after its
+second fill beat arrives. It is settled 100 cycles after that beat while no request of the
+line is open that could miss, and as long as no such request of another line of its set, no
+``FLUSH``, no ``PARTITION`` write that raises k and no ``cbo.flush`` or ``cbo.inval`` of the
+line has been open since the read. A load, LR or AMO accepted while its line is absent or
+being fetched must set the bit, and one accepted while its line is settled must clear it.
+Evictions cannot be seen at the ports, so the other loads are not checked, and a set in which
+the directed testbench planted a tag error is not checked either. Every other answer must
+clear the bit. ``make test-slice`` checks between 630 and 820 set bits and between 20 and 110
+clear bits of a hit per seed and leaves about 80 percent of the load, LR and AMO answers
+unchecked. ``make test-slice-directed`` checks 695 set and 106 clear. A copy of the slice that
+ignores the replay-queue mark failed two of four random seeds of 20,000 cycles and no directed
+test.
+
 Victim buffer
 ~~~~~~~~~~~~~
 
