@@ -74,8 +74,9 @@ model knows nothing of evictions, so it can say that a line is absent but never 
 present. ``Expect::missed`` is set for a load, LR or AMO whose slice cannot hold the line,
 which the slice must answer with the missed bit. A request that waits behind another
 request's miss to the same line carries the bit as well, and the model does not say so. The
-scoreboard checks the bit where the model sets it, and checks it clear on error answers, on
-scratchpad and slice register answers and on the control block's read answers. ``alp_miss_expect`` replays the steps of the counter program
+scoreboard checks the bit where the model sets it, and checks it clear on error answers, SC
+answers, acknowledgments, scratchpad and slice register answers and the control block's read
+answers. ``alp_miss_expect`` replays the steps of the counter program
 ``perf_miss`` through the model and writes the program's expected MISS counts.
 
 A set also names the bytes that no member fixes. A word written past the model

@@ -268,7 +268,7 @@ void answer(Instance &inst, unsigned slice, const ref::Response &rsp) {
       report(inst, "slice " + std::to_string(slice) + " " + ref::to_string(p.req) +
                        " found its line absent but was answered without the missed bit");
     }
-    if (rsp.missed && (rsp.err || p.req.space != ref::Space::kMem)) {
+    if (rsp.missed && (rsp.err || p.req.space != ref::Space::kMem || p.req.op == ref::Op::kSc)) {
       report(inst, "slice " + std::to_string(slice) + " " + ref::to_string(p.req) + " -> " + ref::to_string(rsp) +
                        ": missed bit on an answer that fetched no line");
     }
@@ -300,6 +300,10 @@ void answer(Instance &inst, unsigned slice, const ref::Response &rsp) {
   queue.erase(pick);
   if (queue.empty()) {
     inst.acks.erase(it);
+  }
+  if (rsp.missed) {
+    report(inst, "slice " + std::to_string(slice) + " acknowledgment " + ref::to_string(rsp) + " of " +
+                     ref::to_string(p.req) + " carries the missed bit");
   }
   retire_pending(inst, slice, p);
 }
