@@ -576,7 +576,7 @@ specification, so the random run has no events in such a cycle.
    * - test
      - checks
    * - ``top-perf_retire-full``, ``-reduced``
-     - Thread 0 counts four windows of straight-line code, each repeated four times:
+     - Thread 0 counts three windows of straight-line code, each repeated four times:
        every load, store, AMO, LR and SC kind and every multiply and divide (LOAD 36,
        STORE 24, ATOMIC 20, MULDIV 52), taken and untaken branches, JAL, JALR, and traps
        of a faulting load and store, a misaligned load, ECALL and EBREAK, which retire
@@ -585,10 +585,10 @@ specification, so the random run has no events in such a cycle.
        60, REMOTE 12, LOAD 12, STORE 8). The mesh neighbors are live (``+mesh_live=0xF``).
        Every count is exact.
    * - ``top-perf_cycles-full``, ``-reduced``
-     - Thread 0 alone, once the other threads poll a barrier: 32 dependent loads that hit (STALL_LOAD 93 to 104, from a
-       load-to-use of 4), 16 dependent FP adds (STALL_FPU at least 6 a dependent, from the
-       pipe's 7 cycles), 8 dependent divides of a 16-bit dividend (STALL_FPU at least 20
-       each, at most 48), 8 fences each behind a load of a flushed line (ORDER 6 to 32 each,
+     - Thread 0 alone, once the other threads poll a barrier: 32 dependent loads that hit
+       (STALL_LOAD 93 to 104, from a load-to-use of 4), 16 dependent FP adds (STALL_FPU at
+       least 6 a dependent, from the pipe's 7 cycles), 8 dependent divides of a 16-bit
+       dividend (STALL_FPU at least 20 each, at most 48), 8 fences each behind a load of a flushed line (ORDER 6 to 32 each,
        from a miss path of at least 10 cycles and a miss load-to-use of at most 24), jumps
        through 8 lines of code never fetched (FETCH_EMPTY at least 4 each) and 4 WFIs woken
        by the thread's own ``MSIP_SET`` store (WFI at least 2 each). Then every thread stores
@@ -596,8 +596,9 @@ specification, so the random run has no events in such a cycle.
        A slice takes at most one request a cycle, so the k-th thread to finish waited for the
        stores of k - 1 others, and the sum of MEM_WAIT must reach a quarter of 16 T (T - 1) / 2
        for T threads. Hits to one slice are served within 64 cycles (the fairness target), so
-       no thread may wait more than 64 cycles a store. The other events of each window are checked exactly (zero
-       where none can occur), and no count may exceed the window's cycles.
+       no thread may wait more than 64 cycles a store. The other events of each window are
+       checked exactly (zero where none can occur), and no count may exceed the window's
+       cycles.
    * - ``top-perf_miss-full``, ``-reduced``
      - Eight threads of quads 0 and 1 take turns, between barriers, in 25 single accesses
        of a known pattern on a freshly reset cluster: first touches and repeats of one line
@@ -647,9 +648,14 @@ programs, read no counters, so the comparison masks nothing.
        (reduced, most 101)
      - at least 1,984 and 112, at most 1,024 in a thread
 
-The counter programs and ``make test-csr`` pass, and the miss program also passes on seeds
-11 and 23 of the full build but for the count of a control register read (see Results). The
-cycle program and the retirement program on the reduced build pass on seeds 11 and 23.
+``make test-csr``, ``make test-top-perf`` and ``make test-isa-qemu`` pass on the merged RTL.
+The cycle program on both builds and the retirement program on the reduced build also pass on
+seeds 11 and 23. On seed 23 the miss program of the full build counts one miss too many for
+thread 3, because the control block leaves the missed bit of its answers undriven and the
+flops start random. The scoreboard reports the same bit on control register reads, which fails
+the corner tests on seeds 11 and 23 and three short runs on seed 3, each listed in
+``dv/known_failures.txt``. ``make test-top`` passed every other test. The coverage run with
+the new cover points was not made.
 
 Invariants
 ----------
