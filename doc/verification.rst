@@ -588,8 +588,8 @@ specification, so the random run has no events in such a cycle.
      - Thread 0 alone, once the other threads poll a barrier: 32 dependent loads that hit
        (STALL_LOAD 93 to 104, from a load-to-use of 4), 16 dependent FP adds (STALL_FPU at
        least 6 a dependent, from the pipe's 7 cycles), 8 dependent divides of a 16-bit
-       dividend (STALL_FPU at least 20 each, at most 48), 8 fences each behind a load of a flushed line (ORDER 6 to 32 each,
-       from a miss path of at least 10 cycles and a miss load-to-use of at most 24), jumps
+       dividend (STALL_FPU at least 20 each, at most 48), 8 fences each behind a load of a
+       flushed line (ORDER 6 to 32 each, from a miss path of at least 10 cycles and a miss load-to-use of at most 24), jumps
        through 8 lines of code never fetched (FETCH_EMPTY at least 4 each) and 4 WFIs woken
        by the thread's own ``MSIP_SET`` store (WFI at least 2 each). Then every thread stores
        16 times at once into a line of its own in slice 0, which an earlier store brought in.
