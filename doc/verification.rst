@@ -589,16 +589,16 @@ specification, so the random run has no events in such a cycle.
        (STALL_LOAD 93 to 104, from a load-to-use of 4), 16 dependent FP adds (STALL_FPU at
        least 6 a dependent, from the pipe's 7 cycles), 8 dependent divides of a 16-bit
        dividend (STALL_FPU at least 20 each, at most 48), 8 fences each behind a load of a
-       flushed line (ORDER 6 to 32 each, from a miss path of at least 10 cycles and a miss load-to-use of at most 24), jumps
-       through 8 lines of code never fetched (FETCH_EMPTY at least 4 each) and 4 WFIs woken
-       by the thread's own ``MSIP_SET`` store (WFI at least 2 each). Then every thread stores
-       16 times at once into a line of its own in slice 0, which an earlier store brought in.
-       A slice takes at most one request a cycle, so the k-th thread to finish waited for the
-       stores of k - 1 others, and the sum of MEM_WAIT must reach a quarter of 16 T (T - 1) / 2
-       for T threads. Hits to one slice are served within 64 cycles (the fairness target), so
-       no thread may wait more than 64 cycles a store. The other events of each window are
-       checked exactly (zero where none can occur), and no count may exceed the window's
-       cycles.
+       flushed line (ORDER 6 to 32 each, from a miss path of at least 10 cycles and a miss
+       load-to-use of at most 24), jumps through 8 lines of code never fetched (FETCH_EMPTY
+       at least 4 each) and 4 WFIs woken by the thread's own ``MSIP_SET`` store (WFI at
+       least 2 each). Then every thread stores 16 times at once into a line of its own in
+       slice 0, which an earlier store brought in. A slice takes at most one request a
+       cycle, so the k-th thread to finish waited for the stores of k - 1 others, and the
+       sum of MEM_WAIT must reach a quarter of 16 T (T - 1) / 2 for T threads. Hits to one
+       slice are served within 64 cycles (the fairness target), so no thread may wait more
+       than 64 cycles a store. The other events of each window are checked exactly (zero
+       where none can occur), and no count may exceed the window's cycles.
    * - ``top-perf_miss-full``, ``-reduced``
      - Eight threads of quads 0 and 1 take turns, between barriers, in 25 single accesses
        of a known pattern on a freshly reset cluster: first touches and repeats of one line
