@@ -1,6 +1,3 @@
-# Performance counter programs on both builds. The retirement program reaches another
-# cluster, so its runs bring the mesh neighbors up. The miss program's expected counts come
-# from its steps replayed through the reference model.
 PERF_MISS_TOOL := $(TOP_DIR)/perf/alp_miss_expect
 PERF_HDRS := dv/tests/cases/perf_common.h dv/tests/cases/perf_miss.h
 
@@ -11,7 +8,8 @@ $(PERF_MISS_TOOL): dv/model/alp_miss_expect.cpp $(MODEL_LIB_SRCS) $(MODEL_HDRS) 
 
 $(foreach b,full reduced,$(foreach p,perf_retire perf_cycles perf_miss,$(TOP_PROG)/$(b)/$(p).elf)): $(PERF_HDRS)
 
-# miss program run: $(1) build
+# miss program run, whose expected counts come from its steps replayed through the reference
+# model: $(1) build
 define top_perf_miss
 TOP_BUILD_top-perf_miss-$(1) := $(1)
 .PHONY: top-perf_miss-$(1)
@@ -27,6 +25,7 @@ top-perf_miss-$(1): $$(TOP_MODEL_$(1)) $$(TOP_PROG)/$(1)/perf_miss.elf $$(PERF_M
 	  tail -1 $$(TOP_RUN)/perf_miss-$(1)/sim.log; $(call top_cov_rc,top-perf_miss-$(1),$(1)) exit $$$$rc
 endef
 
+# the retirement program reaches another cluster, so the mesh neighbors are brought up
 $(foreach b,full reduced,$(eval $(call top_run,perf_retire-$(b),$(b),perf_retire,+max_cycles=300000 +mesh_live=0xF +results=12,)))
 $(foreach b,full reduced,$(eval $(call top_run,perf_cycles-$(b),$(b),perf_cycles,+max_cycles=300000 +results=30,)))
 $(foreach b,full reduced,$(eval $(call top_perf_miss,$(b))))

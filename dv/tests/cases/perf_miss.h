@@ -1,10 +1,6 @@
 #ifndef PERF_MISS_H
 #define PERF_MISS_H
 
-// Steps of the miss program, one thread each and in this order, which the program runs and
-// the expected-count tool replays through the reference model. Every line starts absent from
-// every slice, and no two steps overlap, so only the order below decides a miss.
-
 #define PERF_MISS_LINES 8
 #define PERF_MISS_THREADS 8
 
@@ -32,6 +28,8 @@ struct perf_miss_step {
 // counters of every thread, in this order
 enum { PERF_MISS_COUNT, PERF_MISS_LOADS, PERF_MISS_ATOMICS, PERF_MISS_STORES, PERF_MISS_EVENTS };
 
+// The program runs these steps in order, one thread each, and the expected-count tool replays
+// them through the reference model. No two steps overlap, so the order alone decides a miss.
 static const struct perf_miss_step perf_miss_steps[] = {
     // several threads on one line, and another quad's own copy
     {0, PERF_LD, ALP_PTAG_PRIVATE, 0, 0},
