@@ -576,7 +576,7 @@ specification, so the random run has no events in such a cycle.
    * - test
      - checks
    * - ``top-perf_retire-full``, ``-reduced``
-     - Thread 0 counts four windows of straight-line code, each repeated four times:
+     - Thread 0 counts three windows of straight-line code, each repeated four times:
        every load, store, AMO, LR and SC kind and every multiply and divide (LOAD 36,
        STORE 24, ATOMIC 20, MULDIV 52), taken and untaken branches, JAL, JALR, and traps
        of a faulting load and store, a misaligned load, ECALL and EBREAK, which retire
@@ -585,18 +585,19 @@ specification, so the random run has no events in such a cycle.
        60, REMOTE 12, LOAD 12, STORE 8). The mesh neighbors are live (``+mesh_live=0xF``).
        Every count is exact.
    * - ``top-perf_cycles-full``, ``-reduced``
-     - Thread 0 alone: 32 dependent loads that hit (STALL_LOAD 93 to 104, from a
-       load-to-use of 4), 16 dependent FP adds (STALL_FPU at least 6 a dependent, from the
-       pipe's 7 cycles), 8 dependent divides of a 16-bit dividend (STALL_FPU at least 20
-       each, at most 48), 8 fences each behind a load of a flushed line (ORDER 6 to 32 each,
-       from a miss path of at least 10 cycles and a miss load-to-use of at most 24), jumps
-       through 8 lines of code never fetched (FETCH_EMPTY at least 4 each) and 4 WFIs woken
-       by the thread's own ``MSIP_SET`` store (WFI at least 2 each). Then every thread stores
-       16 times at once into a line of its own in slice 0, which an earlier store brought in.
-       A slice takes at most one request a cycle, so the k-th thread to finish waited for the
-       stores of k - 1 others, and the sum of MEM_WAIT must reach a quarter of 16 T (T - 1) / 2
-       for T threads. Hits to one slice are served within 64 cycles (the fairness target), so
-       no thread may wait more than 64 cycles a store. The other events of each window are checked exactly (zero
+     - Thread 0 alone, once the other threads poll a barrier: 32 dependent loads that hit
+       (STALL_LOAD 93 to 104, from a load-to-use of 4), 16 dependent FP adds (STALL_FPU at
+       least 6 a dependent, from the pipe's 7 cycles), 8 dependent divides of a 16-bit
+       dividend (STALL_FPU at least 20 each, at most 48), 8 fences each behind a load of a
+       flushed line (ORDER 6 to 32 each, from a miss path of at least 10 cycles and a miss
+       load-to-use of at most 24), jumps through 8 lines of code never fetched (FETCH_EMPTY
+       at least 4 each) and 4 WFIs woken by the thread's own ``MSIP_SET`` store (WFI at
+       least 2 each). Then every thread stores 16 times at once into a line of its own in
+       slice 0, which an earlier store brought in. A slice takes at most one request a
+       cycle, so the k-th thread to finish waited for the stores of k - 1 others, and the
+       sum of MEM_WAIT must reach a quarter of 16 T (T - 1) / 2 for T threads. Hits to one
+       slice are served within 64 cycles (the fairness target), so no thread may wait more
+       than 64 cycles a store. The other events of each window are checked exactly (zero
        where none can occur), and no count may exceed the window's cycles.
    * - ``top-perf_miss-full``, ``-reduced``
      - Eight threads of quads 0 and 1 take turns, between barriers, in 25 single accesses
@@ -617,6 +618,44 @@ steps are separated by barriers.
 
 The programs of the instruction-set comparison, the random streams and the reference
 programs, read no counters, so the comparison masks nothing.
+
+.. list-table:: Cycle events of ``top-perf_cycles`` on seed 7, the same on both builds
+   :header-rows: 1
+
+   * - window
+     - counted
+     - bounds
+   * - 32 dependent loads
+     - STALL_LOAD 95
+     - 93 to 104
+   * - 16 dependent FP adds
+     - STALL_FPU 159
+     - 96 to 272
+   * - 8 dependent divides
+     - STALL_FPU 215
+     - 160 to 432
+   * - 8 fences behind misses
+     - ORDER 96
+     - 48 to 256
+   * - 8 jumps into cold code
+     - FETCH_EMPTY 94
+     - at least 32
+   * - 4 WFIs
+     - WFI 12
+     - at least 8
+   * - stores of every thread into slice 0
+     - MEM_WAIT summed over the threads 13,654 (full, most 458 in one thread) and 777
+       (reduced, most 101)
+     - at least 1,984 and 112, at most 1,024 in a thread
+
+``make test-csr``, ``make test-top-perf`` and ``make test-isa-qemu`` pass on the merged RTL.
+The cycle program on both builds and the retirement program on the reduced build also pass on
+seeds 11 and 23. On seed 23 the miss program of the full build counts one miss too many for
+thread 3, because the control block leaves the missed bit of its answers undriven and the
+flops start random. The scoreboard reports the same bit on control register reads, which fails
+the corner tests on seeds 11 and 23 and three short runs on seed 3, each listed in
+``dv/known_failures.txt``. ``make test-top`` passed every other test. The coverage run with
+the new cover points was not made.
 
 Invariants
 ----------
@@ -825,26 +864,25 @@ Trace unit
 ``alp_trace`` is verified on its own by ``dv/units/trace/alp_trace_tb.sv``, a SystemVerilog
 testbench under Verilator that drives the unit at full size (32 threads, 1,024 records) in
 place of the threads and the control block. It predicts every record of every thread, kind,
-count, delta and target, from its own model of the interface chapter (section Trace), and
-compares them with the buffer as read back through the read port.
+count, delta and target, from its own model of the interface chapter (section Trace) and the
+trace unit chapter, and compares them with the buffer as read back through the read port.
 
 Each thread of the testbench issues at most one instruction a cycle while its hold is low.
 An issued instruction reports its event four cycles later (EX, MEM, WB and the event
-register), so a held thread still retires up to four instructions. An instruction retires
-plain, as a taken branch (one in ten of them to the next instruction), as an MRET, or traps
-with an exception or an interrupt, whose ``mepc`` is the thread's next pc and whose handler is
-fixed per thread. A stop waits until the pipe is empty, and a start reports the boot pc. The
-testbench logs every event and every enable and mask change with the cycle in which the unit
-samples it.
+register), so a held thread still retires up to four instructions, as the trace unit chapter
+(section Stall mode) allows. An instruction retires plain, as a taken branch (one in ten of
+them to the next instruction), as an MRET, or traps with an exception or an interrupt, whose
+``mepc`` is the thread's next pc and whose handler is fixed per thread. A trap ends every
+younger instruction in the pipe. A stop waits until the pipe is empty, and a start reports the
+boot pc. The testbench logs every event and every enable and mask change with the cycle in
+which the unit samples it.
 
 The model replays these logs per thread. It forms the records of the kind table in order,
 counts the delta from the thread's previous record or from the enable, and places a ``TIME``
-record (count 0, delta 0) before a record whose delta exceeds 8,191. The interface chapter
-does not give the cycle in which a write of the enable or the mask takes effect. The model
-takes the enable one cycle after the port and the mask in the same cycle, as the unit does,
-so a different latency shows as a delta that is off by one. To keep the comparison free of
-same-cycle rules, the testbench stops a thread's issue around an enable or mask change,
-except in ``mask_busy``.
+record (count 0, delta 0) before a record whose delta exceeds 8,191. An enable or mask change
+takes effect in the cycle in which the unit samples it, ahead of an event of the same cycle.
+Most phases stop a thread's issue around such a change, so that a fault in that order shows
+only in ``mask_busy`` and ``mask_flip``.
 
 The comparison reads the buffer from its oldest valid record. Once the buffer has wrapped,
 the rest of the row at ``TRACE_WPTR`` is lost to the last partial row write, so the oldest
@@ -858,10 +896,12 @@ record is the first of the next row. Records are sorted by thread and compared i
   record of the model in kind and target, with a count and delta no larger, and the sync's
   target must be a pc that the thread held in between. ``TRACE_LOST`` must be at least the
   number of such syncs.
-* In stop mode the model cuts the trace at the cycle in which ``TRACE_STATUS`` shows full,
-  less up to three cycles of status latency, and every traced thread that is running closes
-  in that cycle. No record may be formed after it, no loss may be counted after it, and the
-  hold must be low from two cycles after it.
+* In stop mode full must show at ``TRACE_WPTR`` 494 or 495, 1,024 less the reserve of the
+  trace unit chapter. The model cuts the trace at the cycle in which ``TRACE_STATUS`` shows
+  full, less up to three cycles of status latency, and every traced thread that is running
+  closes in that cycle. No record may be formed after it, no loss may be counted after it,
+  the hold must be low from two cycles after it, and the trace must stay stopped with its
+  pointer and lost count while the enable stays set.
 
 In every cycle the testbench also checks that the hold is set only for threads whose mask
 bit is set, never in drop mode, not later than two cycles after the enable clears, never
@@ -885,12 +925,12 @@ must be answered for its own pointer within 32 cycles.
      - ``stall``, ``queued``
      - Stall mode, 32 threads issuing in nine cycles of ten, half of them traced, random
        mask bits toggled and threads stopped and restarted. Then every thread traced at full
-       load, two threads stopped and restarted with records queued (design review case 28),
-       and the enable cleared with records queued.
+       load, two threads stopped and restarted with records queued, which must close and sync
+       behind them, and the enable cleared with records queued.
    * - ``test-trace-mask``
-     - ``mask_busy``
+     - ``mask_busy``, ``mask_flip``
      - Stall mode at full load, with random mask bits cleared and set on threads that keep
-       issuing.
+       issuing, every 60 cycles, and then cleared and set again five cycles later.
    * - ``test-trace-wrap``
      - ``wrap``
      - One thread forms exactly 1,023, 1,024, 1,025, 1,030 and 2,500 records in wrap mode.
@@ -900,7 +940,7 @@ must be answered for its own pointer within 32 cycles.
    * - ``test-trace-full``
      - ``full``
      - Stop mode at full load in stall and drop mode, with the enable left set after the
-       stop (design review case 26).
+       stop.
    * - ``test-trace-full_clear``
      - ``full_clear``
      - As ``test-trace-full``, with the enable cleared four cycles after full.
@@ -909,13 +949,13 @@ must be answered for its own pointer within 32 cycles.
      - A reset 16 cycles after the trace formed three records, fewer than a row, then a
        short trace on the same threads.
 
-The eight targets take 14 s together after a build of about 50 s. A failing phase prints its
-first cases as the stimulus, the expected and the observed record, and the run ends with
-``PASS trace`` or ``FAIL trace``. ``+phases=a,b`` runs named phases and ``+dump_thread=N``
-prints one thread's model, read-back records and events.
+The eight targets take 16 s of processor time together after a build of about 50 s. A
+failing phase prints its first cases as the stimulus, the expected and the observed record,
+and the run ends with ``PASS trace`` or ``FAIL trace``. ``+phases=a,b`` runs named phases and
+``+dump_thread=N`` prints one thread's model, read-back records and events.
 
-On the unit as merged, ``test-trace-kinds``, ``-wrap``, ``-drop``, ``-full_clear`` and
-``-reset`` pass on both seeds. Three targets fail and are listed in ``dv/known_failures.txt``:
+On the unit of the trace unit chapter every target passes on both seeds except
+``test-trace-mask``, which is listed in ``dv/known_failures.txt``:
 
 .. list-table:: Trace unit failures
    :header-rows: 1
@@ -924,29 +964,27 @@ On the unit as merged, ``test-trace-kinds``, ``-wrap``, ``-drop``, ``-full_clear
      - stimulus
      - expected
      - observed
-   * - ``test-trace-stall``, seed 1
-     - Stall mode, full load, the mask bit of thread 13 cleared while its queue is full
-     - ``CLOSE`` with delta 34, in the cycle of the clear
-     - ``CLOSE`` with delta 39, formed five cycles later when its queue had room
-   * - ``test-trace-mask``
-     - Stall mode, full load, mask bits cleared on busy threads
-     - no record formed after the clear, ``TRACE_LOST`` 0
-     - the former keeps forming the thread's records without a hold until its ``CLOSE``
-       fits, and its own assertion ``a_stall_no_loss`` fails at cycle 1,095. The trace
-       proof shows the same case (Formal proofs chapter, section Trace unit).
-   * - ``test-trace-full``
-     - Stop mode, full load, the enable left set after the stop
-     - stopped, ``TRACE_WPTR`` 652, until the host clears the enable
-     - active again one cycle after stopped, ``TRACE_WPTR`` and ``TRACE_LOST`` cleared, and
-       the trace overwritten
+   * - ``test-trace-mask`` (``mask_flip``)
+     - Stall mode, 32 threads at full load, random mask bits cleared and set again five
+       cycles later while the threads keep issuing
+     - ``TRACE_LOST`` 0 and every record of the model
+     - ``TRACE_LOST`` 35 on seed 1 (101 and 114 when the phase runs alone on seeds 1 and 2),
+       with ``SYNC`` records of count 2.
+       A thread traced again while its queue still holds older records is not held in time
+       for the records of its instructions in flight (Formal proofs chapter, Findings)
+
+The first version of the unit failed three more cases, which the version tested here fixes:
+a thread went on forming records without a hold after its mask bit cleared, until its
+``CLOSE`` fitted, and lost them (``mask_busy``, and a late ``CLOSE`` in ``stall``), and in stop
+mode a new trace started one cycle after the stop while the enable was still set.
 
 The testbench does not cover the control block's side of the registers (``TRACE_RPTR``
 advancing on a read of ``TRACE_DATA_HI``, ``IRQ_STATUS``), the saturation of a ``TIME``
-target at 2^30 - 1, traces longer than about 30,000 cycles, or the exact ``TRACE_LOST``
-count in drop mode. The model's reading of the interface chapter was written before the
-trace chapter, and its open points (the fields of ``TIME``, the ``CLOSE`` at a full buffer,
-the control latencies and the four instructions past issue) are the parameters at the top of
-the testbench.
+target at 2^30 - 1, the ``TIME`` record of a traced thread idle for 2^30 cycles, traces
+longer than about 30,000 cycles, or the exact ``TRACE_LOST`` count in drop mode. The
+readings that the chapters leave to the implementation (the ``CLOSE`` at a full buffer, the
+control latencies, the four instructions past issue and the queue depth behind the stop-mode
+reserve) are the parameters at the top of the testbench.
 
 Targets
 -------
