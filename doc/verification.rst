@@ -1566,4 +1566,7 @@ The trace rows run against the reset phase of the trace unit testbench
 (``mutant-trace-reset.1``) and the counter rows against the CSR bench alone
 (``test-csr-csr``). The nine rows of M47 to M56 that run were each killed, in 1.0 processor
 minutes together on a warm compiler cache. ``make test-mutants`` proved M49 in 10 processor
-seconds, and still proves the other three.
+seconds, and still proves the other three. On commit ca130e5, ``make mutants-ci
+MUTANT_JOBS=2`` killed all 51 rows that run, in 8.8 processor minutes and 2.9 minutes of wall
+time, with a compiler cache that already held most of the unchanged testbenches. No run with an
+empty cache was made on it.
