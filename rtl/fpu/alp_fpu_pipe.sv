@@ -364,11 +364,16 @@ module alp_fpu_pipe
   // stage A
   // The add is split at LOW_W. The high half is formed with and without the carry of the
   // low half, and stage L chooses, so no carry chain crosses the whole field in one cycle.
+  // The low half is also formed negated, as ~sum + ~carry + 1. A negative total only comes
+  // from a subtraction with its carry in set, so this is the low half of -total, and its
+  // carry out tells stage L which high candidate to invert.
   logic [LOW_W:0] low_total;
+  logic [LOW_W:0] low_negated;
   logic [HIGH_W-1:0] high_total;
   logic [HIGH_W-1:0] high_total_one;
 
   assign low_total = {1'b0, sum_3_r[LOW_W-1:0]} + {1'b0, carry_3_r[LOW_W-1:0]} + (LOW_W + 1)'(cin_3_r);
+  assign low_negated = {1'b0, ~sum_3_r[LOW_W-1:0]} + {1'b0, ~carry_3_r[LOW_W-1:0]} + (LOW_W + 1)'(1);
   assign high_total = sum_3_r[ADD_W-1:LOW_W] + carry_3_r[ADD_W-1:LOW_W];
   assign high_total_one = sum_3_r[ADD_W-1:LOW_W] + carry_3_r[ADD_W-1:LOW_W] + HIGH_W'(1);
 
@@ -377,6 +382,8 @@ module alp_fpu_pipe
   logic f2i_4_r;
   logic [LOW_W-1:0] low_4_r;
   logic low_carry_4_r;
+  logic [LOW_W-1:0] low_negated_4_r;
+  logic low_negated_carry_4_r;
   logic [HIGH_W-1:0] high_4_r;
   logic [HIGH_W-1:0] high_one_4_r;
   logic sticky_4_r;
@@ -398,6 +405,8 @@ module alp_fpu_pipe
     f2i_4_r <= f2i_3_r;
     low_4_r <= low_total[LOW_W-1:0];
     low_carry_4_r <= low_total[LOW_W];
+    low_negated_4_r <= low_negated[LOW_W-1:0];
+    low_negated_carry_4_r <= low_negated[LOW_W];
     high_4_r <= high_total;
     high_one_4_r <= high_total_one;
     sticky_4_r <= sticky_3_r;
@@ -409,16 +418,22 @@ module alp_fpu_pipe
 
   // stage L
   // The sum is negative only when the addend was not shifted past the product, so no
-  // sticky bits are set and plain negation gives the magnitude.
+  // sticky bits are set and the negated halves give the magnitude exactly. The high half of
+  // -total is the inverted candidate that carries in unless the low half of total is zero,
+  // which is when the negated low half carries out.
   logic [ADD_W-1:0] total;
   logic negative;
+  logic negated_high_one;
+  logic [HIGH_W-1:0] negated_high;
   logic [FIELD_W-1:0] magnitude;
   lz_t lead_zeros;
   ctl_t ctl_l;
 
-  assign total      = {low_carry_4_r ? high_one_4_r : high_4_r, low_4_r};
-  assign negative   = total[ADD_W-1];
-  assign magnitude  = negative ? -total[FIELD_W-1:0] : total[FIELD_W-1:0];
+  assign total = {low_carry_4_r ? high_one_4_r : high_4_r, low_4_r};
+  assign negative = total[ADD_W-1];
+  assign negated_high_one = low_carry_4_r && !low_negated_carry_4_r;
+  assign negated_high = ~(negated_high_one ? high_one_4_r : high_4_r);
+  assign magnitude = negative ? {negated_high[HIGH_W-2:0], low_negated_4_r} : total[FIELD_W-1:0];
   assign lead_zeros = lzc_field(magnitude);
 
   always_comb begin
@@ -582,6 +597,9 @@ module alp_fpu_pipe
   a_negative_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_5_r && !ctl_5_r.bypass && negative_5_r |-> !sticky_5_r);
+  a_negated_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_4_r && !ctl_4_r.bypass && !f2i_4_r && negative |-> {negated_high, low_negated_4_r} == -total);
   a_no_overflow_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_4_r && !ctl_4_r.bypass && !f2i_4_r && !sub_4_r |-> !total[ADD_W-1]);
