@@ -319,6 +319,9 @@ module alp_thread
   logic [7:0][7:0] pmp_cfg;
   logic [7:0][29:0] pmp_addr;
   logic [XLEN-1:0] mul_result;
+  logic mul_write_r;
+  logic [4:0] mul_rd_r;
+  logic mul_hold;
   logic fs_dirty;
 
   // verification trace
@@ -522,10 +525,15 @@ module alp_thread
     .i_wpoison(rf_wpoison)
   );
 
+  // the register files do not forward port 1, but a product written now is taken here
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       id_value[k]  = id_src_fp[k] ? fp_rdata[k] : int_rdata[k];
       id_poison[k] = id_src_fp[k] ? fp_rpoison[k] : int_rpoison[k];
+      if (mul_write_r && !id_src_fp[k] && (id_src[k] == mul_rd_r)) begin
+        id_value[k]  = mul_result;
+        id_poison[k] = 1'b0;
+      end
     end
     id_value[2]  = fp_rdata[2];
     id_poison[2] = fp_rpoison[2];
@@ -543,7 +551,7 @@ module alp_thread
     .i_set_rd   (wb_rd_r),
     .i_set_fp   (wb_rd_fp_r),
     .i_set_src  (wb_late_src_r),
-    .i_clear    (port1_we),
+    .i_clear    (port1_we && !mul_write_r),
     .i_clear_rd (late_wb_rd),
     .i_clear_fp (late_wb_fp),
     .i_query_reg(sb_query_reg),
@@ -596,7 +604,7 @@ module alp_thread
       end else if (in_mem) begin
         id_sel[k] = OPND_WB;
         id_hazard = id_hazard || (id_src_used[k] && mem_long);
-      end else if (in_wb && wb_long) begin
+      end else if (in_wb && (wb_long || wb_mul_r)) begin
         id_hazard = id_hazard || id_src_used[k];
       end else if (sb_pending[k]) begin
         id_sel[k] = OPND_LATE;
@@ -616,9 +624,14 @@ module alp_thread
     end
 
     // A later writer waits for every earlier late result to the same register. CSR reads
-    // and multiplies write in order at WB, so a run of them to one register issues back
-    // to back.
+    // write in order at WB, so a run of them to one register issues back to back. An
+    // instruction right behind a multiply to its register would write it in the cycle of
+    // the product, so only a further multiply follows without a gap.
     if (id_dec.rd_wr) begin
+      if (ex_valid_r && ex_dec_r.rd_wr && (ex_dec_r.unit == UNIT_MUL) && (ex_insn_r[11:7] == id_rd)
+          && !id_dec.rd_fp && (id_dec.unit != UNIT_MUL)) begin
+        id_hazard = 1'b1;
+      end
       if (ex_valid_r && ex_dec_r.rd_wr && ex_late_write && (ex_insn_r[11:7] == id_rd)
           && (ex_dec_r.rd_fp == id_dec.rd_fp)) begin
         id_hazard = 1'b1;
@@ -668,7 +681,8 @@ module alp_thread
 
   // forwarding assumes that the whole back end advances with the issue
   assign id_issue = id_valid_r && (run_r == RUN_ACTIVE) && !id_hazard && !mem_hold && !wb_flush
-                 && !ex_redirect && !(ex_valid_r && ex_jalr) && !id_late_wait;
+                 && !ex_redirect && !(ex_valid_r && ex_jalr) && !id_late_wait
+                 && !(mul_hold && (id_dec.unit == UNIT_MUL));
 
   // EX
 
@@ -754,7 +768,7 @@ module alp_thread
   alp_thread_mul u_mul (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_hold  (ex_valid_r && mem_hold),
+    .i_hold  (mem_hold),
     .i_valid (ex_valid_r && (ex_dec_r.unit == UNIT_MUL)),
     .i_funct3(ex_dec_r.funct3),
     .i_word  (ex_dec_r.word),
@@ -1151,14 +1165,27 @@ module alp_thread
 
   assign o_icache_inval = wb_retire && wb_fence_i_r;
 
+  // products are written through port 1 in the cycle after they retire
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_write_r <= 1'b0;
+    end else begin
+      mul_write_r <= wb_retire && wb_mul_r && wb_rd_wr_r && (wb_rd_r != 5'd0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mul_rd_r <= wb_rd_r;
+  end
+
   // register file writes: port 0 in order, port 1 late results
-  assign wb_data = wb_mul_r ? mul_result : wb_result_r;
-  assign port0_we = wb_retire && wb_rd_wr_r && !wb_late_r;
+  assign wb_data = wb_result_r;
+  assign port0_we = wb_retire && wb_rd_wr_r && !wb_late_r && !wb_mul_r;
   assign port1_we = late_wb_valid && !(!late_wb_fp && (late_wb_rd == 5'd0));
 
   assign rf_waddr = {late_wb_rd, wb_rd_r};
   assign rf_wdata = {late_wb_data, wb_data};
-  assign rf_wpoison = {late_wb_poison, wb_poison_r && !wb_mul_r};
+  assign rf_wpoison = {late_wb_poison, wb_poison_r};
   assign int_we = {port1_we && !late_wb_fp, port0_we && !wb_rd_fp_r};
   assign fp_we = {port1_we && late_wb_fp, port0_we && wb_rd_fp_r};
 
@@ -1187,6 +1214,11 @@ module alp_thread
     .o_fpu_rsp_ready(o_fpu_rsp_ready),
     .o_fflags_valid (fflags_valid),
     .o_fflags       (fflags),
+    .i_mul_next     (wb_valid_r && wb_mul_r),
+    .i_mul_valid    (mul_write_r),
+    .i_mul_rd       (mul_rd_r),
+    .i_mul_data     (mul_result),
+    .o_mul_hold     (mul_hold),
     .o_free         (slot_free),
     .o_busy         (slot_busy),
     .o_lost         (slots_lost),
@@ -1255,8 +1287,9 @@ module alp_thread
   // 1 writes in this cycle must take the value from its late source.
   for (genvar k = 0; k < OPNDS; k++) begin : g_late_read_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     id_issue && id_src_used[k] && port1_we && (late_wb_rd == id_src[k])
-                     && (late_wb_fp == id_src_fp[k]) |-> (id_sel[k] != OPND_REG));
+                     id_issue && id_src_used[k] && port1_we && !mul_write_r
+                     && (late_wb_rd == id_src[k]) && (late_wb_fp == id_src_fp[k])
+                     |-> (id_sel[k] != OPND_REG));
   end
 
   // the write-after-write release names the same write as port 1 does

@@ -36,6 +36,13 @@ module alp_thread_late
   output logic        o_fflags_valid,
   output logic  [4:0] o_fflags,
 
+  // products: one may be written next cycle, one is written now
+  input  logic            i_mul_next,
+  input  logic            i_mul_valid,
+  input  logic [     4:0] i_mul_rd,
+  input  logic [XLEN-1:0] i_mul_data,
+  output logic            o_mul_hold,
+
   // state seen by issue and MEM
   output logic [LOAD_SLOTS-1:0]           o_free,
   output logic [LOAD_SLOTS-1:0]           o_busy,
@@ -68,6 +75,8 @@ module alp_thread_late
   localparam int unsigned TICKS_TIMEOUT = 3;
   localparam int unsigned TICKS_QUARANTINE = 7;
   localparam int unsigned GENS = 2 ** GEN_W;
+  localparam int unsigned MUL_WAIT = 4;
+  localparam int unsigned MUL_WAIT_W = $clog2(MUL_WAIT + 1);
 
   typedef enum logic [1:0] {
     SLOT_FREE = 2'd0,
@@ -103,6 +112,9 @@ module alp_thread_late
   // verilator lint_off UNUSEDSIGNAL
   frsp_t fpu_r;
   // verilator lint_on UNUSEDSIGNAL
+
+  // cycles in which products took the port from a waiting result
+  logic [MUL_WAIT_W-1:0] mul_wait_r;
 
   // age_r[i][j]: source i became ready before source j
   logic [LATE_SRCS-1:0][LATE_SRCS-1:0] age_r;
@@ -238,15 +250,16 @@ module alp_thread_late
           older_waiting = 1'b1;
         end
       end
-      grant[i] = eligible[i] && !older_waiting && !through_valid_r;
+      grant[i] = eligible[i] && !older_waiting && !through_valid_r && !i_mul_valid;
     end
 
     // With nothing waiting and nothing else completing, an answer frees its slot at once
     // and is written in the next cycle from a register, so that a later writer of the
     // register need not wait for the slot and the answer stays off the register file's
     // write port. Results that complete together keep their index order in the arbiter.
+    // A product due in the next cycle has the port, so the answer then waits in its slot.
     through = '0;
-    if ((eligible == '0) && (expire == '0) && !fpu_accept
+    if ((eligible == '0) && (expire == '0) && !fpu_accept && !i_mul_next
         && ((fill & (fill - LOAD_SLOTS'(1))) == '0)) begin
       through = fill & committed_r;
     end
@@ -320,7 +333,29 @@ module alp_thread_late
       o_wb_data = through_data_r;
       o_wb_poison = through_poison_r;
     end
+    if (i_mul_valid) begin
+      o_wb_valid = 1'b1;
+      o_wb_rd = i_mul_rd;
+      o_wb_fp = 1'b0;
+      o_wb_data = i_mul_data;
+      o_wb_poison = 1'b0;
+    end
   end
+
+  // Products have the port, and multiply issue holds once results have been passed over
+  // for MUL_WAIT cycles. The count runs until every waiting result has been written, so a
+  // result waits for at most MUL_WAIT products and the four already issued.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_wait_r <= '0;
+    end else if ((eligible & ~grant) == '0) begin
+      mul_wait_r <= '0;
+    end else if (i_mul_valid && (mul_wait_r != MUL_WAIT_W'(MUL_WAIT))) begin
+      mul_wait_r <= mul_wait_r + 1'b1;
+    end
+  end
+
+  assign o_mul_hold = (mul_wait_r == MUL_WAIT_W'(MUL_WAIT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -472,7 +507,8 @@ module alp_thread_late
   always_comb begin
     for (int s = 0; s < LOAD_SLOTS; s++) begin
       o_answer[s] = fill_local[s] || fill_switch[s];
-      o_through_open[s] = committed_r[s] && (eligible == '0) && (expire == '0) && !fpu_accept;
+      o_through_open[s] = committed_r[s] && (eligible == '0) && (expire == '0) && !fpu_accept
+                       && !i_mul_next;
     end
   end
 
@@ -491,7 +527,7 @@ module alp_thread_late
   assign o_alloc_gen = next_gen[i_alloc_slot];
 
   always_comb begin
-    o_empty = !fpu_valid_r && !through_valid_r;
+    o_empty = !fpu_valid_r && !through_valid_r && !i_mul_valid;
     for (int s = 0; s < LOAD_SLOTS; s++) begin
       if ((state_r[s] == SLOT_BUSY) || (state_r[s] == SLOT_FULL)) begin
         o_empty = 1'b0;
@@ -504,6 +540,7 @@ module alp_thread_late
                    i_alloc |-> (state_r[i_alloc_slot] == SLOT_FREE));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({grant, through}));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) through_valid_r |-> (grant == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_mul_valid && through_valid_r));
 
   // a late answer may meet the answer of a newer load to the same slot, never its twin
   for (genvar s = 0; s < LOAD_SLOTS; s++) begin : g_slot_check

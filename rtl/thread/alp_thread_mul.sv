@@ -23,25 +23,54 @@ module alp_thread_mul
   localparam logic [1:0] F3_MULH = 2'd1;
   localparam logic [1:0] F3_MULHSU = 2'd2;
 
-  // EX: 16 x 16 digit products and the signed correction
-  logic [DIGITS-1:0][DIGITS-1:0][PART_W-1:0] part;
+  // EX: operand register
   logic a_signed;
   logic b_signed;
+  logic op_valid_r;
+  logic [XLEN-1:0] a_r;
+  logic [XLEN-1:0] b_r;
+  logic a_signed_r;
+  logic b_signed_r;
+  logic op_high_r;
+  logic op_word_r;
+
+  assign a_signed = (i_funct3[1:0] == F3_MULH) || (i_funct3[1:0] == F3_MULHSU);
+  assign b_signed = (i_funct3[1:0] == F3_MULH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+    end else if (!i_hold) begin
+      op_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold && i_valid) begin
+      a_r <= i_a;
+      b_r <= i_b;
+      a_signed_r <= a_signed;
+      b_signed_r <= b_signed;
+      op_high_r <= (i_funct3[1:0] != F3_MUL) && !i_word;
+      op_word_r <= i_word;
+    end
+  end
+
+  // MEM: 16 x 16 digit products and the signed correction
+  logic [DIGITS-1:0][DIGITS-1:0][PART_W-1:0] part;
   logic [XLEN-1:0] correction;
 
   always_comb begin
     for (int i = 0; i < DIGITS; i++) begin
       for (int j = 0; j < DIGITS; j++) begin
-        part[i][j] = PART_W'(i_a[i*DIGIT_W+:DIGIT_W]) * PART_W'(i_b[j*DIGIT_W+:DIGIT_W]);
+        part[i][j] = PART_W'(a_r[i*DIGIT_W+:DIGIT_W]) * PART_W'(b_r[j*DIGIT_W+:DIGIT_W]);
       end
     end
   end
 
   // a signed operand x contributes -2^64 * (other operand) when x is negative
-  assign a_signed = (i_funct3[1:0] == F3_MULH) || (i_funct3[1:0] == F3_MULHSU);
-  assign b_signed = (i_funct3[1:0] == F3_MULH);
-  assign correction = ((a_signed && i_a[XLEN-1]) ? i_b : '0)
-                    + ((b_signed && i_b[XLEN-1]) ? i_a : '0);
+  assign correction = ((a_signed_r && a_r[XLEN-1]) ? b_r : '0)
+                    + ((b_signed_r && b_r[XLEN-1]) ? a_r : '0);
 
   logic [DIGITS-1:0][DIGITS-1:0][PART_W-1:0] part_r;
   logic [XLEN-1:0] correction_r;
@@ -49,24 +78,25 @@ module alp_thread_mul
   logic word_r;
   logic valid_r;
 
+  // a held MEM sends a bubble to WB
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
-    end else if (!i_hold) begin
-      valid_r <= i_valid;
+    end else begin
+      valid_r <= op_valid_r && !i_hold;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_hold && i_valid) begin
+    if (op_valid_r && !i_hold) begin
       part_r <= part;
       correction_r <= correction;
-      high_r <= (i_funct3[1:0] != F3_MUL) && !i_word;
-      word_r <= i_word;
+      high_r <= op_high_r;
+      word_r <= op_word_r;
     end
   end
 
-  // MEM: pack digit products into rows, reduce, add
+  // WB: pack digit products into rows, reduce, add
   // Products on diagonals d and d + 2 never overlap, so they share a row.
   // Rows 0-2 hold the even diagonals, rows 3-6 the odd ones.
   logic [ROWS-1:0][PROD_W-1:0] row;
@@ -130,11 +160,11 @@ module alp_thread_mul
     end
   end
 
-  // WB: registered result
+  // product register, written through the late port in the next cycle
   logic [XLEN-1:0] result_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_hold && valid_r) begin
+    if (valid_r) begin
       result_r <= result;
     end
   end

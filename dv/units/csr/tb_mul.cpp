@@ -95,6 +95,7 @@ int main(int argc, char** argv) {
 
   Op mem_stage;
   Op wb_stage;
+  Op product;
   long checks = 0;
   long errors = 0;
   const long cycles = 400000;
@@ -129,6 +130,7 @@ int main(int argc, char** argv) {
       dut->i_rst_n = 1;
       mem_stage = Op();
       wb_stage = Op();
+      product = Op();
     }
     ex.expected = reference(ex.funct3, ex.word, ex.a, ex.b);
 
@@ -140,21 +142,24 @@ int main(int argc, char** argv) {
     dut->i_b = ex.b;
     clock();
 
+    // a hold keeps EX and MEM and sends a bubble to WB, the product register follows WB
+    product = wb_stage;
     if (!hold) {
       if (ex.valid) boundary_index++;
       wb_stage = mem_stage;
       mem_stage = ex;
+    } else {
+      wb_stage = Op();
     }
 
-    // the op in WB holds its result for as long as the pipeline is held
-    if (wb_stage.valid) {
+    if (product.valid) {
       checks++;
-      if (dut->o_result != wb_stage.expected) {
+      if (dut->o_result != product.expected) {
         if (errors < 10) {
           std::printf("FAIL cycle %ld funct3 %u word %d a %016llx b %016llx: got %016llx expected %016llx\n", cycle,
-                      wb_stage.funct3, wb_stage.word, static_cast<unsigned long long>(wb_stage.a),
-                      static_cast<unsigned long long>(wb_stage.b), static_cast<unsigned long long>(dut->o_result),
-                      static_cast<unsigned long long>(wb_stage.expected));
+                      product.funct3, product.word, static_cast<unsigned long long>(product.a),
+                      static_cast<unsigned long long>(product.b), static_cast<unsigned long long>(dut->o_result),
+                      static_cast<unsigned long long>(product.expected));
         }
         errors++;
       }
