@@ -146,6 +146,7 @@ $(eval $(call top_run,fairness,full,fairness,+max_cycles=300000 +results=4,))
 $(eval $(call top_run,barrier,full,barrier,+max_cycles=300000,))
 $(eval $(call top_run,triad,full,triad,+max_cycles=1500000 +results=3,))
 $(eval $(call top_run,remote_stream,full,remote_stream,+max_cycles=300000 +results=6,))
+$(eval $(call top_run,mul_late,full,mul_late,+max_cycles=300000 +threads=0x1 +results=7,))
 $(eval $(call top_run,fft,full,fft,+max_cycles=200000,))
 $(eval $(call top_run_dump,bfs,full,bfs,+max_cycles=200000,))
 $(eval $(call top_reset,reset_cluster,reset_cluster,$(TOP_SEED)))
@@ -196,7 +197,7 @@ TOP_TESTS := top-e2e top-e2e-reduced top-e2e-defect top-stream top-atomics top-l
   top-fairness top-barrier top-triad top-reset_cluster top-reset_fabric top-reset_cluster-s2 \
   top-reset_fabric-s2
 TOP_TESTS += top-fft top-bfs
-TOP_TESTS += top-remote_stream
+TOP_TESTS += top-remote_stream top-mul_late
 TOP_TESTS += top-mesh_remote top-mesh_remote-reduced top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric
 TOP_TESTS += top-block_moves top-block_reset top-block_remote_down top-block_boot
 TOP_TESTS += top-block_moves-reduced top-block_reset-reduced top-block_remote_down-reduced top-block_boot-reduced

@@ -348,11 +348,59 @@ def litmus(lay):
         lay.put32(lay.offset("sb_outcome") + 64 * p + 4, 0)
 
 
+def mul_form(form, a, b):
+    def signed(v):
+        return v - (1 << 64) if v >> 63 else v
+
+    if form == "mul":
+        return (a * b) & MASK64
+    if form == "mulh":
+        return ((signed(a) * signed(b)) >> 64) & MASK64
+    if form == "mulhsu":
+        return ((signed(a) * b) >> 64) & MASK64
+    if form == "mulhu":
+        return ((a * b) >> 64) & MASK64
+    low = (a * b) & 0xFFFFFFFF
+    return (low - (1 << 32) if low >> 31 else low) & MASK64
+
+
+MUL_OPERANDS = [0x9E3779B97F4A7C15, 0xC2B2AE3D27D4EB4F, 0x165667B19E3779F9, 0xFFFFFFFFFFFFFFFB]
+# the two blocks of the stream as (form, first operand, second operand), one per destination
+MUL_BLOCKS = [
+    [("mul", 0, 1), ("mulh", 1, 2), ("mulhsu", 2, 3), ("mulhu", 3, 0),
+     ("mulw", 0, 2), ("mulhu", 1, 3), ("mulh", 2, 0), ("mul", 3, 1)],
+    [("mul", 3, 0), ("mulh", 0, 2), ("mulhsu", 1, 3), ("mulhu", 2, 0),
+     ("mulw", 3, 1), ("mulhu", 0, 1), ("mulh", 1, 2), ("mul", 2, 3)],
+]
+
+
+def mul_late(lay):
+    # each run keeps its four answers and the last product written to each destination
+    out = lay.offset("mul_late_out")
+    streams = [0, 2, 4, 6, 8, 10, 12, 14, 16, 20, 24, 32, 48, 64]
+    near = len(streams)
+    for run, length in enumerate(streams + [64]):
+        base = out + run * 16 * 8
+        for i in range(4):
+            lay.put64(base + 8 * i, 0 if run == near else 0x1000000000000001 * (i + 3))
+        products = [0] * 8
+        for i in range(length):
+            form, a, b = MUL_BLOCKS[(i // 8) % 2][i % 8]
+            products[i % 8] = mul_form(form, MUL_OPERANDS[a], MUL_OPERANDS[b])
+        for d in range(8):
+            lay.put64(base + 8 * (4 + d), products[d])
+    chain = MUL_OPERANDS[1]
+    for _ in range(32):
+        chain = (chain * MUL_OPERANDS[0]) & MASK64
+    lay.put64(lay.offset("mul_chain_out"), chain)
+
+
 def none(lay):
     pass
 
 
-GENERATORS = {"e2e": e2e, "stream": stream, "atomics": atomics, "fft": fft, "bfs": bfs, "litmus": litmus}
+GENERATORS = {"e2e": e2e, "stream": stream, "atomics": atomics, "fft": fft, "bfs": bfs, "litmus": litmus,
+              "mul_late": mul_late}
 
 # results with more than one right answer, written out by the harness and checked after the run
 DUMPS = {"bfs": [("bfs_parent", 4 * BFS_VERTICES)]}
