@@ -22,7 +22,11 @@ module alp_equiv_late_miter
     input crsp_t              i_rsp,
     input logic               i_tick,
     input logic               i_fpu_rsp_valid,
-    input frsp_t              i_fpu_rsp
+    input frsp_t              i_fpu_rsp,
+    input logic               i_mul_next,
+    input logic               i_mul_valid,
+    input logic  [       4:0] i_mul_rd,
+    input logic  [  XLEN-1:0] i_mul_data
 );
 
   // every output of the unit, gold first
@@ -31,6 +35,7 @@ module alp_equiv_late_miter
     logic fpu_rsp_ready;
     logic fflags_valid;
     logic [4:0] fflags;
+    logic mul_hold;
     logic [LOAD_SLOTS-1:0] free;
     logic [LOAD_SLOTS-1:0] busy;
     logic lost;
@@ -83,6 +88,11 @@ module alp_equiv_late_miter
       .o_fpu_rsp_ready(gold.fpu_rsp_ready),
       .o_fflags_valid (gold.fflags_valid),
       .o_fflags       (gold.fflags),
+      .i_mul_next     (i_mul_next),
+      .i_mul_valid    (i_mul_valid),
+      .i_mul_rd       (i_mul_rd),
+      .i_mul_data     (i_mul_data),
+      .o_mul_hold     (gold.mul_hold),
       .o_free         (gold.free),
       .o_busy         (gold.busy),
       .o_lost         (gold.lost),
@@ -132,6 +142,11 @@ module alp_equiv_late_miter
       .o_fpu_rsp_ready(gate.fpu_rsp_ready),
       .o_fflags_valid (gate.fflags_valid),
       .o_fflags       (gate.fflags),
+      .i_mul_next     (i_mul_next),
+      .i_mul_valid    (i_mul_valid),
+      .i_mul_rd       (i_mul_rd),
+      .i_mul_data     (i_mul_data),
+      .o_mul_hold     (gate.mul_hold),
       .o_free         (gate.free),
       .o_busy         (gate.busy),
       .o_lost         (gate.lost),
