@@ -110,10 +110,10 @@ I     Round-robin issue, operand unpacking, subnormal normalization, special val
       compares, min and max, integer operand magnitude
 M     Sixteen 16 x 16 partial products, addend alignment, F2I shift
 T     Carry-save tree of the products and the aligned addend, F2I rounding decision
-A     Carry-propagate add of the low 81 bits of the 163-bit sum, the high 82 bits added
-      with and without a carry in, F2I rounding increment
-L     High half chosen by the carry of the low half, absolute value of the sum and
-      leading-zero count, F2I saturation
+A     Carry-propagate add of the low 81 bits of the 163-bit sum and of their inverses, the
+      high 82 bits added with and without a carry in, F2I rounding increment
+L     Sum and its negation chosen from the registered halves, leading-zero count, F2I
+      saturation
 N     Normalizing shift, stopped at the subnormal boundary
 R     Rounding, overflow and underflow, result select, write into the result register
 ===== ==============================================================================
@@ -121,10 +121,20 @@ R     Rounding, overflow and underflow, result select, write into the result reg
 Add, subtract and F2F use the multiply-add datapath with a multiplier of 1.0. I2F places the
 integer magnitude in the addend position with a zero product.
 
-The sum of stage T's carry-save pair is split over stages A and L, so that no carry chain crosses
-the whole field in one cycle. Stage A registers the low half of the sum with its carry out and
-both candidates of the high half, and stage L selects one of them before it takes the absolute
-value.
+The sum of stage T's carry-save pair is split over stages A and L, so that no stage adds or
+negates across the whole field in one cycle. Stage A registers the low half of the sum with its
+carry out, both candidates of the high half, and the low half of the negated sum (the inverted
+halves of the pair added with a carry in) with its carry out. A negative sum only comes from an
+effective subtraction without sticky bits, whose carry in is set, so this is exactly the low half
+of the negation. Stage L selects the high half by the low carry. For a negative sum it takes the
+inverted high half instead, choosing the candidate with the carry in unless the low half of the
+sum is zero, which the carry out of the negated low half tells.
+
+The negation is formed in stage A rather than kept as a one's complement with the +1 folded
+into the rounding increment, because the one's complement of a negative sum whose magnitude
+is a power of two has one more leading zero than that magnitude, so stage N would need a
+correction of its shift and of the sticky bits below it. The extra 81-bit adder in stage A
+runs beside the two high adders and adds no logic to the path of that stage.
 
 Latency
 -------
@@ -208,12 +218,13 @@ the 32-bit result. Integer operations raise no flags.
 Timing
 ------
 
-At 2.5 ns the FPU alone meets the clock by 47 ps in synthesis (``make synth-unit
-UNIT=alp_fpu``, commit 8aae4d2), and its latest path is the high half of the integer
-divider's final add. The quad with its FPU meets the clock by 38 ps (``make synth-unit
-UNIT=alp_quad``, commit 8aae4d2). In the reduced cluster (``make synth-reduced``, commit
-8aae4d2) the estimate for the whole design misses by 29 ps on the 162-bit add of stage A in
-one quad.
+At 2.5 ns the FPU alone meets the clock by 75 ps in synthesis (``make synth-unit
+UNIT=alp_fpu``), and its latest path runs from the state of the divide unit into the
+registers at the end of stage I (``u_divsqrt.state_r`` to ``u_pipe.x_1_r``). The quad with its FPU meets
+the clock by 77 ps (``make synth-unit UNIT=alp_quad``), and no FPU path is its latest. Before
+the negation moved into stage A, the same runs gave +62 ps for the FPU and -42 ps for the quad,
+whose latest path was the high half of stage A (``u_pipe.carry_3_r`` to
+``u_pipe.high_one_4_r``). The whole cluster has not been synthesized since.
 
 Reset
 -----

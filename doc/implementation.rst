@@ -323,6 +323,13 @@ request of a thread (``u_fetch.pc_r`` to ``o_fetch_valid``), so the 42 ps are lo
 longer wires and the lesser repair of the whole-quad timing. The FPU alone meets by 62 ps,
 and on commit 8aae4d2, before the add was split, the quad met by 38 ps.
 
+The thread, FPU and quad runs were repeated on commit 14c02d6, whose multiplier registers its
+operands at the end of EX and whose FPU stage L no longer negates the whole sum. The thread
+meets by 109 ps with 53,320 cells on the digit products from the operand register
+(``u_mul.b_r`` to ``u_mul.part_r``), the FPU by 75 ps with 41,989 cells (``u_divsqrt.state_r``
+to ``u_pipe.x_1_r``) and the quad by 77 ps with 259,937 cells on the fetch request of a thread
+(``u_fetch.pc_r`` to ``o_fetch_valid``). The other units and the cluster runs were not repeated.
+
 The latest paths of the instruction cache and the cache switch start at their ``i_rst_n``
 port, which a unit run budgets like any other port (see Constraints). The row of
 ``alp_ctrl`` is also the netlist of ``make gls-ctrl``. On commit 8aae4d2 the control block

@@ -21,10 +21,11 @@ IF    Prefetch buffer lookup, next-block request to the I-cache, fetch PMP check
 ID    Decode, register read, scoreboard and hazard check, issue, prediction of JAL and
       backward branches
 EX    Operand select, ALU, branch resolution, address add and placement hash, multiplier
-      first stage, poison check
+      operand register, poison check
 MEM   Placement decode and launch, PMP check beside the launch, FPU request, CSR access,
-      interrupts, FENCE and WFI waits, multiplier reduction
-WB    In-order retire, trap and return, first register file write port
+      interrupts, FENCE and WFI waits, multiplier digit products
+WB    In-order retire, trap and return, first register file write port, multiplier
+      reduction and final add
 ===== ======================================================================================
 
 Issue requires that the whole back end advances, because forwarding assumes it. An
@@ -78,11 +79,13 @@ Issue and the scoreboard
 
 ID reads two integer and three FP sources and compares them against EX, MEM and WB. A result
 in MEM or WB is forwarded. A source that is written by a load, an FPU operation, a multiply or a
-CSR read still in EX, or by a load, FPU operation or multiply in MEM, stalls issue. An ALU result
-is forwarded from MEM to the next instruction, so dependent ALU instructions issue back to back.
-The register files forward the in-order writes of the same cycle to the reads. A late result
-written in the same cycle is still marked in the scoreboard, so its readers take it from the
-slot or the FPU result register, and the register files do not forward the second port.
+CSR read still in EX, by a load, FPU operation or multiply in MEM, or by a multiply in WB, stalls
+issue. An ALU result is forwarded from MEM to the next instruction, so dependent ALU
+instructions issue back to back. The register files forward the in-order writes of the same
+cycle to the reads. A late result written in the same cycle is still marked in the scoreboard,
+so its readers take it from the slot or the FPU result register, and the register files do not
+forward the second port. The one exception is a product, which ID takes from the product
+register as it is written.
 
 The issue decision depends on an answer arriving in the same cycle only through the slots that
 the instruction waits for. Every other term of the hazard check comes from registers, and the EX
@@ -95,8 +98,11 @@ entry is set as a load, AMO, LR, SC or FPU operation retires at WB, and cleared 
 write port writes the register. A reader of a pending register issues as soon as its slot or
 the FPU result register holds the value, and takes the value from there in EX. A later writer of
 a register waits until every earlier late result to that register has been written, unless it
-is written in the same cycle. Multiplies and CSR reads write in order at WB and are not
-scoreboarded.
+is written in the same cycle. CSR reads write in order at WB and are not scoreboarded.
+Multiplies are not scoreboarded either, because their write follows WB by exactly one cycle.
+Their readers wait on the pipeline stages as given above, and an instruction other than a
+multiply does not issue while a multiply to its destination is in EX, because the two writes
+would fall in the same cycle.
 
 Load slots and late results
 ---------------------------
@@ -123,17 +129,29 @@ Quarantine     Timed out and written with poison, the late answer still expected
 A slot is released without a write when its instruction traps at WB, for example on a PMP
 fault. A slot becomes eligible for the write port only after its instruction has retired.
 
-The second write port of each register file takes one late result a cycle. An oldest-first
-arbiter picks among the full slots and the FPU result register by the order in which they became
-full. Sources that fill in the same cycle are ordered by index, the FPU register last. When
+The second write port of each register file takes one late result a cycle. A product has the
+port in the cycle after its multiply retires, and the other results wait where they are held.
+Among these an oldest-first arbiter picks the full slots and the FPU result register by the
+order in which they became full. Sources that fill in the same cycle are ordered by index, the
+FPU register last. When
 nothing is waiting and no other result completes in the same cycle, an answer frees its slot at
 once and goes to the register file from a register in the next cycle, which blocks the arbiter
 for that cycle. That register loads in every cycle, from the switch port when its answer fills a
 busy slot and from the own quad's port otherwise. The own quad's answer arrives late in the
 cycle, and this keeps it off the decision whether the answer goes through. A reader takes the
 value from the slot in that cycle, and a later writer of the register may issue as the answer
-arrives. The FPU result register is accepted into only while it
-is empty, so every FPU result finds room.
+arrives. No answer goes straight through while a multiply is in WB, because its product
+takes the port in the next cycle. The FPU result register is accepted into only while it is
+empty, so every FPU result finds room.
+
+A stream of multiplies could keep the port indefinitely. Multiply issue therefore holds in ID
+once products have taken the port in four cycles (``MUL_WAIT``) while some result was waiting,
+and resumes in the cycle after no result waits any longer. A waiting result loses the port to
+at most eight products, the four counted and the four already past ID when the hold begins.
+Behind at most one answer passing straight through and four older results, a load answer or
+FPU result is written at most 14 cycles after it arrives. No product or waiting result is
+dropped, because the product register, the slots and the FPU result register are not refilled
+before they are written.
 
 Remote timeouts
 ~~~~~~~~~~~~~~~
@@ -197,10 +215,15 @@ never poisoned.
 Multiplier
 ----------
 
-The multiplier is pipelined over EX, MEM and WB. EX forms the sixteen 16 x 16 digit products
-and the sign corrections. MEM packs them into nine rows, reduces them with a carry-save tree in
-four levels and adds. WB holds the result, which is written in order through the first port.
-All MUL forms of RV64M are supported. Integer divide and remainder go to the quad FPU.
+The multiplier has three stages, each of which starts from a register, so no forwarding select
+feeds a digit product. EX registers the operands as the multiply moves to MEM. MEM forms the
+sixteen 16 x 16 digit products and the sign correction. WB packs them into nine rows, reduces
+them with a carry-save tree in four levels, adds and selects the result into the product
+register. The multiply retires at WB, and its product is written through the second port in
+the next cycle, ahead of every other late result (Load slots and late results). A multiply can
+start every cycle. A dependent instruction reads the product as it is written and enters EX four
+cycles after the multiply. All MUL forms of RV64M are supported. Integer divide and remainder
+go to the quad FPU.
 
 FPU interface
 -------------
@@ -232,7 +255,11 @@ Load from the own slice to a use         3        ``make test-thread`` prints 4 
                                                   testbench's slice answering 2 cycles after
                                                   launch. ``make test-top`` measures it on the
                                                   cluster
-Multiply to a dependent instruction      2        RTL
+Multiply to a dependent instruction      3        RTL, and ``make test-top``
+                                                  (``top-mul_late``: 129 cycles for 32 dependent
+                                                  multiplies and their use)
+Independent multiplies                   0        RTL, and ``make test-top``
+                                                  (``top-mul_late``: 64 cycles for 64)
 FPU pipe operation to its use            10       RTL with the FPU's 8 cycles: the dependent
                                                   issues one cycle after the result enters the
                                                   result register
@@ -478,8 +505,9 @@ Signal                  Width Meaning
 ``trace_wb_poison``     2     Written poison bit
 ======================= ===== ==================================================================
 
-A load, AMO, LR, SC or FPU operation retires before its value is written, and its port 1 write is
-recognized by destination alone. The two ports never write one register in the same cycle.
+A load, AMO, LR, SC, multiply or FPU operation retires before its value is written, and its
+port 1 write is recognized by destination alone. The two ports never write one register in the
+same cycle.
 
 Quad
 ----
@@ -511,3 +539,20 @@ with one and two retirements a cycle, write in the cycle of a carry, set and cle
 and start a thread while the low word is about to wrap. The random run writes every counter,
 ``minstret`` with the rule for the writing instruction, often with values a few counts below
 the end of the low word or of the register.
+
+The multiplier bench of ``make test-csr`` checks the multiplier alone against a 128-bit
+reference, first with every pair of boundary operands in every form and then with 400,000
+random cycles that hold EX at random.
+
+``make test-top`` runs ``top-mul_late`` on thread 0 of the full cluster. It times 32 dependent
+multiplies and their use (at least 129 and at most 131 cycles) and 64 independent multiplies
+(64 to 66 cycles). It then loads from four slices of other quads under streams of 0 to 64
+independent multiplies and writes each answer register after the stream. These writes wait
+until the answers have been written, so a run whose writes waited shows when the last answer
+was written, and that must be at most 14 cycles after the answers arrived in the run without
+multiplies. At least one run must show the answers written while its stream was still running.
+The answers and the last eight products of every run are compared with values computed by the
+expected-value script, and the harness checks that every retired multiply is written exactly
+once. On the present RTL the answers arrive about 8 cycles after the first load, the 64-multiply
+stream pauses 8 cycles for them, and the one run whose writes waited saw the answers written
+no later than in the run without multiplies.
