@@ -511,8 +511,8 @@ The block engine scenarios (``top-block_moves``, ``top-block_reset``, ``top-bloc
 ``top-block_remote_down`` and ``top-axi_timeout``) are described in the block engine chapter,
 the mesh scenarios (``top-mesh_remote``, ``top-mesh_remote-reduced``, ``top-mesh_inject``,
 ``top-mesh_reset_cluster``, ``top-mesh_reset_fabric`` and ``top-mesh_hol``) in the 2 x 2 top
-chapter, section Single-cluster mesh neighbors, and ``top-remote_stream`` in the switch
-chapter.
+chapter, section Single-cluster mesh neighbors, ``top-remote_stream`` in the switch
+chapter, and ``top-mul_late`` in the thread chapter.
 
 The corner tests run on the default seed 7 and again on every seed of
 ``TOP_CORNER_SEEDS`` (11, 23 and 31), as ``top-corner-<name>-s<seed>``. The
