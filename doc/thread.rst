@@ -547,12 +547,14 @@ random cycles that hold EX at random.
 ``make test-top`` runs ``top-mul_late`` on thread 0 of the full cluster. It times 32 dependent
 multiplies and their use (at least 129 and at most 131 cycles) and 64 independent multiplies
 (64 to 66 cycles). It then loads from four slices of other quads under streams of 0 to 64
-independent multiplies and writes each answer register after the stream. These writes wait
-until the answers have been written, so a run whose writes waited shows when the last answer
-was written, and that must be at most 14 cycles after the answers arrived in the run without
-multiplies. At least one run must show the answers written while its stream was still running.
+independent multiplies and writes each answer register with its own value right after the
+stream. These writes wait until the answers have been written, so a run whose writes waited
+shows when the last answer was written, and that must be at most 14 cycles after the answers
+arrived in the run without multiplies. At least one run must show the answers written while
+its stream was still running.
 The answers and the last eight products of every run are compared with values computed by the
 expected-value script, and the harness checks that every retired multiply is written exactly
 once. On the present RTL the answers arrive about 8 cycles after the first load, the 64-multiply
-stream pauses 8 cycles for them, and the one run whose writes waited saw the answers written
-no later than in the run without multiplies.
+stream pauses 8 cycles for them, and in the four runs whose writes waited the last answer was
+written at most 8 cycles after its arrival. With ``MUL_WAIT`` raised so far that multiply
+issue never holds, the test fails with answers written 64 cycles late.

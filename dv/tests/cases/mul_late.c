@@ -61,9 +61,10 @@ static uint64_t mul_chain_out[8] __attribute__((aligned(64)));
   "li a2, 0\n"            \
   "li a3, 0\n"
 
-// Four loads, a stream of multiplies, then copies of the four answers and a write of each
-// answer register. A write waits until the answer has been written, so the release time
-// tells when the last answer was written if the stream ended before that.
+// Four loads, a stream of multiplies, then a write of each answer register with its own
+// value. A write waits until the answer has been written, so the release time tells when the
+// last answer was written if that was after the stream. The writes follow the stream at
+// once, because the last products take the port for three more cycles.
 #define RUN(name, loads, stream)                                                        \
   static void name(uint64_t *out) {                                                     \
     __asm__ volatile(                                                                   \
@@ -92,21 +93,17 @@ static uint64_t mul_chain_out[8] __attribute__((aligned(64)));
         "or s2, s2, a7\n"                                                               \
         "rdcycle s2\n" loads stream                                                     \
         "rdcycle s3\n"                                                                  \
-        "mv a4, a0\n"                                                                   \
-        "mv a5, a1\n"                                                                   \
-        "mv a6, a2\n"                                                                   \
-        "mv a7, a3\n"                                                                   \
-        "li a0, 0\n"                                                                    \
-        "li a1, 0\n"                                                                    \
-        "li a2, 0\n"                                                                    \
-        "li a3, 0\n"                                                                    \
+        "addi a0, a0, 0\n"                                                              \
+        "addi a1, a1, 0\n"                                                              \
+        "addi a2, a2, 0\n"                                                              \
+        "addi a3, a3, 0\n"                                                              \
         "rdcycle s4\n"                                                                  \
         "sub s4, s4, s3\n"                                                              \
         "sub s3, s3, s2\n"                                                              \
-        "sd a4, 0(%[out])\n"                                                            \
-        "sd a5, 8(%[out])\n"                                                            \
-        "sd a6, 16(%[out])\n"                                                           \
-        "sd a7, 24(%[out])\n"                                                           \
+        "sd a0, 0(%[out])\n"                                                            \
+        "sd a1, 8(%[out])\n"                                                            \
+        "sd a2, 16(%[out])\n"                                                           \
+        "sd a3, 24(%[out])\n"                                                           \
         "sd t0, 32(%[out])\n"                                                           \
         "sd t1, 40(%[out])\n"                                                           \
         "sd t2, 48(%[out])\n"                                                           \
