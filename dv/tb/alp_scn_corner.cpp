@@ -10,7 +10,6 @@
 
 namespace alp {
 
-namespace {
 constexpr uint32_t kOffsetMask = (1u << 21) - 1;
 
 std::map<std::string, uint64_t> program_symbols(Tb &tb) {
@@ -39,6 +38,8 @@ uint32_t symbol_offset(Tb &tb, const std::map<std::string, uint64_t> &table, con
   }
   return (uint32_t)it->second & kOffsetMask;
 }
+
+namespace {
 
 uint32_t disabled_threads(Tb &tb) {
   uint32_t defect = tb.reg_read(REG_QUAD_DEFECT);

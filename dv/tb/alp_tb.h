@@ -386,6 +386,10 @@ std::vector<uint32_t> direct_read(Tb &tb, const std::vector<uint32_t> &offsets);
 // through the window or straight to the banks, as tb.window_load selects
 std::vector<uint32_t> memory_read(Tb &tb, const std::vector<uint32_t> &offsets);
 
+// symbols of the program image, and the local offset of one of them
+std::map<std::string, uint64_t> program_symbols(Tb &tb);
+uint32_t symbol_offset(Tb &tb, const std::map<std::string, uint64_t> &table, const char *name);
+
 uint64_t plusarg_u64(const char *name, uint64_t dflt);
 std::string plusarg_str(const char *name, const std::string &dflt);
 
