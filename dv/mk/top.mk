@@ -340,7 +340,12 @@ TOP_TESTS += $(foreach n,$(TOP_SHORT),$(addprefix top-$(n)-s,$(TOP_SHORT_SEEDS))
 # every interrupt source in turn, through IRQ_ENABLE and IRQ_STATUS
 $(eval $(call top_reset,irq,irq,$(TOP_SEED)))
 TOP_TESTS += top-irq
-CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner_slicereg corner_tagpar corner_ctrl
+
+# interrupts raised by a thread's own loads, an uncorrectable word and an undeliverable request
+$(eval $(call top_run,irq_thread,reduced,irq_thread,+scenario=irq_thread +threads=0x1 +max_cycles=300000,))
+TOP_TESTS += top-irq_thread
+CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner_slicereg corner_tagpar corner_ctrl \
+  irq_thread
 $(foreach b,full reduced,$(addprefix $(TOP_PROG)/$(b)/,$(addsuffix .elf,$(CORNER_TRAP_PROGS)))): \
   dv/tests/cases/corner_trap.h
 

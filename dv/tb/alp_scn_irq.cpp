@@ -24,6 +24,25 @@ constexpr uint32_t kBlockLocal = 0x20000;
 constexpr uint64_t kBlockAxi = 0x40000;
 constexpr uint32_t kBlockBytes = 1024;
 
+// A double-bit error in the code word of a local offset, placed by flipping the macro bits
+// that a window write of data bit 0 changes, and told to the scoreboard.
+bool place_uncorrectable(Tb &tb, uint32_t offset) {
+  tb.window_write(offset, 0x600DF00D);
+  std::vector<uint64_t> before = backdoor::snapshot();
+  tb.window_write(offset, 0x600DF00C);
+  std::vector<uint64_t> after = backdoor::snapshot();
+  tb.window_write(offset, 0x600DF00D);
+  std::vector<backdoor::BitRef> bits = backdoor::changed(before, after);
+  if (bits.size() != 4) {
+    tb.error("irq: data bit 0 at %#x moved %zu macro bits, expected 4", offset, bits.size());
+    return false;
+  }
+  backdoor::flip(bits[0]);
+  backdoor::flip(bits[1]);
+  scoreboard::inject_bank_poison(0, offset);
+  return true;
+}
+
 struct IrqTest {
   Tb &tb;
   MeshWorld &world;
@@ -60,23 +79,10 @@ struct IrqTest {
 
   uint32_t status() { return tb.reg_read(REG_IRQ_STATUS); }
 
-  // A double-bit error in the code word of a local offset, placed by flipping the macro bits
-  // that a window write of data bit 0 changes. The window read that finds it is the event.
+  // the window read that finds the error is the event
   bool uncorrectable(uint32_t offset) {
     uint32_t resp = 0;
-    tb.window_write(offset, 0x600DF00D);
-    std::vector<uint64_t> before = backdoor::snapshot();
-    tb.window_write(offset, 0x600DF00C);
-    std::vector<uint64_t> after = backdoor::snapshot();
-    tb.window_write(offset, 0x600DF00D);
-    std::vector<backdoor::BitRef> bits = backdoor::changed(before, after);
-    if (bits.size() != 4) {
-      tb.error("irq: data bit 0 at %#x moved %zu macro bits, expected 4", offset, bits.size());
-      return false;
-    }
-    backdoor::flip(bits[0]);
-    backdoor::flip(bits[1]);
-    scoreboard::inject_bank_poison(0, offset);
+    if (!place_uncorrectable(tb, offset)) return false;
     tb.window_read(offset, &resp);
     if (resp != kRespSlverr) tb.error("irq: window read of an uncorrectable word at %#x answered %u", offset, resp);
     uncorrected++;
@@ -204,7 +210,128 @@ int scenario_irq(Tb &tb) {
   return tb.errors ? 1 : 0;
 }
 
+// the thread waits for the host's step in the mailbox of a thread that never starts
+constexpr uint32_t kGo = REG_MAILBOX + 4 * 16;
+constexpr uint64_t kThreadEventLimit = 20000;
+
+// The thread raises each event with its own load, and the host answers from the ports while
+// the program runs: o_irq rises, IRQ_STATUS holds exactly the event's bit, a write of that bit
+// lowers o_irq, and only then is the thread let go on to the next event.
+struct ThreadIrq {
+  enum class State { kIdle, kWaitRise, kReadStatus, kClear, kWaitFall, kReadClear, kGo, kDone };
+
+  Tb &tb;
+  State state = State::kIdle;
+  unsigned step = 0;
+  uint32_t expect = 0;
+  uint64_t since = 0;
+  LiteOpP op;
+  unsigned raised = 0;
+
+  static constexpr uint32_t kBits[2] = {kIrqUncorrected, kIrqMeshDrop};
+  static constexpr const char *kNames[2] = {"uncorrectable word under a load", "undeliverable remote load"};
+
+  void begin(unsigned next) {
+    step = next;
+    expect = kBits[step];
+    since = tb.cycle;
+    state = State::kWaitRise;
+  }
+
+  void sample() {
+    bool irq = tb.dut->o_irq;
+    switch (state) {
+      case State::kIdle:
+        break;
+      case State::kDone:
+        if (irq) tb.error("irq thread: o_irq high with no event pending");
+        break;
+      case State::kWaitRise:
+        if (irq) {
+          tb.note("irq thread: o_irq rose %" PRIu64 " cycles after the %s was allowed", tb.cycle - since,
+                  kNames[step]);
+          raised++;
+          op = tb.lite.read(REG_IRQ_STATUS);
+          state = State::kReadStatus;
+        } else if (tb.cycle - since > kThreadEventLimit) {
+          tb.error("irq thread: o_irq did not rise within %" PRIu64 " cycles for the %s", kThreadEventLimit, kNames[step]);
+          state = State::kDone;
+        }
+        break;
+      case State::kReadStatus:
+        if (!irq) tb.error("irq thread: o_irq fell before IRQ_STATUS was cleared");
+        if (op->done) {
+          if (op->resp != kRespOkay || op->rdata != expect)
+            tb.error("irq thread: IRQ_STATUS reads %#x (resp %u) after the %s, expected %#x", op->rdata, op->resp,
+                     kNames[step], expect);
+          op = tb.lite.write(REG_IRQ_STATUS, expect);
+          state = State::kClear;
+        }
+        break;
+      case State::kClear:
+        if (op->done) {
+          since = tb.cycle;
+          state = State::kWaitFall;
+        }
+        break;
+      case State::kWaitFall:
+        if (!irq) {
+          op = tb.lite.read(REG_IRQ_STATUS);
+          state = State::kReadClear;
+        } else if (tb.cycle - since > kFollowCycles) {
+          tb.error("irq thread: o_irq still high %" PRIu64 " cycles after IRQ_STATUS was cleared", kFollowCycles);
+          state = State::kDone;
+        }
+        break;
+      case State::kReadClear:
+        if (irq) tb.error("irq thread: o_irq rose again after the clear");
+        if (op->done) {
+          if (op->rdata != 0) tb.error("irq thread: IRQ_STATUS reads %#x after the clear", op->rdata);
+          printf("irq thread: %s raised o_irq with IRQ_STATUS %#x, cleared\n", kNames[step], expect);
+          op = tb.lite.write(kGo, step + 1);
+          state = State::kGo;
+        }
+        break;
+      case State::kGo:
+        if (irq) tb.error("irq thread: o_irq high before the thread was let go on");
+        if (op->done) {
+          if (step + 1 < 2)
+            begin(step + 1);
+          else
+            state = State::kDone;
+        }
+        break;
+    }
+  }
+};
+
+int irq_thread(Tb &tb) {
+  auto test = std::make_shared<ThreadIrq>(ThreadIrq{tb});
+  tb.before_start.push_back([&tb, test] {
+    auto table = program_symbols(tb);
+    uint32_t poisoned = symbol_offset(tb, table, "irq_poisoned");
+    if (!poisoned || !place_uncorrectable(tb, poisoned)) return;
+    tb.reg_write(REG_ERR_UNCORRECTED, 0);
+    tb.reg_write(REG_ERR_MESH, 0);
+    if (tb.reg_read(REG_IRQ_STATUS) != 0 || tb.dut->o_irq) tb.error("irq thread: an interrupt pending before start");
+    tb.reg_write(REG_IRQ_ENABLE, kIrqUncorrected | kIrqMeshDrop);
+    test->begin(0);
+  });
+  tb.samplers.push_back([test] { test->sample(); });
+  int rc = scenario_run(tb);
+
+  if (test->state != ThreadIrq::State::kDone || test->raised != 2)
+    tb.error("irq thread: %u of 2 interrupts raised and cleared", test->raised);
+  uint32_t uncorrected = tb.reg_read(REG_ERR_UNCORRECTED);
+  uint32_t mesh = tb.reg_read(REG_ERR_MESH);
+  printf("irq thread: ERR_UNCORRECTED %u, ERR_MESH %u\n", uncorrected, mesh);
+  if (uncorrected != 1) tb.error("irq thread: ERR_UNCORRECTED reads %u, expected 1", uncorrected);
+  if (mesh != 1) tb.error("irq thread: ERR_MESH reads %u, expected 1", mesh);
+  return rc || tb.errors ? 1 : 0;
+}
+
 ScenarioRegistration irq_registration("irq", scenario_irq);
+ScenarioRegistration irq_thread_registration("irq_thread", irq_thread);
 
 }  // namespace
 
