@@ -22,7 +22,7 @@ top2x2-model: $(MESH_TB)
 
 # scenario and the program it runs
 MESH_SCENARIOS := global local reset_waiting reset_arrived reset_forwarder traffic fabric latency held \
-  reset_forwarding reset_receiving block_remote restart
+  reset_forwarding reset_receiving block_remote restart block_reset_receiver
 mesh_prog_global := alp_mesh_global
 mesh_prog_local := alp_mesh_local
 mesh_prog_reset_waiting := alp_mesh_reset
@@ -35,6 +35,7 @@ mesh_prog_held := alp_mesh_fault
 mesh_prog_reset_forwarding := alp_mesh_fault
 mesh_prog_reset_receiving := alp_mesh_fault
 mesh_prog_block_remote := alp_mesh_traffic
+mesh_prog_block_reset_receiver := alp_mesh_traffic
 mesh_prog_restart := alp_mesh_restart
 MESH_PROGS := $(sort $(foreach s,$(MESH_SCENARIOS),$(mesh_prog_$(s))))
 

@@ -24,6 +24,10 @@ constexpr uint32_t kSourceBlock = 0x7400;
 constexpr uint32_t kDestBlock = 0x7800;
 constexpr uint32_t kReturnBlock = 0x7C00;
 
+// link directions of the mesh package
+constexpr unsigned kDirE = 1;
+constexpr unsigned kDirS = 2;
+
 unsigned cluster_id(unsigned c) { return (c / kMeshW) * 4 + c % kMeshW; }
 
 uint32_t pattern(unsigned move, unsigned word) {
@@ -97,11 +101,13 @@ struct Move {
   unsigned tag = 0;
   bool done = false;
   bool failed = false;
+  bool queued = false;
+  uint64_t start = 0;
   uint64_t cycles = 0;
 };
 
-// queue one remote move and poll until its tag completes
-Move remote_move(Tb &tb, unsigned from, uint32_t local, unsigned to, uint32_t dest, uint64_t limit) {
+// queue one remote move
+Move issue_move(Tb &tb, unsigned from, uint32_t local, unsigned to, uint32_t dest) {
   Move m;
   uint32_t status = checked_read(tb, from, ALP_REG_BLK_STATUS, "BLK_STATUS");
   m.tag = ALP_BLK_STATUS_TAG(status);
@@ -110,31 +116,42 @@ Move remote_move(Tb &tb, unsigned from, uint32_t local, unsigned to, uint32_t de
 
   uint64_t far = (uint64_t)ALP_REMOTE_BASE | (uint64_t)cluster_id(to) << ALP_CLUSTER_SHIFT | dest;
   uint32_t high = (uint32_t)ALP_BLK_CMD_HI(ALP_BLK_BANK_TO_REMOTE, local, far >> 32);
-  uint64_t start = tb.cycle;
+  m.start = tb.cycle;
   if (tb.reg_write(from, ALP_REG_BLK_CMD_LO, (uint32_t)far) != kRespOkay) tb.error("cluster %u: BLK_CMD_LO refused", from);
   if (tb.reg_write(from, ALP_REG_BLK_CMD_HI, high) != kRespOkay) {
     tb.error("cluster %u: BLK_CMD_HI %#x refused", from, high);
     return m;
   }
+  m.queued = true;
   uint32_t next = ALP_BLK_STATUS_TAG(checked_read(tb, from, ALP_REG_BLK_STATUS, "BLK_STATUS"));
   if (next != ((m.tag + 1) & 0xF)) tb.error("cluster %u: tag %u after the command, expected %u", from, next, (m.tag + 1) & 0xF);
+  return m;
+}
 
+// poll until the move's tag completes
+void wait_move(Tb &tb, unsigned from, Move &m, uint64_t limit) {
+  if (!m.queued) return;
   while (!tb.watchdog_fired) {
     if (checked_read(tb, from, ALP_REG_BLK_DONE, "BLK_DONE") >> m.tag & 1) {
       m.done = true;
       break;
     }
-    if (tb.cycle - start > limit) break;
+    if (tb.cycle - m.start > limit) break;
     tb.steps(16);
   }
-  m.cycles = tb.cycle - start;
+  m.cycles = tb.cycle - m.start;
   if (!m.done) {
     tb.error("cluster %u: move with tag %u not done after %" PRIu64 " cycles", from, m.tag, m.cycles);
-    return m;
+    return;
   }
   m.failed = checked_read(tb, from, ALP_REG_BLK_ERROR, "BLK_ERROR") >> m.tag & 1;
   uint32_t open = checked_read(tb, from, ALP_REG_BLK_STATUS, "BLK_STATUS") >> 4 & 7;
   if (open) tb.error("cluster %u: %u commands open after the last completion", from, open);
+}
+
+Move remote_move(Tb &tb, unsigned from, uint32_t local, unsigned to, uint32_t dest, uint64_t limit) {
+  Move m = issue_move(tb, from, local, to, dest);
+  wait_move(tb, from, m, limit);
   return m;
 }
 
@@ -214,7 +231,79 @@ int scenario_block_remote(Tb &tb, const std::vector<uint32_t> &image) {
   return tb.errors ? 1 : 0;
 }
 
+// The receiving cluster resets while a line write of a remote move is on its input link, cut
+// after a head and before its tail. The move must end, failed, and the next move to the same
+// banks must arrive whole. Cluster 1 is a neighbor of cluster 0, and cluster 5 is reached
+// through cluster 1.
+bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsigned reset_cycles, unsigned round) {
+  constexpr unsigned kLineFlits = 5;
+  uint32_t size = checked_read(tb, to, ALP_REG_MEM_SIZE, "MEM_SIZE");
+  if (!fill_block(tb, kNear, kSourceBlock, 2 + 2 * round)) return false;
+  uint32_t base[kClusters];
+  for (unsigned c = 0; c < kClusters; c++) base[c] = err_mesh(tb, c);
+
+  // flits of the move on the receiver's input link
+  uint64_t flits = 0;
+  tb.samplers.push_back([&] { flits += get_bits(tb.dut->o_mesh_valid, link_from * kDirs + link_dir, 1); });
+  Move cut = issue_move(tb, kNear, kSourceBlock, to, kDestBlock);
+  unsigned at = kLineFlits + 1 + tb.rnd(8 * kLineFlits);
+  bool started = tb.run_until([&] { return flits >= at && flits % kLineFlits != 0; }, kMoveLimit,
+                              "the line writes of the move to start");
+  tb.samplers.pop_back();
+  if (!started) return false;
+  tb.note("cluster %u reset after %" PRIu64 " flits of the move, in line %" PRIu64, cluster_id(to), flits,
+          flits / kLineFlits);
+  reset_cluster(tb, to, reset_cycles);
+
+  // the cut move ends with its error, and nothing stays busy
+  wait_move(tb, kNear, cut, kFailLimit);
+  if (!cut.done) return false;
+  if (!cut.failed) tb.error("move cut by the reset of cluster %u completed without BLK_ERROR", cluster_id(to));
+  uint32_t counted = err_mesh(tb, kNear) - base[kNear];
+  if (counted < 1 || counted > 2 * kLines)
+    tb.error("move cut by the reset of cluster %u: ERR_MESH of cluster 0 moved by %u, expected 1 to %u",
+             cluster_id(to), counted, 2 * kLines);
+  if (!wait_memory(tb, to)) return false;
+  if (!tb.run_until([&] { return !(checked_read(tb, kNear, ALP_REG_BLK_STATUS, "BLK_STATUS") >> 8 & 1); },
+                    kFailLimit, "the block engine of cluster 0 to go idle"))
+    return false;
+  if (checked_read(tb, to, ALP_REG_BLK_STATUS, "BLK_STATUS") >> 8 & 1)
+    tb.error("cluster %u: BLK_STATUS busy after its reset and sweep", cluster_id(to));
+  printf("block_reset_receiver: cluster %u reset for %u cycles in line %" PRIu64 ", move failed after %" PRIu64
+         " cycles, ERR_MESH +%u\n",
+         cluster_id(to), reset_cycles, flits / kLineFlits, cut.cycles, counted);
+
+  // a new move to the same banks once the receiver is back
+  if (!fill_block(tb, kNear, kSourceBlock, 3 + 2 * round) || !write_guards(tb, to, kDestBlock, size)) return false;
+  for (unsigned c = 0; c < kClusters; c++) base[c] = err_mesh(tb, c);
+  Move again = remote_move(tb, kNear, kSourceBlock, to, kDestBlock, kMoveLimit);
+  if (!again.done) return false;
+  if (again.failed) tb.error("move to cluster %u after its reset completed with BLK_ERROR set", cluster_id(to));
+  bool same = compare_block(tb, to, kDestBlock, 3 + 2 * round, size);
+  for (unsigned c = 0; c < kClusters; c++)
+    if (uint32_t n = err_mesh(tb, c) - base[c])
+      tb.error("cluster %u: ERR_MESH moved by %u on the move after the reset", c, n);
+  printf("block_reset_receiver: the next move to cluster %u in %" PRIu64 " cycles, %s\n", cluster_id(to),
+         again.cycles, same ? "every word as written" : "words differ");
+  return true;
+}
+
+int scenario_block_reset_receiver(Tb &tb, const std::vector<uint32_t> &image) {
+  constexpr unsigned kEastOfNear = 1;
+  constexpr unsigned kTickPeriod = 256;
+  const uint32_t scope[kClusters] = {1, 1, 1, 1};
+  if (!boot(tb, image, scope)) return 1;
+  each_write(tb, 1u << kNear, ALP_REG_TICK_PERIOD, kTickPeriod);
+  unsigned round = 0;
+  for (unsigned cycles : {1u, 16u}) {
+    if (!cut_move(tb, kEastOfNear, kNear, kDirE, cycles, round++)) return 1;
+    if (!cut_move(tb, kFar, kEastOfNear, kDirS, cycles, round++)) return 1;
+  }
+  return tb.errors ? 1 : 0;
+}
+
 ScenarioEntry block_remote_entry("block_remote", scenario_block_remote);
+ScenarioEntry block_reset_receiver_entry("block_reset_receiver", scenario_block_reset_receiver);
 
 }  // namespace
 
