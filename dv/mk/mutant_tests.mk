@@ -40,15 +40,17 @@ mutant-slice-cbo: $$(SLICE_TB_BIN)
 
 # Run a testbench and stop it at its first failure message, because several benches report
 # a failure and then run silently on to their watchdog: $(1) bench and plusargs, $(2) log,
-# $(3) pass line. The bench writes by lines, so that a failure is seen while it runs.
+# $(3) pass line, $(4) failure lines if not those of the unit benches. The bench writes by
+# lines, so that a failure is seen while it runs.
+mutant_fail = $(or $(1),^FAIL|Assertion failed|%Fatal|%Error)
 define mutant_run
 	@: > $(2); stdbuf -oL $(1) >> $(2) 2>&1 & bench=$$!; \
-	if grep -m1 -qE '^FAIL|Assertion failed|%Fatal|%Error' <(tail --pid=$$bench -n +1 -f $(2)); then \
+	if grep -m1 -qE '$(call mutant_fail,$(4))' <(tail --pid=$$bench -n +1 -f $(2)); then \
 	  kill $$bench 2> /dev/null || true; \
 	fi; \
 	wait $$bench || true; \
 	tail -3 $(2); \
-	! grep -qE '^FAIL|Assertion failed|%Fatal|%Error' $(2) && grep -q "$(3)" $(2)
+	! grep -qE '$(call mutant_fail,$(4))' $(2) && grep -q "$(3)" $(2)
 endef
 
 # switch and icache: one configuration on one seed, named <configuration>.<seed>
@@ -88,3 +90,11 @@ mutant-meshif-%: $$(MESH_IF_BUILD)/$$(basename $$*)/Valp_mesh_if_tb
 # block engine: one seed
 mutant-block-%: $$(BLOCK_BUILD)/Valp_block_tb
 	$(call mutant_run,$< +verilator+seed+$* +verilator+rand+reset+2,$(BLOCK_BUILD)/mutant_run_$*.log,^PASS block)
+
+# top level: one scenario of the reduced build on the seed of its test, stopped at its first
+# error, because a scenario reports every later check after a failure and each may wait out
+# its own limit
+mutant-top-%: $$(TOP_MODEL_reduced)
+	@mkdir -p $(TOP_RUN)/mutant-$*
+	$(call mutant_run,$< +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +seed=$(TOP_SEED) +name=top-$* \
+	  +config=reduced +scenario=$* +max_cycles=600000,$(TOP_RUN)/mutant-$*/sim.log,^PASS top-$*,^ERROR|Assertion failed|%Error)
