@@ -91,10 +91,12 @@ mutant-meshif-%: $$(MESH_IF_BUILD)/$$(basename $$*)/Valp_mesh_if_tb
 mutant-block-%: $$(BLOCK_BUILD)/Valp_block_tb
 	$(call mutant_run,$< +verilator+seed+$* +verilator+rand+reset+2,$(BLOCK_BUILD)/mutant_run_$*.log,^PASS block)
 
-# top level: one scenario of the reduced build on the seed of its test, stopped at its first
+# Top level: one scenario of the reduced build on the seed of its test, stopped at its first
 # error, because a scenario reports every later check after a failure and each may wait out
-# its own limit
-mutant-top-%: $$(TOP_MODEL_reduced)
+# its own limit. The model is compiled without optimization, because a row in the top module
+# recompiles most of it and the scenario stops within a few thousand cycles.
+mutant-top-%:
+	@$(MAKE) --no-print-directory $(TOP_MODEL_reduced) TOP_OPT=-O0
 	@mkdir -p $(TOP_RUN)/mutant-$*
-	$(call mutant_run,$< +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +seed=$(TOP_SEED) +name=top-$* \
+	$(call mutant_run,$(TOP_MODEL_reduced) +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +seed=$(TOP_SEED) +name=top-$* \
 	  +config=reduced +scenario=$* +max_cycles=600000,$(TOP_RUN)/mutant-$*/sim.log,^PASS top-$*,^ERROR|Assertion failed|%Error)
