@@ -218,7 +218,8 @@ Fifth review
 The reset pipeline was reviewed in the same way, at a pipeline depth of two. Cases 23 to 25 were open before the change and the plan now states
 their rule. A test that passed on the RTL before the change shows that the fault was not
 there, not that the test cannot see it. The rows say which of these faults the earlier RTL
-had.
+had. Each fault was therefore also written into a copy of the RTL as a mutant row (M47 to M53,
+verification chapter, section Mutants), and each row names the mutants that its tests kill.
 
 .. list-table::
    :header-rows: 1
@@ -233,24 +234,24 @@ had.
      - The AXI4-Lite stage reads ``i_rst_n`` at the port and opens in the cycle reset ends, while the control block's leaf is still low. The first write after the reset is discarded and its ``BVALID`` never comes, and a one-cycle pulse lets the stage reopen before the control block resets and wipes the accepted write.
      - high
      - Both isolation stages take the cluster reset from a leaf of the reset pipeline at the depth of every other unit.
-     - ``make test-top``: ``top-reset_pulse`` and ``top-reset_pulse-s2``, one-cycle and longer pulses around register writes, window writes and window reads at every offset from four cycles before to five after the reset latency, with one answer per accepted transfer, ``SLVERR`` for one accepted before the reset and the first transfer after the latency taken at once. ``make test-ctrl``: a one-cycle cluster reset under a window write. The RTL before the pipeline reset the stage and the control block from the same port and did not have the fault.
+     - ``make test-top``: ``top-reset_pulse`` and ``top-reset_pulse-s2``, one-cycle and longer pulses around register writes, window writes and window reads at every offset from four cycles before to five after the reset latency, with one answer per accepted transfer, ``SLVERR`` for one accepted before the reset and the first transfer after the latency taken at once. ``make test-ctrl``: a one-cycle cluster reset under a window write. The RTL before the pipeline reset the stage and the control block from the same port and did not have the fault. ``top-reset_pulse`` kills M47, in which the AXI4-Lite stage takes the cluster reset from the port.
    * - 22
      - A pipelined ``i_axi_rst_n`` keeps the master stage driving the rest of a write burst into a fabric that has already reset, so orphan beats pair with the next address.
      - high
      - ``i_axi_rst_n`` is not pipelined. It resets the two isolation stages directly and is timed as an input path in the constraints.
-     - ``make test-top``: ``top-reset_fabric_block``, in which the fabric takes no beat after its reset beyond what its new addresses ask for and later moves are checked word for word. ``make test-ctrl``: the isolation testbench's fabric reset in mid-burst. The earlier RTL already took ``i_axi_rst_n`` straight from the port.
+     - ``make test-top``: ``top-reset_fabric_block``, in which the fabric takes no beat after its reset beyond what its new addresses ask for and later moves are checked word for word. ``make test-ctrl``: the isolation testbench's fabric reset in mid-burst. The earlier RTL already took ``i_axi_rst_n`` straight from the port. ``top-reset_fabric_block`` kills M48, in which the AXI4 master stage takes its fabric reset from the leaf of the reset pipeline instead.
    * - 23
      - A timed-out write's B is owed on ID 2 and the fabric then resets and loses it. The next command's B on ID 2 is absorbed as the old one and every later command fails. A window read accepted just before a fabric reset answers the host's next read.
      - high
      - The master stage answers every open burst with ``SLVERR`` after a fabric reset and the engine absorbs those answers against its owed counts, so the counts empty (the block engine chapter gives why they are not cleared outright). The AXI4-Lite stage counts the answers that the control block still owes in flops that ``i_axi_rst_n`` does not clear, absorbs them and holds its ready signals low until none is owed.
-     - ``make test-top``: ``top-reset_fabric_block``, owed write responses and read beats lost by a fabric reset, then three moves on the same IDs with no new ``ERR_AXI`` count, reads cut 0 to 11 cycles after acceptance, and a window read open across the fabric reset whose next read must return its own word. ``make test-block``: a fabric reset while each owed count is one, on B and on R. ``make test-ctrl``: the read after a fabric reset waits for the owed answer. A bounded check of the AXI4-Lite stage before the change, run at depth 30 outside the project's proofs with a model of a control block that never accepts a transfer while it owes an answer, found no wrong answer, so on that side the count guards against a control block that answers later rather than against a fault the earlier RTL had.
+     - ``make test-top``: ``top-reset_fabric_block``, owed write responses and read beats lost by a fabric reset, then three moves on the same IDs with no new ``ERR_AXI`` count, reads cut 0 to 11 cycles after acceptance, and a window read open across the fabric reset whose next read must return its own word. ``make test-block``: a fabric reset while each owed count is one, on B and on R. ``make test-ctrl``: the read after a fabric reset waits for the owed answer. A bounded check of the AXI4-Lite stage before the change, run at depth 30 outside the project's proofs with a model of a control block that never accepts a transfer while it owes an answer, found no wrong answer, so on that side the count guards against a control block that answers later rather than against a fault the earlier RTL had. ``top-reset_fabric_block`` and ``make test-ctrl`` kill M49, in which the fabric reset clears the AXI4-Lite stage's owed answers, and M50, in which the AXI4 master stage never answers the engine's open bursts after a fabric reset.
    * - 24
      - Cluster A resets while a line write to neighbor B is open. B waits for a tail, and when A returns with full credits, B may still hold A's old flits, which overrun or join the open packet.
      - high
      - When a neighbor's link-up falls, the router discards the flits that arrive on that input and closes an open packet with an error tail that is dropped and counted. It raises its own link-up only with that input empty, and a sender loads full credits only on a rising link-up.
-     - ``make test-router``: the neighbor reset in mid-packet phase. ``make test-top``: ``top-reset_line``, a west neighbor that resets while its flits wait in the router, and resets of the cluster during incoming and outgoing line writes, with no packet joining another and every credit whole afterwards. The router already followed the rule. A cluster reset during a line write on the 2 x 2 top is not tested.
+     - ``make test-router``: the neighbor reset in mid-packet phase. ``make test-top``: ``top-reset_line``, a west neighbor that resets while its flits wait in the router, and resets of the cluster during incoming and outgoing line writes, with no packet joining another and every credit whole afterwards. ``make test-top2x2``: ``top2x2-block_reset_receiver``, in which the cluster that receives a remote block move resets in the middle of a line write, with the sender's router as its neighbor and one hop further. The router already followed the rule. ``top-reset_line`` and ``make test-router`` kill M52, in which the router raises its link-up while the input still holds flits. M51, in which a router takes a high link-up seen after its own reset as a rise and loads full credits, is killed by ``make test-router`` and not by ``top-reset_line``, whose neighbors cannot tell it apart.
    * - 25
      - The engine offers AW with beat 0, the fabric takes the beat and holds ``AWREADY``, and a cluster reset drops ``AWVALID``. The orphan beat pairs with the next address.
      - high
      - The master stage registers AW, AR and W and holds an offered transfer until it is taken. A write is open once its address or any beat has been taken.
-     - ``make test-top``: ``top-reset_orphan``, in which the memory takes one or three beats while holding ``AWREADY`` low and resets of 1 or 16 cycles come at several points, with ``AWVALID`` held, beats matched to addresses and the next move checked. ``make test-ctrl``: the isolation testbench's cluster reset with an address not yet taken. The master stage already followed the rule.
+     - ``make test-top``: ``top-reset_orphan``, in which the memory takes one or three beats while holding ``AWREADY`` low and resets of 1 or 16 cycles come at several points, with ``AWVALID`` held, beats matched to addresses and the next move checked. ``make test-ctrl``: the isolation testbench's cluster reset with an address not yet taken. The master stage already followed the rule. ``top-reset_orphan`` and ``make test-ctrl`` kill M53, in which the master stage drops ``AWVALID`` while the cluster is in reset.

@@ -157,7 +157,7 @@ each cluster, above the image and the stacks.
 Tests
 -----
 
-``make test-top2x2`` builds the model and runs the five tests below.
+``make test-top2x2`` builds the model and runs the tests below.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -249,6 +249,18 @@ Tests
        ``MEM_SIZE`` fails and adds 16 to ``ERR_MESH`` of (0,0) and nothing elsewhere. The move to
        the cluster in reset fails and adds 16 in (0,0) and 32 over the live clusters. The
        program passes its own checks.
+   * - ``top2x2-block_reset_receiver``
+     - ``alp_mesh_traffic`` is loaded but not started, and ``TICK_PERIOD`` of (0,0) is 256.
+       (0,0) moves a 1 KB block at 0x7400 to 0x7800 of (1,0), its neighbor, and the receiver
+       is reset for 1 cycle after 6 to 45 flits of the move have crossed its input link, while
+       a line write is open (the flit count not a multiple of five). The same follows with
+       (1,1), reached through (1,0), and then both again with a reset of 16 cycles. After each
+       reset the receiver's sweep is awaited, the words next to the block are written, and
+       (0,0) moves a new block to the same offset.
+     - The cut move completes within 40,000 cycles with ``BLK_ERROR`` set and adds 1 to 32 to
+       ``ERR_MESH`` of (0,0). ``BLK_STATUS[8]`` clears in both clusters. The next move
+       completes without ``BLK_ERROR`` and without a count in any cluster, and every word of
+       the block reads as written while the words next to it keep their values.
 
 The reset tests check the behavior that the Barrier chapter (section Mesh tree) and the
 Interface chapter (section Barrier tree) specify. The tree's registers run on the fabric reset,
@@ -266,6 +278,13 @@ within those cycles freezes the value from before the arrival, so the tree treat
 as not arrived. ``top2x2-reset_arrived`` therefore resets (1,1) ten cycles after its last
 arrival. Software that rejoins a cluster must know which of the two cases it is in, and the
 specification names no register that shows the global phase.
+
+``top2x2-block_reset_receiver`` checks the outcomes that the interface chapter (section
+Reset) and the block engine chapter (section Line writes and their acknowledgments) give for
+a destination that resets. The engine does not retry a line. The open line and every line
+sent while the receiver is down fail, by an error acknowledgment or at the third tick, and fail
+the command. A line ejected in front of the down link counts twice in ``ERR_MESH`` and an
+unacknowledged one once, so the test bounds the count rather than fixing it.
 
 A request crosses a cluster when that cluster is its target, the corner at which its XY route
 turns, or the corner at which the XY route of its answer turns. With the victim held in reset,
@@ -456,6 +475,12 @@ Measured on the reduced build with seed 11, by the ``top2x2-*`` targets.
        beyond ``MEM_SIZE`` failed after 213 cycles with 16 counts in (0,0) only, and the move to
        (1,1) in reset failed after 135 cycles with 16 counts in (0,0) and 32 over the live
        clusters.
+   * - ``top2x2-block_reset_receiver``
+     - 61,054
+     - Pass. The receiver was reset in line 2 or 5 of the move to (1,0) and in line 5 or 3 of
+       the move to (1,1). Each cut move failed 665 to 738 cycles after its command, with 9 to 16
+       counts in ``ERR_MESH`` of (0,0), and each next move took 137 to 139 cycles with every
+       word as written.
    * - ``top2x2-restart``
      - 98,052
      - Pass. (1,0) was reset after 96 thread releases. After the restart all 16 rounds completed

@@ -433,6 +433,16 @@ Tests
        it as fast. The event is then repeated with the source enabled, and
        ``o_irq`` must rise, hold until the clear and fall. ERR_UNCORRECTED,
        ERR_MESH and ERR_AXI must count exactly the events.
+   * - ``top-irq_thread``
+     - reduced
+     - Thread 0 runs ``irq_thread.c`` with ``IRQ_ENABLE`` at 0x3. It loads a word in which
+       the testbench placed a double-bit error, and later loads from another cluster,
+       which the links that never come up make undeliverable. Neither answer is used, so
+       no fault is taken. After each load ``o_irq`` must rise within 20,000 cycles,
+       ``IRQ_STATUS`` must read exactly 0x1 and then 0x2, and a write of that bit must
+       lower ``o_irq`` within four cycles of its response and leave ``IRQ_STATUS`` at 0.
+       The thread waits for the host in ``MAILBOX[16]`` before its next load, so the
+       events never overlap. ERR_UNCORRECTED and ERR_MESH must each read 1.
    * - ``top-regs``, ``top-regs-reduced``
      - full, reduced
      - A window write and read issued while ``MEM_STATUS[0]`` still reads 0 must wait for
@@ -631,6 +641,9 @@ Cover points
      - ``top-corner-tagpar``
    * - every interrupt source masked, enabled, raised and cleared
      - ``top-irq``
+   * - interrupts raised by a thread's own load of an uncorrectable word and by its
+       undeliverable remote load
+     - ``top-irq_thread``
    * - requests and answers on both VCs passing the router under neighbor backpressure and a
        neighbor's link-up held low
      - ``top-mesh_forward-reduced``
@@ -1158,10 +1171,15 @@ which is not kept, was built and run with the options of ``top-litmus-reduced`` 
 and 8 of the 512 store-buffering rounds read both old values. The program before the change,
 stripped the same way, had no stale round on seed 7.
 
+``top-irq_thread`` passed in 1,462 cycles. ``o_irq`` rose 375 cycles after the thread was
+started, with ``IRQ_STATUS`` 0x1 from its load of the uncorrectable word, and 36 cycles after
+the host's write to ``MAILBOX[16]``, with 0x2 from its undeliverable load, and fell after each
+clear. ERR_UNCORRECTED and ERR_MESH read 1 each.
+
 Not yet covered at the top level: answers from a real peer cluster to the
-corner tests' remote accesses, interrupts raised by a thread's own traffic
-(``top-irq`` causes every event from the host and the neighbors), and a tag
-error found by a fill, a replay or the walker rather than by a request.
+corner tests' remote accesses, interrupts raised by a thread's store or AMO (``top-irq_thread``
+raises them with loads), and a tag error found by a fill, a replay or the walker rather than
+by a request.
 
 Release sweep
 ~~~~~~~~~~~~~
@@ -1263,31 +1281,89 @@ never reused. A draw is
 committed before any of its rows is run. Rows are only added, and a row leaves the table only
 if its line no longer exists or no longer builds.
 
+M47 to M53 were not drawn. They write the faults of the reset pipeline's review cases 21 to
+25 (design review chapter) into the RTL, because the tests of those cases had passed only on
+RTL that never had the faults. Each was run first against its case's top-level test, which
+stands in its ``earlier_test`` column, and then against the cheapest target that kills it.
+
+.. list-table:: Rows of the reset review
+   :header-rows: 1
+
+   * - Row
+     - Case
+     - Fault
+     - Killed by
+   * - M47
+     - 21
+     - The AXI4-Lite stage takes the cluster reset from ``i_rst_n`` at the port
+     - ``top-reset_pulse``
+   * - M48
+     - 22
+     - The AXI4 master stage takes its fabric reset from the leaf of the reset pipeline
+     - ``top-reset_fabric_block``
+   * - M49
+     - 23
+     - A fabric reset clears the AXI4-Lite stage's count of owed answers
+     - ``top-reset_fabric_block``, ``make test-ctrl``
+   * - M50
+     - 23
+     - The AXI4 master stage never answers the engine's open bursts after a fabric reset,
+       so the owed counts never empty
+     - ``top-reset_fabric_block``, ``make test-ctrl``
+   * - M51
+     - 24
+     - The router takes a high link-up seen right after its own reset as a rise and loads
+       full credits
+     - ``make test-router``
+   * - M52
+     - 24
+     - The router raises its link-up while the input from the neighbor still holds flits
+     - ``top-reset_line``, ``make test-router``
+   * - M53
+     - 25
+     - The AXI4 master stage drops ``AWVALID`` while the cluster is in reset
+     - ``top-reset_orphan``, ``make test-ctrl``
+
+``top-reset_line`` does not kill M51. Its neighbors are models that cannot hold old flits, and
+nothing in the cluster sends during the 16 cycles in which the router wakes, so the early
+credits are never used. The router testbench injects in the first cycle after the reset, and
+the router's assertion that every link stays down while it wakes fails. Several kills come
+from the RTL's own assertions: M52 in the router input (a buffer overflow at the top level),
+M53 in the master stage (besides the isolation testbench's check that the held address stays
+valid), and M49 in the AXI4-Lite stage at the top level (the control testbench reports the
+transfer taken while answers are owed first). The top-level harness reports M48 as
+``o_axi_wvalid`` high while the fabric is in reset, and its scoreboard reports M47 as a window
+read answered ``SLVERR`` where only ``OKAY`` was allowed. M47 and M48 change a line of
+``alp_cluster.sv``, which no unit testbench contains, so their unit is ``cluster`` and their
+target (``mutant-top-<scenario>``) runs the case's scenario on the reduced top-level model and
+stops it at its first error.
+
 A row is killed when its test fails. A row that cannot change the behaviour at the ports of
 its unit is proved equivalent instead, and ``make test-mutants`` runs those proofs. At most two
 rows may be waived with neither a kill nor a proof, each with its reason in the table.
 
-The table below counts the lines of each unit that hold code, and all RTL lines including the
-packages, the common cells and the top. Every row is killed or proved equivalent, and none is
-waived. M44 (any register write clears the AXI error counter) survived the first run, and the
-control block testbench then gained a case in which a write clears its own error counter and no
-other, which kills it.
+The table below counts the lines of each unit that hold code on the RTL of M47 to M53, and all
+RTL lines including the packages, the common cells, the macro models and the top. Every row is
+killed or proved equivalent, and none is waived. M44 (any register write clears the AXI error
+counter) survived the first run, and the control block testbench then gained a case in which a
+write clears its own error counter and no other, which kills it.
 
 =========== ========= ====== ====== ================== ======
 Unit        RTL lines Rows   Killed Proved equivalent  Waived
 =========== ========= ====== ====== ================== ======
-thread      3791      13     11     2                  0
-fpu         1986      6      6      0                  0
+thread      3867      13     11     2                  0
+fpu         2000      6      6      0                  0
 slice       2810      6      6      0                  0
 switch      918       2      2      0                  0
 icache      683       2      2      0                  0
 mem         484       2      2      0                  0
-ctrl        1631      4      4      0                  0
+ctrl        1671      7      7      0                  0
 barrier     225       1      1      0                  0
-router      560       3      2      1                  0
+router      560       5      4      1                  0
 mesh_if     1242      3      3      0                  0
 block       1444      3      3      0                  0
-all         17303     45     42     3                  0
+cluster     758       2      2      0                  0
+all         17652     52     49     3                  0
 =========== ========= ====== ====== ================== ======
 
 ``make mutants-ci`` runs every row that is neither proved equivalent nor waived against its
@@ -1301,18 +1377,28 @@ the unchanged tree. ``make test-mutants`` proves M19 with the submodules of ``al
 as black boxes, which is sound because the mutant lies in ``alp_thread`` itself, and fails
 on any proof that is not decided.
 
-The CI budget for the two targets is about 20 processor minutes for ``make mutants-ci`` and
-about 6 for ``make test-mutants``. In the two-core CI run of commit bf61827 (section Measured
-runs), ``make mutants-ci`` killed all 42 rows in 22.4 processor minutes while another run shared
-the machine, and in 17.4 in the two-core run of commit 1536726, so the budget is met on a
-machine of its own. ``make test-mutants`` proved M19, M28 and M38 in 2.3 processor minutes. Every row's testbench is built with
-its loops rolled, and those of the block, memory, control and barrier units without
-optimization, so the three block engine rows took 42, 15 and
-43 processor seconds, where they had taken 342, 39 and 356 in the two-core run
-of commit 80d3b4e. Each row's model is compiled one C++ file per module part, so that a row
-whose mutation leaves the later functions in place recompiles little. Verilator writes the
-evaluation code of every module into the files of the top module, split by size, so a
-mutation that changes the size of a function moves every later split, and such a row
+The CI budget for the two targets was about 20 processor minutes for ``make mutants-ci``
+before M47 to M53 and is about 6 for ``make test-mutants``. In the two-core CI run of commit
+bf61827 (section Measured runs), ``make mutants-ci`` killed all 42 rows in 22.4 processor
+minutes while another run shared the machine, and in 17.4 in the two-core run of commit
+1536726, so the budget is met on a machine of its own. ``make test-mutants`` proved M19, M28
+and M38 in 2.3 processor minutes. Every row's testbench is built with its loops rolled, and
+those of the block, memory, control and barrier units without optimization, so the three block
+engine rows took 42, 15 and 43 processor seconds, where they had taken 342, 39 and 356 in the
+two-core run of commit 80d3b4e. Each row's model is compiled one C++ file per module part, so
+that a row whose mutation leaves the later functions in place recompiles little. Verilator
+writes the evaluation code of every module into the files of the top module, split by size, so
+a mutation that changes the size of a function moves every later split, and such a row
 recompiles most of its testbench (M40 in the run of 80d3b4e). An earlier run on two cores,
-before these settings, killed 41 of 42 rows in 51 processor minutes, with M44 surviving.
-The per-row figures of that run are in the mutant folder's README.
+before these settings, killed 41 of 42 rows in 51 processor minutes, with M44 surviving. The
+per-row figures of that run are in the mutant folder's README.
+
+M47 to M53 were run by ``dv/mutants/run.py`` on two jobs with an empty compiler cache of their
+own and took 9.1 processor minutes: 208 and 188 s for M47 and M48, whose model is the reduced
+top level compiled without optimization (253 and 233 s at ``-O1``), 41 s for M49, 5 and 3 s
+for M50 and M53, and 53 and 47 s for M51 and M52. A row in the top module recompiles most of
+the model even when the cache holds the unchanged tree. This raises the budget of ``make
+mutants-ci`` to about 30 processor minutes. With ``top2x2-block_reset_receiver`` (25 s) and
+``top-irq_thread`` (under 1 s) added to the two-core CI run of bf61827 (83.8 minutes of wall
+time for 164.1 processor minutes) at the same use of the two cores, the estimate is about 89
+minutes against the limit of 90. No CI run with these rows and tests was made.
