@@ -1327,16 +1327,17 @@ stands in its ``earlier_test`` column, and then against the cheapest target that
 ``top-reset_line`` does not kill M51. Its neighbors are models that cannot hold old flits, and
 nothing in the cluster sends during the 16 cycles in which the router wakes, so the early
 credits are never used. The router testbench injects in the first cycle after the reset, and
-the router's assertion that every link stays down while it wakes fails. Several kills come
-from the RTL's own assertions: M52 in the router input (a buffer overflow at the top level),
-M53 in the master stage (besides the isolation testbench's check that the held address stays
-valid), and M49 in the AXI4-Lite stage at the top level (the control testbench reports the
-transfer taken while answers are owed first). The top-level harness reports M48 as
-``o_axi_wvalid`` high while the fabric is in reset, and its scoreboard reports M47 as a window
-read answered ``SLVERR`` where only ``OKAY`` was allowed. M47 and M48 change a line of
-``alp_cluster.sv``, which no unit testbench contains, so their unit is ``cluster`` and their
-target (``mutant-top-<scenario>``) runs the case's scenario on the reduced top-level model and
-stops it at its first error.
+the router's assertion that every link stays down while it wakes fails. M51 also passes
+``top2x2-block_reset_receiver``, the only 2 x 2 test run on it, whose resets come while the
+receiver has nothing to send. Several kills come from the RTL's own assertions: M52 in the
+router input (a buffer overflow at the top level), M53 in the master stage (besides the
+isolation testbench's check that the held address stays valid), and M49 in the AXI4-Lite stage
+at the top level (the control testbench reports the transfer taken while answers are owed
+first). The top-level harness reports M48 as ``o_axi_wvalid`` high while the fabric is in
+reset, and its scoreboard reports M47 as a window read answered ``SLVERR`` where only ``OKAY``
+was allowed. M47 and M48 change a line of ``alp_cluster.sv``, which no unit testbench
+contains, so their unit is ``cluster`` and their target (``mutant-top-<scenario>``) runs the
+case's scenario on the reduced top-level model and stops it at its first error.
 
 A row is killed when its test fails. A row that cannot change the behaviour at the ports of
 its unit is proved equivalent instead, and ``make test-mutants`` runs those proofs. At most two
