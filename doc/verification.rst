@@ -1174,7 +1174,10 @@ stripped the same way, had no stale round on seed 7.
 ``top-irq_thread`` passed in 1,462 cycles. ``o_irq`` rose 375 cycles after the thread was
 started, with ``IRQ_STATUS`` 0x1 from its load of the uncorrectable word, and 36 cycles after
 the host's write to ``MAILBOX[16]``, with 0x2 from its undeliverable load, and fell after each
-clear. ERR_UNCORRECTED and ERR_MESH read 1 each.
+clear. ERR_UNCORRECTED and ERR_MESH read 1 each. It also passed on seeds 3, 23 and 31. A copy
+of the RTL in which the mesh drop never sets its ``IRQ_STATUS`` bit, which is not kept, failed
+it: ``o_irq`` did not rise after the undeliverable load. ``top-irq`` passed in 3,671 cycles
+after the change to its error placement.
 
 Not yet covered at the top level: answers from a real peer cluster to the
 corner tests' remote accesses, interrupts raised by a thread's store or AMO (``top-irq_thread``

@@ -244,7 +244,10 @@ struct ThreadIrq {
       case State::kIdle:
         break;
       case State::kDone:
-        if (irq) tb.error("irq thread: o_irq high with no event pending");
+        if (irq) {
+          tb.error("irq thread: o_irq high with no event pending");
+          state = State::kIdle;
+        }
         break;
       case State::kWaitRise:
         if (irq) {
@@ -254,7 +257,8 @@ struct ThreadIrq {
           op = tb.lite.read(REG_IRQ_STATUS);
           state = State::kReadStatus;
         } else if (tb.cycle - since > kThreadEventLimit) {
-          tb.error("irq thread: o_irq did not rise within %" PRIu64 " cycles for the %s", kThreadEventLimit, kNames[step]);
+          tb.error("irq thread: o_irq did not rise within %" PRIu64 " cycles for the %s", kThreadEventLimit,
+                   kNames[step]);
           state = State::kDone;
         }
         break;
