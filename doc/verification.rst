@@ -759,6 +759,134 @@ What the cluster has and QEMU lacks is kept out of the compared range:
   cluster all tags reach the same offset. Each region is reached through one
   tag only, and memory is compared by offset.
 
+Trace unit
+----------
+
+``alp_trace`` is verified on its own by ``dv/units/trace/alp_trace_tb.sv``, a SystemVerilog
+testbench under Verilator that drives the unit at full size (32 threads, 1,024 records) in
+place of the threads and the control block. It predicts every record of every thread, kind,
+count, delta and target, from its own model of the interface chapter (section Trace) and the
+trace unit chapter, and compares them with the buffer as read back through the read port.
+
+Each thread of the testbench issues at most one instruction a cycle while its hold is low.
+An issued instruction reports its event four cycles later (EX, MEM, WB and the event
+register), so a held thread still retires up to four instructions, as the trace unit chapter
+(section Stall mode) allows. An instruction retires plain, as a taken branch (one in ten of
+them to the next instruction), as an MRET, or traps with an exception or an interrupt, whose
+``mepc`` is the thread's next pc and whose handler is fixed per thread. A trap ends every
+younger instruction in the pipe. A stop waits until the pipe is empty, and a start reports the
+boot pc. The testbench logs every event and every enable and mask change with the cycle in
+which the unit samples it.
+
+The model replays these logs per thread. It forms the records of the kind table in order,
+counts the delta from the thread's previous record or from the enable, and places a ``TIME``
+record (count 0, delta 0) before a record whose delta exceeds 8,191. An enable or mask change
+takes effect in the cycle in which the unit samples it, ahead of an event of the same cycle.
+Most phases stop a thread's issue around such a change, so that a fault in that order shows
+only in ``mask_busy`` and ``mask_flip``.
+
+The comparison reads the buffer from its oldest valid record. Once the buffer has wrapped,
+the rest of the row at ``TRACE_WPTR`` is lost to the last partial row write, so the oldest
+record is the first of the next row. Records are sorted by thread and compared in order:
+
+* In stall mode and in light drop-mode runs every thread's records must equal the model's,
+  or a suffix of them after a wrap. ``TRACE_WPTR`` must equal the number of records modulo
+  1,024, the wrapped flag must be set from 1,024 records on, and ``TRACE_LOST`` must be 0.
+* In drop mode with losses every record must equal the next record of the model, except that
+  a ``SYNC`` with count 2 may stand anywhere. After it the next record must match a later
+  record of the model in kind and target, with a count and delta no larger, and the sync's
+  target must be a pc that the thread held in between. ``TRACE_LOST`` must be at least the
+  number of such syncs.
+* In stop mode full must show at ``TRACE_WPTR`` 494 or 495, 1,024 less the reserve of the
+  trace unit chapter. The model cuts the trace at the cycle in which ``TRACE_STATUS`` shows
+  full, less up to three cycles of status latency, and every traced thread that is running
+  closes in that cycle. No record may be formed after it, no loss may be counted after it,
+  the hold must be low from two cycles after it, and the trace must stay stopped with its
+  pointer and lost count while the enable stays set.
+
+In every cycle the testbench also checks that the hold is set only for threads whose mask
+bit is set, never in drop mode, not later than two cycles after the enable clears, never
+after stopped, and never for more than 20,000 cycles in a row. Each stop raises
+``o_stopped_set`` once, and a full buffer in stop mode raises ``o_full_set`` once. Every read
+must be answered for its own pointer within 32 cycles.
+
+.. list-table:: Trace unit targets (each runs seeds 1 and 2)
+   :header-rows: 1
+
+   * - target
+     - phases
+     - stimulus
+   * - ``test-trace-kinds``
+     - ``kinds``, ``seq_time``
+     - One quad with taken branches, traps, interrupts and MRETs, mask changes, a thread
+       stopped and restarted while traced, 9,000 idle cycles, and the enable cleared.
+       Thread 0 retires 10,000 sequential instructions (two ``SEQ``) while thread 1 idles
+       past the 13-bit delta. Every record kind must be read back.
+   * - ``test-trace-stall``
+     - ``stall``, ``queued``
+     - Stall mode, 32 threads issuing in nine cycles of ten, half of them traced, random
+       mask bits toggled and threads stopped and restarted. Then every thread traced at full
+       load, two threads stopped and restarted with records queued, which must close and sync
+       behind them, and the enable cleared with records queued.
+   * - ``test-trace-mask``
+     - ``mask_busy``, ``mask_flip``
+     - Stall mode at full load, with random mask bits cleared and set on threads that keep
+       issuing, every 60 cycles, and then cleared and set again five cycles later.
+   * - ``test-trace-wrap``
+     - ``wrap``
+     - One thread forms exactly 1,023, 1,024, 1,025, 1,030 and 2,500 records in wrap mode.
+   * - ``test-trace-drop``
+     - ``drop``
+     - Drop mode, every thread traced at full load, then a clear of ``TRACE_LOST``.
+   * - ``test-trace-full``
+     - ``full``
+     - Stop mode at full load in stall and drop mode, with the enable left set after the
+       stop.
+   * - ``test-trace-full_clear``
+     - ``full_clear``
+     - As ``test-trace-full``, with the enable cleared four cycles after full.
+   * - ``test-trace-reset``
+     - ``reset``
+     - A reset 16 cycles after the trace formed three records, fewer than a row, then a
+       short trace on the same threads.
+
+The eight targets take 16 s of processor time together after a build of about 50 s. A
+failing phase prints its first cases as the stimulus, the expected and the observed record,
+and the run ends with ``PASS trace`` or ``FAIL trace``. ``+phases=a,b`` runs named phases and
+``+dump_thread=N`` prints one thread's model, read-back records and events.
+
+On the unit of the trace unit chapter every target passes on both seeds except
+``test-trace-mask``, which is listed in ``dv/known_failures.txt``:
+
+.. list-table:: Trace unit failures
+   :header-rows: 1
+
+   * - target
+     - stimulus
+     - expected
+     - observed
+   * - ``test-trace-mask`` (``mask_flip``)
+     - Stall mode, 32 threads at full load, random mask bits cleared and set again five
+       cycles later while the threads keep issuing
+     - ``TRACE_LOST`` 0 and every record of the model
+     - ``TRACE_LOST`` 35 on seed 1 (101 and 114 when the phase runs alone on seeds 1 and 2),
+       with ``SYNC`` records of count 2.
+       A thread traced again while its queue still holds older records is not held in time
+       for the records of its instructions in flight (Formal proofs chapter, Findings)
+
+The first version of the unit failed three more cases, which the version tested here fixes:
+a thread went on forming records without a hold after its mask bit cleared, until its
+``CLOSE`` fitted, and lost them (``mask_busy``, and a late ``CLOSE`` in ``stall``), and in stop
+mode a new trace started one cycle after the stop while the enable was still set.
+
+The testbench does not cover the control block's side of the registers (``TRACE_RPTR``
+advancing on a read of ``TRACE_DATA_HI``, ``IRQ_STATUS``), the saturation of a ``TIME``
+target at 2^30 - 1, the ``TIME`` record of a traced thread idle for 2^30 cycles, traces
+longer than about 30,000 cycles, or the exact ``TRACE_LOST`` count in drop mode. The
+readings that the chapters leave to the implementation (the ``CLOSE`` at a full buffer, the
+control latencies, the four instructions past issue and the queue depth behind the stop-mode
+reserve) are the parameters at the top of the testbench.
+
 Targets
 -------
 
