@@ -146,6 +146,7 @@ $(eval $(call top_run,fairness,full,fairness,+max_cycles=300000 +results=4,))
 $(eval $(call top_run,barrier,full,barrier,+max_cycles=300000,))
 $(eval $(call top_run,triad,full,triad,+max_cycles=1500000 +results=3,))
 $(eval $(call top_run,remote_stream,full,remote_stream,+max_cycles=300000 +results=6,))
+$(eval $(call top_run,mul_late,full,mul_late,+max_cycles=300000 +threads=0x1 +results=7,))
 $(eval $(call top_run,fft,full,fft,+max_cycles=200000,))
 $(eval $(call top_run_dump,bfs,full,bfs,+max_cycles=200000,))
 $(eval $(call top_reset,reset_cluster,reset_cluster,$(TOP_SEED)))
@@ -196,7 +197,7 @@ TOP_TESTS := top-e2e top-e2e-reduced top-e2e-defect top-stream top-atomics top-l
   top-fairness top-barrier top-triad top-reset_cluster top-reset_fabric top-reset_cluster-s2 \
   top-reset_fabric-s2
 TOP_TESTS += top-fft top-bfs
-TOP_TESTS += top-remote_stream
+TOP_TESTS += top-remote_stream top-mul_late
 TOP_TESTS += top-mesh_remote top-mesh_remote-reduced top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric
 TOP_TESTS += top-block_moves top-block_reset top-block_remote_down top-block_boot
 TOP_TESTS += top-block_moves-reduced top-block_reset-reduced top-block_remote_down-reduced top-block_boot-reduced
@@ -340,7 +341,12 @@ TOP_TESTS += $(foreach n,$(TOP_SHORT),$(addprefix top-$(n)-s,$(TOP_SHORT_SEEDS))
 # every interrupt source in turn, through IRQ_ENABLE and IRQ_STATUS
 $(eval $(call top_reset,irq,irq,$(TOP_SEED)))
 TOP_TESTS += top-irq
-CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner_slicereg corner_tagpar corner_ctrl
+
+# interrupts raised by a thread's own loads, an uncorrectable word and an undeliverable request
+$(eval $(call top_run,irq_thread,reduced,irq_thread,+scenario=irq_thread +threads=0x1 +max_cycles=300000,))
+TOP_TESTS += top-irq_thread
+CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner_slicereg corner_tagpar corner_ctrl \
+  irq_thread
 $(foreach b,full reduced,$(addprefix $(TOP_PROG)/$(b)/,$(addsuffix .elf,$(CORNER_TRAP_PROGS)))): \
   dv/tests/cases/corner_trap.h
 
