@@ -94,10 +94,10 @@
 #define ALP_CTRL_REG(offset)    (ALP_CTRL_BASE + (offset))
 
 /* register fields */
-#define ALP_ID_VALUE            0x414C0100
+#define ALP_ID_VALUE            0x414C0101
 #define ALP_ID_MAGIC            0x414C
 #define ALP_ID_MAJOR            1
-#define ALP_ID_MINOR            0
+#define ALP_ID_MINOR            1
 #define ALP_ID_MAGIC_SHIFT      16
 #define ALP_ID_MAJOR_SHIFT      8
 #define ALP_ID_MINOR_SHIFT      0
