@@ -91,6 +91,56 @@
 #define ALP_REG_MAILBOX(t)      (0x100 + 4 * (t))
 #define ALP_NUM_MAILBOXES       32
 
+/* trace: control registers, record fields and kinds */
+#define ALP_REG_TRACE_CTRL      0x0C0
+#define ALP_REG_TRACE_MASK      0x0C4
+#define ALP_REG_TRACE_STATUS    0x0C8
+#define ALP_REG_TRACE_WPTR      0x0CC
+#define ALP_REG_TRACE_LOST      0x0D0
+#define ALP_REG_TRACE_RPTR      0x0D4
+#define ALP_REG_TRACE_DATA_LO   0x0D8
+#define ALP_REG_TRACE_DATA_HI   0x0DC
+
+#define ALP_TRACE_ENABLE        0x1
+#define ALP_TRACE_STALL         0x2
+#define ALP_TRACE_STOP_FULL     0x4
+#define ALP_TRACE_ACTIVE        0x1
+#define ALP_TRACE_FULL          0x2
+#define ALP_TRACE_STOPPED       0x4
+#define ALP_TRACE_WRAPPED       0x8
+#define ALP_TRACE_PTR_MASK      0x3FF
+#define ALP_TRACE_RECORDS       1024
+#define ALP_TRACE_ROW_RECORDS   4
+#define ALP_IRQ_TRACE_FULL      0x10
+#define ALP_IRQ_TRACE_STOPPED   0x20
+
+/* fields of a 64-bit record, as shifts and masks of the whole record */
+#define ALP_TRC_THREAD_SHIFT    59
+#define ALP_TRC_THREAD_MASK     0x1F
+#define ALP_TRC_KIND_SHIFT      56
+#define ALP_TRC_KIND_MASK       0x7
+#define ALP_TRC_COUNT_SHIFT     43
+#define ALP_TRC_COUNT_MASK      0x1FFF
+#define ALP_TRC_DELTA_SHIFT     30
+#define ALP_TRC_DELTA_MASK      0x1FFF
+#define ALP_TRC_TARGET_MASK     0x3FFFFFFF
+#define ALP_TRC_TARGET_PC_SHIFT 2
+#define ALP_TRC_SEQ_COUNT       4096
+#define ALP_TRC_HANDLER_IRQ     0x1000
+#define ALP_TRC_HANDLER_CAUSE   0x3F
+
+#define ALP_TRC_BRANCH          0
+#define ALP_TRC_TRAP            1
+#define ALP_TRC_HANDLER         2
+#define ALP_TRC_MRET            3
+#define ALP_TRC_SYNC            4
+#define ALP_TRC_SEQ             5
+#define ALP_TRC_CLOSE           6
+#define ALP_TRC_TIME            7
+#define ALP_TRC_SYNC_ENABLE     0
+#define ALP_TRC_SYNC_START      1
+#define ALP_TRC_SYNC_LOST       2
+
 #define ALP_CTRL_REG(offset)    (ALP_CTRL_BASE + (offset))
 
 /* register fields */
