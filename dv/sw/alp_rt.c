@@ -181,10 +181,22 @@ ALP_RT static void qemu_finish(unsigned tid, uint32_t value) {
   for (;;) __asm__ volatile("wfi");
 }
 
+// Each thread leaves minstret here as it reports. The trace tests hold it against the number of
+// instructions that the trace shows retired ahead of the labelled read.
+uint64_t alp_minstret_seen[ALP_MAX_THREADS] __attribute__((aligned(64)));
+
 ALP_RT void alp_report(uint32_t value) {
   unsigned tid = alp_thread_id();
   if (alp_on_qemu()) qemu_finish(tid, value);
-  alp_fence();
+  uint64_t retired;
+  __asm__ volatile(
+      ".globl alp_minstret_read\n"
+      "alp_minstret_read:\n"
+      "csrr %0, minstret"
+      : "=r"(retired));
+  volatile uint64_t *seen = alp_tag(&alp_minstret_seen[tid], ALP_PTAG_ALL);
+  *seen = retired;
+  alp_flush_range(seen, sizeof *seen);
   alp_ctrl_write(ALP_REG_MAILBOX(tid), value);
 }
 
