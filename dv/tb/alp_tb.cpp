@@ -15,6 +15,8 @@ constexpr uint64_t kRegTimeout = 4000;
 constexpr unsigned kPrintedErrors = 30;
 constexpr uint8_t kBarrierPreset = 0x55;
 constexpr uint32_t kResultsOffset = 0x100;
+// IRQ_ENABLE bits 5:0, the trace's two sources included
+constexpr uint32_t kIrqSources = 0x3F;
 
 }  // namespace
 
@@ -124,7 +126,7 @@ void IrqWatch::sample() {
   for (auto &w : writes_)
     if (w.first == REG_IRQ_ENABLE) allowed |= w.second;
   if (d->o_irq) raised_cycles++;
-  if (d->o_irq && !(allowed & 0xF)) tb_.error("irq: o_irq raised with no interrupt source enabled");
+  if (d->o_irq && !(allowed & kIrqSources)) tb_.error("irq: o_irq raised with no interrupt source enabled");
 
   // a disabled source may still show for the cycle that o_irq takes to follow
   if (recent_left_ && !--recent_left_) recent_ = 0;
@@ -135,7 +137,7 @@ void IrqWatch::sample() {
     if (w.first == REG_IRQ_ENABLE && d->o_lite_bresp == kRespOkay) {
       recent_ = enable_;
       recent_left_ = 3;
-      enable_ = w.second & 0xF;
+      enable_ = w.second & kIrqSources;
     }
   }
 }
