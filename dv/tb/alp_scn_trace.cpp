@@ -127,6 +127,40 @@ void check_copy(Tb &tb, const ProgramImage &image, const TraceBuffer &buffer) {
   }
 }
 
+// Polls TRACE_WPTR while the program runs and disables tracing once it reaches a threshold,
+// so that a wrap-mode buffer keeps every thread's first records.
+struct DisableAt {
+  Tb &tb;
+  std::shared_ptr<TraceSession> session;
+  uint32_t threshold = 0;
+  bool armed = false;
+  bool done = false;
+  uint64_t next = 0;
+  LiteOpP poll, write;
+
+  void tick() {
+    if (!armed || done) return;
+    if (write) {
+      if (!write->done) return;
+      session->disable_cycle = write->accept_cycle;
+      done = true;
+      tb.note("trace run: tracing disabled at TRACE_WPTR %#x", poll->rdata);
+      return;
+    }
+    if (!poll) {
+      if (tb.cycle >= next) poll = tb.lite.read(ALP_REG_TRACE_WPTR);
+      return;
+    }
+    if (!poll->done) return;
+    if ((poll->rdata & ALP_TRACE_PTR_MASK) >= threshold) {
+      write = tb.lite.write(ALP_REG_TRACE_CTRL, session->ctrl & ~(uint32_t)ALP_TRACE_ENABLE);
+      return;
+    }
+    poll.reset();
+    next = tb.cycle + 16;
+  }
+};
+
 // A program run with tracing enabled before the threads start. Once the threads are stopped,
 // tracing is disabled and the buffer is read, rebuilt and checked against the image.
 int scenario_trace_run(Tb &tb) {
@@ -136,10 +170,14 @@ int scenario_trace_run(Tb &tb) {
   uint32_t ctrl = (uint32_t)plusarg_u64("trace_ctrl", ALP_TRACE_STALL | ALP_TRACE_STOP_FULL);
   uint32_t mask = (uint32_t)plusarg_u64("trace_mask", 0xFFFFFFFF);
   if (tb.cfg.threads() < 32) mask &= (1u << tb.cfg.threads()) - 1;
-  tb.before_start.push_back([&tb, session, ctrl, mask] {
+  auto limit = std::make_shared<DisableAt>(DisableAt{tb, session});
+  limit->threshold = (uint32_t)plusarg_u64("trace_disable_at", 0);
+  tb.before_start.push_back([&tb, session, ctrl, mask, limit] {
     tb.reg_write(ALP_REG_IRQ_STATUS, 0xFFFFFFFF);
     trace_enable(tb, *session, ctrl, mask);
+    limit->armed = limit->threshold != 0;
   });
+  tb.committers.push_back([limit] { limit->tick(); });
   int rc = scenario_run(tb);
   if (!session->enable_cycle) return 1;
 

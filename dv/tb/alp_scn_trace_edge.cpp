@@ -97,7 +97,10 @@ void edge_round(Tb &tb, const ProgramImage &image, unsigned total, bool stop_mod
   if (!stop_mode) {
     uint32_t wptr = total % capacity;
     if (buffer.wptr != wptr) tb.error("%s: TRACE_WPTR reads %#x, expected %#x", what, buffer.wptr, wptr);
-    if (wrapped != (total > capacity)) tb.error("%s: wrapped flag %u", what, wrapped);
+    // With exactly 1,024 records the pointer is back at 0, and only a flag tells them from none.
+    if (total == capacity && !wrapped && !full)
+      tb.error("%s: TRACE_STATUS %#x tells 1,024 records from none by no flag", what, buffer.status);
+    if (total != capacity && wrapped != (total > capacity)) tb.error("%s: wrapped flag %u", what, wrapped);
     unsigned first;
     unsigned valid = total > capacity ? trace_valid_records(ALP_TRACE_WRAPPED, wptr, &first) : total;
     if (held != valid) tb.error("%s: %u records held, expected %u", what, held, valid);
@@ -110,20 +113,23 @@ void edge_round(Tb &tb, const ProgramImage &image, unsigned total, bool stop_mod
       tb.error("%s: %u records held, expected all %u", what, held, total);
   }
   if (!(irq & ALP_IRQ_TRACE_STOPPED)) tb.error("%s: IRQ_STATUS %#x without the stopped bit", what, irq);
-  bool became_full = stop_mode ? full : total >= capacity;
-  if (became_full != ((irq & ALP_IRQ_TRACE_FULL) != 0))
-    tb.error("%s: IRQ_STATUS %#x, the buffer %s full", what, irq, became_full ? "became" : "never became");
+  if (full != ((irq & ALP_IRQ_TRACE_FULL) != 0))
+    tb.error("%s: IRQ_STATUS %#x and TRACE_STATUS %#x disagree on full", what, irq, buffer.status);
+  if (stop_mode && held < total && !(irq & ALP_IRQ_TRACE_FULL))
+    tb.error("%s: IRQ_STATUS %#x without the full bit, %u of %u records held", what, irq, held, total);
 
+  // a buffer that filled in stop mode ends with the CLOSE of the stop, checked by the decoder
   unsigned bad = 0;
   for (size_t i = 0; i < buffer.raw.size() && offset + i < expect.size(); i++) {
     TraceRecord r = trace_unpack(buffer.raw[i], (unsigned)((buffer.first + i) % capacity));
     const TraceExpect &e = expect[offset + i];
     if (r.thread == 0 && trace_matches(r, e)) continue;
+    if (stop_mode && held < total && i + 1 == held && r.thread == 0 && r.kind == ALP_TRC_CLOSE) continue;
     if (++bad <= 4)
       tb.error("%s: record %u is %s, expected %s count %u target %#" PRIx64, what, r.index, trace_describe(r).c_str(),
                trace_kind_name(e.kind), e.count, e.pc);
   }
-  if (!bad && !stop_mode) {
+  if (!bad) {
     TraceDecoder decoder(image);
     decoder.decode(buffer);
     for (const auto &p : decoder.problems) tb.error("%s: %s", what, p.c_str());
@@ -199,9 +205,9 @@ void seq_round(Tb &tb, const ProgramImage &image) {
   tb.reg_write(REG_BOOT_PC, (uint32_t)entry);
   TraceSession session;
   trace_enable(tb, session, ALP_TRACE_STALL, 0x1);
+  // the straight run takes about 5,000 cycles, and the thread then waits for more than 8,192
   tb.reg_write(REG_RUN_START, 0x1);
-  wait_quiet(tb);
-  for (int i = 0; i < 9000; i++) tb.step();
+  for (int i = 0; i < 20000; i++) tb.step();
   trace_disable(tb, session, kStopLimit);
   TraceBuffer buffer;
   TraceDecoder decoder(image);
@@ -213,6 +219,7 @@ void seq_round(Tb &tb, const ProgramImage &image) {
   std::vector<TraceRecord> got;
   for (size_t i = 0; i < buffer.raw.size(); i++) {
     TraceRecord r = trace_unpack(buffer.raw[i], (unsigned)i);
+    printf("%s: record %zu %s\n", what, i, trace_describe(r).c_str());
     if (r.kind == ALP_TRC_TIME) {
       if (got.size() != 2) tb.error("%s: a TIME record after %zu records, expected one before the CLOSE", what, got.size());
       continue;

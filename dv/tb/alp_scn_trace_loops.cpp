@@ -95,16 +95,18 @@ int scenario_trace_drop(Tb &tb) {
       tb.error("%s: thread %u is missing %zu records and has no SYNC count 2", what, t, expect.size() - plain);
     if (!trace_matches(th.records.front(), expect.front()))
       tb.error("%s: thread %u starts with %s", what, t, trace_describe(th.records.front()).c_str());
-    if (!trace_matches(th.records.back(), expect.back()))
-      tb.error("%s: thread %u ends with %s, not the CLOSE at the park", what, t,
-               trace_describe(th.records.back()).c_str());
+    // after a loss near the end the CLOSE counts from the SYNC count 2 ahead of it
+    const TraceRecord &last = th.records.back();
+    if (last.kind != ALP_TRC_CLOSE || last.pc() != expect.back().pc || (!sync_lost && !trace_matches(last, expect.back())))
+      tb.error("%s: thread %u ends with %s, not the CLOSE at the park", what, t, trace_describe(last).c_str());
   }
   printf("%s: TRACE_LOST %u, %" PRIu64 " records missing besides the syncs, %" PRIu64
          " counting them, %" PRIu64 " SYNC count 2 in %u threads\n",
          what, buffer.lost, missing_plain, missing_all, syncs_lost, threads_lost);
-  if (buffer.lost < missing_all || buffer.lost < syncs_lost)
-    tb.error("%s: TRACE_LOST %u below the %" PRIu64 " missing records or the %" PRIu64 " SYNC count 2", what,
-             buffer.lost, missing_all, syncs_lost);
+  // a SYNC count 2 is a record of its own, so the records missing besides them are the lost ones
+  if (buffer.lost != missing_plain)
+    tb.error("%s: TRACE_LOST reads %u, %" PRIu64 " of the predicted records are missing", what, buffer.lost,
+             missing_plain);
   if (buffer.lost && !syncs_lost) tb.error("%s: TRACE_LOST %u and no SYNC count 2", what, buffer.lost);
   if (!syncs_lost) tb.error("%s: no record was lost, so drop mode went untested", what);
 

@@ -413,9 +413,11 @@ bool trace_enable(Tb &tb, TraceSession &session, uint32_t ctrl, uint32_t mask) {
 }
 
 bool trace_disable(Tb &tb, TraceSession &session, uint64_t limit) {
-  LiteOpP op = tb.lite.write(ALP_REG_TRACE_CTRL, session.ctrl & ~(uint32_t)ALP_TRACE_ENABLE);
-  if (!tb.run_until([&] { return op->done; }, 4000, "the TRACE_CTRL write")) return false;
-  session.disable_cycle = op->accept_cycle;
+  if (!session.disable_cycle) {
+    LiteOpP op = tb.lite.write(ALP_REG_TRACE_CTRL, session.ctrl & ~(uint32_t)ALP_TRACE_ENABLE);
+    if (!tb.run_until([&] { return op->done; }, 4000, "the TRACE_CTRL write")) return false;
+    session.disable_cycle = op->accept_cycle;
+  }
   uint64_t start = tb.cycle;
   while (tb.cycle - start < limit && !tb.watchdog_fired) {
     uint32_t status = tb.reg_read(ALP_REG_TRACE_STATUS);

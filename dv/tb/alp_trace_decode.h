@@ -127,7 +127,8 @@ struct TraceSession {
 
 // writes TRACE_MASK and then TRACE_CTRL with the enable bit
 bool trace_enable(Tb &tb, TraceSession &session, uint32_t ctrl, uint32_t mask);
-// clears the enable bit and waits for TRACE_STATUS to report stopped
+// clears the enable bit, unless the session's disable was written already, and waits for
+// TRACE_STATUS to report stopped
 bool trace_disable(Tb &tb, TraceSession &session, uint64_t limit);
 // the ELF beside the +image binary
 bool trace_program(Tb &tb, ProgramImage &image);
