@@ -36,9 +36,14 @@ __asm__(
     "  mret\n"
 
     // t1, t4 and t5 hold the control base, the thread's counter and its MSIP bit while
-    // interrupts are enabled, so the handler uses them and changes only t6
+    // interrupts are enabled, so the handler uses them and changes only t6.
     "trace_interrupt:\n"
     "  sw t5, " ALP_STR(ALP_REG_MSIP_CLEAR) "(t1)\n"
+    // the clear reaches MSIP after the store retires, so wait for it before the MRET
+    "trace_msip_wait:\n"
+    "  lw t6, " ALP_STR(ALP_REG_MSIP) "(t1)\n"
+    "  and t6, t6, t5\n"
+    "  bnez t6, trace_msip_wait\n"
     "  ld t6, 0(t4)\n"
     "  addi t6, t6, 1\n"
     "  sd t6, 0(t4)\n"
