@@ -2,6 +2,12 @@
 # registers once tracing has stopped and rebuilds each traced thread's retired pcs from the
 # records and the program's ELF. The runs use the full and reduced models of top.mk.
 TOP_TRACE_ISA_SEEDS ?= 1
+# Stop mode keeps room for every record that the queues may hold, which leaves about 550
+# records with 32 threads traced, too few for the slowest stream to be traced to its end. The
+# streams therefore run in wrap mode, and the host disables tracing as the write pointer
+# reaches TOP_TRACE_ISA_DISABLE, before the buffer wraps.
+TOP_TRACE_ISA_DISABLE ?= 800
+TOP_TRACE_ISA_LENGTH ?= 80
 
 # kernels and atomics traced in stall mode until the buffer is full
 TOP_TRACE_RUN := +scenario=trace_run +max_cycles=300000
@@ -12,9 +18,11 @@ $(eval $(call top_run,trace_atomics,full,atomics,$(TOP_TRACE_RUN) +trace_ctrl=0x
 # One thread whose whole run fits in the buffer, so that its minstret is checked: thread 31
 # of the FFT emits about 540 records and thread 28 of the atomics about 760, where most
 # threads emit more than 1,024. Every BFS thread emits more than 1,024.
-$(eval $(call top_run,trace_fft-complete,full,fft,$(TOP_TRACE_RUN) +trace_ctrl=0x6 \
+# Stop mode keeps room for the records that the queues can hold, 529 on the full build, so
+# these run in wrap mode, where a run of fewer than 1,024 records is held whole.
+$(eval $(call top_run,trace_fft-complete,full,fft,$(TOP_TRACE_RUN) +trace_ctrl=0x2 \
   +trace_mask=0x80000000 +trace_full_runs=1,))
-$(eval $(call top_run,trace_atomics-complete,full,atomics,$(TOP_TRACE_RUN) +trace_ctrl=0x6 \
+$(eval $(call top_run,trace_atomics-complete,full,atomics,$(TOP_TRACE_RUN) +trace_ctrl=0x2 \
   +trace_mask=0x10000000 +trace_full_runs=1,))
 # one thread of each quad on the full build, about 50 records each
 $(eval $(call top_run,trace_traps,full,trace_traps,$(TOP_TRACE_RUN) +trace_ctrl=0x6 +trace_mask=0x11111111 \
@@ -52,10 +60,11 @@ TOP_BUILD_top-trace_isa-$(1) := full
 top-trace_isa-$(1): $$(TOP_MODEL_full)
 	@mkdir -p $$(TOP_RUN)/trace_isa-$(1)/pcs
 	@$(call top_cov_start,top-trace_isa-$(1),full)
-	@python3 $$(TOP_SCRIPTS)/alp_gen_random.py --seed $(1) --out $$(TOP_RUN)/trace_isa-$(1)/random.S
+	@python3 $$(TOP_SCRIPTS)/alp_gen_random.py --seed $(1) --length $$(TOP_TRACE_ISA_LENGTH) \
+	  --out $$(TOP_RUN)/trace_isa-$(1)/random.S
 	@$$(TOP_SCRIPTS)/alp_build_prog.sh $$(TOP_RUN)/trace_isa-$(1)/random 32 $$(TOP_RUN)/trace_isa-$(1)/random.S
 	@rc=0; $$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=top-trace_isa-$(1) $(call top_cov_file,top-trace_isa-$(1),full) \
-	  +config=full $$(TOP_TRACE_RUN) +trace_ctrl=0x6 +trace_minstret=1 \
+	  +config=full $$(TOP_TRACE_RUN) +trace_ctrl=0x2 +trace_disable_at=$$(TOP_TRACE_ISA_DISABLE) \
 	  +image=$$(TOP_RUN)/trace_isa-$(1)/random.bin +trace_pcs=$$(TOP_RUN)/trace_isa-$(1)/pcs \
 	  >$$(TOP_RUN)/trace_isa-$(1)/sim.log 2>&1 || rc=$$$$?; \
 	  grep -E '^(ERROR|trace)' $$(TOP_RUN)/trace_isa-$(1)/sim.log | head -12 || true; \
