@@ -2,10 +2,9 @@
 # registers once tracing has stopped and rebuilds each traced thread's retired pcs from the
 # records and the program's ELF. The runs use the full and reduced models of top.mk.
 TOP_TRACE_ISA_SEEDS ?= 1
-# Stop mode keeps room for every record that the queues may hold, which leaves about 550
-# records with 32 threads traced, too few for the slowest stream to be traced to its end. The
-# streams therefore run in wrap mode, and the host disables tracing as the write pointer
-# reaches TOP_TRACE_ISA_DISABLE, before the buffer wraps.
+# Stop mode counts the buffer full at record 494 on the full build, too early for the slowest
+# of 32 streams to be traced to its end. The streams therefore run in wrap mode, and the host
+# disables tracing as the write pointer reaches TOP_TRACE_ISA_DISABLE, before the buffer wraps.
 TOP_TRACE_ISA_DISABLE ?= 800
 TOP_TRACE_ISA_LENGTH ?= 80
 
@@ -18,8 +17,8 @@ $(eval $(call top_run,trace_atomics,full,atomics,$(TOP_TRACE_RUN) +trace_ctrl=0x
 # One thread whose whole run fits in the buffer, so that its minstret is checked: thread 31
 # of the FFT emits about 540 records and thread 28 of the atomics about 760, where most
 # threads emit more than 1,024. Every BFS thread emits more than 1,024.
-# Stop mode keeps room for the records that the queues can hold, 529 on the full build, so
-# these run in wrap mode, where a run of fewer than 1,024 records is held whole.
+# Stop mode counts the buffer full at record 494 on the full build, so these run in wrap
+# mode, where a run of fewer than 1,024 records is held whole.
 $(eval $(call top_run,trace_fft-complete,full,fft,$(TOP_TRACE_RUN) +trace_ctrl=0x2 \
   +trace_mask=0x80000000 +trace_full_runs=1,))
 $(eval $(call top_run,trace_atomics-complete,full,atomics,$(TOP_TRACE_RUN) +trace_ctrl=0x2 \
@@ -31,8 +30,8 @@ $(eval $(call top_run,trace_traps-reduced,reduced,trace_traps,$(TOP_TRACE_RUN) +
   +trace_full_runs=1,))
 
 # a traced thread reads the stopped buffer while the others wait for it at a barrier
-$(eval $(call top_run,trace_stopfull,full,trace_stopfull,$(TOP_TRACE_RUN) +trace_ctrl=0x6,))
-$(eval $(call top_run,trace_stopfull-reduced,reduced,trace_stopfull,$(TOP_TRACE_RUN) +trace_ctrl=0x6,))
+$(eval $(call top_run,trace_stopfull,full,trace_stopfull,$(TOP_TRACE_RUN) +trace_ctrl=0x6 +trace_irq=1,))
+$(eval $(call top_run,trace_stopfull-reduced,reduced,trace_stopfull,$(TOP_TRACE_RUN) +trace_ctrl=0x6 +trace_irq=1,))
 
 # loop programs started at an entry of their own: $(1) name, $(2) scenario, $(3) build, $(4) options
 define top_trace_loops

@@ -172,8 +172,10 @@ int scenario_trace_run(Tb &tb) {
   if (tb.cfg.threads() < 32) mask &= (1u << tb.cfg.threads()) - 1;
   auto limit = std::make_shared<DisableAt>(DisableAt{tb, session});
   limit->threshold = (uint32_t)plusarg_u64("trace_disable_at", 0);
-  tb.before_start.push_back([&tb, session, ctrl, mask, limit] {
+  bool irq_enable = plusarg_u64("trace_irq", 0) != 0;
+  tb.before_start.push_back([&tb, session, ctrl, mask, limit, irq_enable] {
     tb.reg_write(ALP_REG_IRQ_STATUS, 0xFFFFFFFF);
+    if (irq_enable) tb.reg_write(ALP_REG_IRQ_ENABLE, ALP_IRQ_TRACE_FULL | ALP_IRQ_TRACE_STOPPED);
     trace_enable(tb, *session, ctrl, mask);
     limit->armed = limit->threshold != 0;
   });
@@ -186,6 +188,12 @@ int scenario_trace_run(Tb &tb) {
   trace_disable(tb, *session, kStopLimit);
   uint32_t irq = tb.reg_read(ALP_REG_IRQ_STATUS);
   if (!(irq & ALP_IRQ_TRACE_STOPPED)) tb.error("trace run: IRQ_STATUS %#x without the trace stopped bit", irq);
+  if (irq_enable) {
+    for (int i = 0; i < 4; i++) tb.step();
+    if (!tb.dut->o_irq) tb.error("trace run: o_irq is low with the trace bits enabled and IRQ_STATUS %#x", irq);
+    tb.reg_write(ALP_REG_IRQ_STATUS, ALP_IRQ_TRACE_FULL | ALP_IRQ_TRACE_STOPPED);
+    tb.reg_write(ALP_REG_IRQ_ENABLE, 0);
+  }
 
   TraceBuffer buffer;
   TraceDecoder decoder(*image);

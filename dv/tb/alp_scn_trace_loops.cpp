@@ -95,9 +95,12 @@ int scenario_trace_drop(Tb &tb) {
       tb.error("%s: thread %u is missing %zu records and has no SYNC count 2", what, t, expect.size() - plain);
     if (!trace_matches(th.records.front(), expect.front()))
       tb.error("%s: thread %u starts with %s", what, t, trace_describe(th.records.front()).c_str());
-    // after a loss near the end the CLOSE counts from the SYNC count 2 ahead of it
+    // After a loss near the end the CLOSE counts from the SYNC count 2 ahead of it, and a
+    // thread that still owes its SYNC when tracing stops forms no CLOSE at all.
     const TraceRecord &last = th.records.back();
-    if (last.kind != ALP_TRC_CLOSE || last.pc() != expect.back().pc || (!sync_lost && !trace_matches(last, expect.back())))
+    bool owed = sync_lost && plain < expect.size() && last.kind != ALP_TRC_CLOSE;
+    if (!owed && (last.kind != ALP_TRC_CLOSE || last.pc() != expect.back().pc ||
+                  (!sync_lost && !trace_matches(last, expect.back()))))
       tb.error("%s: thread %u ends with %s, not the CLOSE at the park", what, t, trace_describe(last).c_str());
   }
   printf("%s: TRACE_LOST %u, %" PRIu64 " records missing besides the syncs, %" PRIu64
