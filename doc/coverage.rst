@@ -221,6 +221,40 @@ Cover points
    * - ``tick``
      - a remote-timeout tick
 
+The trace's points are in ``dv/coverage/alp_cov_trace.sv``, bound into the cluster top
+beside the others. They watch the AXI4-Lite port alone: the records that the host reads
+through ``TRACE_DATA_HI`` (matched to their addresses in order), the ``TRACE_STATUS``,
+``TRACE_LOST`` and ``IRQ_STATUS`` values it reads, and its writes of ``TRACE_CTRL`` and
+``TRACE_MASK``. Records that a thread reads are not seen.
+
+.. list-table:: Trace cover points
+   :header-rows: 1
+
+   * - cover point
+     - condition
+   * - ``trace_branch``, ``trace_trap``, ``trace_handler``, ``trace_mret``,
+       ``trace_seq``, ``trace_close``, ``trace_time``
+     - a record of each kind read by the host
+   * - ``trace_handler_irq``
+     - a ``HANDLER`` record of an interrupt
+   * - ``trace_sync_enable``, ``trace_sync_start``, ``trace_sync_lost``
+     - a ``SYNC`` record with count 0, 1 and 2
+   * - ``trace_drop_wrap``, ``trace_stall_wrap``, ``trace_drop_stop``,
+       ``trace_stall_stop``
+     - tracing enabled in each of the four modes
+   * - ``trace_mode_change``, ``trace_mask_change``
+     - a ``TRACE_CTRL`` or ``TRACE_MASK`` write while tracing is enabled
+   * - ``trace_active``, ``trace_full``, ``trace_stopped``, ``trace_wrapped``
+     - each ``TRACE_STATUS`` flag read as set
+   * - ``trace_lost``, ``trace_irq_full``, ``trace_irq_stopped``
+     - ``TRACE_LOST`` read above 0, and each trace bit of ``IRQ_STATUS`` read as set
+
+The reduced-build runs of ``make test-top-trace`` are meant to hit every trace point:
+``top-trace_edge`` the wrap and stop modes, the flags, ``SEQ``, ``TIME`` and the drop-mode
+stop, ``top-trace_drop-reduced`` the lost records, ``top-trace_modes`` the changes while
+tracing and ``SYNC`` count 0, and ``top-trace_traps-reduced`` the trap records. They have
+not been measured yet, because the trace unit had not been merged.
+
 .. list-table:: Mesh cover points
    :header-rows: 1
 

@@ -746,6 +746,157 @@ What the cluster has and QEMU lacks is kept out of the compared range:
   cluster all tags reach the same offset. Each region is reached through one
   tag only, and memory is compared by offset.
 
+Trace
+-----
+
+The trace tests enable tracing through the control registers, let the threads run, and
+read the buffer through ``TRACE_RPTR``, ``TRACE_DATA_LO`` and ``TRACE_DATA_HI`` once
+``TRACE_STATUS`` reports stopped. The decoder in ``dv/tb/alp_trace_decode.cpp`` then
+rebuilds the retired pcs of every traced thread from the records and the program's ELF, by
+the rebuild rule of the interface chapter (section Trace). The register names and the
+record fields come from ``sw/alp_regs.h``.
+
+The oldest record is found from ``TRACE_WPTR`` and the flags. A buffer that has not
+wrapped holds ``TRACE_WPTR`` records from index 0, or 1,024 when the pointer reads 0 and
+the buffer is full. In a wrapped buffer the last partial row overwrote a whole row, so the
+oldest record is the first of the row after the one that ``TRACE_WPTR`` points into. There,
+a thread's records ahead of its first ``SYNC`` are passed over, because the start of their
+stretch was overwritten. ``TRACE_RPTR`` is expected to advance by one, modulo 1,024, on
+every ``TRACE_DATA_HI`` read and not on a ``TRACE_DATA_LO`` read.
+
+.. list-table:: Checks of the decoder, for every record of a traced thread
+   :header-rows: 1
+
+   * - record
+     - check
+   * - every record
+     - The thread is in ``TRACE_MASK``. Its first record is a ``SYNC``. It counts no more
+       instructions than cycles have passed since the thread's previous record, plus one.
+       The deltas and ``TIME`` targets of the thread add up to no more than the cycles
+       between the enable and the disable writes, plus 16.
+   * - ``BRANCH``, ``MRET``
+     - The count is at least 1. Every counted word is an instruction of the image, and
+       only the last may be a jump, JALR, MRET, ECALL or EBREAK. The last is a branch, JAL
+       or JALR (an MRET for ``MRET``). A branch or JAL goes to the record's target.
+   * - ``SEQ``
+     - The count is 4,096, no counted word is a jump, and the target is the next word.
+   * - ``TRAP``, ``CLOSE``
+     - No counted word is a jump, and the target is the word after the counted ones.
+       ``CLOSE`` ends the stretch, and only a ``SYNC`` may follow it.
+   * - ``HANDLER``
+     - It follows the thread's ``TRAP`` directly. The count has only bit 12 and bits 5:0. An
+       ECALL traps with cause 11 and an EBREAK with cause 3. The handler is in the image.
+   * - ``SYNC``
+     - The count is 0, 1 or 2, and only count 2 may come while a stretch is open.
+   * - ``TIME``
+     - The target is 8,192 cycles or more, since a shorter time fits in the delta field.
+
+``alp_trace_encode.py`` makes records from the commit logs of a run by the same rules, with
+every thread traced from its first retirement, and ``top-trace_decode`` holds the decoder's
+rebuilt pcs against those logs. It tests the decoder on its own, before and beside the
+trace unit.
+
+The runtime reads ``minstret`` at the label ``alp_minstret_read`` as a thread reports, and
+stores it in ``alp_minstret_seen``. Where a thread's trace runs from its start up to that
+read, the number of rebuilt pcs ahead of the read must equal the stored value.
+
+The loop program ``trace_loops`` has entries that the scenarios set as ``BOOT_PC``: a
+tight loop (a taken branch every two instructions), a slow loop of eight instructions, a
+loop that writes the count left into the thread's mailbox, and 4,200 instructions without a
+branch. Every thread reads its iteration count from ``trace_iterations``, which the host
+writes before the start, and then waits in WFI with interrupts disabled. The records that
+such a thread emits follow from the program alone: a ``SYNC`` with count 1 at the entry, one
+``BRANCH`` per taken loop branch, and a ``CLOSE`` at the WFI when tracing is disabled.
+
+.. list-table:: Trace tests (``make test-top-trace``)
+   :header-rows: 1
+
+   * - test
+     - build
+     - checks
+   * - ``top-trace_isa-<seed>``
+     - full
+     - Random streams of the instruction-set comparison, 80 items long, on the seeds of
+       ``TOP_TRACE_ISA_SEEDS``, every thread traced in stall mode. The rebuilt pcs of every
+       thread in the stream range equal QEMU's, and every stream was traced to its end. Stop
+       mode keeps room for every record that the queues may hold, which leaves too few
+       records for 32 threads, so the buffer wraps and the host disables tracing as
+       ``TRACE_WPTR`` reaches 800, before it wraps.
+   * - ``top-trace_fft``, ``top-trace_bfs``, ``top-trace_atomics``
+     - full
+     - The programs with their usual checks, every thread traced in stall mode until the
+       buffer is full. Every record is checked by the decoder, ``TRACE_LOST`` reads 0 and no
+       ``SYNC`` has count 2.
+   * - ``top-trace_fft-complete``, ``top-trace_atomics-complete``
+     - full
+     - The same in wrap mode with one thread traced (31 of the FFT, about 540 records, and
+       28 of the atomics, about 900), whose whole run fits in the buffer. Its rebuilt count up to the
+       ``minstret`` read equals the value read. Every BFS thread emits more than 1,024 records
+       (1,088 to 1,657 in the commit logs, most of them barrier polling), so no BFS trace
+       reaches the read.
+   * - ``top-trace_traps``, ``top-trace_traps-reduced``
+     - full, reduced
+     - Every thread takes an ECALL, an EBREAK, an illegal instruction and a load access fault
+       through a vectored ``mtvec``, a software interrupt through its vector, then an ECALL
+       and an interrupt through a direct handler whose base was loaded from memory. One
+       thread of each quad is traced on the full build, every thread on the reduced one. Each
+       ``TRAP`` and ``HANDLER`` pair has the cause, the trapping instruction's label and the
+       handler's address that the program gives.
+   * - ``top-trace_stopfull``, ``top-trace_stopfull-reduced``
+     - full, reduced
+     - Stall mode with stop when full. Thread 0 polls ``TRACE_STATUS``, reads the stopped
+       buffer through the control registers into memory, and meets the others at a barrier,
+       while they fill the buffer many times over. Nothing hangs, thread 0 sees stopped,
+       full and both interrupt bits, its copy equals the host's read, and ``o_irq`` is high
+       with the two trace bits enabled.
+   * - ``top-trace_drop``, ``top-trace_drop-reduced``
+     - full, reduced
+     - Every thread runs the tight loop (28 and 100 iterations) in drop mode, so records are
+       lost in the queues. Every thread starts with its ``SYNC`` and ends with its ``CLOSE``,
+       every stretch is checked, and a thread that misses records has a ``SYNC`` with count 2.
+       ``TRACE_LOST`` equals the number of predicted records missing from the buffer, the
+       ``SYNC`` records with count 2 being records of their own, and a write clears it.
+   * - ``top-trace_edge``
+     - reduced
+     - One thread emits exactly 1,023, 1,024, 1,025 and 1,030 records in wrap mode and 400,
+       1,024 and 1,100 in stop mode, with a cluster reset before each run. The buffer holds
+       exactly the newest or the oldest of the predicted records, with ``TRACE_WPTR`` and the
+       wrapped flag as predicted. With exactly 1,024 records a flag must tell them from
+       none. Stop mode stops by itself when full, its buffer ends with the ``CLOSE`` of the
+       stop, and the full bit of ``IRQ_STATUS`` agrees with the full flag. The host reads records again at random pointers and checks the read
+       pointer, and writes to the read-only registers are ignored. Then a straight run gives
+       ``SYNC``, ``SEQ`` after 4,096, ``TIME`` and ``CLOSE``. Last, a cluster reset in the
+       middle of a drop-mode trace of every thread clears the registers and the interrupt
+       bits, and the next trace holds only its own records.
+   * - ``top-trace_restart``
+     - reduced
+     - Every thread runs the mailbox loop in stall mode, and one is stopped a third of the way
+       through and started again at once while the others keep the queues full. It closes and
+       starts again with a ``SYNC`` count 1 at the boot pc. Its first stretch holds exactly as
+       many mailbox stores as its mailbox counted, its ``CLOSE`` falls between the stop
+       request and the stop, and every stretch of every thread holds its full count.
+   * - ``top-trace_modes``
+     - reduced
+     - While the threads run the slow loop, thread 1 is masked off and on again, the mode goes
+       from stall to drop and back, and thread 3 is masked off for good. Thread 1 closes
+       within 64 cycles of its mask write and starts again with a ``SYNC`` count 0, thread 3
+       ends with its ``CLOSE``, every other thread ends with the ``CLOSE`` of the disable, and
+       a thread without a loss shows every loop branch.
+   * - ``top-trace_decode``
+     - full
+     - The decoder on records made from the commit logs of an FFT run, every thread
+       traced. The rebuilt pcs equal the retired ones.
+
+Each run is well below 300,000 cycles. Expected values come from the programs and the specification. The commit logs are
+used only by ``top-trace_decode``, which tests the decoder and not the design.
+
+The trace unit chapter settles points that the interface chapter leaves open, and the tests
+follow it: the wrapped flag is set when the write pointer first returns to 0, so exactly
+1,024 records in wrap mode read as wrapped, the full flag and the full interrupt bit are set
+in stop mode alone, a buffer that fills in stop mode ends each thread's trace with a
+``CLOSE``, and a thread that still owes a ``SYNC`` when it closes forms no ``CLOSE``. Stop mode
+counts the buffer full at record 494 in the full build and 890 in the reduced build.
+
 Targets
 -------
 
@@ -815,6 +966,8 @@ Running
    * - ``test-isa-qemu``
      - reference checks of the kernel and atomics expected values, and the
        comparison on the seeds in ``TOP_ISA_SEEDS``
+   * - ``test-top-trace``
+     - the trace tests (section Trace)
    * - ``top-model``
      - both testbench builds
    * - ``top-sweep``
@@ -880,7 +1033,7 @@ slots of the scheduler and spread over the cores that the shorter jobs free.
    * - ``model-top2x2``
      - the plain 2 x 2 model, in ``build/models``
      -
-   * - ``test-top``, ``test-isa-qemu``
+   * - ``test-top``, ``test-isa-qemu``, ``test-top-trace``
      - the suites on these models, with the data of the reduced-build runs in
        ``build/ci/<job>/cov``
      - the models they run
