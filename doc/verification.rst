@@ -819,9 +819,9 @@ such a thread emits follow from the program alone: a ``SYNC`` with count 1 at th
      - Random streams of the instruction-set comparison, 80 items long, on the seeds of
        ``TOP_TRACE_ISA_SEEDS``, every thread traced in stall mode. The rebuilt pcs of every
        thread in the stream range equal QEMU's, and every stream was traced to its end. Stop
-       mode keeps room for every record that the queues may hold, which leaves too few
-       records for 32 threads, so the buffer wraps and the host disables tracing as
-       ``TRACE_WPTR`` reaches 800, before it wraps.
+       mode counts the buffer full too early for the slowest of 32 streams, so tracing runs
+       in wrap mode and the host disables it as ``TRACE_WPTR`` reaches 800, before the
+       buffer wraps.
    * - ``top-trace_fft``, ``top-trace_bfs``, ``top-trace_atomics``
      - full
      - The programs with their usual checks, every thread traced in stall mode until the
