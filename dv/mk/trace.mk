@@ -39,3 +39,7 @@ $(addprefix test-trace-,$(TRACE_GROUPS)): test-trace-%: $(TRACE_BUILD)/Valp_trac
 TEST_TARGETS += $(addprefix test-trace-,$(TRACE_GROUPS))
 COV_SUITES += $(addprefix test-trace-,$(TRACE_GROUPS))
 $(foreach g,$(TRACE_GROUPS),$(eval cov_runs_test-trace-$(g) = $(addprefix trace_$(g)_,$(TRACE_SEEDS))))
+
+# every group, the unit test that the mutant draw names
+.PHONY: test-trace
+test-trace: $(addprefix test-trace-,$(TRACE_GROUPS))
