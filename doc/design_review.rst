@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through the plan and reported only faults that they could show. A second
 review of the plan added cases R1 to R6, and reviews of later changes to the architecture
-added R7 to R9 and 16 to 25. The table keeps each case, its severity, the fix or the reason
+added R7 to R9 and 16 to 30. The table keeps each case, its severity, the fix or the reason
 for none, and the test or run that covers it. Where no test exists yet, the table
 says so.
 
@@ -255,3 +255,44 @@ verification chapter, section Mutants), and each row names the mutants that its 
      - high
      - The master stage registers AW, AR and W and holds an offered transfer until it is taken. A write is open once its address or any beat has been taken.
      - ``make test-top``: ``top-reset_orphan``, in which the memory takes one or three beats while holding ``AWREADY`` low and resets of 1 or 16 cycles come at several points, with ``AWVALID`` held, beats matched to addresses and the next move checked. ``make test-ctrl``: the isolation testbench's cluster reset with an address not yet taken. The master stage already followed the rule. ``top-reset_orphan`` and ``make test-ctrl`` kill M53, in which the master stage drops ``AWVALID`` while the cluster is in reset.
+
+Performance counters, trace and multiplier stages
+-------------------------------------------------
+
+The counters, the trace and the three-stage multiplier of release 1.1 were reviewed in the
+same way before their RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 26
+     - Stall mode with stop when full: the buffer stops, no queue drains, and every traced thread stops issuing, so a traced thread that reads the buffer, or a thread waiting for one at a barrier, hangs. Queued records are lost or carried into the next trace with stale counts.
+     - high
+     - In stop mode the buffer counts as full while it still has room for every queued record. From then on, and when tracing is disabled, no thread emits or stalls, the queues drain into that room, and only then is tracing reported stopped.
+     - ``make test-trace-full`` and ``test-trace-full_clear``: full at the reserve, no record formed and no hold after it, the queues drained before stopped, the interrupt once. ``make test-top-trace``: ``top-trace_stopfull`` and ``top-trace_stopfull-reduced``, stall mode with stop when full while threads read the buffer through ``TRACE_DATA`` and others wait at a barrier, with ``o_irq`` checked.
+   * - 27
+     - Four remote load answers and eight back-to-back independent multiplies reach the one late write port in the same eight cycles, and a second product has no register to wait in, so one is lost.
+     - high
+     - Products take the late port first. Answers wait in the load slots and result registers that already hold them, and multiply issue holds once one of them has been passed over for four cycles (thread chapter).
+     - ``make test-top``: ``top-mul_late``, answers from four other quads' slices under multiply streams of 0 to 64, every product and answer checked and no answer later than the stated bound. A copy whose hold never triggers fails it. ``make test-thread``: random streams with products and answers together.
+   * - 28
+     - A traced thread is stopped after 40 sequential instructions and restarted at the boot pc. Its next record's count places every later instruction after the old jump target, and the 40 instructions are in no record. The same gap follows a mask clear or a trace stop.
+     - high
+     - A closing record with the retired count at thread stop, mask clear and trace stop, and a sync with the boot pc at every start of a traced thread. Start leaves the trace queue alone.
+     - ``make test-top-trace``: ``top-trace_restart``, whose first stretch must hold exactly the stores that the program counted, and ``top-trace_modes``. ``make test-trace-stall``: stops and restarts with records queued.
+   * - 29
+     - With vectored ``mtvec`` or a handler base loaded from memory, a trap record with cause and epc does not say where the handler's instructions ran.
+     - medium
+     - A trap takes two records, and the second gives the handler address.
+     - ``make test-top-trace``: ``top-trace_traps`` and ``top-trace_traps-reduced``, exceptions and interrupts with vectored ``mtvec`` and with a handler base loaded from memory, every stretch rebuilt from the program image.
+   * - 30
+     - Read as written, a split counter's high word increments a cycle after the low word wraps, so a read in that cycle is 2^32 low, and a write meets a pending increment.
+     - medium
+     - The flag is set while the low word is all ones, so both words change in the same cycle, and a write sets the flag from the written value.
+     - ``make test-csr``: every counter read in every cycle around the wrap of its low word, and writes in the cycle of an event. Mutant row M62 (the flag's compare) is killed by the counter's wrap assertion.
