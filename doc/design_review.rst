@@ -295,4 +295,4 @@ same way before their RTL was written.
      - Read as written, a split counter's high word increments a cycle after the low word wraps, so a read in that cycle is 2^32 low, and a write meets a pending increment.
      - medium
      - The flag is set while the low word is all ones, so both words change in the same cycle, and a write sets the flag from the written value.
-     - ``make test-csr``: every counter read in every cycle around the wrap of its low word, and writes in the cycle of an event. Mutant row M62 (the flag's compare) is killed by the counter's wrap assertion.
+     - ``make test-csr``: every counter read in every cycle around the wrap of its low word, and writes in the cycle of an event. Mutant row M62, a wrong reset value of the flag of ``mcycle``, is killed by the flag's assertion.
