@@ -12,7 +12,7 @@ module alp_ctrl_gls_tb;
   logic [31:0] i_lw_data = '0;
   logic [3:0] i_lw_strb = '0;
   logic [21:0] i_lr_addr = '0;
-  logic [121:0] i_req = '0;
+  logic [125:0] i_req = '0;
   logic [292:0] i_mrsp = '0;
   logic [31:0] i_running = '0;
   logic [31:0] i_stopped = '0;
@@ -31,7 +31,7 @@ module alp_ctrl_gls_tb;
   // payloads, free to hold x while their valid is low, so never read
   // verilator lint_off UNUSEDSIGNAL
   logic [31:0] o_lr_rsp_data;
-  logic [78:0] o_rsp;
+  logic [83:0] o_rsp;
   logic [308:0] o_mreq;
   logic [63:0] o_block_cmd;
   // verilator lint_on UNUSEDSIGNAL
@@ -61,6 +61,12 @@ module alp_ctrl_gls_tb;
   logic [23:0] o_slice_subst;
   logic o_block_cmd_valid;
   logic o_irq;
+  logic o_trace_enable;
+  logic o_trace_stall;
+  logic o_trace_stop_mode;
+  logic [31:0] o_trace_mask;
+  logic [9:0] o_trace_rptr;
+  logic o_trace_lost_clear;
 
   alp_ctrl u_dut (
       .i_clk                  (i_clk),
@@ -122,6 +128,12 @@ module alp_ctrl_gls_tb;
       .i_block_err            (1'b0),
       .i_block_err_corrected  (i_block_err_corrected),
       .i_block_err_uncorrected(i_block_err_uncorrected),
+      .o_trace_enable         (o_trace_enable),
+      .o_trace_stall          (o_trace_stall),
+      .o_trace_stop_mode      (o_trace_stop_mode),
+      .o_trace_mask           (o_trace_mask),
+      .o_trace_rptr           (o_trace_rptr),
+      .o_trace_lost_clear     (o_trace_lost_clear),
       .i_trace_active         (1'b0),
       .i_trace_full           (1'b0),
       .i_trace_stopped        (1'b0),
@@ -140,7 +152,7 @@ module alp_ctrl_gls_tb;
     forever #1.25 i_clk = ~i_clk;
   end
 
-  logic [270:0] control;
+  logic [316:0] control;
   assign control = {
     o_lw_ready,
     o_lw_rsp_valid,
@@ -165,7 +177,13 @@ module alp_ctrl_gls_tb;
     o_mem_size,
     o_slice_subst,
     o_block_cmd_valid,
-    o_irq
+    o_irq,
+    o_trace_enable,
+    o_trace_stall,
+    o_trace_stop_mode,
+    o_trace_mask,
+    o_trace_rptr,
+    o_trace_lost_clear
   };
 
   int unsigned failures = 0;
