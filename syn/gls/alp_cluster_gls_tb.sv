@@ -6,7 +6,7 @@ module alp_cluster_gls_tb;
   localparam int unsigned MEM_TIMEOUT = 40000;
   localparam int unsigned RUN_TIMEOUT = 400000;
 
-  localparam logic [31:0] CLUSTER_MAGIC = 32'h414C_0100;
+  localparam logic [31:0] CLUSTER_MAGIC = 32'h414C_0101;
   localparam logic [31:0] WINDOW_BIT = 32'h0020_0000;
   localparam logic [31:0] LOCAL_BASE = 32'h8000_0000;
   localparam logic [31:0] MAILBOX_PASS = 32'h0000_600D;
