@@ -100,4 +100,16 @@ ifeq ($(DESIGN_NAME),alp_bank)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# the I-cache's write data reaches a data way's pins only 0.3 ps over hold at BC after a
+# repair to a margin of 0, on the same kind of path as the bank's, so it gets the bank's 20 ps
+ifeq ($(DESIGN_NAME),alp_icache)
+export HOLD_SLACK_MARGIN = 20
+endif
+
+# the quad met hold at BC by 1.5 ps inside a thread's multiplier after a repair to a margin
+# of 0, so its repair leaves 10 ps for the router
+ifeq ($(DESIGN_NAME),alp_quad)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 export POST_FINAL_REPORT_TCL = $(repo_root)/syn/pnr/signoff_report.tcl
