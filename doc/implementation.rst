@@ -133,9 +133,9 @@ Setting                              Value
 Platform                             ``asap7``, RVT cells
 Corners                              ``WC`` (setup, 0.63 V, 100 C) and ``BC`` (hold,
                                      0.77 V, 25 C)
-Macros                               ``fakeram7_256x256`` (banks), ``fakeram7_128x64``
-                                     (instruction cache), ``fakeregfile_128x64`` (slice
-                                     data ways)
+Macros                               ``fakeram7_256x256`` (banks, trace buffer),
+                                     ``fakeram7_128x64`` (instruction cache),
+                                     ``fakeregfile_128x64`` (slice data ways)
 Core utilization, placement density  40%, 0.55
 Core margin                          4 um
 Macro halo                           12 um by 4 um, with the cell rows cut back to it
@@ -173,7 +173,13 @@ divided by 0.40 plus three times its macro area, and at least 20 um. The factor 
 leaves room for the halos of the macros. The die adds the 4 um core margin on each side.
 A unit's port pins may go on any edge, because the edges that the whole cluster keeps free
 are set for its own macro placement. The slice is the exception to both rules, and is
-floorplanned around its macro array as described below.
+floorplanned around its macro array as described below. The trace unit, with its one buffer
+macro, follows both rules.
+
+The hold repair after the clock tree works to a margin of 0, except in four units whose
+thin hold slack at ``BC`` after routing set a margin of their own in ``syn/pnr/config.mk``:
+20 ps for the bank and the instruction cache, whose worst hold paths end at the write data of
+a macro, and 10 ps for the cache switch and the quad (section Unit layout results).
 
 Slice floorplan
 ---------------
@@ -230,7 +236,11 @@ Results
 -------
 
 The unit, full cluster and reduced cluster synthesis tables below were taken on the RTL of
-commit 3c78a3f, which is the RTL of this release (the ``rtl/`` tree of ``main`` is the same).
+commit 3c78a3f, the RTL of release 1.0. Release 1.1 adds the trace unit, the missed bit of
+the load answers, the trace registers of the control block, the performance counters, the
+three-stage multiplier and the change to the FPU's stage L. On its RTL (commit 4686a89) the
+changed units were laid out, proved and simulated again, as the tables of those runs state.
+Of the synthesis runs only that of the reduced cluster was repeated, for the gate-level run.
 Since the unit runs on commit 8aae4d2, the RTL has gained, among other changes, the reset
 pipeline (commit f1fc1cd), the thread's cycle and retirement counters split into two words
 (859a844), the error counters' late clear and increment kept off their carry chain (dafce6c),
@@ -431,6 +441,12 @@ select register that drives 54 and 65 loads. The whole-design figure also counts
 with many register loads (64 on the slice substitution map of the threads), whose buffers are
 left to layout.
 
+The run of ``make synth-reduced`` on commit 4686a89, for the gate-level run, gave 971,806
+cells, 193,787 registers and 199,906 um2 with 9 ``fakeram7_256x256`` (the banks and the
+trace buffer), and met 2.5 ns by 53 ps in the whole-design estimate, on a thread's path from
+``ex_source_r`` to ``mem_result_r`` in ``g_quad[1]``. It took 246 s of processor time with
+three threads.
+
 The reset paths are well clear of the limit in the same estimate. The latest path from a
 reset leaf runs from the router's leaf (``u_reset_pipe.g_leaf[11].leaf_r``) to
 ``o_mesh_credit`` with 732 ps to spare against the aim, and the latest paths of the fabric
@@ -581,7 +597,7 @@ were again too large for the check, and the proof of the router alone gave no an
 1,200 s, so each unit is now synthesized on its own.
 
 .. list-table:: Equivalence of the reduced cluster unit by unit, synthesized netlists
-   (``make equiv-reduced-units``, RTL of commit 3c78a3f)
+   (``make equiv-reduced-units``, RTL of commit 4686a89)
    :header-rows: 1
 
    * - Module
@@ -593,87 +609,93 @@ were again too large for the check, and the proof of the router alone gave no an
      - 518
      - strict
      - equivalent
-     - 3 s
+     - 1 s
    * - ``alp_axi_iso_lite``
      - 402
      - strict
      - equivalent
-     - 3 s
+     - 1 s
    * - ``alp_barrier_tree``
      - 248
      - strict
      - equivalent
-     - 3 s
+     - 1 s
    * - ``alp_axi_iso_master``
      - 4,618
      - don't care
      - equivalent
-     - 7 s
+     - 3 s
    * - ``alp_bank``
      - 1,586
      - strict
      - equivalent
-     - 4 s
+     - 1 s
    * - ``alp_ctrl``
-     - 9,384
+     - 9,303
      - don't care
      - equivalent
-     - 12 s
+     - 5 s
+   * - ``alp_trace``
+     - 40,601
+     - don't care
+     - equivalent
+     - 16 s
    * - ``alp_router``
      - 47,470
      - don't care
      - equivalent
-     - 60 s
+     - 21 s
    * - ``alp_mesh_if``
-     - 23,196
+     - 23,236
      - don't care
      - equivalent
-     - 33 s
+     - 13 s
    * - ``alp_block_engine``
      - 21,188
      - don't care
      - equivalent
-     - 24 s
+     - 10 s
    * - ``alp_icache``
      - 33,918
      - don't care
      - equivalent
-     - 43 s
+     - 17 s
    * - ``alp_mem_switch``
      - 25,416
      - don't care
      - equivalent
-     - 22 s
+     - 10 s
    * - ``alp_slice``
-     - 100,034
+     - 99,220
      - don't care
      - equivalent
-     - 383 s
+     - 70 s
    * - ``alp_cache_switch``
-     - 26,316
+     - 25,924
      - strict
      - equivalent
-     - 28 s
+     - 9 s
    * - ``alp_quad``, in parts
-     - 257,521
+     - 266,864
      - don't care
      - equivalent
-     - 237 s in four steps
+     - 107 s in four steps
    * - Top level, units as black boxes
-     - 91
+     - 94
      - strict
      - equivalent
-     - 3 s
+     - 2 s
 
-``make equiv-reduced-units`` passed in one run of 15 minutes with the tools of commit
-f0877ce. It proves each module with ``make equiv-unit EQ_FROM=reduced``, the quad with
-``make equiv-reduced-parts`` and the top level with ``make equiv-reduced-top``, each with a
-budget of 1,200 s and 4 GB (``EQ_RSS_GB=4``). The netlists are those of
-``make synth-reduced-hier`` and, for the parts of the quad, ``make synth-reduced-parts``.
-Proof times are the wall time of the check alone, with two threads, on a machine shared
-with other jobs. They changed by up to a factor of four with its load between runs. Every
-proof starts from power-up with no reset held. The flat netlist of ``make synth-reduced``
-is not covered and was not proved.
+``make equiv-reduced-units`` passed in one run of 5 minutes on the RTL of commit 4686a89, as
+it had in 15 minutes on commit 3c78a3f with the tools of commit f0877ce, when the trace unit
+did not exist and the top level had 91 cells. It proves each module with ``make equiv-unit
+EQ_FROM=reduced``, the quad with ``make equiv-reduced-parts`` and the top level with ``make
+equiv-reduced-top``, each with a budget of 1,200 s and 4 GB (``EQ_RSS_GB=4``). The netlists
+are those of ``make synth-reduced-hier`` and, for the parts of the quad, ``make
+synth-reduced-parts``. Proof times are the wall time of the check alone, with two threads,
+on a machine shared with other jobs. They changed by up to a factor of four with its load
+between runs. Every proof starts from power-up with no reset held. The flat netlist of
+``make synth-reduced`` is not covered and was not proved.
 
 The column Unknown values gives how an x of the reference is compared. Under strict the
 netlist must match the reference whatever value the x takes. Under don't care an x of the
@@ -725,6 +747,9 @@ Each of these ran from power-up with the job of ``make equiv-unit EQ_FROM=reduce
 only the reading of x changed. Only the AXI4 isolation stage, the router and the mesh
 interface need don't care. The quad was not run whole, but its parts pass strictly and the
 other steps of its proof hold no x, so it does not need don't care either.
+The synthesized trace unit of commit 4686a89, whose reference also holds x constants, was
+run the same way by hand and is equivalent under strict comparison as well, in 13 s. The
+other units of that commit were not run strictly.
 
 Setup fault
 ~~~~~~~~~~~
@@ -777,7 +802,7 @@ shows that every power-up of its netlist acts as a power-up of its reference, so
 together carry the RTL to the flat netlist.
 
 .. list-table:: Proof of the quad in parts (``make equiv-reduced-parts EQ_UNIT=alp_quad``, RTL of
-   commit 3c78a3f)
+   commit 4686a89)
    :header-rows: 1
 
    * - Step
@@ -788,124 +813,150 @@ together carry the RTL to the flat netlist.
      - Proof time
    * - ``alp_thread``
      - RTL
-     - 52,974
+     - 55,996
      - don't care
      - equivalent
-     - 93 s
+     - 74 s
    * - ``alp_fpu``
      - RTL
-     - 41,806
+     - 41,989
      - don't care
      - equivalent
-     - 67 s
+     - 48 s
    * - Logic of the quad
      - RTL, thread and FPU as black boxes
      - 7
      - strict
      - equivalent
-     - 2 s
+     - 1 s
    * - Flat netlist
      - joined netlist of the three steps above
-     - 257,521
+     - 266,864
      - no x in the reference
      - equivalent
-     - 75 s
+     - 66 s
+
+The flat netlist is the one that was laid out (section Unit layout results). On commit
+3c78a3f the same four steps passed with 52,974, 41,806, 7 and 257,521 cells in 237 s.
 
 Routed netlists
 ~~~~~~~~~~~~~~~
 
-The routed netlist of every unit laid out on this RTL (see Unit layout results) was proved
-against the RTL with the stages of the unit's synthesis as hints
-(``make equiv-unit EQ_FROM=routed EQ_UNIT=<module>``), with the tools of commit f0877ce and
-the budgets given above. Each layout started from a netlist of ``make synth-reduced-unit``
-that is identical to the one proved above, stages included. The routed quad was proved
+The routed netlist of every unit in the table of section Unit layout results was proved
+against the RTL of its layout with the stages of the unit's synthesis as hints
+(``make equiv-unit EQ_FROM=routed EQ_UNIT=<module>``), with the budgets given above, on
+commit 3c78a3f with the tools of commit f0877ce. On commit 3c78a3f each layout started from
+a netlist of ``make synth-reduced-unit`` that is identical to the one proved above, stages
+included. The units laid out again on commit 4686a89 were proved in the same way on that
+commit, each in one run with a budget of 1,200 s and 4 GB. The routed quad was proved
 against its flat synthesized netlist (``make equiv-routed-synth EQ_UNIT=alp_quad``), which
 carries the proof in parts on to the layout, because a proof from the RTL would again find
 no stages that it can read.
 
-.. list-table:: Equivalence of the routed unit netlists (``make equiv-unit EQ_FROM=routed``, RTL of
-   commit 3c78a3f)
+.. list-table:: Equivalence of the routed unit netlists (``make equiv-unit EQ_FROM=routed``)
    :header-rows: 1
 
    * - Module
+     - RTL
      - Cells
      - Unknown values
      - Result
      - Proof time
    * - ``alp_barrier``
+     - 3c78a3f
      - 757
      - strict
      - equivalent
      - 1 s
    * - ``alp_axi_iso_lite``
+     - 3c78a3f
      - 770
      - strict
      - equivalent
      - 1 s
    * - ``alp_barrier_tree``
+     - 3c78a3f
      - 342
      - strict
      - equivalent
      - 2 s
    * - ``alp_axi_iso_master``
+     - 3c78a3f
      - 6,721
      - don't care
      - equivalent
      - 5 s
    * - ``alp_bank``
+     - 3c78a3f
      - 3,790
      - strict
      - equivalent
      - 2 s
    * - ``alp_ctrl``
-     - 12,856
+     - 4686a89
+     - 13,050
      - don't care
      - equivalent
-     - 9 s
+     - 3 s
+   * - ``alp_trace``
+     - 4686a89
+     - 53,417
+     - don't care
+     - equivalent
+     - 13 s
    * - ``alp_router``
+     - 3c78a3f
      - 64,193
      - don't care
      - equivalent
      - 33 s
    * - ``alp_mesh_if``
-     - 31,414
+     - 4686a89
+     - 31,787
      - don't care
      - equivalent
-     - 22 s
+     - 18 s
    * - ``alp_block_engine``
+     - 3c78a3f
      - 28,379
      - don't care
      - equivalent
      - 13 s
    * - ``alp_icache``
-     - 49,482
+     - 4686a89
+     - 55,382
      - don't care
      - equivalent
-     - 54 s
+     - 22 s
    * - ``alp_mem_switch``
+     - 3c78a3f
      - 38,366
      - don't care
      - equivalent
      - 12 s
    * - ``alp_slice``
-     - 139,523
+     - 4686a89
+     - 139,264
      - don't care
      - equivalent
-     - 110 s
+     - 151 s
    * - ``alp_cache_switch``
-     - 40,905
+     - 4686a89
+     - 40,509
      - strict
      - equivalent
-     - 12 s
+     - 5 s
    * - ``alp_quad``, against its synthesized netlist
-     - 317,238
+     - 4686a89
+     - 348,712
      - no x in the reference
      - equivalent
-     - 20 s
+     - 12 s
 
 Cells are those of the routed netlist, with the buffers and the clock tree of the layout.
 Tap and fill cells are not in it. The routed netlists of the cache switch and the quad hold
-28 and 128 registers fewer than their synthesized netlists, and are equivalent all the same.
+28 and 128 registers fewer than their synthesized netlists, on both commits, and are
+equivalent all the same.
 The bank was laid out twice, and the table gives the netlist of its second layout. The
 netlist of the first layout passed as well.
 
@@ -918,9 +969,10 @@ no timing, every flip-flop starting unknown.
 ``make gls-ctrl`` holds every input of ``alp_ctrl`` at its idle value and holds reset for
 16 clocks. For 64 clocks after reset every control output (ready, valid, the thread start
 and stop lines, the block command valid, the barrier controls, the defect map, the memory
-size and the interrupt) must be known. With reset never asserted the same testbench fails,
-because the control registers stay unknown. ``make gls-ctrl-noreset`` runs a copy of the
-testbench with ``i_rst_n`` high from the start and passes only on that failure.
+size, the interrupt and the trace controls) must be known. With reset never asserted the
+same testbench fails, because the control registers stay unknown. ``make
+gls-ctrl-noreset`` runs a copy of the testbench with ``i_rst_n`` high from the start and
+passes only on that failure.
 
 The testbench was written before the block engine and left the stale count and the
 engine's error inputs unconnected, so they floated at high impedance, and it did not check
@@ -930,6 +982,16 @@ testbench run on the same netlist passes too. Without reset every one of the 64 
 cycles shows unknown control outputs, as ``make gls-ctrl-noreset`` requires. The netlist is
 that of the ``alp_ctrl`` row of the unit table, and each run took 5 s of processor time,
 synthesis included. The earlier pass was on the RTL of commit 4f20596.
+
+The control block of release 1.1 drives the trace unit (enable, stall and stop mode, the
+thread mask, the read pointer and the clear of the lost count). The testbench tied the trace
+inputs idle but left these outputs unconnected, so they were not checked, and its signals
+for the thread request input and the answer output were narrower than the ports (122 and 79
+bits against 126 and 84). It now connects and checks the trace outputs and gives both
+signals the width of the port. On the RTL of commit 4686a89, with the netlist of ``make
+synth-unit UNIT=alp_ctrl`` (9,323 cells), ``make gls-ctrl`` passes with both the earlier and
+the current testbench, and ``make gls-ctrl-noreset`` passes, with unknown control outputs in
+all 64 checked cycles. Each run took under 3 s of wall time, synthesis included.
 
 ``make gls-cluster`` runs the netlist of ``make synth-reduced`` in
 ``syn/gls/alp_cluster_gls_tb.sv``. Both resets are held for 16 clocks, and the AXI4 master
@@ -985,6 +1047,33 @@ outputs, mesh valid, credit and link-up, and ``o_irq`` low).
        release of ``i_rst_n``
      - 28,816 from the release of ``i_rst_n``, of which 8,380 from the start of the threads
        to the last pass
+   * - ``make gls-cluster``, synthesized netlist (971,806 cells), RTL of commit 4686a89,
+       release 1.1 with the trace unit, ``ID`` ``0x414C_0101``
+     - pass, 8 threads, 31 words compared, control outputs known in every cycle from the
+       release of ``i_rst_n``
+     - 28,760 from the release of ``i_rst_n``, of which 8,324 from the start of the threads
+       to the last pass
+   * - ``make gls-cluster-rtl``, RTL of commit 4686a89
+     - fail. The testbench passes with the same figures, but the simulator fails the run on
+       assertions of the RTL
+     - the same
+
+The testbench compared ``ID`` with a value of its own, ``0x414C_0100``, and the first run on
+commit 4686a89 failed on that read alone, since the ID register of release 1.1 reads
+``0x414C_0101`` (interface specification, section Control registers). The testbench now
+expects that value, and the run in the table is its second. Its netlist run took about 110 s
+of wall time with the build of the program.
+
+The run of the RTL on commit 4686a89 fails on assertions, in two groups. In the first clock
+edge after power-up 45 assertions in most units fail in each of their instances, because the
+leaf registers of the reset pipeline are still unknown and so do not disable them. The
+netlist run has no assertions, and the RTL runs before the reset pipeline had no leaf
+registers. The check of the decode of the performance counter addresses (``a_implemented``
+in ``alp_thread_hpm.sv``) fails in every thread in every cycle until the threads start
+(159,688 failures up to cycle 19,977). It compares two decodes of the CSR address in every
+cycle, whether or not a CSR is accessed, and the address, a field of the instruction
+register of the memory stage (``mem_insn_r``), is unknown until the first instruction
+reaches that stage. No assertion fails after that cycle.
 
 A netlist run took 8 to 13 minutes on a loaded machine. The run on commit 3c78a3f took
 141 s of processor time and 1.8 GB peak, and 139 s of wall time with the build of the
@@ -997,14 +1086,21 @@ Unit layout results
 
 Every module of ``REDUCED_UNITS`` was synthesized with ``make synth-reduced-unit`` and laid
 out with ``make pnr PNR_UNIT=<module> PNR_TARGET=report`` on the RTL of commit 3c78a3f, with
-the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
-``syn/check_pnr.py``, the bank on its second run with a hold margin of its own.
+the one ``syn/pnr/config.mk`` and SDC described above. The units whose netlist has changed
+since then were laid out again on the RTL of commit 4686a89, which adds the trace unit, the
+missed bit of the load answers, the trace registers of the control block, the three-stage
+multiplier and the change to the FPU's stage L. These are the trace unit, the control block,
+the mesh interface, the slice, the quad and the cache switch, which carries the wider load
+answer. The instruction cache was laid out again for its new hold margin. The other eight
+units were synthesized again on commit 4686a89 and gave the cell counts of their rows, so
+their layouts of commit 3c78a3f stand. Every unit passes ``syn/check_pnr.py``, the bank on
+its second run with a hold margin of its own.
 
-.. list-table:: Layout unit by unit (``make pnr PNR_UNIT=<module> PNR_TARGET=report``, RTL of
-   commit 3c78a3f)
+.. list-table:: Layout unit by unit (``make pnr PNR_UNIT=<module> PNR_TARGET=report``)
    :header-rows: 1
 
    * - Module
+     - RTL
      - Cells
      - Die (um)
      - Utilization (%)
@@ -1016,6 +1112,7 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - Run time (min)
      - Check
    * - ``alp_barrier``
+     - 3c78a3f
      - 518
      - 28.0
      - 24.8
@@ -1027,6 +1124,7 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - 1.4
      - pass
    * - ``alp_axi_iso_lite``
+     - 3c78a3f
      - 402
      - 28.0
      - 23.6
@@ -1038,6 +1136,7 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - 1.6
      - pass
    * - ``alp_barrier_tree``
+     - 3c78a3f
      - 248
      - 28.0
      - 10.7
@@ -1049,6 +1148,7 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - 1.6
      - pass
    * - ``alp_axi_iso_master``
+     - 3c78a3f
      - 4,618
      - 48.1
      - 51.7
@@ -1060,6 +1160,7 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - 2.2
      - pass
    * - ``alp_bank``
+     - 3c78a3f
      - 1,586
      - 191.2
      - 34.6
@@ -1071,17 +1172,31 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - 5.4
      - pass
    * - ``alp_ctrl``
-     - 9,384
-     - 65.5
-     - 49.7
-     - +811.9
-     - +7.8
-     - +25.2, +1225.0
-     - 13,378 of 13,378
+     - 4686a89
+     - 9,303
+     - 65.8
+     - 50.3
+     - +309.1
+     - +7.3
+     - +28.4, +602.7
+     - 13,695 of 13,695
      - 0, 0
-     - 2.8
+     - 0.3
+     - pass
+   * - ``alp_trace``
+     - 4686a89
+     - 40,601
+     - 158.5
+     - 43.1
+     - +850.0
+     - +5.9
+     - +26.9, +1282.8
+     - 54,324 of 54,324
+     - 0, 0
+     - 0.8
      - pass
    * - ``alp_router``
+     - 3c78a3f
      - 47,470
      - 138.9
      - 48.5
@@ -1093,17 +1208,19 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - 7.2
      - pass
    * - ``alp_mesh_if``
-     - 23,196
-     - 100.3
-     - 49.6
-     - +502.5
-     - +4.3
-     - +16.9, +682.7
-     - 31,957 of 31,957
+     - 4686a89
+     - 23,236
+     - 100.4
+     - 49.7
+     - +442.7
+     - +3.5
+     - +18.0, +655.4
+     - 32,331 of 32,331
      - 0, 0
-     - 4.1
+     - 0.5
      - pass
    * - ``alp_block_engine``
+     - 3c78a3f
      - 21,188
      - 96.0
      - 48.7
@@ -1115,17 +1232,19 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - 4.7
      - pass
    * - ``alp_icache``
+     - 4686a89
      - 33,918
      - 238.8
-     - 39.0
-     - +235.9
-     - +0.3
-     - +25.7, +506.2
-     - 51,996 of 51,996
+     - 39.8
+     - +238.0
+     - +13.4
+     - +30.2, +506.6
+     - 57,896 of 57,896
      - 0, 0
-     - 6.0
+     - 1.2
      - pass
    * - ``alp_mem_switch``
+     - 3c78a3f
      - 25,416
      - 105.2
      - 52.8
@@ -1137,37 +1256,40 @@ the one ``syn/pnr/config.mk`` and SDC described above. Every unit passes
      - 5.3
      - pass
    * - ``alp_slice``
-     - 100,034
-     - 338.2 by 208.6
-     - 44.6
-     - +97.1
-     - +5.5
-     - +19.8, +628.9
-     - 142,289 of 142,289
+     - 4686a89
+     - 99,220
+     - 338.0 by 208.6
+     - 44.7
+     - +71.9
+     - +3.5
+     - +25.2, +547.3
+     - 142,038 of 142,038
      - 0, 0
-     - 21.3
+     - 4.1
      - pass
    * - ``alp_cache_switch``
-     - 26,316
+     - 4686a89
+     - 25,924
      - 106.4
-     - 52.4
-     - +151.1
-     - +6.7
-     - +19.2, +512.3
-     - 42,485 of 42,485
+     - 52.3
+     - +137.3
+     - +8.7
+     - +15.4, +512.4
+     - 42,094 of 42,094
      - 0, 0
-     - 4.9
+     - 0.6
      - pass
    * - ``alp_quad``
-     - 257,521
-     - 310.0
-     - 45.6
-     - +65.6
-     - +1.5
-     - +24.9, +425.8
-     - 332,623 of 332,623
+     - 4686a89
+     - 266,864
+     - 314.9
+     - 47.5
+     - +102.2
+     - +7.9
+     - +27.1, +479.6
+     - 364,204 of 364,204
      - 0, 0
-     - 37.9
+     - 9.5
      - pass
 
 Cells are those of the unit's synthesis. Utilization counts the cells after layout, with
@@ -1175,9 +1297,10 @@ the buffers, the clock tree and the tap cells, and the macros, against the core.
 slacks of the governing checks (setup at ``WC``, hold at ``BC``) come first. Violations are
 those left by the router and those found by the design-rule check of the final layout. The
 run time is the wall time of ``make pnr`` with three cores (``PNR_CORES=3``), two layouts at
-a time on a shared machine, and synthesis added between 1 s and 93 s per unit. Every
-routed netlist of the table was proved equal to its RTL, the quad's through its synthesized
-netlist (section Equivalence and gate-level simulation).
+a time on a shared machine, and synthesis added between 1 s and 93 s per unit. For the rows
+of commit 4686a89 it is the sum of the wall times of the flow steps, without synthesis, and
+the quad ran alone. Every routed netlist of the table was proved equal to its RTL, the
+quad's through its synthesized netlist (section Equivalence and gate-level simulation).
 
 The first run of the bank missed hold at ``BC`` by 2.9 ps on the write data of its first
 macro, from ``req_wdata_r[68]`` through an inverter and an AND gate to ``wd_in[68]``. The
@@ -1186,19 +1309,42 @@ repair after the clock tree works to a margin of 0, and routing then took this p
 it, as it did in the earlier layout of the cache switch. A trial with a margin of 10 ps met
 hold by only 0.4 ps, so the bank's repair now keeps a margin of 20 ps, set in
 ``syn/pnr/config.mk`` for this unit alone, and the bank's row in the table is that run
-(hold +4.0 ps at ``BC``). The instruction cache passes with +0.3 ps of hold at ``BC``, and
-its worst hold path is also one into a macro, the write data of a data way.
+(hold +4.0 ps at ``BC``). On commit 3c78a3f the instruction cache passed with +0.3 ps of
+hold at ``BC``, and its worst hold path was also one into a macro, the write data of a data
+way. Its repair now keeps the bank's margin of 20 ps. On commit 4686a89, with the same cell
+count, it passes with a hold slack of 13.4 ps at ``BC``, again on the write data of a data
+way (``u_miss.m2_data_r`` to a macro of way 4), and with 238.0 ps of setup slack at ``WC``.
 
-The quad is laid out whole, with the square core of the other units (302.0 um), and
-passes. It routed all 332,623 of its signal nets without a violation in 36 minutes of flow
-steps, 7 of them in detailed routing, and met setup at ``WC`` by 65.6 ps and hold at ``BC``
-by 1.5 ps. Its thread and FPU therefore need no layout of their own. The floorplan removed
-388 instances that drive nothing.
+The quad is laid out whole, with the square core of the other units, and passes. On commit
+3c78a3f (core 302.0 um) it routed all 332,623 of its signal nets without a violation in 36
+minutes of flow steps, 7 of them in detailed routing, and met setup at ``WC`` by 65.6 ps and
+hold at ``BC`` by 1.5 ps, inside a thread's multiplier. Its hold repair now keeps a margin of
+10 ps, set in ``syn/pnr/config.mk`` for this unit alone. On commit 4686a89, with the
+three-stage multiplier and the performance counters, its core is 306.9 um and its synthesis
+has 266,864 cells. The hold repair after the clock tree found 34,306 endpoints under the
+margin and inserted 49,921 buffers. The layout routed all 364,204 signal nets without a
+violation and met setup at ``WC`` by 102.2 ps and hold at ``BC`` by 7.9 ps, in the FPU pipe
+(``u_fpu.u_pipe.zero_sign_5_r`` to ``zero_sign_6_r``). The synthesis estimate of the whole
+quad had missed 2.5 ns by 67 ps in the divide and square root unit
+(``u_fpu.u_divsqrt.rem_r``), a path that the layout repaired. The thread and FPU need no
+layout of their own. The floorplan removed 388 instances that drive nothing.
+
+The trace unit takes the square core of the other units, 150.5 um for 40,601 cells and its
+one ``fakeram7_256x256`` (33.25 um by 84.0 um), and needs no settings of its own. The macro
+placer sets the macro in the upper right of the core with its pins to the left, facing the
+cells, and gives it the 12 um halo on that side. The layout routed every signal net without
+a violation and met setup at ``WC`` by 850.0 ps and hold at ``BC`` by 5.9 ps on the lost count
+(``lost_r``).
+
+In the trace unit, the slice, the mesh interface, the instruction cache and the cache switch
+the hold repair after the clock tree stopped at its limit on inserted buffers, and each of
+them still ends with positive hold slack at both corners.
 
 The first layout of the cache switch met every figure but hold at ``BC``, which routing
 left at -1.4 ps after a repair to a margin of 0. Its hold repair now keeps a margin of 10
-ps, set in ``syn/pnr/config.mk`` for this unit alone, and its layout in the table passes
-with +6.7 ps.
+ps, set in ``syn/pnr/config.mk`` for this unit alone, and its layout on commit 3c78a3f
+passed with +6.7 ps. On commit 4686a89 the load answer that the switch returns carries the
+missed bit, its synthesis has 25,924 cells, and it passes with +8.7 ps.
 
 .. list-table:: Layouts of the slice (``make pnr PNR_UNIT=alp_slice PNR_TARGET=report``)
    :header-rows: 1
@@ -1238,6 +1384,13 @@ with +6.7 ps.
      - +97.1, +19.8
      - +628.9, +5.5
      - 21 min, 9 of them in detailed routing, on three cores
+   * - Fourth (RTL of commit 4686a89)
+     - 338.0 by 208.6, 44.7%
+     - the same
+     - 9,219 after the first pass, none at the end, and none on the final layout
+     - +71.9, +25.2
+     - +547.3, +3.5
+     - 4.1 min of flow steps, 1.7 of them in detailed routing, on three cores
 
 The first two runs had four cores each.
 
@@ -1262,7 +1415,8 @@ hooks placed the 40 macros in the planned array, shared one tie cell among the m
 each macro and blocked M5 over the pins of all 40. The run routed every one of its 142,289
 signal nets, left no violation in the router's report or on the final layout, and met
 setup and hold at both corners, so its check passes. The array needs
-no further change.
+no further change. The fourth run, on the RTL of release 1.1 with the missed bit of the load
+answers, used the same settings and passes as well, with 142,038 signal nets routed.
 
 No region binds the cells of a way to its place, and the placer moves them toward the way
 select in the middle of the die. In the layout of the second run the cells on the nets of
