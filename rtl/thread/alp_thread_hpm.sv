@@ -152,8 +152,11 @@ module alp_thread_hpm
 
   a_inhibit_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !inhibit_r[1]);
+  // the address is unknown until the first instruction reaches MEM
   a_implemented :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) implemented == (selected != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_csr_addr
+  ) |-> (implemented == (selected != '0)));
 
   for (genvar c = 0; c < HPM_COUNTERS; c++) begin : g_counter_check
     a_wrap :
