@@ -20,8 +20,8 @@ Parameter       Default               Meaning
 ``THREADS``     ``NUM_THREADS``       Threads traced (32, or 8 in the reduced build)
 ``GROUP``       ``THREADS_PER_QUAD``  Threads merged by one group (quad) round robin
 ``QUEUE_DEPTH`` 16                    Records per thread queue, a power of two of at least 4
-``HOLD_ROOM``   12                    Free queue entries below which a traced thread is held in
-                                      stall mode
+``HOLD_ROOM``   12                    Free queue entries below which a traced thread is held, and
+                                      from which a thread opens, in stall mode
 ``ROWS``        ``TRACE_ROWS`` (256)  Rows of four records in the buffer
 =============== ===================== ============================================================
 
@@ -43,9 +43,10 @@ traced the count stops at 2^30 - 1.
 
 A thread is traced from its opening ``SYNC`` to its ``CLOSE``. It opens when tracing runs and its
 mask bit is set, in the cycle of its ``start`` event or, if it is running already, in the cycle in
-which the mask bit or the trace turns on. It closes in the cycle of its ``stop`` event, when its
-mask bit clears and when tracing stops. An event in the cycle of an opening is traced, after the
-``SYNC``. An event in the cycle of a close other than a stop is not traced.
+which the mask bit or the trace turns on. In stall mode the opening can wait for room in the
+queue (section Stall mode). The thread closes in the cycle of its ``stop`` event, when its mask bit
+clears and when tracing stops. An event in the cycle of an opening is traced, after the ``SYNC``.
+An event in the cycle of a close other than a stop is not traced.
 
 A cycle forms up to four records, always in this order:
 
@@ -83,21 +84,28 @@ closes while it owes a ``SYNC`` forms no ``CLOSE``, and its next ``SYNC`` has co
 Stall mode
 ~~~~~~~~~~
 
-In stall mode, while tracing runs and the thread's mask bit is set, the former raises
-``o_hold`` in the cycle after its queue's free entries, less the records pushed in this cycle,
-fall below ``HOLD_ROOM``. The hold reads ``TRACE_CTRL[0]``, ``TRACE_CTRL[1]`` and the mask bit at
-the unit's inputs, so it follows a change of any of them one cycle later, and it is low from the
-cycle after tracing stops. The thread's ID issues nothing while the hold is high.
+In stall mode, while tracing runs and the thread's mask bit is set, the former raises ``o_hold``
+in the cycle after its queue's free entries, less the records pushed in this cycle, fall below
+``HOLD_ROOM``. The hold reads ``TRACE_CTRL[0]``, ``TRACE_CTRL[1]`` and the mask bit at the unit's
+inputs, so it follows a change of any of them one cycle later, and it is low from the cycle after
+tracing stops. The thread's ID issues nothing while the hold is high. A thread whose mask bit is
+set but which is not traced yet, stopped threads included, is held by the same rule.
+
+A stretch that is due to open in stall mode opens in the first cycle in which the queue has
+``HOLD_ROOM`` free entries. A thread that is held in the cycle of its ``start`` has nothing past
+issue, so it opens with three free entries, and it keeps that right while it waits. Until it opens,
+the thread forms no record and its instructions are not traced. The ``SYNC`` then has the count of
+the opening (0, or 1 after a start) and the next pc as target, and its delta counts from the
+thread's previous record.
 
 ``HOLD_ROOM`` is 12. After a cycle in which the hold is low, at most six instructions can still
-produce records: one each in the thread's EX, MEM and WB, the one in the thread's event
-register, the one in the unit's event register, and the one that ID issues in that cycle (the
-thread chapter, section Trace events, gives the first four). They form at most seven records,
-because only the last of them can trap and a trap forms two. One ``TIME`` and three control
-records (the ``SYNC`` and ``CLOSE`` of two mask writes and the ``CLOSE`` of a trace stop) can
-come in the same window, which gives 11 and leaves one entry spare. ``HOLD_ROOM`` must be at
-least 7 more than the number of instructions that the thread can have past ID and not yet
-reported.
+produce records: one each in the thread's EX, MEM and WB, the one in the thread's event register,
+the one in the unit's event register, and the one that ID issues in that cycle (the thread chapter,
+section Trace events, gives the first four). They form at most seven records, because only the last
+of them can trap and a trap forms two. One ``TIME``, a ``SYNC`` owed from drop mode and one
+``CLOSE`` can come in the same window, which gives 10. An opening needs the same room, with its own
+``SYNC`` in place of the owed one. ``HOLD_ROOM`` must be at least 7 more than the number of
+instructions that the thread can have past ID and not yet reported.
 
 Queue and merges
 ----------------

@@ -38,10 +38,14 @@ module alp_trace_former
   localparam logic [TRACE_COUNT_W-1:0] SYNC_ARMED = TRACE_COUNT_W'(0);
   localparam logic [TRACE_COUNT_W-1:0] SYNC_STARTED = TRACE_COUNT_W'(1);
   localparam logic [TRACE_COUNT_W-1:0] SYNC_AFTER_LOSS = TRACE_COUNT_W'(2);
+
+  // A thread that starts while held has nothing past issue, so its opening needs room for
+  // the SYNC, a TIME and a CLOSE only.
+  localparam int unsigned START_ROOM = 3;
   localparam int unsigned HOLD_SETTLE = 15;
 
-  if (HOLD_ROOM > QUEUE_DEPTH) begin : g_hold_check
-    $error("alp_trace_former: HOLD_ROOM exceeds QUEUE_DEPTH");
+  if (HOLD_ROOM > QUEUE_DEPTH || HOLD_ROOM < START_ROOM) begin : g_hold_check
+    $error("alp_trace_former: HOLD_ROOM out of range");
   end
 
   trc_evt_t evt_r;
@@ -54,6 +58,8 @@ module alp_trace_former
   logic [RETIRED_W-1:0] retired_r;
   logic [TRACE_TARGET_W-1:0] elapsed_r;
   logic hold_r;
+  logic allow_r;
+  logic start_owed_r;
 
   // events are registered at the unit's edge
   always_ff @(posedge i_clk) begin
@@ -66,13 +72,26 @@ module alp_trace_former
 
   // stretch open and close
   logic armed;
+  logic open_due;
+  logic start_due;
+  logic room_full;
+  logic room_start;
+  logic open_allowed;
   logic opening;
   logic closing;
   logic open_nxt;
   logic traced;
 
   assign armed = i_trace_on && i_mask;
-  assign opening = !open_r && armed && !evt_r.stop && (evt_r.start || run_r);
+  assign open_due = !open_r && armed && !evt_r.stop && (evt_r.start || run_r);
+  assign start_due = evt_r.start || start_owed_r;
+  assign room_full = (int'(i_room) >= int'(HOLD_ROOM));
+  assign room_start = (int'(i_room) >= int'(START_ROOM));
+
+  // In stall mode a stretch opens only with room for everything that the thread's
+  // instructions past issue can still form, and the hold keeps the thread waiting.
+  assign open_allowed = !allow_r || room_full || (hold_r && start_due && room_start);
+  assign opening = open_due && open_allowed;
   assign closing = open_r && (evt_r.stop || !armed);
   assign open_nxt = opening || (open_r && !closing);
   assign traced = (open_r || opening) && !closing;
@@ -112,7 +131,7 @@ module alp_trace_former
     slot_rec[SLOT_SYNC].kind = TRC_SYNC;
     if (lost_r) begin
       slot_rec[SLOT_SYNC].count = SYNC_AFTER_LOSS;
-    end else if (opening ? evt_r.start : sync_start_r) begin
+    end else if (opening ? start_due : sync_start_r) begin
       slot_rec[SLOT_SYNC].count = SYNC_STARTED;
     end else begin
       slot_rec[SLOT_SYNC].count = SYNC_ARMED;
@@ -209,6 +228,8 @@ module alp_trace_former
       retired_r <= '0;
       elapsed_r <= '0;
       hold_r <= 1'b0;
+      allow_r <= 1'b0;
+      start_owed_r <= 1'b0;
     end else begin
       if (evt_r.start) begin
         run_r <= 1'b1;
@@ -218,8 +239,9 @@ module alp_trace_former
       open_r <= open_nxt;
       sync_owed_r <= open_nxt && (sync_refused || lost != '0);
       if (opening) begin
-        sync_start_r <= evt_r.start;
+        sync_start_r <= start_due;
       end
+      start_owed_r <= open_due && !opening && start_due;
       if (lost != '0) begin
         lost_r <= 1'b1;
       end else if (sync_written) begin
@@ -231,6 +253,7 @@ module alp_trace_former
       retired_r <= retired_nxt;
       elapsed_r <= elapsed_nxt;
       hold_r <= i_hold_allow && i_trace_on && (int'(i_room) - int'(written) < int'(HOLD_ROOM));
+      allow_r <= i_hold_allow;
     end
   end
 
@@ -273,5 +296,8 @@ module alp_trace_former
   a_stall_no_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     hold_age_r == 4'(HOLD_SETTLE) |-> (lost == '0));
+  a_stall_open_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    opening && allow_r |-> room_full || (hold_r && room_start));
 
 endmodule
