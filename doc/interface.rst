@@ -680,13 +680,14 @@ Kind  Name        Emitted when, and target
 2     ``HANDLER`` Follows every ``TRAP`` of the thread. Count: [12] interrupt, [5:0] cause code.
                   Target: the first pc of the handler
 3     ``MRET``    An MRET retires. Target: the pc it returns to
-4     ``SYNC``    The thread starts a stretch. Count: 0 when tracing is enabled or the thread's
-                  mask bit is set while the thread runs, 1 when a traced thread is started, 2
-                  after one or more lost records. Target: the pc of the next instruction to
-                  retire
+4     ``SYNC``    The thread starts a stretch. Count: 0 when tracing is enabled, the thread's
+                  mask bit is set while the thread runs, or stall mode traces the thread again,
+                  1 when a traced thread is started, 2 after one or more lost records. Target:
+                  the pc of the next instruction to retire
 5     ``SEQ``     The 4,096th instruction retires without a record. Target: the next pc
-6     ``CLOSE``   The thread's mask bit clears, tracing stops, or the thread stops. Target: the
-                  pc of the next instruction that would have retired
+6     ``CLOSE``   The thread's mask bit clears, tracing stops, the thread stops, or stall mode
+                  is set while the thread's queue is short of room. Target: the pc of the next
+                  instruction that would have retired
 7     ``TIME``    Placed before a record whose delta does not fit in 13 bits. Target: the cycles
                   since the thread's previous record, at most 2^30 - 1, and the record after it
                   counts its delta from the cycle of the ``TIME`` record
@@ -706,18 +707,20 @@ alone.
 
 Records pass through a queue per thread and a merge per quad into a row register of four records,
 which is written into the buffer as a whole row. In drop mode (``TRACE_CTRL[1]`` = 0) a record that
-finds its thread's queue full is lost, ``TRACE_LOST`` counts it, and the thread's next record is a
-``SYNC`` with count 2. In stall mode a traced thread stops issuing while its queue cannot take
-every record that its instructions already past issue may still emit, so no record is lost. A
-thread that is due to be traced in stall mode (its mask bit set, tracing enabled or a start) is
-held until its queue has that room, and its ``SYNC`` comes then. The room and the hold timing are
-given in the trace chapter (section Stall mode). In wrap mode (``TRACE_CTRL[2]`` = 0) the buffer
-overwrites its oldest row and sets the wrapped flag. In stop mode the buffer counts as full while
-it still has room for every record that the queues and merge stages can hold. From the cycle in
-which it is full, and from the cycle in which ``TRACE_CTRL[0]`` is cleared, no thread emits a
-further record or stalls for the trace, and the records already queued drain into the buffer,
-ending with the last partial row. Only then is tracing stopped (``TRACE_STATUS[2]``), and
-``IRQ_STATUS`` bit 5 is set. Bit 4 is set when the buffer becomes full.
+finds its thread's queue full, less one entry kept for the thread's ``CLOSE``, is lost,
+``TRACE_LOST`` counts it, and the thread's next record is a ``SYNC`` with count 2. In stall mode a
+traced thread stops issuing while its queue cannot take every record that its instructions already
+past issue may still emit, so no record is lost. A thread that is due to be traced in stall mode
+(its mask bit set, tracing enabled or a start) is held until its queue has that room, and its
+``SYNC`` comes then. A traced thread whose queue is short of room when stall mode is set closes and
+is traced again in the same way. The room and the hold timing are given in the trace chapter
+(section Stall mode). In wrap mode (``TRACE_CTRL[2]`` = 0) the buffer overwrites its oldest row and
+sets the wrapped flag. In stop mode the buffer counts as full while it still has room for every
+record that the queues and merge stages can hold. From the cycle in which it is full, and from the
+cycle in which ``TRACE_CTRL[0]`` is cleared, no thread emits a further record or stalls for the
+trace, and the records already queued drain into the buffer, ending with the last partial row. Only
+then is tracing stopped (``TRACE_STATUS[2]``), and ``IRQ_STATUS`` bit 5 is set. Bit 4 is set when
+the buffer becomes full.
 
 Tracing is active (``TRACE_STATUS[0]``) from the cycle after ``TRACE_CTRL[0]`` is set until it
 has stopped. Starting a trace clears ``TRACE_WPTR``, ``TRACE_LOST`` and the full, stopped and
@@ -731,10 +734,10 @@ record of a trace counts its delta from the cycle in which ``TRACE_CTRL[0]`` is 
 ``TRACE_MASK`` and the two mode bits may be written while tracing runs. A mask bit that sets or
 clears gives the ``SYNC`` or ``CLOSE`` of the table above in the next cycle, except that in stall
 mode the ``SYNC`` waits for room as given above. Stall mode holds and releases the traced threads
-from the next cycle, and records may be lost while stall mode has been set for fewer than 15
-cycles. Stop mode set while ``TRACE_WPTR`` is at or past the full point (record 494, or 890 in the
-reduced build) or after the buffer has wrapped stops the trace at once, and the queued records are
-then written past ``TRACE_WPTR``, wrapping at 1,023 if need be.
+from the next cycle and loses no record from that cycle on. Stop mode set while ``TRACE_WPTR`` is
+at or past the full point (record 494, or 890 in the reduced build) or after the buffer has wrapped
+stops the trace at once, and the queued records are then written past ``TRACE_WPTR``, wrapping at
+1,023 if need be.
 
 In wrap mode the oldest complete row after a wrap is the row after the one that holds
 ``TRACE_WPTR``. The records of the last row above ``TRACE_WPTR`` read 0, and a record of 0 is none

@@ -74,7 +74,8 @@ it stops), and ``start`` comes only while the thread is stopped.
 Losses
 ~~~~~~
 
-The queue takes the first records of a cycle that fit, in order. In drop mode a record that does
+The queue takes the first records of a cycle that fit, in order. While a thread is traced in drop
+mode, the last free entry of its queue is kept for its ``CLOSE``. In drop mode a record that does
 not fit is lost, counted in ``TRACE_LOST``, and the thread owes a ``SYNC``. Every later record of
 the thread is lost until the owed ``SYNC`` fits, which is then formed with count 2 and the next
 pc as target. An owed ``SYNC`` that still does not fit is not counted again. A ``SYNC`` that does
@@ -96,16 +97,19 @@ A stretch that is due to open in stall mode opens in the first cycle in which th
 issue, so it opens with three free entries, and it keeps that right while it waits. Until it opens,
 the thread forms no record and its instructions are not traced. The ``SYNC`` then has the count of
 the opening (0, or 1 after a start) and the next pc as target, and its delta counts from the
-thread's previous record.
+thread's previous record. A thread that is traced when stall mode is set closes in the first cycle
+of stall mode if its queue has fewer than ``HOLD_ROOM`` free entries, and opens again by the rule
+above. That ``CLOSE`` always fits, because drop mode keeps an entry for it.
 
 ``HOLD_ROOM`` is 12. After a cycle in which the hold is low, at most six instructions can still
 produce records: one each in the thread's EX, MEM and WB, the one in the thread's event register,
-the one in the unit's event register, and the one that ID issues in that cycle (the thread chapter,
-section Trace events, gives the first four). They form at most seven records, because only the last
-of them can trap and a trap forms two. One ``TIME``, a ``SYNC`` owed from drop mode and one
-``CLOSE`` can come in the same window, which gives 10. An opening needs the same room, with its own
-``SYNC`` in place of the owed one. ``HOLD_ROOM`` must be at least 7 more than the number of
-instructions that the thread can have past ID and not yet reported.
+the one in the unit's event register, and the one that ID issues in that cycle (the thread
+chapter, section Trace events, gives the first four). They form at most seven records, because
+only the last of them can trap and a trap forms two. One ``TIME``, a ``SYNC`` owed from drop mode
+and one ``CLOSE`` can come in the same window, which gives 10. An opening needs the same room, with
+its own ``SYNC`` in place of the owed one. ``HOLD_ROOM`` must be at least 7 more than the number of
+instructions that the thread can have past ID and not yet reported. With these rules no record is
+lost from the first cycle of stall mode on.
 
 Queue and merges
 ----------------

@@ -59,6 +59,7 @@ module alp_trace_former
   logic [TRACE_TARGET_W-1:0] elapsed_r;
   logic hold_r;
   logic allow_r;
+  logic allow_rise_r;
   logic start_owed_r;
 
   // events are registered at the unit's edge
@@ -77,6 +78,7 @@ module alp_trace_former
   logic room_full;
   logic room_start;
   logic open_allowed;
+  logic stall_close;
   logic opening;
   logic closing;
   logic open_nxt;
@@ -92,7 +94,10 @@ module alp_trace_former
   // instructions past issue can still form, and the hold keeps the thread waiting.
   assign open_allowed = !allow_r || room_full || (hold_r && start_due && room_start);
   assign opening = open_due && open_allowed;
-  assign closing = open_r && (evt_r.stop || !armed);
+
+  // a thread traced when stall mode is set closes if its queue is short of room
+  assign stall_close = allow_rise_r && !room_full;
+  assign closing = open_r && (evt_r.stop || !armed || stall_close);
   assign open_nxt = opening || (open_r && !closing);
   assign traced = (open_r || opening) && !closing;
 
@@ -182,13 +187,19 @@ module alp_trace_former
     end
   end
 
-  // the queue takes what fits, the rest is lost; a SYNC that does not fit stays owed
+  // The queue takes what fits, the rest is lost, and a SYNC that does not fit stays owed. A
+  // thread traced in drop mode keeps its last entry for its CLOSE, which then fits also in the
+  // first cycle of stall mode.
+  logic keep_last;
+  logic [ROOM_W-1:0] room_free;
   logic [PUSH_W-1:0] written;
   logic sync_written;
   logic sync_refused;
   logic [PUSH_W-1:0] lost;
 
-  assign written = (int'(offered) > int'(i_room)) ? PUSH_W'(i_room) : offered;
+  assign keep_last = open_nxt && !allow_r;
+  assign room_free = (keep_last && i_room != '0) ? i_room - 1'b1 : i_room;
+  assign written = (int'(offered) > int'(room_free)) ? PUSH_W'(room_free) : offered;
   assign sync_written = slot_valid[SLOT_SYNC] && (written > PUSH_W'(slot_valid[SLOT_TIME]));
   assign sync_refused = slot_valid[SLOT_SYNC] && !sync_written;
   assign lost = offered - written - PUSH_W'(sync_refused);
@@ -229,6 +240,7 @@ module alp_trace_former
       elapsed_r <= '0;
       hold_r <= 1'b0;
       allow_r <= 1'b0;
+      allow_rise_r <= 1'b0;
       start_owed_r <= 1'b0;
     end else begin
       if (evt_r.start) begin
@@ -254,6 +266,7 @@ module alp_trace_former
       elapsed_r <= elapsed_nxt;
       hold_r <= i_hold_allow && i_trace_on && (int'(i_room) - int'(written) < int'(HOLD_ROOM));
       allow_r <= i_hold_allow;
+      allow_rise_r <= i_hold_allow && !allow_r;
     end
   end
 
