@@ -296,8 +296,10 @@ Assertions
 Every module ends with its assertions. The queue checks that no push exceeds the free entries,
 that its counts agree and that an offered record holds. The merge checks one grant, a grant only
 of an offered input and a held output. The former checks the event rules above, at most four
-records a cycle, nothing pushed while tracing is off and the thread closed, and the no-loss rule
-of stall mode: once the hold has been allowed for 15 cycles, no record of the thread is lost.
+records a cycle, nothing pushed while tracing is off and the thread closed, and the rules of stall
+mode: an opening has the room given above, and no record is lost while the hold is allowed (as
+registered with the mask) or in the cycle after, in which a mask clear or a trace stop closes the
+thread.
 The buffer checks that records arrive only while active, that reads and writes of the macro
 never meet, and that a flush comes alone. ``alp_trace`` checks that no hold is raised after
 tracing stops, that the path is empty at ``FLUSH``, and that a trace in stop mode from its start

@@ -42,7 +42,6 @@ module alp_trace_former
   // A thread that starts while held has nothing past issue, so its opening needs room for
   // the SYNC, a TIME and a CLOSE only.
   localparam int unsigned START_ROOM = 3;
-  localparam int unsigned HOLD_SETTLE = 15;
 
   if (HOLD_ROOM > QUEUE_DEPTH || HOLD_ROOM < START_ROOM) begin : g_hold_check
     $error("alp_trace_former: HOLD_ROOM out of range");
@@ -275,17 +274,6 @@ module alp_trace_former
   assign o_lost = lost;
   assign o_hold = hold_r;
 
-  // cycles since the hold was allowed, for the no-loss rule of stall mode
-  logic [3:0] hold_age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_hold_allow) begin
-      hold_age_r <= '0;
-    end else if (hold_age_r != 4'(HOLD_SETTLE)) begin
-      hold_age_r <= hold_age_r + 1'b1;
-    end
-  end
-
   a_slots_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(slot_valid) <= PUSH_MAX);
   a_handler_after_trap :
@@ -307,8 +295,11 @@ module alp_trace_former
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_trace_on && !open_r |-> (offered == '0));
   a_stall_no_loss :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hold_age_r == 4'(HOLD_SETTLE) |-> (lost == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) allow_r |-> (lost == '0));
+  a_stall_close_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !armed && $past(
+      allow_r
+  ) |-> (lost == '0));
   a_stall_open_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     opening && allow_r |-> room_full || (hold_r && room_start));
