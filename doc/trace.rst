@@ -309,11 +309,14 @@ checks that every record placed in the row register is the oldest of its thread.
 Implementation
 --------------
 
-``make synth-unit UNIT=alp_trace`` builds the unit with the full configuration. The queues
-hold most of its 37,000 registers. Synthesis meets the 2,500 ps clock by its estimate of the
-layout (58 ps to spare at the aim of 0.98, 25 ps by the pessimistic report of ideal wires). The longest path runs from the former's state
-through the slot selection and the free count into the queue's entry enables. The unit is in
-``REDUCED_UNITS``, so the reduced build synthesizes and lays it out on its own.
+``make synth-unit UNIT=alp_trace`` builds the unit with the full configuration. The queues hold
+most of its 37,000 registers. Synthesis meets the 2,500 ps clock by its estimate of the layout
+(67 ps to spare at the aim of 0.98, 22 ps by the pessimistic report of ideal wires). The longest
+path runs from the trace state through the former's stretch and slot selection and the free count
+into the queue's entries. The cycle count of the former takes its reload from whether any record is
+offered and any entry is free, not from the pushed count, because the count's own increment is as
+long. The unit is in ``REDUCED_UNITS``, so the reduced build synthesizes and lays it out on its
+own.
 
 Verification
 ------------

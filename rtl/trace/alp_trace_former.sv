@@ -215,10 +215,11 @@ module alp_trace_former
     end
   end
 
+  // a push is told without the pushed count, which is as late as the increment
   always_comb begin
     if (!i_trace_on) begin
       elapsed_nxt = '0;
-    end else if (written != '0) begin
+    end else if (slot_valid != '0 && room_free != '0) begin
       elapsed_nxt = TRACE_TARGET_W'(1);
     end else if (elapsed_r != ELAPSED_MAX) begin
       elapsed_nxt = elapsed_r + 1'b1;
