@@ -321,11 +321,6 @@ own.
 Verification
 ------------
 
-``make top-regs`` and ``make top-regs-reduced`` check the reset value and the fields of every
-trace register, the six interrupt bits, and a trace of no thread: it is active after the enable,
-reads 0 in ``TRACE_DATA`` without moving ``TRACE_RPTR``, and after the disable it stops with
-``TRACE_WPTR`` and ``TRACE_LOST`` at 0 and ``IRQ_STATUS`` bit 5 set. A stopped trace's
-``TRACE_DATA_HI`` read advances and wraps ``TRACE_RPTR``. The threads do not report events yet
-(``trc_evt_t`` is 0), so no top-level test forms a record, and the hold is never raised. Record
-formation, the merges, stall, drop, wrap and stop modes and the order check are left to a unit
-testbench and a formal harness of the merge path, built from the ports and rules above.
+The unit testbench and the bounded proofs of the formers, queues and group merge are described
+in the verification chapter and the formal proofs chapter (sections Trace unit). ``make top-regs``
+and ``make top-regs-reduced`` check the trace registers in the cluster, with a trace of no thread.
