@@ -15,7 +15,7 @@ FORMAL_APART := trace_loss
 formal:
 	$(FORMAL_RUN) $(addprefix --exclude ,$(FORMAL_APART)) $(PROOFS)
 
-# stall-mode loss in the trace queues, listed in dv/known_failures.txt
+# stall-mode loss in the trace queues, run on its own
 formal-trace-loss:
 	$(FORMAL_RUN) trace_loss
 
