@@ -20,8 +20,8 @@ Parameter       Default               Meaning
 ``THREADS``     ``NUM_THREADS``       Threads traced (32, or 8 in the reduced build)
 ``GROUP``       ``THREADS_PER_QUAD``  Threads merged by one group (quad) round robin
 ``QUEUE_DEPTH`` 16                    Records per thread queue, a power of two of at least 4
-``HOLD_ROOM``   12                    Free queue entries below which a traced thread is held in
-                                      stall mode
+``HOLD_ROOM``   12                    Free queue entries below which a traced thread is held, and
+                                      from which a thread opens, in stall mode
 ``ROWS``        ``TRACE_ROWS`` (256)  Rows of four records in the buffer
 =============== ===================== ============================================================
 
@@ -43,9 +43,10 @@ traced the count stops at 2^30 - 1.
 
 A thread is traced from its opening ``SYNC`` to its ``CLOSE``. It opens when tracing runs and its
 mask bit is set, in the cycle of its ``start`` event or, if it is running already, in the cycle in
-which the mask bit or the trace turns on. It closes in the cycle of its ``stop`` event, when its
-mask bit clears and when tracing stops. An event in the cycle of an opening is traced, after the
-``SYNC``. An event in the cycle of a close other than a stop is not traced.
+which the mask bit or the trace turns on. In stall mode the opening can wait for room in the
+queue (section Stall mode). The thread closes in the cycle of its ``stop`` event, when its mask bit
+clears and when tracing stops. An event in the cycle of an opening is traced, after the ``SYNC``.
+An event in the cycle of a close other than a stop is not traced.
 
 A cycle forms up to four records, always in this order:
 
@@ -73,7 +74,8 @@ it stops), and ``start`` comes only while the thread is stopped.
 Losses
 ~~~~~~
 
-The queue takes the first records of a cycle that fit, in order. In drop mode a record that does
+The queue takes the first records of a cycle that fit, in order. While a thread is traced in drop
+mode, the last free entry of its queue is kept for its ``CLOSE``. In drop mode a record that does
 not fit is lost, counted in ``TRACE_LOST``, and the thread owes a ``SYNC``. Every later record of
 the thread is lost until the owed ``SYNC`` fits, which is then formed with count 2 and the next
 pc as target. An owed ``SYNC`` that still does not fit is not counted again. A ``SYNC`` that does
@@ -83,21 +85,31 @@ closes while it owes a ``SYNC`` forms no ``CLOSE``, and its next ``SYNC`` has co
 Stall mode
 ~~~~~~~~~~
 
-In stall mode, while tracing runs and the thread's mask bit is set, the former raises
-``o_hold`` in the cycle after its queue's free entries, less the records pushed in this cycle,
-fall below ``HOLD_ROOM``. The hold reads ``TRACE_CTRL[0]``, ``TRACE_CTRL[1]`` and the mask bit at
-the unit's inputs, so it follows a change of any of them one cycle later, and it is low from the
-cycle after tracing stops. The thread's ID issues nothing while the hold is high.
+In stall mode, while tracing runs and the thread's mask bit is set, the former raises ``o_hold``
+in the cycle after its queue's free entries, less the records pushed in this cycle, fall below
+``HOLD_ROOM``. The hold reads ``TRACE_CTRL[0]``, ``TRACE_CTRL[1]`` and the mask bit at the unit's
+inputs, so it follows a change of any of them one cycle later, and it is low from the cycle after
+tracing stops. The thread's ID issues nothing while the hold is high. A thread whose mask bit is
+set but which is not traced yet, stopped threads included, is held by the same rule.
+
+A stretch that is due to open in stall mode opens in the first cycle in which the queue has
+``HOLD_ROOM`` free entries. A thread that is held in the cycle of its ``start`` has nothing past
+issue, so it opens with three free entries, and it keeps that right while it waits. Until it opens,
+the thread forms no record and its instructions are not traced. The ``SYNC`` then has the count of
+the opening (0, or 1 after a start) and the next pc as target, and its delta counts from the
+thread's previous record. A thread that is traced when stall mode is set closes in the first cycle
+of stall mode if its queue has fewer than ``HOLD_ROOM`` free entries, and opens again by the rule
+above. That ``CLOSE`` always fits, because drop mode keeps an entry for it.
 
 ``HOLD_ROOM`` is 12. After a cycle in which the hold is low, at most six instructions can still
-produce records: one each in the thread's EX, MEM and WB, the one in the thread's event
-register, the one in the unit's event register, and the one that ID issues in that cycle (the
-thread chapter, section Trace events, gives the first four). They form at most seven records,
-because only the last of them can trap and a trap forms two. One ``TIME`` and three control
-records (the ``SYNC`` and ``CLOSE`` of two mask writes and the ``CLOSE`` of a trace stop) can
-come in the same window, which gives 11 and leaves one entry spare. ``HOLD_ROOM`` must be at
-least 7 more than the number of instructions that the thread can have past ID and not yet
-reported.
+produce records: one each in the thread's EX, MEM and WB, the one in the thread's event register,
+the one in the unit's event register, and the one that ID issues in that cycle (the thread
+chapter, section Trace events, gives the first four). They form at most seven records, because
+only the last of them can trap and a trap forms two. One ``TIME``, a ``SYNC`` owed from drop mode
+and one ``CLOSE`` can come in the same window, which gives 10. An opening needs the same room, with
+its own ``SYNC`` in place of the owed one. ``HOLD_ROOM`` must be at least 7 more than the number of
+instructions that the thread can have past ID and not yet reported. With these rules no record is
+lost from the first cycle of stall mode on.
 
 Queue and merges
 ----------------
@@ -284,8 +296,10 @@ Assertions
 Every module ends with its assertions. The queue checks that no push exceeds the free entries,
 that its counts agree and that an offered record holds. The merge checks one grant, a grant only
 of an offered input and a held output. The former checks the event rules above, at most four
-records a cycle, nothing pushed while tracing is off and the thread closed, and the no-loss rule
-of stall mode: once the hold has been allowed for 15 cycles, no record of the thread is lost.
+records a cycle, nothing pushed while tracing is off and the thread closed, and the rules of stall
+mode: an opening has the room given above, and no record is lost while the hold is allowed (as
+registered with the mask) or in the cycle after, in which a mask clear or a trace stop closes the
+thread.
 The buffer checks that records arrive only while active, that reads and writes of the macro
 never meet, and that a flush comes alone. ``alp_trace`` checks that no hold is raised after
 tracing stops, that the path is empty at ``FLUSH``, and that a trace in stop mode from its start
@@ -295,20 +309,18 @@ checks that every record placed in the row register is the oldest of its thread.
 Implementation
 --------------
 
-``make synth-unit UNIT=alp_trace`` builds the unit with the full configuration. The queues
-hold most of its 37,000 registers. Synthesis meets the 2,500 ps clock by its estimate of the
-layout (58 ps to spare at the aim of 0.98, 25 ps by the pessimistic report of ideal wires). The longest path runs from the former's state
-through the slot selection and the free count into the queue's entry enables. The unit is in
-``REDUCED_UNITS``, so the reduced build synthesizes and lays it out on its own.
+``make synth-unit UNIT=alp_trace`` builds the unit with the full configuration. The queues hold
+most of its 37,000 registers. Synthesis meets the 2,500 ps clock by its estimate of the layout
+(67 ps to spare at the aim of 0.98, 22 ps by the pessimistic report of ideal wires). The longest
+path runs from the trace state through the former's stretch and slot selection and the free count
+into the queue's entries. The cycle count of the former takes its reload from whether any record is
+offered and any entry is free, not from the pushed count, because the count's own increment is as
+long. The unit is in ``REDUCED_UNITS``, so the reduced build synthesizes and lays it out on its
+own.
 
 Verification
 ------------
 
-``make top-regs`` and ``make top-regs-reduced`` check the reset value and the fields of every
-trace register, the six interrupt bits, and a trace of no thread: it is active after the enable,
-reads 0 in ``TRACE_DATA`` without moving ``TRACE_RPTR``, and after the disable it stops with
-``TRACE_WPTR`` and ``TRACE_LOST`` at 0 and ``IRQ_STATUS`` bit 5 set. A stopped trace's
-``TRACE_DATA_HI`` read advances and wraps ``TRACE_RPTR``. The threads do not report events yet
-(``trc_evt_t`` is 0), so no top-level test forms a record, and the hold is never raised. Record
-formation, the merges, stall, drop, wrap and stop modes and the order check are left to a unit
-testbench and a formal harness of the merge path, built from the ports and rules above.
+The unit testbench and the bounded proofs of the formers, queues and group merge are described
+in the verification chapter and the formal proofs chapter (sections Trace unit). ``make top-regs``
+and ``make top-regs-reduced`` check the trace registers in the cluster, with a trace of no thread.

@@ -38,10 +38,13 @@ module alp_trace_former
   localparam logic [TRACE_COUNT_W-1:0] SYNC_ARMED = TRACE_COUNT_W'(0);
   localparam logic [TRACE_COUNT_W-1:0] SYNC_STARTED = TRACE_COUNT_W'(1);
   localparam logic [TRACE_COUNT_W-1:0] SYNC_AFTER_LOSS = TRACE_COUNT_W'(2);
-  localparam int unsigned HOLD_SETTLE = 15;
 
-  if (HOLD_ROOM > QUEUE_DEPTH) begin : g_hold_check
-    $error("alp_trace_former: HOLD_ROOM exceeds QUEUE_DEPTH");
+  // A thread that starts while held has nothing past issue, so its opening needs room for
+  // the SYNC, a TIME and a CLOSE only.
+  localparam int unsigned START_ROOM = 3;
+
+  if (HOLD_ROOM > QUEUE_DEPTH || HOLD_ROOM < START_ROOM) begin : g_hold_check
+    $error("alp_trace_former: HOLD_ROOM out of range");
   end
 
   trc_evt_t evt_r;
@@ -54,6 +57,9 @@ module alp_trace_former
   logic [RETIRED_W-1:0] retired_r;
   logic [TRACE_TARGET_W-1:0] elapsed_r;
   logic hold_r;
+  logic allow_r;
+  logic allow_rise_r;
+  logic start_owed_r;
 
   // events are registered at the unit's edge
   always_ff @(posedge i_clk) begin
@@ -66,14 +72,31 @@ module alp_trace_former
 
   // stretch open and close
   logic armed;
+  logic open_due;
+  logic start_due;
+  logic room_full;
+  logic room_start;
+  logic open_allowed;
+  logic stall_close;
   logic opening;
   logic closing;
   logic open_nxt;
   logic traced;
 
   assign armed = i_trace_on && i_mask;
-  assign opening = !open_r && armed && !evt_r.stop && (evt_r.start || run_r);
-  assign closing = open_r && (evt_r.stop || !armed);
+  assign open_due = !open_r && armed && !evt_r.stop && (evt_r.start || run_r);
+  assign start_due = evt_r.start || start_owed_r;
+  assign room_full = (int'(i_room) >= int'(HOLD_ROOM));
+  assign room_start = (int'(i_room) >= int'(START_ROOM));
+
+  // In stall mode a stretch opens only with room for everything that the thread's
+  // instructions past issue can still form, and the hold keeps the thread waiting.
+  assign open_allowed = !allow_r || room_full || (hold_r && start_due && room_start);
+  assign opening = open_due && open_allowed;
+
+  // a thread traced when stall mode is set closes if its queue is short of room
+  assign stall_close = allow_rise_r && !room_full;
+  assign closing = open_r && (evt_r.stop || !armed || stall_close);
   assign open_nxt = opening || (open_r && !closing);
   assign traced = (open_r || opening) && !closing;
 
@@ -112,7 +135,7 @@ module alp_trace_former
     slot_rec[SLOT_SYNC].kind = TRC_SYNC;
     if (lost_r) begin
       slot_rec[SLOT_SYNC].count = SYNC_AFTER_LOSS;
-    end else if (opening ? evt_r.start : sync_start_r) begin
+    end else if (opening ? start_due : sync_start_r) begin
       slot_rec[SLOT_SYNC].count = SYNC_STARTED;
     end else begin
       slot_rec[SLOT_SYNC].count = SYNC_ARMED;
@@ -163,13 +186,19 @@ module alp_trace_former
     end
   end
 
-  // the queue takes what fits, the rest is lost; a SYNC that does not fit stays owed
+  // The queue takes what fits, the rest is lost, and a SYNC that does not fit stays owed. A
+  // thread traced in drop mode keeps its last entry for its CLOSE, which then fits also in the
+  // first cycle of stall mode.
+  logic keep_last;
+  logic [ROOM_W-1:0] room_free;
   logic [PUSH_W-1:0] written;
   logic sync_written;
   logic sync_refused;
   logic [PUSH_W-1:0] lost;
 
-  assign written = (int'(offered) > int'(i_room)) ? PUSH_W'(i_room) : offered;
+  assign keep_last = open_nxt && !allow_r;
+  assign room_free = (keep_last && i_room != '0) ? i_room - 1'b1 : i_room;
+  assign written = (int'(offered) > int'(room_free)) ? PUSH_W'(room_free) : offered;
   assign sync_written = slot_valid[SLOT_SYNC] && (written > PUSH_W'(slot_valid[SLOT_TIME]));
   assign sync_refused = slot_valid[SLOT_SYNC] && !sync_written;
   assign lost = offered - written - PUSH_W'(sync_refused);
@@ -186,10 +215,11 @@ module alp_trace_former
     end
   end
 
+  // a push is told without the pushed count, which is as late as the increment
   always_comb begin
     if (!i_trace_on) begin
       elapsed_nxt = '0;
-    end else if (written != '0) begin
+    end else if (slot_valid != '0 && room_free != '0) begin
       elapsed_nxt = TRACE_TARGET_W'(1);
     end else if (elapsed_r != ELAPSED_MAX) begin
       elapsed_nxt = elapsed_r + 1'b1;
@@ -209,6 +239,9 @@ module alp_trace_former
       retired_r <= '0;
       elapsed_r <= '0;
       hold_r <= 1'b0;
+      allow_r <= 1'b0;
+      allow_rise_r <= 1'b0;
+      start_owed_r <= 1'b0;
     end else begin
       if (evt_r.start) begin
         run_r <= 1'b1;
@@ -218,8 +251,9 @@ module alp_trace_former
       open_r <= open_nxt;
       sync_owed_r <= open_nxt && (sync_refused || lost != '0);
       if (opening) begin
-        sync_start_r <= evt_r.start;
+        sync_start_r <= start_due;
       end
+      start_owed_r <= open_due && !opening && start_due;
       if (lost != '0) begin
         lost_r <= 1'b1;
       end else if (sync_written) begin
@@ -231,6 +265,8 @@ module alp_trace_former
       retired_r <= retired_nxt;
       elapsed_r <= elapsed_nxt;
       hold_r <= i_hold_allow && i_trace_on && (int'(i_room) - int'(written) < int'(HOLD_ROOM));
+      allow_r <= i_hold_allow;
+      allow_rise_r <= i_hold_allow && !allow_r;
     end
   end
 
@@ -238,17 +274,6 @@ module alp_trace_former
   assign o_push_rec = list;
   assign o_lost = lost;
   assign o_hold = hold_r;
-
-  // cycles since the hold was allowed, for the no-loss rule of stall mode
-  logic [3:0] hold_age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_hold_allow) begin
-      hold_age_r <= '0;
-    end else if (hold_age_r != 4'(HOLD_SETTLE)) begin
-      hold_age_r <= hold_age_r + 1'b1;
-    end
-  end
 
   a_slots_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(slot_valid) <= PUSH_MAX);
@@ -271,7 +296,13 @@ module alp_trace_former
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_trace_on && !open_r |-> (offered == '0));
   a_stall_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) allow_r |-> (lost == '0));
+  a_stall_close_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !armed && $past(
+      allow_r
+  ) |-> (lost == '0));
+  a_stall_open_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    hold_age_r == 4'(HOLD_SETTLE) |-> (lost == '0));
+    opening && allow_r |-> room_full || (hold_r && room_start));
 
 endmodule
