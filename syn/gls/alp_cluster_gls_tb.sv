@@ -361,10 +361,13 @@ module alp_cluster_gls_tb;
     lite_rready = 1'b0;
     read_files();
 
-    // both resets from an unknown start
+    // Both resets from an unknown start. The RTL's assertions wait until the reset pipeline's
+    // leaves hold the reset, because before that their disable is unknown.
+    $assertoff(0);
     i_rst_n = 1'b0;
     i_axi_rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge i_clk);
+    $asserton(0);
     @(negedge i_clk);
     i_axi_rst_n = 1'b1;
     @(negedge i_clk);
