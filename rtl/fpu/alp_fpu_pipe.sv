@@ -18,8 +18,11 @@ module alp_fpu_pipe
   // sum field: the addend enters at bits 160:108 before alignment, the product at 105:0
   localparam int unsigned FIELD_W = 162;
   localparam int unsigned ADD_W = FIELD_W + 1;
-  localparam int unsigned LOW_W = ADD_W / 2;
-  localparam int unsigned HIGH_W = ADD_W - LOW_W;
+  localparam int unsigned LOW_W = (ADD_W + 2) / 3;
+  localparam int unsigned MID_W = (ADD_W - LOW_W) / 2;
+  localparam int unsigned HIGH_W = ADD_W - LOW_W - MID_W;
+  localparam int unsigned MID_LSB = LOW_W;
+  localparam int unsigned HIGH_LSB = LOW_W + MID_W;
   localparam int unsigned LZ_W = 8;
   localparam int unsigned WIDE_W = FIELD_W - 1 + MANT_W;
   localparam int unsigned MAX_ALIGN = FIELD_W - 1;
@@ -362,20 +365,26 @@ module alp_fpu_pipe
   end
 
   // stage A
-  // The add is split at LOW_W. The high half is formed with and without the carry of the
-  // low half, and stage L chooses, so no carry chain crosses the whole field in one cycle.
-  // The low half is also formed negated, as ~sum + ~carry + 1. A negative total only comes
-  // from a subtraction with its carry in set, so this is the low half of -total, and its
-  // carry out tells stage L which high candidate to invert.
+  // The add is split into three parts. The middle and upper parts are formed with and
+  // without a carry in, and stage L chooses by the carries below, so no carry chain runs
+  // over more than a third of the field in one cycle. The low part is also formed negated,
+  // as ~sum + ~carry + 1. A negative total only comes from a subtraction with its carry in
+  // set, so this is the low part of -total, and its carry out tells stage L which of the
+  // candidates above to invert.
   logic [LOW_W:0] low_total;
   logic [LOW_W:0] low_negated;
+  logic [MID_W:0] mid_total;
+  logic [MID_W:0] mid_total_one;
   logic [HIGH_W-1:0] high_total;
   logic [HIGH_W-1:0] high_total_one;
 
   assign low_total = {1'b0, sum_3_r[LOW_W-1:0]} + {1'b0, carry_3_r[LOW_W-1:0]} + (LOW_W + 1)'(cin_3_r);
   assign low_negated = {1'b0, ~sum_3_r[LOW_W-1:0]} + {1'b0, ~carry_3_r[LOW_W-1:0]} + (LOW_W + 1)'(1);
-  assign high_total = sum_3_r[ADD_W-1:LOW_W] + carry_3_r[ADD_W-1:LOW_W];
-  assign high_total_one = sum_3_r[ADD_W-1:LOW_W] + carry_3_r[ADD_W-1:LOW_W] + HIGH_W'(1);
+  assign mid_total = {1'b0, sum_3_r[HIGH_LSB-1:MID_LSB]} + {1'b0, carry_3_r[HIGH_LSB-1:MID_LSB]};
+  assign mid_total_one = {1'b0, sum_3_r[HIGH_LSB-1:MID_LSB]} + {1'b0, carry_3_r[HIGH_LSB-1:MID_LSB]}
+                       + (MID_W + 1)'(1);
+  assign high_total = sum_3_r[ADD_W-1:HIGH_LSB] + carry_3_r[ADD_W-1:HIGH_LSB];
+  assign high_total_one = sum_3_r[ADD_W-1:HIGH_LSB] + carry_3_r[ADD_W-1:HIGH_LSB] + HIGH_W'(1);
 
   logic valid_4_r;
   ctl_t ctl_4_r;
@@ -384,6 +393,10 @@ module alp_fpu_pipe
   logic low_carry_4_r;
   logic [LOW_W-1:0] low_negated_4_r;
   logic low_negated_carry_4_r;
+  logic [MID_W-1:0] mid_4_r;
+  logic mid_carry_4_r;
+  logic [MID_W-1:0] mid_one_4_r;
+  logic mid_one_carry_4_r;
   logic [HIGH_W-1:0] high_4_r;
   logic [HIGH_W-1:0] high_one_4_r;
   logic sticky_4_r;
@@ -407,6 +420,10 @@ module alp_fpu_pipe
     low_carry_4_r <= low_total[LOW_W];
     low_negated_4_r <= low_negated[LOW_W-1:0];
     low_negated_carry_4_r <= low_negated[LOW_W];
+    mid_4_r <= mid_total[MID_W-1:0];
+    mid_carry_4_r <= mid_total[MID_W];
+    mid_one_4_r <= mid_total_one[MID_W-1:0];
+    mid_one_carry_4_r <= mid_total_one[MID_W];
     high_4_r <= high_total;
     high_one_4_r <= high_total_one;
     sticky_4_r <= sticky_3_r;
@@ -418,22 +435,28 @@ module alp_fpu_pipe
 
   // stage L
   // The sum is negative only when the addend was not shifted past the product, so no
-  // sticky bits are set and the negated halves give the magnitude exactly. The high half of
-  // -total is the inverted candidate that carries in unless the low half of total is zero,
-  // which is when the negated low half carries out.
+  // sticky bits are set and the negated parts give the magnitude exactly. A part of -total
+  // is its inverted candidate without carry in when the negated part below carries out,
+  // and the inverted candidate with carry in otherwise. The negated middle part carries out
+  // exactly when the candidate that it inverts does not.
   logic [ADD_W-1:0] total;
+  logic high_carry;
   logic negative;
-  logic negated_high_one;
+  logic [MID_W-1:0] negated_mid;
+  logic negated_mid_carry;
   logic [HIGH_W-1:0] negated_high;
   logic [FIELD_W-1:0] magnitude;
   lz_t lead_zeros;
   ctl_t ctl_l;
 
-  assign total = {low_carry_4_r ? high_one_4_r : high_4_r, low_4_r};
+  assign high_carry = low_carry_4_r ? mid_one_carry_4_r : mid_carry_4_r;
+  assign total = {high_carry ? high_one_4_r : high_4_r, low_carry_4_r ? mid_one_4_r : mid_4_r, low_4_r};
   assign negative = total[ADD_W-1];
-  assign negated_high_one = low_carry_4_r && !low_negated_carry_4_r;
-  assign negated_high = ~(negated_high_one ? high_one_4_r : high_4_r);
-  assign magnitude = negative ? {negated_high[HIGH_W-2:0], low_negated_4_r} : total[FIELD_W-1:0];
+  assign negated_mid = ~(low_negated_carry_4_r ? mid_4_r : mid_one_4_r);
+  assign negated_mid_carry = low_negated_carry_4_r ? !mid_carry_4_r : !mid_one_carry_4_r;
+  assign negated_high = ~(negated_mid_carry ? high_4_r : high_one_4_r);
+  assign magnitude = negative ? {negated_high[HIGH_W-2:0], negated_mid, low_negated_4_r}
+                              : total[FIELD_W-1:0];
   assign lead_zeros = lzc_field(magnitude);
 
   always_comb begin
@@ -599,7 +622,7 @@ module alp_fpu_pipe
     valid_5_r && !ctl_5_r.bypass && negative_5_r |-> !sticky_5_r);
   a_negated_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_4_r && !ctl_4_r.bypass && !f2i_4_r && negative |-> {negated_high, low_negated_4_r} == -total);
+    valid_4_r && !ctl_4_r.bypass && !f2i_4_r && negative |-> {negated_high, negated_mid, low_negated_4_r} == -total);
   a_no_overflow_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_4_r && !ctl_4_r.bypass && !f2i_4_r && !sub_4_r |-> !total[ADD_W-1]);
