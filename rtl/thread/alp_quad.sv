@@ -49,6 +49,18 @@ module alp_quad
   logic  [THREADS_PER_QUAD-1:0] fpu_rsp_valid;
   frsp_t [THREADS_PER_QUAD-1:0] fpu_rsp;
   logic  [THREADS_PER_QUAD-1:0] fpu_rsp_ready;
+  logic  [THREADS_PER_QUAD-1:0] msip_r;
+
+  // The software interrupt lines are registered at the port. A thread decides on the
+  // interrupt in MEM within the cycle, which leaves no time for the wire from the control
+  // block, and the interrupt only comes a cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      msip_r <= '0;
+    end else begin
+      msip_r <= i_msip;
+    end
+  end
 
   for (genvar t = 0; t < THREADS_PER_QUAD; t++) begin : g_thread
     alp_thread u_thread (
@@ -63,7 +75,7 @@ module alp_quad
       .i_boot_pc          (i_boot_pc),
       .o_running          (o_running[t]),
       .o_stopped          (o_stopped[t]),
-      .i_msip             (i_msip[t]),
+      .i_msip             (msip_r[t]),
       .i_tick             (i_tick),
       .i_mbar_preset_valid(i_mbar_preset_valid[t]),
       .i_mbar_preset      (i_mbar_preset),
