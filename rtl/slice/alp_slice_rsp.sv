@@ -68,7 +68,8 @@ module alp_slice_rsp
     end
   end
 
-  // queued answers go first, and an answer that was held off stays on the port
+  // Queued answers go first, and an answer that was held off stays on the port. The fields
+  // follow the fifo alone, so that the late S2 decision reaches only the valid.
   always_comb begin
     o_rsp_valid = 1'b0;
     o_rsp = fifo_out;
@@ -82,10 +83,10 @@ module alp_slice_rsp
       o_rsp_valid = 1'b1;
       pop = i_rsp_ready;
       push = i_s2_valid;
-    end else if (i_s2_valid) begin
-      o_rsp_valid = 1'b1;
+    end else begin
+      o_rsp_valid = i_s2_valid;
       o_rsp = i_s2_rsp;
-      push = !i_rsp_ready;
+      push = i_s2_valid && !i_rsp_ready;
     end
 
     if (!push && defer_room) begin
