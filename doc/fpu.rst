@@ -110,9 +110,10 @@ I     Round-robin issue, operand unpacking, subnormal normalization, special val
       compares, min and max, integer operand magnitude
 M     Sixteen 16 x 16 partial products, addend alignment, F2I shift
 T     Carry-save tree of the products and the aligned addend, F2I rounding decision
-A     Carry-propagate add of the low 81 bits of the 163-bit sum and of their inverses, the
-      high 82 bits added with and without a carry in, F2I rounding increment
-L     Sum and its negation chosen from the registered halves, leading-zero count, F2I
+A     Carry-propagate add of the low 55 bits of the 163-bit sum and of their inverses, the
+      middle and upper 54 bits each added with and without a carry in, F2I rounding
+      increment
+L     Sum and its negation chosen from the registered parts, leading-zero count, F2I
       saturation
 N     Normalizing shift, stopped at the subnormal boundary
 R     Rounding, overflow and underflow, result select, write into the result register
@@ -122,19 +123,28 @@ Add, subtract and F2F use the multiply-add datapath with a multiplier of 1.0. I2
 integer magnitude in the addend position with a zero product.
 
 The sum of stage T's carry-save pair is split over stages A and L, so that no stage adds or
-negates across the whole field in one cycle. Stage A registers the low half of the sum with its
-carry out, both candidates of the high half, and the low half of the negated sum (the inverted
-halves of the pair added with a carry in) with its carry out. A negative sum only comes from an
-effective subtraction without sticky bits, whose carry in is set, so this is exactly the low half
-of the negation. Stage L selects the high half by the low carry. For a negative sum it takes the
-inverted high half instead, choosing the candidate with the carry in unless the low half of the
-sum is zero, which the carry out of the negated low half tells.
+negates across the whole field in one cycle. Stage A adds the pair in three parts of 55, 54
+and 54 bits. It registers the low part of the sum with its carry out, the middle and upper
+parts each with and without a carry in (the middle ones with their carries out), and the low
+part of the negated sum (the inverted low parts of the pair added with a carry in) with its
+carry out. A negative sum only comes from an effective subtraction without sticky bits, whose
+carry in is set, so this is exactly the low part of the negation. Stage L selects the middle
+part by the low carry and the upper part by the carry of the chosen middle candidate. For a
+negative sum it takes inverted candidates instead. A negated part is the inverted candidate
+without carry in when the negated part below it carries out, and the inverted candidate with
+carry in otherwise. The negated middle part carries out when the candidate that it inverts
+does not.
 
 The negation is formed in stage A rather than kept as a one's complement with the +1 folded
 into the rounding increment, because the one's complement of a negative sum whose magnitude
 is a power of two has one more leading zero than that magnitude, so stage N would need a
-correction of its shift and of the sticky bits below it. The extra 81-bit adder in stage A
-runs beside the two high adders and adds no logic to the path of that stage.
+correction of its shift and of the sticky bits below it. The extra 55-bit adder in stage A
+runs beside the other adders and adds no logic to the path of that stage.
+
+The add was split into two halves of 81 and 82 bits before. The upper half with its carry
+in (``u_pipe.carry_3_r`` to ``u_pipe.high_one_4_r``) was then the latest path of the whole
+cluster's synthesis, although the quad met the clock on its own (Implementation chapter,
+section Results).
 
 Latency
 -------
@@ -218,13 +228,14 @@ the 32-bit result. Integer operations raise no flags.
 Timing
 ------
 
-At 2.5 ns the FPU alone meets the clock by 75 ps in synthesis (``make synth-unit
-UNIT=alp_fpu``), and its latest path runs from the state of the divide unit into the
-registers at the end of stage I (``u_divsqrt.state_r`` to ``u_pipe.x_1_r``). The quad with its FPU meets
-the clock by 77 ps (``make synth-unit UNIT=alp_quad``), and no FPU path is its latest. Before
-the negation moved into stage A, the same runs gave +62 ps for the FPU and -42 ps for the quad,
-whose latest path was the high half of stage A (``u_pipe.carry_3_r`` to
-``u_pipe.high_one_4_r``). The whole cluster has not been synthesized since.
+At 2.5 ns the FPU alone meets the clock by 68 ps in synthesis (``make synth-unit
+UNIT=alp_fpu``, commit 2714110), and its latest path is the middle part of stage A with its
+carry in (``u_pipe.carry_3_r`` to ``u_pipe.mid_one_4_r``). The quad with its FPU meets the
+clock by 63 ps (``make synth-unit UNIT=alp_quad``), and no FPU path is its latest. With the
+add split in two halves the same runs gave +75 ps and +77 ps, and the full cluster (``make
+synth``) missed by 196 ps on the upper half. With the three parts the full cluster misses by
+153 ps on the F2I result (``u_f2i.rounded_r`` to ``u_pipe.ctl_5_r``), where stage L negates
+the integer that stage A rounded and compares it against its limit.
 
 Reset
 -----

@@ -136,6 +136,9 @@ Ordering rules
   unchanged. The queue is shared by all destinations, so responses keep their S2 order. The
   cache switch takes every slice response at once (switch chapter), so the queue does not
   fill behind a remote response and a response to the own quad never waits behind one.
+  While the queue is empty ``o_rsp`` carries the fields of the operation in S2 whether or not
+  it answers, so that the S2 decision reaches ``o_rsp_valid`` alone and the destination of
+  an answer to the own quad is known early in the cycle.
 - Reservations are taken, checked and cleared when an LR, SC, store or AMO is performed, never
   when it is accepted, so every reservation outcome follows performance order. Whether a mesh LR
   finds a free entry when the table is nearly full, and which of two LRs of one thread to

@@ -461,7 +461,8 @@ target, MEM illegal checks, ECALL, EBREAK, address faults, PMP. An interrupt tak
 instruction in MEM takes precedence over all of its exceptions.
 
 The only interrupt is the machine software interrupt, ``mip.MSIP``, driven by the thread's bit of
-the control block's software interrupt register. It is taken when MSIP and MSIE are set and
+the control block's software interrupt register. The quad registers these bits at its port,
+so a thread sees a change of ``MSIP`` one cycle after the control block. It is taken when MSIP and MSIE are set and
 either ``mstatus.MIE`` is set or the thread is in user mode. The interrupt is taken on the
 instruction in MEM, including one that waits there (a FENCE, a memory instruction without a slot
 or an FPU request the FPU has not yet seen), and that instruction becomes ``mepc``. An FPU
