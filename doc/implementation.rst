@@ -330,6 +330,12 @@ meets by 109 ps with 53,320 cells on the digit products from the operand registe
 to ``u_pipe.x_1_r``) and the quad by 77 ps with 259,937 cells on the fetch request of a thread
 (``u_fetch.pc_r`` to ``o_fetch_valid``). The other units and the cluster runs were not repeated.
 
+The quad, FPU and slice were run again on commit 2714110 (section Latest endpoints of the full
+cluster). The quad meets by 63 ps with 260,022 cells on the fetch request of a thread
+(``u_fetch.pc_r`` to ``o_fetch_valid``), the FPU by 68 ps with 41,936 cells on the middle part
+of stage A (``u_pipe.carry_3_r`` to ``u_pipe.mid_one_4_r``) and the slice by 126 ps with 99,232
+cells on the data of its answer (``s2_op_r`` to ``o_rsp``).
+
 The latest paths of the instruction cache and the cache switch start at their ``i_rst_n``
 port, which a unit run budgets like any other port (see Constraints). The row of
 ``alp_ctrl`` is also the netlist of ``make gls-ctrl``. On commit 8aae4d2 the control block
@@ -475,7 +481,8 @@ named, and rows measured on the release before say so.
    * - ``o_rsp`` of a slice
      - ``i_lrsp_valid`` of its quad
      - Response return through the cache switch
-     - -75 top-level estimate against its aim (``make synth``, commit 3c78a3f)
+     - -75 top-level estimate against its aim (``make synth``, commit 3c78a3f), -67 (commit
+       47ae331), -46 (commit 2714110)
    * - ``u_thread.ex_source_r``
      - ``u_thread.u_fetch.pc_r``
      - Branch compare and the redirect select into the fetch pc
@@ -494,7 +501,8 @@ named, and rows measured on the release before say so.
      - The 162-bit carry-propagate add of the FPU pipe's stage A, since commit c2cff8f its
        upper 81 bits plus one
      - -29 whole design (``make synth-reduced``, commit 8aae4d2), -42 whole quad (``make
-       synth-units``, commit 3c78a3f)
+       synth-units``, commit 3c78a3f), -196 whole design (``make synth``, commit 47ae331),
+       not among the latest since the add was split into three parts (commit 4ebe32b)
    * - ``u_fpu.u_idiv.neg_rem_r``
      - ``u_fpu.u_idiv.remainder_r``
      - High half of the integer divider's final add with the divisor folded in, and the
@@ -510,6 +518,295 @@ named, and rows measured on the release before say so.
      - Placement and launch on the local path, then the entry select of the slice;
        the request valid reaches the slice port 1,762 ps after the clock
      - +14 (``make synth``, release before)
+
+Latest endpoints of the full cluster
+------------------------------------
+
+The lists below give the 20 latest endpoints of ``make synth``. The first row of each is the
+latest path of the timing of the whole design (FLOW-046), whose slack is the miss of FLOW-040
+against the full 2,500 ps. The other rows are the latest paths of the estimates of the top
+level and of the kept quad and slice, whose slacks are against the share of the period that
+each build aims at. That aim leaves 24 ps of the period unused at the top level, 16 ps in the
+quad and 30 ps in the slice in both runs. The ideal-clock list of the same runs names only
+wide nets that layout buffers (see Synthesis) and is not used here.
+
+The run before is that of commit 47ae331, whose RTL is the RTL of the three-stage multiplier
+and of the FPU's stage L change. It misses the clock by 196 ps, with 3,422,806 cells, in
+636 s of processor time with 4 threads and 10.0 GB at its peak.
+
+.. list-table:: Before (``make synth``, RTL of commit 47ae331)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Build
+     - Slack (ps)
+     - Class
+   * - ``g_quad[7]`` ``u_fpu.u_pipe.carry_3_r[81]``
+     - ``u_fpu.u_pipe.high_one_4_r[77]``
+     - whole
+     - -196
+     - A
+   * - ``g_slice[7]`` ``o_rsp[74]``
+     - ``g_quad[7]`` ``i_lrsp_valid[0]``
+     - top
+     - -67
+     - B
+   * - ``u_ctrl.u_regs.msip_r[22]``
+     - ``g_quad[5]`` ``i_msip[2]``
+     - top
+     - -38
+     - C
+   * - ``u_ctrl.u_regs.msip_r[19]``
+     - ``g_quad[4]`` ``i_msip[3]``
+     - top
+     - -38
+     - C
+   * - ``u_ctrl.u_regs.msip_r[24]``
+     - ``g_quad[6]`` ``i_msip[0]``
+     - top
+     - -38
+     - C
+   * - ``u_victim.out_valid_r``
+     - ``o_mreq_valid``
+     - slice
+     - -37
+     - D
+   * - ``u_thread.u_fetch.pc_r[13]``
+     - ``o_fetch_valid[1]``
+     - quad
+     - -28
+     - E
+   * - ``err_stale_r``
+     - ``o_err_stale``
+     - slice
+     - -27
+     - D
+   * - ``i_req_valid``
+     - ``s1_op_r[75]``
+     - slice
+     - -14
+     - F
+   * - ``i_req_valid``
+     - ``s1_op_r[85]``
+     - slice
+     - -13
+     - F
+   * - ``i_req_valid``
+     - ``s1_op_r[65]``
+     - slice
+     - -13
+     - F
+   * - ``i_req_valid``
+     - ``s1_op_r[70]``
+     - slice
+     - -12
+     - F
+   * - ``err_corrected_r``
+     - ``o_err_corrected``
+     - slice
+     - -8
+     - D
+   * - ``s2_op_r[30]``
+     - ``o_rsp[75]``
+     - slice
+     - -7
+     - B
+   * - ``u_thread.u_csr.pmp_addr_r[197]``
+     - ``o_fetch_valid[3]``
+     - quad
+     - -7
+     - E
+   * - ``s2_op_r[22]``
+     - ``wdata_in[61]`` of a data-way macro
+     - slice
+     - +7
+     - G
+   * - ``u_mshr.count_r[24]``
+     - ``s1_op_r[61]``
+     - slice
+     - +11
+     - F
+   * - ``s2_op_r[22]``
+     - ``wdata_in[43]`` of a data-way macro
+     - slice
+     - +13
+     - G
+   * - ``s2_op_r[22]``
+     - ``wdata_in[37]`` of a data-way macro
+     - slice
+     - +15
+     - G
+   * - ``u_thread.u_csr.pmp_cfg_r[28]``
+     - ``o_fetch_valid[2]``
+     - quad
+     - +23
+     - E
+
+The run after is that of commit 2714110, with the three changes described below. It misses
+the clock by 153 ps, with 3,420,587 cells (area 1,493,933 um2), in 528 s of processor time
+with 2 threads and 8.3 GB at its peak.
+
+.. list-table:: After (``make synth``, RTL of commit 2714110)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Build
+     - Slack (ps)
+     - Class
+   * - ``g_quad[7]`` ``u_fpu.u_pipe.u_f2i.rounded_r[0]``
+     - ``u_fpu.u_pipe.ctl_5_r[68]``
+     - whole
+     - -153
+     - H
+   * - ``g_slice[6]`` ``o_rsp[74]``
+     - ``g_quad[6]`` ``i_lrsp_valid[0]``
+     - top
+     - -46
+     - B
+   * - ``g_slice[0]`` ``o_rsp[73]``
+     - ``g_quad[0]`` ``i_lrsp_valid[0]``
+     - top
+     - -43
+     - B
+   * - ``u_victim.out_valid_r``
+     - ``o_mreq_valid``
+     - slice
+     - -31
+     - D
+   * - ``err_stale_r``
+     - ``o_err_stale``
+     - slice
+     - -28
+     - D
+   * - ``u_mem_switch.g_response[4].rsp_valid_r``
+     - ``g_slice[4]`` ``i_mrsp_valid``
+     - top
+     - -17
+     - D
+   * - ``g_slice[0]`` ``o_rsp[73]``
+     - ``g_quad[0]`` ``i_lrsp_valid[3]``
+     - top
+     - -16
+     - B
+   * - ``err_corrected_r``
+     - ``o_err_corrected``
+     - slice
+     - -10
+     - D
+   * - ``i_req_valid``
+     - ``s1_op_r[58]``
+     - slice
+     - -7
+     - F
+   * - ``err_tag_r``
+     - ``o_err_tag``
+     - slice
+     - -7
+     - D
+   * - ``i_req_valid``
+     - ``s1_op_r[96]``
+     - slice
+     - -5
+     - F
+   * - ``s2_op_r[25]``
+     - ``wdata_in[3]`` of a data-way macro
+     - slice
+     - +3
+     - G
+   * - ``s2_op_r[25]``
+     - ``wdata_in[2]`` of a data-way macro
+     - slice
+     - +4
+     - G
+   * - ``i_req_valid``
+     - ``s1_op_r[57]``
+     - slice
+     - +5
+     - F
+   * - ``s2_op_r[25]``
+     - ``wdata_in[35]`` of a data-way macro
+     - slice
+     - +5
+     - G
+   * - ``i_req[85]``
+     - ``s1_op_r[20]``
+     - slice
+     - +8
+     - F
+   * - ``u_thread.mem_size_r[4]``
+     - ``o_fetch_valid[1]``
+     - quad
+     - +9
+     - E
+   * - ``u_thread.mem_size_r[4]``
+     - ``o_fetch_valid[0]``
+     - quad
+     - +15
+     - E
+   * - ``s2_op_r[25]``
+     - ``wdata_in[10]`` of a data-way macro
+     - slice
+     - +16
+     - G
+   * - ``u_thread.u_mul.b_r[63]``
+     - ``u_thread.u_mul.correction_r[63]``
+     - quad
+     - +23
+     - I
+
+The classes are these:
+
+===== =======================================================================================
+Class Paths
+===== =======================================================================================
+A     Upper half of the FPU pipe's stage A add with its carry in
+B     Answer of a slice to its own quad: the S2 decision, the switch's bypass of the return
+      stages and the load answer valid at the quad border
+C     Software interrupt lines from the control block into the quads
+D     Registers of the slice and the memory switch that drive a port under a small budget,
+      because the logic behind the port on the other side is deep
+E     Fetch request of a thread at the quad border, through the PMP match of the block
+F     Request into the slice's S1 register
+G     Write data of S2 into the slice's data-way macros
+H     F2I result of the FPU pipe (rounded in stage A, negated, checked against its limit and
+      chosen into the bypass field in stage L)
+I     Multiplier operand into the correction register of its last stage
+===== =======================================================================================
+
+Three classes were changed in the RTL. The FPU pipe's add is now split into three parts of
+55, 54 and 54 bits (FPU chapter), so no adder of stage A is longer than 55 bits, and class A
+has left the list. The quad registers its ``i_msip`` lines at the port (thread chapter), which
+gives the control block's registers the whole period into the quad, and class C has left the
+list. A software interrupt is seen one cycle later. The slice now takes the fields of its
+answer from the queue or from S2 by the queue's valid alone (slice chapter), so that the S2
+decision reaches only ``o_rsp_valid``. Class B improved from -67 to -46 ps but still misses.
+Its slack is set by the border times that synthesis gives the two kept modules, and the
+answer still reaches the quad border about 1.6 ns after the clock, because the slice is built
+to the time that the border leaves it and not as early as it could be. The answer cannot be
+registered without a fifth cycle in the local load-to-use latency, which must stay at 4.
+Classes D to G and I were not changed, and class H is new in the timing of the whole.
+
+The reduced cluster (``make synth-reduced``, commit 2714110, 906,174 cells, 235 s of processor
+time with 2 threads, 3.3 GB) misses the clock by 82 ps, where the run on commit 3c78a3f met by
+54 ps. Its latest path in the timing of the whole is the carry out of the low part of the FPU
+pipe's stage A (``u_fpu.u_pipe.sum_3_r[3]`` to ``u_fpu.u_pipe.low_carry_4_r``), which stage L
+uses to choose the middle part. The quad's own estimate in the same run puts that path at
+-9 ps against its aim, that is +41 ps against the period. The reduced cluster was not run on
+the RTL between these two commits.
+
+A path inside a kept module is timed twice in ``make synth``: in the module's own build,
+and in the timing of the whole design, which takes the longer wires of the whole die and the
+netlist without the repair of the module build. The FPU paths of classes A and H met in the
+quad's own build of both runs, where the aim leaves 16 ps and no register fans out across a
+border, and lost their 153 to 196 ps in the timing of the whole alone, so the cause is the
+wire model of that timing and the lesser repair, not fanout across the hierarchy or the aim.
+A unit run is therefore a guide only for paths that keep more than about 200 ps in it (the
+quad met by 77 ps in ``make synth-units`` while the FPU inside it missed by 196 ps in the
+whole design), and it says nothing of paths across kept borders (classes B to D), whose
+unit ports get the budgets of the constraints rather than the border times of the cluster.
+
 
 Equivalence and gate-level simulation
 -------------------------------------
