@@ -523,8 +523,8 @@ Latest endpoints of the full cluster
 ------------------------------------
 
 The lists below give the 20 latest endpoints of ``make synth``. The first row of each is the
-latest path of the timing of the whole design (FLOW-046), whose slack is the miss of FLOW-040
-against the full 2,500 ps. The other rows are the latest paths of the estimates of the top
+latest path of the timing of the whole design, whose slack is the run's figure against the
+full 2,500 ps. The other rows are the latest paths of the estimates of the top
 level and of the kept quad and slice, whose slacks are against the share of the period that
 each build aims at. That aim leaves 24 ps of the period unused at the top level, 16 ps in the
 quad and 30 ps in the slice in both runs. The ideal-clock list of the same runs names only
