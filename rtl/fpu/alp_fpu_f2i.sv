@@ -45,17 +45,16 @@ module alp_fpu_f2i
   logic round_up_r;
   range_t range_r;
 
-  // range stage
-  logic [63:0] rounded_r;
-  logic inexact_r;
-  logic sign_q;
-  logic nan_q;
-  logic big_q;
-  ifmt_e ifmt_q;
+  // limit check and negation
   logic [63:0] limit;
-  logic out_of_range;
-  logic [63:0] value;
   logic [63:0] saturated;
+  logic [63:0] rounded;
+  logic [63:0] negated;
+  logic [63:0] value;
+  logic above_limit;
+  logic out_of_range;
+  logic [63:0] data_r;
+  logic [FLAGS_W-1:0] flags_r;
 
   always_comb begin
     fixed = {75'd0, i_src.mant} << 7'(i_src.exp + exp_t'(12));
@@ -104,49 +103,57 @@ module alp_fpu_f2i
     };
   end
 
-  // never carries out, because a 53-bit significand with fraction bits left is below 2**53
-  always_ff @(posedge i_clk) begin
-    rounded_r <= truncated_r + 64'(round_up_r);
-    inexact_r <= range_r.inexact;
-    sign_q <= range_r.sign;
-    nan_q <= range_r.nan;
-    big_q <= range_r.big;
-    ifmt_q <= range_r.ifmt;
-  end
-
   // NaN saturates like a positive overflow
   always_comb begin
-    case (ifmt_q)
+    case (range_r.ifmt)
       IFMT_W: begin
-        limit = sign_q ? 64'h0000_0000_8000_0000 : 64'h0000_0000_7FFF_FFFF;
-        saturated = (sign_q && !nan_q) ? 64'hFFFF_FFFF_8000_0000 : 64'h0000_0000_7FFF_FFFF;
+        limit = range_r.sign ? 64'h0000_0000_8000_0000 : 64'h0000_0000_7FFF_FFFF;
+        saturated = (range_r.sign && !range_r.nan) ? 64'hFFFF_FFFF_8000_0000
+                                                   : 64'h0000_0000_7FFF_FFFF;
       end
       IFMT_WU: begin
-        limit = sign_q ? 64'd0 : 64'h0000_0000_FFFF_FFFF;
-        saturated = (sign_q && !nan_q) ? 64'd0 : 64'hFFFF_FFFF_FFFF_FFFF;
+        limit = range_r.sign ? 64'd0 : 64'h0000_0000_FFFF_FFFF;
+        saturated = (range_r.sign && !range_r.nan) ? 64'd0 : 64'hFFFF_FFFF_FFFF_FFFF;
       end
       IFMT_L: begin
-        limit = sign_q ? 64'h8000_0000_0000_0000 : 64'h7FFF_FFFF_FFFF_FFFF;
-        saturated = (sign_q && !nan_q) ? 64'h8000_0000_0000_0000 : 64'h7FFF_FFFF_FFFF_FFFF;
+        limit = range_r.sign ? 64'h8000_0000_0000_0000 : 64'h7FFF_FFFF_FFFF_FFFF;
+        saturated = (range_r.sign && !range_r.nan) ? 64'h8000_0000_0000_0000
+                                                   : 64'h7FFF_FFFF_FFFF_FFFF;
       end
       default: begin
-        limit = sign_q ? 64'd0 : 64'hFFFF_FFFF_FFFF_FFFF;
-        saturated = (sign_q && !nan_q) ? 64'd0 : 64'hFFFF_FFFF_FFFF_FFFF;
+        limit = range_r.sign ? 64'd0 : 64'hFFFF_FFFF_FFFF_FFFF;
+        saturated = (range_r.sign && !range_r.nan) ? 64'd0 : 64'hFFFF_FFFF_FFFF_FFFF;
       end
     endcase
-    out_of_range = nan_q || big_q || (rounded_r > limit);
-    value = sign_q ? -rounded_r : rounded_r;
-    if ((ifmt_q == IFMT_W) || (ifmt_q == IFMT_WU)) begin
+  end
+
+  // The increment, its negation (~truncated + !round_up) and the limit check of the
+  // truncated value run side by side, so that no carry chain follows another. The
+  // increment never carries out, because a 53-bit significand with fraction bits left is
+  // below 2**53.
+  always_comb begin
+    rounded = truncated_r + 64'(round_up_r);
+    negated = ~truncated_r + 64'(!round_up_r);
+    above_limit = (truncated_r > limit) || (round_up_r && (truncated_r == limit));
+    out_of_range = range_r.nan || range_r.big || above_limit;
+    value = range_r.sign ? negated : rounded;
+    if ((range_r.ifmt == IFMT_W) || (range_r.ifmt == IFMT_WU)) begin
       value = {{32{value[31]}}, value[31:0]};
     end
-    o_flags = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    flags_r <= '0;
     if (out_of_range) begin
-      o_data = saturated;
-      o_flags[FLAG_NV] = 1'b1;
+      data_r <= saturated;
+      flags_r[FLAG_NV] <= 1'b1;
     end else begin
-      o_data = value;
-      o_flags[FLAG_NX] = inexact_r;
+      data_r <= value;
+      flags_r[FLAG_NX] <= range_r.inexact;
     end
   end
+
+  assign o_data  = data_r;
+  assign o_flags = flags_r;
 
 endmodule

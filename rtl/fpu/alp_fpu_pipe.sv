@@ -328,7 +328,9 @@ module alp_fpu_pipe
 
   // stage T
   // An effective subtraction adds the inverted addend. Its +1 is dropped when aligned bits
-  // fell into the sticky, which leaves the sum one below the truncated difference.
+  // fell into the sticky, which leaves the sum one below the truncated difference. The +1
+  // is registered as bit 0 of the carry vector, which the tree always leaves at zero, so
+  // the low part of stage A adds two operands and has no carry in.
   assign mul_addend = sub_2_r ? ~{2'b00, addend_2_r} : {2'b00, addend_2_r};
 
   logic valid_3_r;
@@ -336,7 +338,6 @@ module alp_fpu_pipe
   logic f2i_3_r;
   logic [ADD_W-1:0] sum_3_r;
   logic [ADD_W-1:0] carry_3_r;
-  logic cin_3_r;
   logic sticky_3_r;
   logic sub_3_r;
   logic prod_sign_3_r;
@@ -355,8 +356,7 @@ module alp_fpu_pipe
     ctl_3_r <= ctl_2_r;
     f2i_3_r <= f2i_2_r;
     sum_3_r <= mul_sum;
-    carry_3_r <= mul_carry;
-    cin_3_r <= sub_2_r && !sticky_2_r;
+    carry_3_r <= {mul_carry[ADD_W-1:1], sub_2_r && !sticky_2_r};
     sticky_3_r <= sticky_2_r;
     sub_3_r <= sub_2_r;
     prod_sign_3_r <= prod_sign_2_r;
@@ -368,8 +368,9 @@ module alp_fpu_pipe
   // The add is split into three parts. The middle and upper parts are formed with and
   // without a carry in, and stage L chooses by the carries below, so no carry chain runs
   // over more than a third of the field in one cycle. The low part is also formed negated,
-  // as ~sum + ~carry + 1. A negative total only comes from a subtraction with its carry in
-  // set, so this is the low part of -total, and its carry out tells stage L which of the
+  // as ~sum + ~carry + 1 with bit 0 of the inverted carry forced to one, which undoes the
+  // +1 held in that bit. A negative total only comes from a subtraction with that +1 set,
+  // so this is the low part of -total, and its carry out tells stage L which of the
   // candidates above to invert.
   logic [LOW_W:0] low_total;
   logic [LOW_W:0] low_negated;
@@ -378,8 +379,9 @@ module alp_fpu_pipe
   logic [HIGH_W-1:0] high_total;
   logic [HIGH_W-1:0] high_total_one;
 
-  assign low_total = {1'b0, sum_3_r[LOW_W-1:0]} + {1'b0, carry_3_r[LOW_W-1:0]} + (LOW_W + 1)'(cin_3_r);
-  assign low_negated = {1'b0, ~sum_3_r[LOW_W-1:0]} + {1'b0, ~carry_3_r[LOW_W-1:0]} + (LOW_W + 1)'(1);
+  assign low_total = {1'b0, sum_3_r[LOW_W-1:0]} + {1'b0, carry_3_r[LOW_W-1:0]};
+  assign low_negated = {1'b0, ~sum_3_r[LOW_W-1:0]} + {1'b0, ~carry_3_r[LOW_W-1:1], 1'b1}
+                     + (LOW_W + 1)'(1);
   assign mid_total = {1'b0, sum_3_r[HIGH_LSB-1:MID_LSB]} + {1'b0, carry_3_r[HIGH_LSB-1:MID_LSB]};
   assign mid_total_one = {1'b0, sum_3_r[HIGH_LSB-1:MID_LSB]} + {1'b0, carry_3_r[HIGH_LSB-1:MID_LSB]}
                        + (MID_W + 1)'(1);
@@ -611,6 +613,8 @@ module alp_fpu_pipe
     end
   end
 
+  a_tree_carry_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_2_r |-> !mul_carry[0]);
   a_unknown_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {valid_1_r, valid_2_r, valid_3_r, valid_4_r, valid_5_r, valid_6_r}
