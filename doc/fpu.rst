@@ -112,9 +112,9 @@ M     Sixteen 16 x 16 partial products, addend alignment, F2I shift
 T     Carry-save tree of the products and the aligned addend, F2I rounding decision
 A     Carry-propagate add of the low 55 bits of the 163-bit sum and of their inverses, the
       middle and upper 54 bits each added with and without a carry in, F2I rounding
-      increment
+      increment, negation and limit check
 L     Sum and its negation chosen from the registered parts, leading-zero count, F2I
-      saturation
+      result into the bypass field
 N     Normalizing shift, stopped at the subnormal boundary
 R     Rounding, overflow and underflow, result select, write into the result register
 ===== ==============================================================================
@@ -123,12 +123,15 @@ Add, subtract and F2F use the multiply-add datapath with a multiplier of 1.0. I2
 integer magnitude in the addend position with a zero product.
 
 The sum of stage T's carry-save pair is split over stages A and L, so that no stage adds or
-negates across the whole field in one cycle. Stage A adds the pair in three parts of 55, 54
-and 54 bits. It registers the low part of the sum with its carry out, the middle and upper
-parts each with and without a carry in (the middle ones with their carries out), and the low
-part of the negated sum (the inverted low parts of the pair added with a carry in) with its
-carry out. A negative sum only comes from an effective subtraction without sticky bits, whose
-carry in is set, so this is exactly the low part of the negation. Stage L selects the middle
+negates across the whole field in one cycle. The +1 of an effective subtraction without
+sticky bits is registered at the end of stage T as bit 0 of the carry vector, which the tree
+always leaves at zero, so the low part has no carry in. Stage A adds the pair in three parts
+of 55, 54 and 54 bits. It registers the low part of the sum with its carry out, the middle
+and upper parts each with and without a carry in (the middle ones with their carries out),
+and the low part of the negated sum with its carry out. The negated low part is the sum of
+the inverted low parts of the pair and a carry in, with bit 0 of the inverted carry vector
+forced to 1. A negative sum only comes from an effective subtraction without sticky bits,
+whose +1 is set, so this is exactly the low part of the negation. Stage L selects the middle
 part by the low carry and the upper part by the carry of the chosen middle candidate. For a
 negative sum it takes inverted candidates instead. A negated part is the inverted candidate
 without carry in when the negated part below it carries out, and the inverted candidate with
@@ -228,14 +231,21 @@ the 32-bit result. Integer operations raise no flags.
 Timing
 ------
 
-At 2.5 ns the FPU alone meets the clock by 68 ps in synthesis (``make synth-unit
-UNIT=alp_fpu``, commit 2714110), and its latest path is the middle part of stage A with its
-carry in (``u_pipe.carry_3_r`` to ``u_pipe.mid_one_4_r``). The quad with its FPU meets the
-clock by 63 ps (``make synth-unit UNIT=alp_quad``), and no FPU path is its latest. With the
-add split in two halves the same runs gave +75 ps and +77 ps, and the full cluster (``make
-synth``) missed by 196 ps on the upper half. With the three parts the full cluster misses by
-153 ps on the F2I result (``u_f2i.rounded_r`` to ``u_pipe.ctl_5_r``), where stage L negates
-the integer that stage A rounded and compares it against its limit.
+At 2.5 ns the FPU alone meets the clock by 56 ps in synthesis (``make synth-unit
+UNIT=alp_fpu``, commit db35f8b), and its latest path is a step of the integer divider
+(``u_idiv.carry_r`` to ``u_idiv.remainder_r``). The quad with its FPU meets the clock by
+47 ps (``make synth-unit UNIT=alp_quad``), and its latest path is the middle part of stage A
+with its carry in (``u_fpu.u_pipe.carry_3_r`` to ``u_fpu.u_pipe.mid_one_carry_4_r``). The
+reduced cluster meets the clock by 55 ps (``make synth-reduced``), and no FPU path is among
+its latest. The full cluster (``make synth``) has not been run on this RTL.
+
+On commit 2714110, with the subtraction's +1 as a carry in of the low part and the F2I
+negation and limit check in stage L, the same runs gave +68 ps (FPU, on the middle part of
+stage A), +63 ps (quad) and -82 ps (reduced cluster, on the carry out of the low part,
+``u_fpu.u_pipe.sum_3_r`` to ``u_fpu.u_pipe.low_carry_4_r``), and the full cluster missed by
+153 ps on the F2I result (``u_f2i.rounded_r`` to ``u_pipe.ctl_5_r``). With the add split in
+two halves the FPU and quad runs gave +75 ps and +77 ps, and the full cluster missed by
+196 ps on the upper half.
 
 Reset
 -----

@@ -796,6 +796,44 @@ uses to choose the middle part. The quad's own estimate in the same run puts tha
 -9 ps against its aim, that is +41 ps against the period. The reduced cluster was not run on
 the RTL between these two commits.
 
+Commit db35f8b changes the paths of class H and of the low part's carry. The +1 of an
+effective subtraction is now registered as bit 0 of the tree's carry vector, so the low part
+of stage A adds two operands without a carry in. The F2I unit negates its result and checks
+the limit in stage A beside the increment, so stage L only places the registered result in
+the bypass field. The runs on that commit gave these figures, and the full cluster has not
+been run again.
+
+.. list-table:: FPU timing before and after commit db35f8b
+   :header-rows: 1
+
+   * - Target
+     - Before (commit 2714110)
+     - After (commit db35f8b)
+     - Latest path after
+   * - ``make synth-unit UNIT=alp_fpu``
+     - +68 ps
+     - +56 ps, 42,209 cells
+     - a step of the integer divider (``u_idiv.carry_r[34]`` to ``u_idiv.remainder_r[66]``)
+   * - ``make synth-unit UNIT=alp_quad``
+     - +63 ps
+     - +47 ps, 259,077 cells
+     - the middle part of stage A with its carry in (``u_fpu.u_pipe.carry_3_r[55]`` to
+       ``u_fpu.u_pipe.mid_one_carry_4_r``)
+   * - ``make synth-reduced``
+     - -82 ps
+     - +55 ps, 905,858 cells, 226 s of processor time with 3 threads, 4.0 GB
+     - the branch decision of a thread into the fetch pc
+       (``g_quad[0]`` ``u_thread.ex_source_r[2]`` to ``u_thread.u_fetch.pc_r[39]``)
+   * - ``make synth``
+     - -153 ps (class H)
+     - not run
+     -
+
+No FPU path is among the latest of the reduced cluster, either in the timing of the whole or
+in the ideal-clock list. The unit runs lost 12 and 16 ps, which is within the movement of
+these estimates from run to run, and the latest path of the quad is the middle part of
+stage A, whose RTL did not change.
+
 A path inside a kept module is timed twice in ``make synth``: in the module's own build,
 and in the timing of the whole design, which takes the longer wires of the whole die and the
 netlist without the repair of the module build. The FPU paths of classes A and H met in the
