@@ -4,8 +4,11 @@
 TOP_TRACE_ISA_SEEDS ?= 1
 # Stop mode counts the buffer full at record 494 on the full build, too early for the slowest
 # of 32 streams to be traced to its end. The streams therefore run in wrap mode, and the host
-# disables tracing as the write pointer reaches TOP_TRACE_ISA_DISABLE, before the buffer wraps.
-TOP_TRACE_ISA_DISABLE ?= 800
+# disables tracing as the write pointer reaches TOP_TRACE_ISA_DISABLE. The records still queued
+# at the disable drain after it, so the point leaves room for them: at 800 the buffer wrapped
+# over the first records, and at 480 the slowest thread was cut inside its stream. At 680 the
+# run of seed 1 ends with 919 records.
+TOP_TRACE_ISA_DISABLE ?= 680
 TOP_TRACE_ISA_LENGTH ?= 80
 
 # kernels and atomics traced in stall mode until the buffer is full
