@@ -1074,8 +1074,10 @@ such a thread emits follow from the program alone: a ``SYNC`` with count 1 at th
        ``TOP_TRACE_ISA_SEEDS``, every thread traced in stall mode. The rebuilt pcs of every
        thread in the stream range equal QEMU's, and every stream was traced to its end. Stop
        mode counts the buffer full too early for the slowest of 32 streams, so tracing runs
-       in wrap mode and the host disables it as ``TRACE_WPTR`` reaches 800, before the
-       buffer wraps.
+       in wrap mode and the host disables it as ``TRACE_WPTR`` reaches 680. The records
+       still queued then drain after it, and seed 1 ends with 919 records, unwrapped. A
+       disable at 800 let the drain wrap over the first records, and one at 480 cut the
+       slowest thread inside its stream.
    * - ``top-trace_fft``, ``top-trace_bfs``, ``top-trace_atomics``
      - full
      - The programs with their usual checks, every thread traced in stall mode until the
