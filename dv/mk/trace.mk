@@ -10,7 +10,7 @@ TRACE_SEEDS ?= 1 2
 # one target per group of phases, so that a failing phase is reported on its own
 TRACE_GROUPS := kinds stall mask wrap drop full full_clear reset
 trace_phases_kinds := kinds,seq_time
-trace_phases_stall := stall,queued
+trace_phases_stall := stall,queued,stall_switch
 trace_phases_mask := mask_busy,mask_flip
 trace_phases_wrap := wrap
 trace_phases_drop := drop

@@ -11,7 +11,9 @@ module alp_trace_tb
     parameter int unsigned ENABLE_LATENCY = 0,
     parameter int unsigned MASK_LATENCY = 0,
     // records per thread queue, which sets the stop-mode reserve
-    parameter int unsigned QUEUE_DEPTH = 16
+    parameter int unsigned QUEUE_DEPTH = 16,
+    // free queue entries a stall-mode opening waits for
+    parameter int unsigned HOLD_ROOM = 12
 );
 
   localparam int unsigned THREADS = NUM_THREADS;
@@ -20,6 +22,9 @@ module alp_trace_tb
   localparam int unsigned HOLD_LIMIT = 20000;
   localparam int NO_CUT = 32'h7FFF_FFFF;
   localparam int FULL_AT = TRACE_RECORDS - (THREADS * QUEUE_DEPTH + 2 * THREADS / 4 + 2);
+  // A queue is served at least once in THREADS cycles, one turn of its group merge for each
+  // of its group's queues, so a full queue has HOLD_ROOM free entries within this wait.
+  localparam int OPEN_WAIT = HOLD_ROOM * THREADS + 4;
 
   typedef logic [TRACE_TARGET_W-1:0] word_t;
 
@@ -31,6 +36,7 @@ module alp_trace_tb
   typedef struct packed {
     int cycle;
     logic enable;
+    logic stall;
     logic [THREADS-1:0] mask;
   } control_entry_t;
 
@@ -66,16 +72,16 @@ module alp_trace_tb
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic fail(input string msg);
+  function automatic void fail(input string msg);
     errors++;
     phase_errors++;
     if (phase_errors <= 12) $display("FAIL %s cycle %0d: %s", phase, cycle, msg);
-  endtask
+  endfunction
 
-  task automatic check(input bit ok, input string msg);
+  function automatic void check(input bit ok, input string msg);
     checks++;
     if (!ok) fail(msg);
-  endtask
+  endfunction
 
   // unit under test
   trc_evt_t [THREADS-1:0] evt;
@@ -159,6 +165,7 @@ module alp_trace_tb
   logic stop_full_set;
   logic [THREADS-1:0] mask_set;
   logic enable_last;
+  logic stall_last;
   logic [THREADS-1:0] mask_last;
   logic [THREADS-1:0] mask_before;
   // the enable as sampled in the last cycles, the hold may follow it late by one
@@ -291,12 +298,16 @@ module alp_trace_tb
     mask = mask_set;
     // each change is logged at the cycle in which it takes effect
     if (mask_set != mask_last) begin
-      log_control(sample + MASK_LATENCY, 1'b1, enable_last, mask_set);
       mask_last = mask_set;
+      log_control(sample + MASK_LATENCY, C_MASK);
+    end
+    if (stall_set != stall_last) begin
+      stall_last = stall_set;
+      log_control(sample + MASK_LATENCY, C_STALL);
     end
     if (enable_set != enable_last) begin
-      log_control(sample + ENABLE_LATENCY, 1'b0, enable_set, mask_last);
       enable_last = enable_set;
+      log_control(sample + ENABLE_LATENCY, C_ENABLE);
     end
     if (full && full_cycle < 0) begin
       full_cycle = cycle;
@@ -306,18 +317,33 @@ module alp_trace_tb
     if (stopped_set) stopped_sets++;
   endtask
 
+  typedef enum int {
+    C_MASK,
+    C_ENABLE,
+    C_STALL
+  } control_field_e;
+
   // keep the log in cycle order and carry each change into the later entries
-  task automatic log_control(input int at, input bit is_mask, input logic enable_value,
-                             input logic [THREADS-1:0] mask_value);
+  task automatic log_control(input int at, input control_field_e field);
     control_entry_t entry;
     int i;
-    entry = '{at, enable_value, mask_value};
     i = control_log.size();
     while (i > 0 && control_log[i-1].cycle > at) i--;
+    if (i > 0) entry = control_log[i-1];
+    else entry = '{0, 1'b0, 1'b0, '0};
+    entry.cycle = at;
+    case (field)
+      C_MASK: entry.mask = mask_last;
+      C_ENABLE: entry.enable = enable_last;
+      default: entry.stall = stall_last;
+    endcase
     control_log.insert(i, entry);
     for (int j = i + 1; j < control_log.size(); j++) begin
-      if (is_mask) control_log[j].mask = mask_value;
-      else control_log[j].enable = enable_value;
+      case (field)
+        C_MASK: control_log[j].mask = mask_last;
+        C_ENABLE: control_log[j].enable = enable_last;
+        default: control_log[j].stall = stall_last;
+      endcase
     end
   endtask
 
@@ -368,6 +394,7 @@ module alp_trace_tb
     stop_full_set = 1'b0;
     mask_set = '0;
     enable_last = 1'b0;
+    stall_last = 1'b0;
     mask_last = '0;
     mask_before = '0;
     enable_history = '0;
@@ -405,28 +432,99 @@ module alp_trace_tb
 
   expect_entry_t expected[THREADS][$];
   pc_entry_t pc_history[THREADS][$];
+  trc_rec_t buffer_records[$];
+  trc_rec_t observed[THREADS][$];
+
+  // Cycle of each record read back, rebuilt from the deltas, from obs_first on. The model's
+  // record model_first is compared with observed record obs_first.
+  int obs_cycle[THREADS][$];
+  int obs_first[THREADS];
+  int obs_anchor[THREADS];
+  int model_first[THREADS];
+  int guessed;
+  int stall_closes;
+  int late_opens;
+  int longest_wait;
+  bit model_quiet = 1'b0;
+
+  // a stall-mode opening takes its cycle from the next SYNC read back, within the wait
+  function automatic int find_open(input int t, input int count, input int due,
+                                   input bit guided, input int search, output int index);
+    index = -1;
+    if (!guided || expected[t].size() == 0) return due;
+
+    // an opening before the anchor of a wrapped stream was read over
+    if (due <= obs_anchor[t]) begin
+      guessed++;
+      return due;
+    end
+    for (int i = (search > obs_first[t]) ? search : obs_first[t]; i < observed[t].size(); i++) begin
+      if (obs_cycle[t][i] > due + OPEN_WAIT) break;
+      if (obs_cycle[t][i] >= due && observed[t][i].kind == TRC_SYNC &&
+          int'(observed[t][i].count) == count) begin
+        index = i;
+        return obs_cycle[t][i];
+      end
+    end
+    return NO_CUT;
+  endfunction
+
+  // a traced thread short of room closes in the first cycle of stall mode
+  function automatic bit find_close(input int t, input int c, input bit guided, inout int search);
+    if (!guided || c <= obs_anchor[t]) return 0;
+    for (int i = (search > obs_first[t]) ? search : obs_first[t]; i < observed[t].size(); i++) begin
+      if (obs_cycle[t][i] > c) break;
+      if (obs_cycle[t][i] == c && observed[t][i].kind == TRC_CLOSE) begin
+        search = i + 1;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   // Replay one thread's events and the control changes in cycle order. Nothing is formed
   // from the cycle cut on, except the closing records of that cycle when close_at_cut is set.
-  task automatic replay(input int t, input int cut, input bit close_at_cut);
+  // In stall mode an opening is due from the cycle of its cause and placed at the SYNC read
+  // back when guided is set.
+  task automatic replay(input int t, input int cut, input bit close_at_cut, input bit guided);
+    typedef enum int {
+      R_CONTROL,
+      R_OPEN,
+      R_EVENT,
+      R_END
+    } item_e;
     bit on;
     bit on_next;
     bit stretch;
+    bit stall;
     bit thread_running;
     bit enabled;
+    bit pending;
+    int pending_count;
+    int due;
+    int open_at;
+    int open_index;
+    int search;
     word_t next_pc;
     int count;
     int base;
     int ei;
     int ci;
     int c;
-    bit take_control;
+    item_e item;
     trc_evt_t e;
 
     on = 0;
     stretch = 0;
+    stall = 0;
     thread_running = 0;
     enabled = 0;
+    pending = 0;
+    pending_count = 0;
+    due = 0;
+    open_at = 0;
+    open_index = -1;
+    search = 0;
     next_pc = '0;
     count = 0;
     base = 0;
@@ -435,78 +533,185 @@ module alp_trace_tb
     expected[t].delete();
     pc_history[t].delete();
 
-    while (ei < event_log[t].size() || ci < control_log.size() || on) begin
-      if (ei < event_log[t].size() || ci < control_log.size()) begin
-        take_control = ci < control_log.size() &&
-            (ei >= event_log[t].size() || control_log[ci].cycle <= event_log[t][ei].cycle);
-        c = take_control ? control_log[ci].cycle : event_log[t][ei].cycle;
+    forever begin
+      // control first, then a due opening, then the event of the cycle
+      if (ci < control_log.size() &&
+          (ei >= event_log[t].size() || control_log[ci].cycle <= event_log[t][ei].cycle) &&
+          (!pending || control_log[ci].cycle <= open_at)) begin
+        item = R_CONTROL;
+        c = control_log[ci].cycle;
+      end else if (pending && (ei >= event_log[t].size() || open_at <= event_log[t][ei].cycle) &&
+                   open_at < NO_CUT) begin
+        item = R_OPEN;
+        c = open_at;
+      end else if (ei < event_log[t].size()) begin
+        item = R_EVENT;
+        c = event_log[t][ei].cycle;
       end else begin
-        take_control = 0;
+        item = R_END;
         c = cut;
+      end
+
+      // an opening that did not come within the wait, unless the trace or the mask bit ends first
+      if (pending && open_at == NO_CUT && c > due + OPEN_WAIT && due + OPEN_WAIT < cut) begin
+        if (!model_quiet) begin
+          fail($sformatf(
+               "thread %0d: SYNC count %0d due at cycle %0d, expected within %0d cycles, observed none",
+               t, pending_count, due, OPEN_WAIT));
+        end
+        due = NO_CUT - OPEN_WAIT;
       end
 
       // the cut ends a trace like an enable clear
       if (on && c >= cut) begin
         if (stretch && close_at_cut) emit(t, TRC_CLOSE, count, next_pc, cut, base, cut, 1'b1);
         stretch = 0;
+        pending = 0;
         on = 0;
       end
-      if (ei >= event_log[t].size() && ci >= control_log.size()) break;
+      if (item == R_END) break;
 
-      if (take_control) begin
-        if (control_log[ci].enable && !enabled) base = c;
-        enabled = control_log[ci].enable;
-        on_next = control_log[ci].enable && control_log[ci].mask[t] && c < cut;
-        if (on_next && !on && thread_running) begin
-          emit(t, TRC_SYNC, 0, next_pc, c, base, cut, 1'b0);
-          stretch = 1;
-          count = 0;
-        end else if (!on_next && on && stretch) begin
-          emit(t, TRC_CLOSE, count, next_pc, c, base, cut, 1'b0);
-          stretch = 0;
-        end
-        on = on_next;
-        ci++;
-      end else begin
-        e = event_log[t][ei].evt;
-        if (e.start) begin
-          thread_running = 1;
-          next_pc = e.target;
-          if (on) begin
-            emit(t, TRC_SYNC, 1, next_pc, c, base, cut, 1'b0);
-            stretch = 1;
-            count = 0;
+      case (item)
+        R_CONTROL: begin
+          if (control_log[ci].enable && !enabled) base = c;
+          enabled = control_log[ci].enable;
+          on_next = control_log[ci].enable && control_log[ci].mask[t] && c < cut;
+          if (on_next && on && stretch && control_log[ci].stall && !stall &&
+              find_close(t, c, guided, search)) begin
+            emit(t, TRC_CLOSE, count, next_pc, c, base, cut, 1'b0);
+            stall_closes++;
+            stretch = 0;
+            pending = 1;
+            pending_count = 0;
+            due = c + 1;
+            open_at = find_open(t, 0, due, guided, search, open_index);
           end
-        end else if (e.stop) begin
-          if (stretch) emit(t, TRC_CLOSE, count, next_pc, c, base, cut, 1'b0);
-          stretch = 0;
-          thread_running = 0;
-        end else if (e.trap) begin
-          if (stretch) begin
-            emit(t, TRC_TRAP, count, e.epc, c, base, cut, 1'b0);
-            emit(t, TRC_HANDLER, {e.cause_irq, 6'd0, e.cause_code}, e.target, c, base, cut, 1'b0);
-            count = 0;
-          end
-          next_pc = e.target;
-        end else if (e.retire) begin
-          next_pc = e.target;
-          if (stretch) begin
-            count++;
-            if (e.mret) begin
-              emit(t, TRC_MRET, count, e.target, c, base, cut, 1'b0);
-              count = 0;
-            end else if (e.taken) begin
-              emit(t, TRC_BRANCH, count, e.target, c, base, cut, 1'b0);
-              count = 0;
-            end else if (count == int'(TRACE_SEQ_LIMIT)) begin
-              emit(t, TRC_SEQ, count, e.target, c, base, cut, 1'b0);
+          stall = control_log[ci].stall;
+          if (on_next && !on && thread_running) begin
+            if (stall) begin
+              pending = 1;
+              pending_count = 0;
+              due = c;
+              open_at = find_open(t, 0, due, guided, search, open_index);
+            end else begin
+              emit(t, TRC_SYNC, 0, next_pc, c, base, cut, 1'b0);
+              stretch = 1;
               count = 0;
             end
+          end else if (!on_next && on) begin
+            if (stretch) emit(t, TRC_CLOSE, count, next_pc, c, base, cut, 1'b0);
+            stretch = 0;
+            pending = 0;
+          end
+          on = on_next;
+          ci++;
+        end
+        R_OPEN: begin
+          emit(t, TRC_SYNC, pending_count, next_pc, c, base, cut, 1'b0);
+          if (open_index >= 0) search = open_index + 1;
+          if (c > due) late_opens++;
+          if (c - due > longest_wait) longest_wait = c - due;
+          stretch = 1;
+          count = 0;
+          pending = 0;
+        end
+        default: begin
+          e = event_log[t][ei].evt;
+          if (e.start) begin
+            thread_running = 1;
+            next_pc = e.target;
+            if (on && stall) begin
+              pending = 1;
+              pending_count = 1;
+              due = c;
+              open_at = find_open(t, 1, due, guided, search, open_index);
+            end else if (on) begin
+              emit(t, TRC_SYNC, 1, next_pc, c, base, cut, 1'b0);
+              stretch = 1;
+              count = 0;
+            end
+          end else if (e.stop) begin
+            if (stretch) emit(t, TRC_CLOSE, count, next_pc, c, base, cut, 1'b0);
+            stretch = 0;
+            pending = 0;
+            thread_running = 0;
+          end else if (e.trap) begin
+            if (stretch) begin
+              emit(t, TRC_TRAP, count, e.epc, c, base, cut, 1'b0);
+              emit(t, TRC_HANDLER, {e.cause_irq, 6'd0, e.cause_code}, e.target, c, base, cut, 1'b0);
+              count = 0;
+            end
+            next_pc = e.target;
+          end else if (e.retire) begin
+            next_pc = e.target;
+            if (stretch) begin
+              count++;
+              if (e.mret) begin
+                emit(t, TRC_MRET, count, e.target, c, base, cut, 1'b0);
+                count = 0;
+              end else if (e.taken) begin
+                emit(t, TRC_BRANCH, count, e.target, c, base, cut, 1'b0);
+                count = 0;
+              end else if (count == int'(TRACE_SEQ_LIMIT)) begin
+                emit(t, TRC_SEQ, count, e.target, c, base, cut, 1'b0);
+                count = 0;
+              end
+            end
+          end
+          pc_history[t].push_back('{c, next_pc});
+          ei++;
+        end
+      endcase
+    end
+  endtask
+
+  // first cycle of the trace, from which the first record counts its delta
+  function automatic int trace_start();
+    foreach (control_log[i]) if (control_log[i].enable) return control_log[i].cycle;
+    return 0;
+  endfunction
+
+  // Rebuild the cycles of the records read back. A wrapped stream is anchored at its first
+  // branch or MRET whose target the unguided model holds once, and the records before it
+  // are not compared.
+  task automatic observe(input int t, input int cut, input bit close_at_cut, input bit suffix);
+    int anchor;
+    int hits;
+    int at;
+    obs_cycle[t].delete();
+    foreach (observed[t][i]) obs_cycle[t].push_back(-1);
+    obs_first[t] = 0;
+    obs_anchor[t] = trace_start();
+    at = -1;
+    if (suffix) begin
+      replay(t, cut, close_at_cut, 1'b0);
+      foreach (observed[t][i]) begin
+        if (at >= 0) break;
+        if (observed[t][i].kind != TRC_BRANCH && observed[t][i].kind != TRC_MRET) continue;
+        hits = 0;
+        foreach (expected[t][j]) begin
+          if (expected[t][j].rec.kind == observed[t][i].kind &&
+              expected[t][j].rec.target == observed[t][i].target) begin
+            hits++;
+            anchor = expected[t][j].cycle;
           end
         end
-        pc_history[t].push_back('{c, next_pc});
-        ei++;
+        if (hits == 1) at = i;
       end
+      if (at < 0) begin
+        obs_first[t] = observed[t].size();
+        obs_anchor[t] = NO_CUT;
+        return;
+      end
+      obs_anchor[t] = anchor;
+      obs_cycle[t][at] = anchor;
+      obs_first[t] = at + 1;
+    end
+    anchor = obs_anchor[t];
+    for (int i = obs_first[t]; i < observed[t].size(); i++) begin
+      anchor += (observed[t][i].kind == TRC_TIME) ? int'(observed[t][i].target) :
+          int'(observed[t][i].delta);
+      obs_cycle[t][i] = anchor;
     end
   endtask
 
@@ -534,9 +739,6 @@ module alp_trace_tb
   endtask
 
   // read back
-
-  trc_rec_t buffer_records[$];
-  trc_rec_t observed[THREADS][$];
 
   function automatic string show(input trc_rec_t r);
     return $sformatf("%s count %0d delta %0d target %h", r.kind.name(), r.count, r.delta,
@@ -600,25 +802,26 @@ module alp_trace_tb
     foreach (buffer_records[i]) observed[buffer_records[i].thread].push_back(buffer_records[i]);
   endtask
 
-  // exact comparison of one thread, or of a suffix of its stream once the buffer wrapped
-  task automatic compare_thread(input int t, input bit suffix, input bit report, inout int bad);
-    int first;
-    first = 0;
-    if (suffix) first = expected[t].size() - observed[t].size();
-    if (first < 0 || (!suffix && observed[t].size() != expected[t].size())) begin
+  // exact comparison of one thread from its first compared record
+  task automatic compare_thread(input int t, input bit report, inout int bad);
+    int o;
+    int m;
+    o = obs_first[t];
+    m = model_first[t];
+    if (m < 0 || observed[t].size() - o != expected[t].size() - m) begin
       if (report) begin
-        fail($sformatf("thread %0d: expected %0d records, observed %0d", t, expected[t].size(),
-                       observed[t].size()));
+        fail($sformatf("thread %0d: expected %0d records, observed %0d", t, expected[t].size() - m,
+                       observed[t].size() - o));
       end
       bad++;
-      first = 0;
+      if (m < 0) return;
     end
-    for (int i = 0; i < observed[t].size() && first + i < expected[t].size(); i++) begin
-      if (observed[t][i] != expected[t][first+i].rec) begin
+    for (int i = 0; o + i < observed[t].size() && m + i < expected[t].size(); i++) begin
+      if (observed[t][o+i] != expected[t][m+i].rec) begin
         if (report && bad < 3) begin
           fail($sformatf("thread %0d record %0d formed at cycle %0d: expected %s, observed %s",
-                         t, first + i, expected[t][first+i].cycle,
-                         show(expected[t][first+i].rec), show(observed[t][i])));
+                         t, m + i, expected[t][m+i].cycle, show(expected[t][m+i].rec),
+                         show(observed[t][o+i])));
         end
         bad++;
       end
@@ -676,7 +879,7 @@ module alp_trace_tb
           if (!found) bad++;
         end else begin
           if (report && bad < 3) begin
-            fail($sformatf("thread %0d: after a loss, %s matches no later record", t,
+            fail($sformatf("thread %0d: after a loss, %s hits no later record", t,
                            show(observed[t][i])));
           end
           bad++;
@@ -701,9 +904,28 @@ module alp_trace_tb
 
   task automatic model_all(input int cut, input bit close_at_cut);
     total_expected = 0;
+    guessed = 0;
+    stall_closes = 0;
+    late_opens = 0;
+    longest_wait = 0;
     for (int t = 0; t < int'(THREADS); t++) begin
-      replay(t, cut, close_at_cut);
+      observe(t, cut, close_at_cut, wrapped);
+      replay(t, cut, close_at_cut, 1'b1);
       total_expected += expected[t].size();
+
+      // the model's copy of the anchor
+      model_first[t] = 0;
+      if (wrapped) begin
+        model_first[t] = -1;
+        foreach (expected[t][j]) begin
+          if (model_first[t] < 0 && obs_first[t] > 0 && expected[t][j].cycle == obs_anchor[t] &&
+              expected[t][j].rec.kind == observed[t][obs_first[t]-1].kind &&
+              expected[t][j].rec.target == observed[t][obs_first[t]-1].target) begin
+            model_first[t] = j + 1;
+          end
+        end
+        if (obs_first[t] == observed[t].size()) model_first[t] = expected[t].size();
+      end
     end
   endtask
 
@@ -714,6 +936,9 @@ module alp_trace_tb
     foreach (expected[t][i]) $display("  model %0d cycle %0d %s", i, expected[t][i].cycle,
                                       show(expected[t][i].rec));
     foreach (observed[t][i]) $display("  read  %0d %s", i, show(observed[t][i]));
+    foreach (control_log[i]) $display("  control cycle %0d enable %0b stall %0b mask %0b",
+                                      control_log[i].cycle, control_log[i].enable,
+                                      control_log[i].stall, control_log[i].mask[t]);
     foreach (event_log[t][i]) $display("  event cycle %0d %p", event_log[t][i].cycle, event_log[t][i].evt);
   endtask
 
@@ -724,7 +949,8 @@ module alp_trace_tb
     collect(records);
     model_all(NO_CUT, 1'b0);
     check(lost == 0, $sformatf("%s: expected TRACE_LOST 0, observed %0d", why, lost));
-    check(wptr == TRACE_PTR_W'(total_expected), $sformatf(
+    // an opening lost to the wrap leaves the number of records open
+    check(guessed > 0 || wptr == TRACE_PTR_W'(total_expected), $sformatf(
           "%s: expected TRACE_WPTR %0d (%0d records), observed %0d", why,
           total_expected % TRACE_RECORDS, total_expected, wptr));
     check(wrapped == (total_expected >= int'(TRACE_RECORDS)), $sformatf(
@@ -732,11 +958,13 @@ module alp_trace_tb
           total_expected >= int'(TRACE_RECORDS), wrapped));
     bad = 0;
     for (int t = 0; t < int'(THREADS); t++) begin
-      compare_thread(t, wrapped, 1'b1, bad);
+      compare_thread(t, 1'b1, bad);
       dump_thread(t);
     end
     $display("  %s: %0d records formed, %0d read back, %0d threads differ, %0d held thread cycles",
              why, total_expected, records, bad, held_cycles);
+    $display("  %s: %0d late openings, longest wait %0d cycles, %0d closes when stall mode is set",
+             why, late_opens, longest_wait, stall_closes);
   endtask
 
   // every kind in the list must be among the records read back
@@ -977,11 +1205,12 @@ module alp_trace_tb
     // the cut is the full cycle as the unit saw it, allowing a few cycles of status latency
     best = -1;
     best_cut = 0;
+    model_quiet = 1'b1;
     for (int cut = full_cycle - 3; cut <= full_cycle + 1 && best != 0; cut++) begin
       model_all(cut, CLOSE_AT_FULL);
       bad = 0;
       for (int t = 0; t < int'(THREADS); t++) begin
-        if (stall) compare_thread(t, 1'b0, 1'b0, bad);
+        if (stall) compare_thread(t, 1'b0, bad);
         else compare_lossy(t, 1'b0, syncs, bad);
       end
       if (best < 0 || bad < best) begin
@@ -989,10 +1218,11 @@ module alp_trace_tb
         best_cut = cut;
       end
     end
+    model_quiet = 1'b0;
     model_all(best_cut, CLOSE_AT_FULL);
     bad = 0;
     for (int t = 0; t < int'(THREADS); t++) begin
-      if (stall) compare_thread(t, 1'b0, 1'b1, bad);
+      if (stall) compare_thread(t, 1'b1, bad);
       else compare_lossy(t, 1'b1, syncs, bad);
     end
     check(records == total_expected || !stall, $sformatf(
@@ -1001,6 +1231,31 @@ module alp_trace_tb
     check(records < int'(TRACE_RECORDS), "full: no room was left");
     $display("  %s: full at cycle %0d, cut %0d, %0d records, %0d lost", name, full_cycle,
              best_cut, records, lost);
+    end_phase();
+  endtask
+
+  // Stall mode cleared for two cycles and set again on busy threads, so that threads short of
+  // room close and are traced again. The drop-mode window is shorter than the pipe, so every
+  // record formed in it is covered by the room of the stall mode before it.
+  task automatic phase_stall_switch();
+    begin_phase("stall_switch");
+    reset_all(4);
+    start_threads('1);
+    taken_percent = 40;
+    trap_percent = 4;
+    mret_percent = 2;
+    enable_trace(1'b1, 1'b0, '1);
+    load(32'h5A5A_A5A5, 90);
+    for (int i = 0; i < 2; i++) begin
+      run(200);
+      stall_set = 1'b0;
+      run(2);
+      stall_set = 1'b1;
+    end
+    run(OPEN_WAIT + 20);
+    disable_trace();
+    finish_exact("stall_switch");
+    check(stall_closes > 0, "stall_switch: expected a thread short of room to close when stall mode is set, observed none");
     end_phase();
   endtask
 
@@ -1145,6 +1400,7 @@ module alp_trace_tb
       phase_full(1'b0, 1'b1, "full_drop_clear");
     end
     if (want("queued")) phase_queued();
+    if (want("stall_switch")) phase_stall_switch();
     if (want("mask_busy")) phase_mask_busy();
     if (want("mask_flip")) phase_mask_flip();
     if (want("reset")) phase_reset();
