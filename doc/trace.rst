@@ -80,7 +80,9 @@ not fit is lost, counted in ``TRACE_LOST``, and the thread owes a ``SYNC``. Ever
 the thread is lost until the owed ``SYNC`` fits, which is then formed with count 2 and the next
 pc as target. An owed ``SYNC`` that still does not fit is not counted again. A ``SYNC`` that does
 not fit but is the only record refused stays owed with its own count (0 or 1). A thread that
-closes while it owes a ``SYNC`` forms no ``CLOSE``, and its next ``SYNC`` has count 2.
+closes while it owes a ``SYNC`` forms no ``CLOSE``, and its next ``SYNC`` in the same trace has
+count 2. The former forgets a loss while tracing is off, so a loss never carries into the next
+trace.
 
 Stall mode
 ~~~~~~~~~~
@@ -296,8 +298,8 @@ Assertions
 Every module ends with its assertions. The queue checks that no push exceeds the free entries,
 that its counts agree and that an offered record holds. The merge checks one grant, a grant only
 of an offered input and a held output. The former checks the event rules above, at most four
-records a cycle, nothing pushed while tracing is off and the thread closed, and the rules of stall
-mode: an opening has the room given above, and no record is lost while the hold is allowed (as
+records a cycle, nothing pushed while tracing is off and the thread closed, no loss remembered
+once tracing is off, and the rules of stall mode: an opening has the room given above, and no record is lost while the hold is allowed (as
 registered with the mask) or in the cycle after, in which a mask clear or a trace stop closes the
 thread.
 The buffer checks that records arrive only while active, that reads and writes of the macro

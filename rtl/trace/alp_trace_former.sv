@@ -254,7 +254,10 @@ module alp_trace_former
         sync_start_r <= start_due;
       end
       start_owed_r <= open_due && !opening && start_due;
-      if (lost != '0) begin
+      // a loss of the last trace must not reach the first SYNC of the next
+      if (!i_trace_on) begin
+        lost_r <= 1'b0;
+      end else if (lost != '0) begin
         lost_r <= 1'b1;
       end else if (sync_written) begin
         lost_r <= 1'b0;
@@ -295,6 +298,8 @@ module alp_trace_former
   a_no_push_when_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_trace_on && !open_r |-> (offered == '0));
+  a_lost_forgotten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_trace_on |=> !lost_r);
   a_stall_no_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) allow_r |-> (lost == '0));
   a_stall_close_no_loss :
