@@ -179,7 +179,11 @@ records only move toward the buffer, so an empty state seen one cycle late is st
 
 ``TRACE_LOST`` is counted in three stages: the lost records of the four threads of a group are
 summed into a register, the group sums into a second register, and the counter adds that sum.
-The counter stops at all ones and, as the error counters, has no 32-bit carry chain.
+The counter stops at all ones and, as the error counters, has no 32-bit carry chain. A
+``TRACE_LOST`` write reaches the counter as a pulse that the control block and the unit each
+register, so the count is reloaded three cycles after the write is granted. The control block
+returns 0 for a ``TRACE_LOST`` read in the two cycles between, so that a read granted after the
+write never returns the old count.
 
 Ports
 -----

@@ -137,6 +137,7 @@ module alp_ctrl_regs
   logic [NUM_THREADS-1:0] trace_mask_r;
   logic [TRACE_PTR_W-1:0] trace_rptr_r;
   logic trace_lost_clear_r;
+  logic trace_lost_clear_late_r;
   logic trace_data_ready_r;
 
   logic wr;
@@ -214,12 +215,14 @@ module alp_ctrl_regs
       trace_mask_r <= '0;
       trace_rptr_r <= '0;
       trace_lost_clear_r <= 1'b0;
+      trace_lost_clear_late_r <= 1'b0;
     end else begin
       start_r <= '0;
       stop_r <= '0;
       preset_valid_r <= '0;
       join_r <= 1'b0;
       trace_lost_clear_r <= 1'b0;
+      trace_lost_clear_late_r <= trace_lost_clear_r;
 
       // a full buffer in stop mode clears the enable, unless a write sets it in that cycle
       if (i_trace_full_set) begin
@@ -353,7 +356,13 @@ module alp_ctrl_regs
         o_acc_rdata[3] = i_trace_wrapped;
       end
       REG_TRACE_WPTR: o_acc_rdata[TRACE_PTR_W-1:0] = i_trace_wptr;
-      REG_TRACE_LOST: o_acc_rdata = i_trace_lost;
+      // The trace unit registers the clear pulse before it reloads the count, so the count
+      // reads 0 in the two cycles after the write in place of the old value.
+      REG_TRACE_LOST: begin
+        if (!trace_lost_clear_r && !trace_lost_clear_late_r) begin
+          o_acc_rdata = i_trace_lost;
+        end
+      end
       REG_TRACE_RPTR: o_acc_rdata[TRACE_PTR_W-1:0] = trace_rptr_r;
       REG_TRACE_DATA_LO: o_acc_rdata = i_trace_active ? '0 : i_trace_data[31:0];
       REG_TRACE_DATA_HI: o_acc_rdata = i_trace_active ? '0 : i_trace_data[63:32];
