@@ -6,20 +6,11 @@ FORMAL_TIMEOUT ?= 3600
 FORMAL_RUN := python3 dv/formal/alp_formal.py --build $(FORMAL_BUILD) --jobs $(FORMAL_JOBS) \
   --timeout $(FORMAL_TIMEOUT)
 
-.PHONY: formal formal-faults formal-trace-loss
+.PHONY: formal formal-faults
 
-# proofs that fail for a known reason run as targets of their own
-FORMAL_APART := trace_loss
-
-# every other proof must pass; a failed, undecided or broken one fails the target
+# every proof must pass; a failed, undecided or broken one fails the target
 formal:
-	$(FORMAL_RUN) $(addprefix --exclude ,$(FORMAL_APART)) $(PROOFS)
-
-# stall-mode loss in the trace queues, run on its own
-formal-trace-loss:
-	$(FORMAL_RUN) trace_loss
-
-CI_TARGETS += formal-trace-loss
+	$(FORMAL_RUN) $(PROOFS)
 
 # every planted fault must make its proof fail on the named property
 formal-faults:
