@@ -109,7 +109,7 @@ Proof                     Unit and size             Engine                 Depth
 ``block_timeout``         block engine, reduced     bmc3                   20 cycles  26 s
 ``block_data``            block engine, reduced     bmc3                   20 cycles  88 s
 ``trace_order``           trace queues, 2 x 4       bmc3                   12 cycles  11 s
-``trace_loss``            trace queues, 2 x 16      bmc3                   48 cycles  22 s
+``trace_loss``            trace queues, 2 x 16      bmc3                   48 cycles  61 s
 ``trace_reach``           trace queues, 2 x 16      btormc cover           step 14    2 s
 ========================= ========================= ====================== ========== =========
 
@@ -638,10 +638,11 @@ Property                 Statement
 
 ``trace_loss`` runs at the unit's sizes, a queue of 16 records and a hold at 12 records of
 room, because the hold rule depends on them. Its property reads only counts, so the record
-fields drop out of the model and 48 cycles take 22 s. That depth holds three host actions 16
+fields drop out of the model and 48 cycles take 61 s. That depth holds three host actions 16
 cycles apart after the queues have filled, so a thread can be untraced and traced again with
 its instructions in flight and its queue still full. The property-directed engine found no
-answer within four minutes with these input rules. ``trace_order`` uses queues of four records, the smallest the queue accepts, with the hold at
+answer within four minutes with these input rules. ``trace_loss`` runs in ``make formal`` with
+the other proofs. ``trace_order`` uses queues of four records, the smallest the queue accepts, with the hold at
 four. A former pushes up to four records a cycle, so a queue of four fills in one cycle and its
 pointers wrap after two. Twelve cycles hold a reset, the first records, a full queue behind a
 merge that takes nothing, and several wraps of both queues, with the marked record anywhere in
@@ -656,8 +657,8 @@ The harness runs in simulation with a random driver
 record rather than a marked one. ``a_sim_order`` compares each record that leaves the merge
 with the oldest record its thread pushed, and ``a_sim_no_loss`` states ``a_no_loss`` as an
 implication. ``formal-sim-poppy`` runs it for 20,000 cycles on seeds 1 and 2 in drop and in
-stall mode. The random driver changes the mask at random times and did not reach the case of
-Findings.
+stall mode. The random driver changes the mask at random times and did not reach the loss
+described under Findings.
 
 What the proofs leave out
 -------------------------
@@ -723,17 +724,18 @@ Two runs share the copy of the RTL in the build folder, so only one ``make forma
 Findings
 --------
 
-Every property that was decided holds on the RTL except ``a_no_loss`` of ``trace_loss``,
-which fails at step 40. A thread's mask bit clears while its queue holds 11 records, and the
-thread, no longer held, issues four instructions. The mask bit is set again 17 cycles later
-with five entries free. The ``SYNC`` and the records of the four instructions in flight need
-six, and the trap's ``HANDLER`` is lost. The hold rule of the trace unit chapter counts the
-instructions past issue only from a cycle in which the hold was low with 12 entries free, which
-a thread that becomes traced does not have. The former's own assertion allows losses for 15
-cycles after the hold is allowed, while the interface chapter allows none in stall mode. The proof runs as ``make formal-trace-loss`` apart from ``make formal``
-and is listed in ``dv/known_failures.txt``. The unit testbench shows the same fault in
-``test-trace-mask``. On the first version of the unit the same task failed at step 13, where a
-thread went on forming records after its mask bit cleared, and that version is fixed.
+Every property that was decided holds on the RTL, ``a_no_loss`` of ``trace_loss`` included.
+
+An earlier version of the former failed ``a_no_loss`` at step 40. A thread's mask bit cleared
+while its queue held 11 records, and the thread, no longer held, issued four instructions. The
+mask bit was set again 17 cycles later with five entries free, and the ``SYNC`` and the records
+of the four instructions in flight needed six, so the trap's ``HANDLER`` was lost. The hold rule
+counted the instructions past issue only from a cycle in which the hold was low with 12 entries
+free, which a thread that becomes traced does not have. The former now opens a stretch in stall
+mode only once its queue has that room, and the proof holds to 48 cycles with the thread's own
+register of the hold. The unit testbench showed the same loss in ``test-trace-mask``. The first
+version of the unit failed the same task at step 13, where a thread went on forming records
+after its mask bit cleared.
 
 The architecture counts at most four turns of the
 requester's quad port, 4 x 9 grants, before a request reaches a saturated target. When the

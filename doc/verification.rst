@@ -881,10 +881,11 @@ place of the threads and the control block. It predicts every record of every th
 count, delta and target, from its own model of the interface chapter (section Trace) and the
 trace unit chapter, and compares them with the buffer as read back through the read port.
 
-Each thread of the testbench issues at most one instruction a cycle while its hold is low.
-An issued instruction reports its event four cycles later (EX, MEM, WB and the event
-register), so a held thread still retires up to four instructions, as the trace unit chapter
-(section Stall mode) allows. An instruction retires plain, as a taken branch (one in ten of
+Each thread of the testbench issues at most one instruction a cycle, and registers the hold
+as the thread does, so it issues nothing in the cycle after the hold is high. An issued
+instruction reports its event four cycles later (EX, MEM, WB and the event register), so a
+held thread still retires up to five instructions, as the trace unit chapter (section Stall
+mode) allows. An instruction retires plain, as a taken branch (one in ten of
 them to the next instruction), as an MRET, or traps with an exception or an interrupt, whose
 ``mepc`` is the thread's next pc and whose handler is fixed per thread. A trap ends every
 younger instruction in the pipe. A stop waits until the pipe is empty, and a start reports the
@@ -893,18 +894,39 @@ which the unit samples it.
 
 The model replays these logs per thread. It forms the records of the kind table in order,
 counts the delta from the thread's previous record or from the enable, and places a ``TIME``
-record (count 0, delta 0) before a record whose delta exceeds 8,191. An enable or mask change
-takes effect in the cycle in which the unit samples it, ahead of an event of the same cycle.
-Most phases stop a thread's issue around such a change, so that a fault in that order shows
-only in ``mask_busy`` and ``mask_flip``.
+record (count 0, delta 0) before a record whose delta exceeds 8,191. An enable, mode or mask
+change takes effect in the cycle in which the unit samples it, ahead of an event of the same
+cycle. Most phases stop a thread's issue around such a change, so that a fault in that order
+shows only in ``mask_busy``, ``mask_flip`` and ``stall_switch``.
+
+In stall mode the model does not know the room of a queue, so the cycle of an opening is taken
+from the records read back. The cycle of every record read back is rebuilt from the deltas and
+``TIME`` targets, counted from the enable. An opening that is due (a mask bit set or the enable
+while the thread runs, or a start while it is traced) is placed at the first ``SYNC`` read back
+with the count of the opening (0, or 1 after a start) in the cycle of the cause or up to 388
+cycles later. A queue is served at least once in 32 cycles (four queues of a group, each group
+once in eight cycles), so a full queue frees the 12 entries of ``HOLD_ROOM`` within 384 cycles,
+and four cycles are allowed for the registers between. A due opening that is not read back
+within that time fails, unless the mask bit clears or the trace stops first. The thread's
+events up to the opening are not traced, and from the opening on the model forms its records
+as before, so the ``SYNC`` target, its delta and every later record must equal the model's.
+The first opening of a trace has an empty queue and must come in the cycle of its cause.
+
+When stall mode is set, a thread that is traced may close in that cycle. The model forms the
+``CLOSE`` when a ``CLOSE`` is read back for that cycle, and then expects an opening with count 0
+from the next cycle on by the rule above. A ``CLOSE`` that is missing, or one in a later cycle,
+shows as a record that differs.
 
 The comparison reads the buffer from its oldest valid record. Once the buffer has wrapped,
 the rest of the row at ``TRACE_WPTR`` is lost to the last partial row write, so the oldest
 record is the first of the next row. Records are sorted by thread and compared in order:
 
-* In stall mode and in light drop-mode runs every thread's records must equal the model's,
-  or a suffix of them after a wrap. ``TRACE_WPTR`` must equal the number of records modulo
-  1,024, the wrapped flag must be set from 1,024 records on, and ``TRACE_LOST`` must be 0.
+* In stall mode and in light drop-mode runs every thread's records must equal the model's.
+  ``TRACE_WPTR`` must equal the number of records modulo 1,024, the wrapped flag must be set
+  from 1,024 records on, and ``TRACE_LOST`` must be 0. After a wrap the records of a thread
+  are compared from its first branch or ``MRET`` whose target the model holds once, and
+  whose cycle then anchors the rebuilt cycles. When an opening fell before that anchor, the
+  number of records is open and ``TRACE_WPTR`` is not compared.
 * In drop mode with losses every record must equal the next record of the model, except that
   a ``SYNC`` with count 2 may stand anywhere. After it the next record must match a later
   record of the model in kind and target, with a count and delta no larger, and the sync's
@@ -936,11 +958,13 @@ must be answered for its own pointer within 32 cycles.
        Thread 0 retires 10,000 sequential instructions (two ``SEQ``) while thread 1 idles
        past the 13-bit delta. Every record kind must be read back.
    * - ``test-trace-stall``
-     - ``stall``, ``queued``
+     - ``stall``, ``queued``, ``stall_switch``
      - Stall mode, 32 threads issuing in nine cycles of ten, half of them traced, random
        mask bits toggled and threads stopped and restarted. Then every thread traced at full
        load, two threads stopped and restarted with records queued, which must close and sync
-       behind them, and the enable cleared with records queued.
+       behind them, and the enable cleared with records queued. Last, every thread traced and
+       16 of them at full load, with stall mode cleared for two cycles and set again twice.
+       At least one thread must close when stall mode is set.
    * - ``test-trace-mask``
      - ``mask_busy``, ``mask_flip``
      - Stall mode at full load, with random mask bits cleared and set on threads that keep
@@ -968,34 +992,25 @@ failing phase prints its first cases as the stimulus, the expected and the obser
 and the run ends with ``PASS trace`` or ``FAIL trace``. ``+phases=a,b`` runs named phases and
 ``+dump_thread=N`` prints one thread's model, read-back records and events.
 
-On the unit of the trace unit chapter every target passes on both seeds except
-``test-trace-mask``, which is listed in ``dv/known_failures.txt``:
+Every target passes on seeds 1 and 2 on the unit with the stall-mode opening rule and the
+registered hold, and ``test-trace-mask`` also on seeds 3 to 5. ``TRACE_LOST`` stays 0 in every
+stall-mode phase. The openings that waited for room came up to 168 cycles after their cause in
+``mask_flip`` and up to 88 cycles in ``mask_busy``, and ``stall_switch`` closed 27 threads when
+stall mode was set, each of which opened again within 75 cycles.
 
-.. list-table:: Trace unit failures
-   :header-rows: 1
-
-   * - target
-     - stimulus
-     - expected
-     - observed
-   * - ``test-trace-mask`` (``mask_flip``)
-     - Stall mode, 32 threads at full load, random mask bits cleared and set again five
-       cycles later while the threads keep issuing
-     - ``TRACE_LOST`` 0 and every record of the model
-     - ``TRACE_LOST`` 35 on seed 1 (101 and 114 when the phase runs alone on seeds 1 and 2),
-       with ``SYNC`` records of count 2.
-       A thread traced again while its queue still holds older records is not held in time
-       for the records of its instructions in flight (Formal proofs chapter, Findings)
-
-The first version of the unit failed three more cases, which the version tested here fixes:
-a thread went on forming records without a hold after its mask bit cleared, until its
+Before the opening rule, ``test-trace-mask`` lost records in ``mask_flip`` (``TRACE_LOST`` 35 on
+seed 1, with ``SYNC`` records of count 2), because a thread traced again while its queue still
+held older records was not held in time for the records of its instructions in flight (Formal
+proofs chapter, Findings). The first version of the unit failed three more cases: a thread went on forming records without a hold after its mask bit cleared, until its
 ``CLOSE`` fitted, and lost them (``mask_busy``, and a late ``CLOSE`` in ``stall``), and in stop
 mode a new trace started one cycle after the stop while the enable was still set.
 
 The testbench does not cover the control block's side of the registers (``TRACE_RPTR``
 advancing on a read of ``TRACE_DATA_HI``, ``IRQ_STATUS``), the saturation of a ``TIME``
 target at 2^30 - 1, the ``TIME`` record of a traced thread idle for 2^30 cycles, traces
-longer than about 30,000 cycles, or the exact ``TRACE_LOST`` count in drop mode. The
+longer than about 30,000 cycles, or the exact ``TRACE_LOST`` count in drop mode. The entry that
+drop mode keeps for a ``CLOSE`` is checked only through the ``CLOSE`` records of
+``stall_switch``, because no record read back shows the room of a queue. The
 readings that the chapters leave to the implementation (the ``CLOSE`` at a full buffer, the
 control latencies, the four instructions past issue and the queue depth behind the stop-mode
 reserve) are the parameters at the top of the testbench.
