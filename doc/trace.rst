@@ -80,7 +80,9 @@ not fit is lost, counted in ``TRACE_LOST``, and the thread owes a ``SYNC``. Ever
 the thread is lost until the owed ``SYNC`` fits, which is then formed with count 2 and the next
 pc as target. An owed ``SYNC`` that still does not fit is not counted again. A ``SYNC`` that does
 not fit but is the only record refused stays owed with its own count (0 or 1). A thread that
-closes while it owes a ``SYNC`` forms no ``CLOSE``, and its next ``SYNC`` has count 2.
+closes while it owes a ``SYNC`` forms no ``CLOSE``, and its next ``SYNC`` in the same trace has
+count 2. The former forgets a loss while tracing is off, so a loss never carries into the next
+trace.
 
 Stall mode
 ~~~~~~~~~~
@@ -89,27 +91,34 @@ In stall mode, while tracing runs and the thread's mask bit is set, the former r
 in the cycle after its queue's free entries, less the records pushed in this cycle, fall below
 ``HOLD_ROOM``. The hold reads ``TRACE_CTRL[0]``, ``TRACE_CTRL[1]`` and the mask bit at the unit's
 inputs, so it follows a change of any of them one cycle later, and it is low from the cycle after
-tracing stops. The thread's ID issues nothing while the hold is high. A thread whose mask bit is
-set but which is not traced yet, stopped threads included, is held by the same rule.
+tracing stops. The thread registers the hold, because the path crosses the cluster, and its ID
+issues nothing in the cycle after the hold is high. A thread whose mask bit is set but which is
+not traced yet, stopped threads included, is held by the same rule.
 
 A stretch that is due to open in stall mode opens in the first cycle in which the queue has
-``HOLD_ROOM`` free entries. A thread that is held in the cycle of its ``start`` has nothing past
-issue, so it opens with three free entries, and it keeps that right while it waits. Until it opens,
-the thread forms no record and its instructions are not traced. The ``SYNC`` then has the count of
-the opening (0, or 1 after a start) and the next pc as target, and its delta counts from the
-thread's previous record. A thread that is traced when stall mode is set closes in the first cycle
-of stall mode if its queue has fewer than ``HOLD_ROOM`` free entries, and opens again by the rule
-above. That ``CLOSE`` always fits, because drop mode keeps an entry for it.
+``HOLD_ROOM`` free entries. The former sees a ``start`` two cycles after the thread started, and
+the thread can issue its first instruction in that cycle at the earliest. A thread whose hold is
+high in the cycle in which the former sees its ``start`` and in the cycle before has therefore
+issued nothing, and while the hold stays high it opens with three free entries (its ``SYNC``, a
+``TIME`` and a ``CLOSE``). Until it opens, the thread forms no record and its instructions are not
+traced. The ``SYNC`` then has the count of the opening (0, or 1 after a start) and the next pc as
+target, and its delta counts from the thread's previous record. A thread that is traced when
+stall mode is set closes in the first cycle of stall mode if its queue has fewer than
+``HOLD_ROOM`` free entries, and opens again by the rule above. That ``CLOSE`` always fits,
+because drop mode keeps an entry for it.
 
-``HOLD_ROOM`` is 12. After a cycle in which the hold is low, at most six instructions can still
-produce records: one each in the thread's EX, MEM and WB, the one in the thread's event register,
-the one in the unit's event register, and the one that ID issues in that cycle (the thread
-chapter, section Trace events, gives the first four). They form at most seven records, because
-only the last of them can trap and a trap forms two. One ``TIME``, a ``SYNC`` owed from drop mode
-and one ``CLOSE`` can come in the same window, which gives 10. An opening needs the same room, with
-its own ``SYNC`` in place of the owed one. ``HOLD_ROOM`` must be at least 7 more than the number of
-instructions that the thread can have past ID and not yet reported. With these rules no record is
-lost from the first cycle of stall mode on.
+``HOLD_ROOM`` is 12. Take a cycle in which the thread's hold register is low. The former's hold
+was low a cycle earlier, so the queue had ``HOLD_ROOM`` free entries at the start of that earlier
+cycle. From that cycle on, at most seven instructions can still produce records: one each in the
+thread's EX, MEM and WB, the one in the thread's event register and the one in the unit's event
+register, all as they stand in the earlier cycle, and the two that ID issues in the two cycles
+(the thread chapter, section Trace events, gives the first four). They form at most eight
+records, because only the last of them can trap and a trap forms two. One ``TIME``, a ``SYNC``
+owed from drop mode and one ``CLOSE`` can come in the same window, which gives 11. An opening
+needs the same room, with its own ``SYNC`` in place of the owed one. ``HOLD_ROOM`` must be at
+least 8 more than the number of instructions that the thread can have past ID and not yet
+reported, and 12 leaves one entry spare. With these rules no record is lost from the first cycle
+of stall mode on.
 
 Queue and merges
 ----------------
@@ -177,7 +186,11 @@ records only move toward the buffer, so an empty state seen one cycle late is st
 
 ``TRACE_LOST`` is counted in three stages: the lost records of the four threads of a group are
 summed into a register, the group sums into a second register, and the counter adds that sum.
-The counter stops at all ones and, as the error counters, has no 32-bit carry chain.
+The counter stops at all ones and, as the error counters, has no 32-bit carry chain. A
+``TRACE_LOST`` write reaches the counter as a pulse that the control block and the unit each
+register, so the count is reloaded three cycles after the write is granted. The control block
+returns 0 for a ``TRACE_LOST`` read in the two cycles between, so that a read granted after the
+write never returns the old count.
 
 Ports
 -----
@@ -296,8 +309,8 @@ Assertions
 Every module ends with its assertions. The queue checks that no push exceeds the free entries,
 that its counts agree and that an offered record holds. The merge checks one grant, a grant only
 of an offered input and a held output. The former checks the event rules above, at most four
-records a cycle, nothing pushed while tracing is off and the thread closed, and the rules of stall
-mode: an opening has the room given above, and no record is lost while the hold is allowed (as
+records a cycle, nothing pushed while tracing is off and the thread closed, no loss remembered
+once tracing is off, and the rules of stall mode: an opening has the room given above, and no record is lost while the hold is allowed (as
 registered with the mask) or in the cycle after, in which a mask clear or a trace stop closes the
 thread.
 The buffer checks that records arrive only while active, that reads and writes of the macro
