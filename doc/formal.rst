@@ -608,8 +608,8 @@ the hold enable of the trace chapter, stall mode and enable and mask bit unregis
 
 Each thread follows the rules of a real one. It issues only while its own register of the
 hold is low and retires or traps only what it issued, at most four instructions past issue, at
-any cycle after issue. A trap ends every younger instruction, so nothing issues with it. A thread stops only
-with nothing in flight and starts only while stopped. The stall mode and the watched thread
+any cycle after issue. A trap ends every younger instruction, so nothing issues with it. A
+thread stops only with nothing in flight and starts only while stopped. The stall mode and the watched thread
 hold from reset. The host's actions (an enable or mask change, a start or a stop) come at
 least 16 cycles apart, and a new trace starts only once the queues and the merge are empty,
 as the unit's stop sequence ensures. The proof chooses the events, the enable and the mask

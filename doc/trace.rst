@@ -323,10 +323,11 @@ Implementation
 --------------
 
 ``make synth-unit UNIT=alp_trace`` builds the unit with the full configuration. The queues hold
-most of its 37,000 registers. Synthesis meets the 2,500 ps clock by its estimate of the layout
-(67 ps to spare at the aim of 0.98, 22 ps by the pessimistic report of ideal wires). The longest
-path runs from the trace state through the former's stretch and slot selection and the free count
-into the queue's entries. The cycle count of the former takes its reload from whether any record is
+most of its 37,000 registers. Synthesis meets the 2,500 ps clock by its estimate of the layout,
+with 100 ps to spare at the aim of 0.98. The longest path runs from the trace state through the
+former's stretch and slot selection and the free count into the queue's entries. The pessimistic
+report of ideal wires, taken before repair, misses the clock by 1 ps on a path from the former's
+registered start event through the same logic to the queue's write pointer. The cycle count of the former takes its reload from whether any record is
 offered and any entry is free, not from the pushed count, because the count's own increment is as
 long. The unit is in ``REDUCED_UNITS``, so the reduced build synthesizes and lays it out on its
 own.

@@ -57,7 +57,6 @@ module alp_trace_former
   logic [RETIRED_W-1:0] retired_r;
   logic [TRACE_TARGET_W-1:0] elapsed_r;
   logic hold_r;
-  logic held_r;
   logic start_held_r;
   logic allow_r;
   logic allow_rise_r;
@@ -94,8 +93,9 @@ module alp_trace_former
 
   // The thread registers the hold, and its first instruction can issue in the cycle in which
   // the start reaches evt_r. A start is held only if the hold was high in the cycle before
-  // too, and it stays held while the hold stays high.
-  assign start_held = hold_r && (evt_r.start ? held_r : start_held_r);
+  // too, and it stays held while the hold stays high. The register takes the start at the
+  // input, to keep the event register off the opening path.
+  assign start_held = hold_r && start_held_r;
 
   // In stall mode a stretch opens only with room for everything that the thread's
   // instructions past issue can still form, and the hold keeps the thread waiting.
@@ -247,7 +247,6 @@ module alp_trace_former
       retired_r <= '0;
       elapsed_r <= '0;
       hold_r <= 1'b0;
-      held_r <= 1'b0;
       start_held_r <= 1'b0;
       allow_r <= 1'b0;
       allow_rise_r <= 1'b0;
@@ -264,7 +263,7 @@ module alp_trace_former
         sync_start_r <= start_due;
       end
       start_owed_r <= open_due && !opening && start_due;
-      start_held_r <= open_due && !opening && start_held;
+      start_held_r <= i_evt.start ? hold_r : (open_due && !opening && start_held);
       // a loss of the last trace must not reach the first SYNC of the next
       if (!i_trace_on) begin
         lost_r <= 1'b0;
@@ -279,7 +278,6 @@ module alp_trace_former
       retired_r <= retired_nxt;
       elapsed_r <= elapsed_nxt;
       hold_r <= i_hold_allow && i_trace_on && (int'(i_room) - int'(written) < int'(HOLD_ROOM));
-      held_r <= hold_r;
       allow_r <= i_hold_allow;
       allow_rise_r <= i_hold_allow && !allow_r;
     end
