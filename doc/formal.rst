@@ -606,10 +606,10 @@ taken when a free input allows, but within eight cycles, as the cluster merge ta
 record within its round. The harness registers the enable and the mask as the unit does and gives each former
 the hold enable of the trace chapter, stall mode and enable and mask bit unregistered.
 
-Each thread follows the rules of a real one. It issues only while its hold is low and
-retires or traps only what it issued, at most four instructions past issue, at any cycle after
-issue. A trap ends every younger instruction, so nothing issues with it. A thread stops only
-with nothing in flight and starts only while stopped. The stall mode and the watched thread
+Each thread follows the rules of a real one. It issues only while its own register of the
+hold is low and retires or traps only what it issued, at most four instructions past issue, at
+any cycle after issue. A trap ends every younger instruction, so nothing issues with it. A
+thread stops only with nothing in flight and starts only while stopped. The stall mode and the watched thread
 hold from reset. The host's actions (an enable or mask change, a start or a stop) come at
 least 16 cycles apart, and a new trace starts only once the queues and the merge are empty,
 as the unit's stop sequence ensures. The proof chooses the events, the enable and the mask

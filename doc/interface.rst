@@ -733,11 +733,12 @@ record of a trace counts its delta from the cycle in which ``TRACE_CTRL[0]`` is 
 
 ``TRACE_MASK`` and the two mode bits may be written while tracing runs. A mask bit that sets or
 clears gives the ``SYNC`` or ``CLOSE`` of the table above in the next cycle, except that in stall
-mode the ``SYNC`` waits for room as given above. Stall mode holds and releases the traced threads
-from the next cycle and loses no record from that cycle on. Stop mode set while ``TRACE_WPTR`` is
-at or past the full point (record 494, or 890 in the reduced build) or after the buffer has wrapped
-stops the trace at once, and the queued records are then written past ``TRACE_WPTR``, wrapping at
-1,023 if need be.
+mode the ``SYNC`` waits for room as given above. Stall mode raises and drops the hold of the
+traced threads from the next cycle and loses no record from that cycle on. Each thread registers
+its hold, so its issue stops and resumes one cycle after the hold changes. Stop mode set while
+``TRACE_WPTR`` is at or past the full point (record 494, or 890 in the reduced build) or after the
+buffer has wrapped stops the trace at once, and the queued records are then written past
+``TRACE_WPTR``, wrapping at 1,023 if need be.
 
 In wrap mode the oldest complete row after a wrap is the row after the one that holds
 ``TRACE_WPTR``. The records of the last row above ``TRACE_WPTR`` read 0, and a record of 0 is none

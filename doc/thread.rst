@@ -554,14 +554,18 @@ Event      Fields                           Meaning
 
 ECALL and EBREAK trap, and a WFI retires when it wakes, like any other instruction.
 
-While ``i_trace_hold`` is high, ID issues nothing. Instructions already past ID complete, a
-waiting WFI still wakes, and a stop still completes. The hold acts in the cycle in which it is
-high, so the trace unit drives it from a register. In a cycle in which the hold is high, at
-most three instructions are past ID and not yet reported, one each in EX, MEM and WB. Each of
-them gives at most one ``retire`` or ``trap`` event, from the next cycle on. The event shown
-in the same cycle belongs to the instruction that left WB a cycle earlier, and a stop adds a
-``stop`` event. The launch register holds no instruction of its own, because the instruction of
-a waiting request has already moved on to WB.
+The thread registers ``i_trace_hold``, because it comes from the trace unit across the cluster,
+and ID issues nothing in the cycle after the hold is high. Instructions already past ID
+complete, a waiting WFI still wakes, and a stop still completes. The trace unit's hold room
+counts the one instruction that ID can issue in the cycle in which the hold is first high. In a
+cycle in which the hold register is high, at most three instructions are past ID and not yet
+reported, one each in EX, MEM and WB. Each of them gives at most one ``retire`` or ``trap``
+event, from the next cycle on. The event shown in the same cycle belongs to the instruction that
+left WB a cycle earlier, and a stop adds a ``stop`` event. The launch register holds no
+instruction of its own, because the instruction of a waiting request has already moved on to WB.
+After a start, ID issues nothing in the cycle of the start and the cycle after it, because ID is
+cleared with the start and the first instruction (at the earliest a fetch fault at the boot pc)
+reaches it a cycle later.
 
 Verification trace
 ------------------

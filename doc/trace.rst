@@ -91,27 +91,34 @@ In stall mode, while tracing runs and the thread's mask bit is set, the former r
 in the cycle after its queue's free entries, less the records pushed in this cycle, fall below
 ``HOLD_ROOM``. The hold reads ``TRACE_CTRL[0]``, ``TRACE_CTRL[1]`` and the mask bit at the unit's
 inputs, so it follows a change of any of them one cycle later, and it is low from the cycle after
-tracing stops. The thread's ID issues nothing while the hold is high. A thread whose mask bit is
-set but which is not traced yet, stopped threads included, is held by the same rule.
+tracing stops. The thread registers the hold, because the path crosses the cluster, and its ID
+issues nothing in the cycle after the hold is high. A thread whose mask bit is set but which is
+not traced yet, stopped threads included, is held by the same rule.
 
 A stretch that is due to open in stall mode opens in the first cycle in which the queue has
-``HOLD_ROOM`` free entries. A thread that is held in the cycle of its ``start`` has nothing past
-issue, so it opens with three free entries, and it keeps that right while it waits. Until it opens,
-the thread forms no record and its instructions are not traced. The ``SYNC`` then has the count of
-the opening (0, or 1 after a start) and the next pc as target, and its delta counts from the
-thread's previous record. A thread that is traced when stall mode is set closes in the first cycle
-of stall mode if its queue has fewer than ``HOLD_ROOM`` free entries, and opens again by the rule
-above. That ``CLOSE`` always fits, because drop mode keeps an entry for it.
+``HOLD_ROOM`` free entries. The former sees a ``start`` two cycles after the thread started, and
+the thread can issue its first instruction in that cycle at the earliest. A thread whose hold is
+high in the cycle in which the former sees its ``start`` and in the cycle before has therefore
+issued nothing, and while the hold stays high it opens with three free entries (its ``SYNC``, a
+``TIME`` and a ``CLOSE``). Until it opens, the thread forms no record and its instructions are not
+traced. The ``SYNC`` then has the count of the opening (0, or 1 after a start) and the next pc as
+target, and its delta counts from the thread's previous record. A thread that is traced when
+stall mode is set closes in the first cycle of stall mode if its queue has fewer than
+``HOLD_ROOM`` free entries, and opens again by the rule above. That ``CLOSE`` always fits,
+because drop mode keeps an entry for it.
 
-``HOLD_ROOM`` is 12. After a cycle in which the hold is low, at most six instructions can still
-produce records: one each in the thread's EX, MEM and WB, the one in the thread's event register,
-the one in the unit's event register, and the one that ID issues in that cycle (the thread
-chapter, section Trace events, gives the first four). They form at most seven records, because
-only the last of them can trap and a trap forms two. One ``TIME``, a ``SYNC`` owed from drop mode
-and one ``CLOSE`` can come in the same window, which gives 10. An opening needs the same room, with
-its own ``SYNC`` in place of the owed one. ``HOLD_ROOM`` must be at least 7 more than the number of
-instructions that the thread can have past ID and not yet reported. With these rules no record is
-lost from the first cycle of stall mode on.
+``HOLD_ROOM`` is 12. Take a cycle in which the thread's hold register is low. The former's hold
+was low a cycle earlier, so the queue had ``HOLD_ROOM`` free entries at the start of that earlier
+cycle. From that cycle on, at most seven instructions can still produce records: one each in the
+thread's EX, MEM and WB, the one in the thread's event register and the one in the unit's event
+register, all as they stand in the earlier cycle, and the two that ID issues in the two cycles
+(the thread chapter, section Trace events, gives the first four). They form at most eight
+records, because only the last of them can trap and a trap forms two. One ``TIME``, a ``SYNC``
+owed from drop mode and one ``CLOSE`` can come in the same window, which gives 11. An opening
+needs the same room, with its own ``SYNC`` in place of the owed one. ``HOLD_ROOM`` must be at
+least 8 more than the number of instructions that the thread can have past ID and not yet
+reported, and 12 leaves one entry spare. With these rules no record is lost from the first cycle
+of stall mode on.
 
 Queue and merges
 ----------------
@@ -316,10 +323,11 @@ Implementation
 --------------
 
 ``make synth-unit UNIT=alp_trace`` builds the unit with the full configuration. The queues hold
-most of its 37,000 registers. Synthesis meets the 2,500 ps clock by its estimate of the layout
-(67 ps to spare at the aim of 0.98, 22 ps by the pessimistic report of ideal wires). The longest
-path runs from the trace state through the former's stretch and slot selection and the free count
-into the queue's entries. The cycle count of the former takes its reload from whether any record is
+most of its 37,000 registers. Synthesis meets the 2,500 ps clock by its estimate of the layout,
+with 100 ps to spare at the aim of 0.98. The longest path runs from the trace state through the
+former's stretch and slot selection and the free count into the queue's entries. The pessimistic
+report of ideal wires, taken before repair, misses the clock by 1 ps on a path from the former's
+registered start event through the same logic to the queue's write pointer. The cycle count of the former takes its reload from whether any record is
 offered and any entry is free, not from the pushed count, because the count's own increment is as
 long. The unit is in ``REDUCED_UNITS``, so the reduced build synthesizes and lays it out on its
 own.

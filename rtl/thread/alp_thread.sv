@@ -93,6 +93,7 @@ module alp_thread
   logic mem_hold;
   logic mem_stall;
   logic id_issue;
+  logic trace_hold_r;
   logic id_hazard;
   logic id_late_wait;
   logic [LOAD_SLOTS-1:0] id_fill_need;
@@ -700,9 +701,19 @@ module alp_thread
     end
   end
 
+  // The trace hold comes from the trace unit across the cluster and is registered here, so
+  // ID can issue once more after the unit raises it. The unit's hold room counts that issue.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_hold_r <= 1'b0;
+    end else begin
+      trace_hold_r <= i_trace_hold;
+    end
+  end
+
   // forwarding assumes that the whole back end advances with the issue
   assign id_issue = id_valid_r && (run_r == RUN_ACTIVE) && !id_hazard && !mem_hold && !wb_flush
-                 && !ex_redirect && !(ex_valid_r && ex_jalr) && !id_late_wait && !i_trace_hold
+                 && !ex_redirect && !(ex_valid_r && ex_jalr) && !id_late_wait && !trace_hold_r
                  && !(mul_hold && (id_dec.unit == UNIT_MUL));
 
   // EX
@@ -1576,6 +1587,7 @@ module alp_thread
                    wb_valid_r |-> (wb_pc_next_r == wb_pc_r + 64'd4));
 
   // trace events: one kind a cycle, a stop only after running, nothing issues under the hold
+  // or in the cycle after a start
   a_trace_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {trace_evt_r.retire, trace_evt_r.trap, trace_evt_r.start, trace_evt_r.stop}
@@ -1588,6 +1600,8 @@ module alp_thread
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    trace_evt_r.taken || trace_evt_r.mret |-> trace_evt_r.retire);
   a_trace_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trace_hold |-> !id_issue);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trace_hold |=> !id_issue);
+  a_trace_start_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !id_issue ##1 !id_issue);
 
 endmodule

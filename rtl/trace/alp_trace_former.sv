@@ -39,8 +39,8 @@ module alp_trace_former
   localparam logic [TRACE_COUNT_W-1:0] SYNC_STARTED = TRACE_COUNT_W'(1);
   localparam logic [TRACE_COUNT_W-1:0] SYNC_AFTER_LOSS = TRACE_COUNT_W'(2);
 
-  // A thread that starts while held has nothing past issue, so its opening needs room for
-  // the SYNC, a TIME and a CLOSE only.
+  // A thread held since its start has nothing past issue, so its opening needs room for the
+  // SYNC, a TIME and a CLOSE only.
   localparam int unsigned START_ROOM = 3;
 
   if (HOLD_ROOM > QUEUE_DEPTH || HOLD_ROOM < START_ROOM) begin : g_hold_check
@@ -57,6 +57,7 @@ module alp_trace_former
   logic [RETIRED_W-1:0] retired_r;
   logic [TRACE_TARGET_W-1:0] elapsed_r;
   logic hold_r;
+  logic start_held_r;
   logic allow_r;
   logic allow_rise_r;
   logic start_owed_r;
@@ -74,6 +75,7 @@ module alp_trace_former
   logic armed;
   logic open_due;
   logic start_due;
+  logic start_held;
   logic room_full;
   logic room_start;
   logic open_allowed;
@@ -89,9 +91,15 @@ module alp_trace_former
   assign room_full = (int'(i_room) >= int'(HOLD_ROOM));
   assign room_start = (int'(i_room) >= int'(START_ROOM));
 
+  // The thread registers the hold, and its first instruction can issue in the cycle in which
+  // the start reaches evt_r. A start is held only if the hold was high in the cycle before
+  // too, and it stays held while the hold stays high. The register takes the start at the
+  // input, to keep the event register off the opening path.
+  assign start_held = hold_r && start_held_r;
+
   // In stall mode a stretch opens only with room for everything that the thread's
   // instructions past issue can still form, and the hold keeps the thread waiting.
-  assign open_allowed = !allow_r || room_full || (hold_r && start_due && room_start);
+  assign open_allowed = !allow_r || room_full || (start_held && room_start);
   assign opening = open_due && open_allowed;
 
   // a thread traced when stall mode is set closes if its queue is short of room
@@ -239,6 +247,7 @@ module alp_trace_former
       retired_r <= '0;
       elapsed_r <= '0;
       hold_r <= 1'b0;
+      start_held_r <= 1'b0;
       allow_r <= 1'b0;
       allow_rise_r <= 1'b0;
       start_owed_r <= 1'b0;
@@ -254,6 +263,7 @@ module alp_trace_former
         sync_start_r <= start_due;
       end
       start_owed_r <= open_due && !opening && start_due;
+      start_held_r <= i_evt.start ? hold_r : (open_due && !opening && start_held);
       // a loss of the last trace must not reach the first SYNC of the next
       if (!i_trace_on) begin
         lost_r <= 1'b0;
@@ -308,6 +318,8 @@ module alp_trace_former
   ) |-> (lost == '0));
   a_stall_open_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    opening && allow_r |-> room_full || (hold_r && room_start));
+    opening && allow_r |-> room_full || (start_held && room_start));
+  a_start_held_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_held |-> start_due);
 
 endmodule

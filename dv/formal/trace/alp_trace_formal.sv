@@ -105,6 +105,7 @@ module alp_trace_formal
 
   // threads: started and stopped, and the instructions each has past issue
   logic [THREADS-1:0] running_r;
+  logic [THREADS-1:0] hold_seen_r;
   logic [THREADS-1:0][FLIGHT_W-1:0] flight_r;
   logic [THREADS-1:0] retiring;
   logic [GAP_W-1:0] gap_r;
@@ -128,11 +129,13 @@ module alp_trace_formal
     if (!i_rst_n) begin
       trace_on_r <= 1'b0;
       running_r <= '0;
+      hold_seen_r <= '0;
       flight_r <= '0;
       gap_r <= '0;
       wait_r <= '0;
     end else begin
       trace_on_r <= i_enable;
+      hold_seen_r <= hold;
       for (int t = 0; t < THREADS; t++) begin
         if (i_evt[t].start) running_r[t] <= 1'b1;
         if (i_evt[t].stop) running_r[t] <= 1'b0;
@@ -148,11 +151,11 @@ module alp_trace_formal
     end
   end
 
-  // Input rules. A thread issues only while not held and retires or traps only what it
-  // issued. A stop comes once the thread has drained, and a start only while it is stopped.
-  // The modes and the watched thread hold from reset. Host actions come far enough apart
-  // that the records they form alone cannot fill a queue, and the cluster merge takes the
-  // group's record within its round.
+  // Input rules. A thread issues only while its own register of the hold is low, and it
+  // retires or traps only what it issued. A stop comes once the thread has drained, and a
+  // start only while it is stopped. The modes and the watched thread hold from reset. Host
+  // actions come far enough apart that the records they form alone cannot fill a queue, and
+  // the cluster merge takes the group's record within its round.
   logic inputs_ok;
   trc_evt_t e;
 
@@ -182,7 +185,7 @@ module alp_trace_formal
         inputs_ok = inputs_ok && (!retiring[t] || (running_r[t] && flight_r[t] != '0))
           && (!e.start || !running_r[t])
           && (!e.stop || (running_r[t] && flight_r[t] == '0 && !i_issue[t]))
-          && (!i_issue[t] || (running_r[t] && !e.stop && !e.trap && !hold[t]))
+          && (!i_issue[t] || (running_r[t] && !e.stop && !e.trap && !hold_seen_r[t]))
           && (int'(flight_r[t]) + int'(i_issue[t]) - int'(retiring[t]) <= int'(INFLIGHT));
       end
     end

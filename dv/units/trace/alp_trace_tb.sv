@@ -146,6 +146,8 @@ module alp_trace_tb
   int quiet_until[THREADS];
   int issue_percent[THREADS];
   int hold_run[THREADS];
+  // the hold as the thread registers it, which gates its issue a cycle late
+  bit thread_hold[THREADS];
   word_t pc[THREADS];
   word_t boot_pc[THREADS];
   word_t handler_pc[THREADS];
@@ -264,12 +266,13 @@ module alp_trace_tb
       end else begin
         hold_run[t] = 0;
       end
-      if (running[t] && !stop_request[t] && !e.start && !hold[t] && sample >= quiet_until[t] &&
-          $urandom_range(0, 99) < issue_percent[t]) begin
+      if (running[t] && !stop_request[t] && !e.start && !thread_hold[t] &&
+          sample >= quiet_until[t] && $urandom_range(0, 99) < issue_percent[t]) begin
         slot_valid[t][0] = 1'b1;
         slot_kind[t][0] = draw_kind();
         issued[t]++;
       end
+      thread_hold[t] = hold[t];
 
       evt[t] = e;
       if (e != '0) event_log[t].push_back('{sample, e});
@@ -381,6 +384,7 @@ module alp_trace_tb
       quiet_until[t] = 0;
       issue_percent[t] = 0;
       hold_run[t] = 0;
+      thread_hold[t] = 1'b0;
       issued[t] = 0;
       boot_pc[t] = word_t'(32'h2000_0000 + t * 32'h40_0000);
       handler_pc[t] = word_t'(32'h2100_0000 + t * 32'h40_0000);

@@ -46,8 +46,8 @@ module alp_trace_formal_sim
 
   // Every thread follows the harness rules: events only for what it issued, nothing issued
   // with a trap, a stop once drained, starts and stops as host actions, and issue only while
-  // not held. The hold is read after the events are set,
-  // because it may depend on them.
+  // the thread's register of the hold is low. The retiring count is read after the events
+  // are set, because it depends on them.
   task automatic drive_threads();
     trc_evt_t e;
     int r;
@@ -79,7 +79,7 @@ module alp_trace_formal_sim
     issue = '0;
     #1;
     for (int t = 0; t < int'(THREADS); t++) begin
-      if (u_harness.running_r[t] && !evt[t].stop && !evt[t].trap && !u_harness.hold[t] &&
+      if (u_harness.running_r[t] && !evt[t].stop && !evt[t].trap && !u_harness.hold_seen_r[t] &&
           int'(u_harness.flight_r[t]) - int'(u_harness.retiring[t]) < int'(INFLIGHT) &&
           $urandom_range(0, 99) < 85) begin
         issue[t] = 1'b1;
