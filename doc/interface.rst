@@ -522,7 +522,8 @@ CSR                     Address         Reset   Description
 
 A counter adds one at the end of every cycle in which its selected event occurs and its
 ``mcountinhibit`` bit is clear, and each event occurs at most once a cycle. A write to
-``mcountinhibit`` governs the events of the following cycles. A write to a counter in the cycle
+``mcountinhibit`` or to a selector governs the events of the following cycles. A write to a
+counter in the cycle
 of an event leaves the written value. Event numbers 0 and 16 to 31 count nothing. Each counter
 is held as ``mcycle`` is, as two 32-bit words and a flag that is set while the low word is all
 ones, so both words change in the same cycle and a read returns one 64-bit value. A write sets
