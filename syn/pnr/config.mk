@@ -106,6 +106,13 @@ ifeq ($(DESIGN_NAME),alp_icache)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# the slice's hold repair after the clock tree stops at its buffer limit, and routing left a
+# data way's write enable (s3_way_r to wen_in) 0.1 ps under hold at BC after the repair of
+# global routing to a margin of 0, so that repair leaves the bank's 20 ps
+ifeq ($(DESIGN_NAME),alp_slice)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # the quad met hold at BC by 1.5 ps inside a thread's multiplier after a repair to a margin
 # of 0, so its repair leaves 10 ps for the router
 ifeq ($(DESIGN_NAME),alp_quad)
