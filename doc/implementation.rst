@@ -176,10 +176,11 @@ are set for its own macro placement. The slice is the exception to both rules, a
 floorplanned around its macro array as described below. The trace unit, with its one buffer
 macro, follows both rules.
 
-The hold repair after the clock tree works to a margin of 0, except in four units whose
+The hold repair after the clock tree works to a margin of 0, except in five units whose
 thin hold slack at ``BC`` after routing set a margin of their own in ``syn/pnr/config.mk``:
-20 ps for the bank and the instruction cache, whose worst hold paths end at the write data of
-a macro, and 10 ps for the cache switch and the quad (section Unit layout results).
+20 ps for the bank, the instruction cache and the slice, whose worst hold paths end at the
+write data or write enable of a macro, and 10 ps for the cache switch and the quad (section
+Unit layout results).
 
 Slice floorplan
 ---------------
@@ -250,6 +251,16 @@ names the run behind each row, and some rows are from earlier RTL or the release
 first table of unit equivalence results further below was taken on earlier RTL and was not
 repeated. The layout, the equivalence runs of the reduced cluster, the whole-cluster proof and
 the gate-level runs name the RTL they were taken on.
+
+The sign-off of release 1.1 was run on commit b2bb84d, whose trace former, quad, slice
+answer and control block had changed since commit 4686a89. On that commit the trace unit,
+the quad, the slice and the control block were laid out and their routed netlists proved,
+and ``make equiv-reduced-units``, the four gate-level runs, ``make synth-reduced`` and the
+unit synthesis of the trace unit, the thread, the FPU, the quad, the slice and the control
+block were run. ``make synth`` was not run on that commit. Commit ba17044 changes the trace
+former again after these runs, and the trace unit's layout, its proofs and unit synthesis,
+``make synth-reduced`` and the two gate-level runs of the cluster have not been repeated on
+it.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 3c78a3f)
@@ -345,6 +356,70 @@ cluster). The quad meets by 63 ps with 260,022 cells on the fetch request of a t
 (``u_fetch.pc_r`` to ``o_fetch_valid``), the FPU by 68 ps with 41,936 cells on the middle part
 of stage A (``u_pipe.carry_3_r`` to ``u_pipe.mid_one_4_r``) and the slice by 126 ps with 99,232
 cells on the data of its answer (``s2_op_r`` to ``o_rsp``).
+
+The changed units were synthesized again on commit b2bb84d, the RTL of the release sign-off,
+with three threads (``make synth-unit UNIT=<module>``). Every one of them meets 2.5 ns and the
+goal of 20 ps.
+
+.. list-table:: Unit synthesis at 2.5 ns, full configuration, RTL of release 1.1
+   :header-rows: 1
+
+   * - Module
+     - RTL
+     - Cells
+     - Registers
+     - Area (um2)
+     - Slack (ps)
+     - Latest path
+   * - ``alp_trace``
+     - b2bb84d
+     - 160,484
+     - 37,216
+     - 25,507
+     - 57
+     - ``g_thread[18].u_former.evt_r`` to ``g_thread[18].u_queue.mem_r``
+   * - ``alp_thread``
+     - b2bb84d
+     - 55,430
+     - 9,266
+     - 7,840
+     - 143
+     - ``u_csr.pmp_cfg_r`` to ``o_fetch_valid``
+   * - ``alp_fpu``
+     - b2bb84d
+     - 42,209
+     - 8,477
+     - 6,138
+     - 56
+     - ``u_idiv.carry_r`` to ``u_idiv.remainder_r``
+   * - ``alp_quad``
+     - b2bb84d
+     - 268,394
+     - 45,545
+     - 37,889
+     - 56
+     - ``g_thread[1].u_thread.u_csr.pmp_cfg_r`` to ``o_fetch_valid``
+   * - ``alp_slice``
+     - b2bb84d
+     - 99,309
+     - 23,593
+     - 25,473
+     - 104
+     - ``s2_op_r`` to ``o_rsp``
+   * - ``alp_ctrl``
+     - b2bb84d
+     - 9,284
+     - 2,362
+     - 1,440
+     - 55
+     - ``i_trace_active`` to ``u_regs.counter_r``
+
+The trace unit of the full configuration holds 32 formers and queues, where the reduced
+build has eight. The quad run took 62 s of processor time and 1.2 GB, and every other run
+less. The full cluster (``make synth``) was not run on commit b2bb84d. Its last run, on
+commit d44fd24, whose RTL differs only in the trace former, the thread's registered trace
+hold and the control block's read of the lost count, missed 2.5 ns by 159 ps in the last
+stage of a thread's multiplier (``u_mul.part_r`` to ``u_mul.result_r``).
 
 The latest paths of the instruction cache and the cache switch start at their ``i_rst_n``
 port, which a unit run budgets like any other port (see Constraints). The row of
@@ -453,6 +528,17 @@ trace buffer), and met 2.5 ns by 53 ps in the whole-design estimate, on a thread
 ``ex_source_r`` to ``mem_result_r`` in ``g_quad[1]``. It took 246 s of processor time with
 three threads.
 
+On commit b2bb84d, the RTL of the release sign-off, ``make synth-reduced`` gave 970,137
+cells, 193,834 registers and 199,789 um2 with the same macros, and missed 2.5 ns by 15 ps in
+the whole-design estimate. The latest path is the fetch request of a thread across the quad
+border into the read of an I-cache tag array (``g_quad[0]`` ``u_thread.u_fetch.pc_r[12]`` to
+``g_icache[0]`` ``u_icache.g_way[1].u_tag.o_rdata[5]``), which an earlier flat build had met
+by 20 ps. The RTL of that path did not change between the two commits, and the quad's own
+build on commit b2bb84d meets by 56 ps with the same fetch request as its latest path. It
+took 248 s of processor time with three threads and 4.3 GB at its peak, and its netlist is
+the one of the gate-level run on that commit. The reduced cluster is laid out unit by unit,
+so no layout times this path.
+
 The reset paths are well clear of the limit in the same estimate. The latest path from a
 reset leaf runs from the router's leaf (``u_reset_pipe.g_leaf[11].leaf_r``) to
 ``o_mesh_credit`` with 732 ps to spare against the aim, and the latest paths of the fabric
@@ -477,7 +563,8 @@ named, and rows measured on the release before say so.
        border, the I-cache port request, the round-robin grant over eight ports, the
        address select and the read of the 64-entry tag array
      - -147 whole design (``make synth``, commit 78bbe17), -4 quad path list (``make
-       synth``, commit 8aae4d2), +20 (``make synth-reduced``)
+       synth``, commit 8aae4d2), +20 (``make synth-reduced``), -15 whole design (``make
+       synth-reduced``, commit b2bb84d)
    * - ``u_thread.wb_cause_r``
      - ``u_thread.u_fetch.pc_r``
      - Vector offset from the cause, the 62-bit add to the ``mtvec`` base as a carry
@@ -932,105 +1019,124 @@ were again too large for the check, and the proof of the router alone gave no an
 1,200 s, so each unit is now synthesized on its own.
 
 .. list-table:: Equivalence of the reduced cluster unit by unit, synthesized netlists
-   (``make equiv-reduced-units``, RTL of commit 4686a89)
+   (``make equiv-reduced-units``)
    :header-rows: 1
 
    * - Module
+     - RTL
      - Cells
      - Unknown values
      - Result
      - Proof time
    * - ``alp_barrier``
+     - b2bb84d
      - 518
      - strict
      - equivalent
      - 1 s
    * - ``alp_axi_iso_lite``
+     - b2bb84d
      - 402
      - strict
      - equivalent
      - 1 s
    * - ``alp_barrier_tree``
+     - b2bb84d
      - 248
      - strict
      - equivalent
      - 1 s
    * - ``alp_axi_iso_master``
+     - b2bb84d
      - 4,618
      - don't care
      - equivalent
-     - 3 s
+     - 2 s
    * - ``alp_bank``
+     - b2bb84d
      - 1,586
      - strict
      - equivalent
      - 1 s
    * - ``alp_ctrl``
-     - 9,303
+     - b2bb84d
+     - 8,595
      - don't care
      - equivalent
      - 5 s
    * - ``alp_trace``
-     - 40,601
-     - don't care
-     - equivalent
-     - 16 s
-   * - ``alp_router``
-     - 47,470
-     - don't care
-     - equivalent
-     - 21 s
-   * - ``alp_mesh_if``
-     - 23,236
-     - don't care
-     - equivalent
-     - 13 s
-   * - ``alp_block_engine``
-     - 21,188
-     - don't care
-     - equivalent
-     - 10 s
-   * - ``alp_icache``
-     - 33,918
+     - b2bb84d
+     - 40,969
      - don't care
      - equivalent
      - 17 s
+   * - ``alp_router``
+     - b2bb84d
+     - 47,470
+     - don't care
+     - equivalent
+     - 19 s
+   * - ``alp_mesh_if``
+     - b2bb84d
+     - 23,236
+     - don't care
+     - equivalent
+     - 11 s
+   * - ``alp_block_engine``
+     - b2bb84d
+     - 21,188
+     - don't care
+     - equivalent
+     - 8 s
+   * - ``alp_icache``
+     - b2bb84d
+     - 33,918
+     - don't care
+     - equivalent
+     - 14 s
    * - ``alp_mem_switch``
+     - b2bb84d
      - 25,416
      - don't care
      - equivalent
-     - 10 s
+     - 6 s
    * - ``alp_slice``
-     - 99,220
+     - b2bb84d
+     - 99,309
      - don't care
      - equivalent
-     - 70 s
+     - 55 s
    * - ``alp_cache_switch``
+     - b2bb84d
      - 25,924
      - strict
      - equivalent
-     - 9 s
+     - 6 s
    * - ``alp_quad``, in parts
-     - 266,864
+     - b2bb84d
+     - 268,394
      - don't care
      - equivalent
-     - 107 s in four steps
+     - 80 s in four steps
    * - Top level, units as black boxes
+     - b2bb84d
      - 94
      - strict
      - equivalent
      - 2 s
 
-``make equiv-reduced-units`` passed in one run of 5 minutes on the RTL of commit 4686a89, as
-it had in 15 minutes on commit 3c78a3f with the tools of commit f0877ce, when the trace unit
-did not exist and the top level had 91 cells. It proves each module with ``make equiv-unit
-EQ_FROM=reduced``, the quad with ``make equiv-reduced-parts`` and the top level with ``make
-equiv-reduced-top``, each with a budget of 1,200 s and 4 GB (``EQ_RSS_GB=4``). The netlists
-are those of ``make synth-reduced-hier`` and, for the parts of the quad, ``make
-synth-reduced-parts``. Proof times are the wall time of the check alone, with two threads,
-on a machine shared with other jobs. They changed by up to a factor of four with its load
-between runs. Every proof starts from power-up with no reset held. The flat netlist of
-``make synth-reduced`` is not covered and was not proved.
+``make equiv-reduced-units`` passed in one run of 4 minutes on the RTL of commit b2bb84d, as
+it had in 5 minutes on commit 4686a89 and in 15 minutes on commit 3c78a3f with the tools of
+commit f0877ce, when the trace unit did not exist and the top level had 91 cells. Between
+commits 4686a89 and b2bb84d the control block, the trace unit, the slice and the quad
+changed, and the other modules gave the same cell counts on both commits. It proves each
+module with ``make equiv-unit EQ_FROM=reduced``, the quad with ``make equiv-reduced-parts``
+and the top level with ``make equiv-reduced-top``, each with a budget of 1,200 s and 4 GB
+(``EQ_RSS_GB=4``). The netlists are those of ``make synth-reduced-hier`` and, for the parts
+of the quad, ``make synth-reduced-parts``. Proof times are the wall time of the check alone,
+with two threads, on a machine shared with other jobs. They changed by up to a factor of
+four with its load between runs. Every proof starts from power-up with no reset held. The
+flat netlist of ``make synth-reduced`` is not covered and was not proved.
 
 The column Unknown values gives how an x of the reference is compared. Under strict the
 netlist must match the reference whatever value the x takes. Under don't care an x of the
@@ -1136,43 +1242,49 @@ once for its four instances, because its thread number is an input of the module
 shows that every power-up of its netlist acts as a power-up of its reference, so the steps
 together carry the RTL to the flat netlist.
 
-.. list-table:: Proof of the quad in parts (``make equiv-reduced-parts EQ_UNIT=alp_quad``, RTL of
-   commit 4686a89)
+.. list-table:: Proof of the quad in parts (``make equiv-reduced-parts EQ_UNIT=alp_quad``)
    :header-rows: 1
 
    * - Step
      - Reference
+     - RTL
      - Cells
      - Unknown values
      - Result
      - Proof time
    * - ``alp_thread``
      - RTL
-     - 55,996
+     - b2bb84d
+     - 55,430
      - don't care
      - equivalent
-     - 74 s
+     - 25 s
    * - ``alp_fpu``
      - RTL
-     - 41,989
+     - b2bb84d
+     - 42,209
      - don't care
      - equivalent
-     - 48 s
+     - 18 s
    * - Logic of the quad
      - RTL, thread and FPU as black boxes
-     - 7
+     - b2bb84d
+     - 19
      - strict
      - equivalent
      - 1 s
    * - Flat netlist
      - joined netlist of the three steps above
-     - 266,864
+     - b2bb84d
+     - 268,394
      - no x in the reference
      - equivalent
-     - 66 s
+     - 36 s
 
-The flat netlist is the one that was laid out (section Unit layout results). On commit
-3c78a3f the same four steps passed with 52,974, 41,806, 7 and 257,521 cells in 237 s.
+The flat netlist is the one that was laid out (section Unit layout results). The logic of
+the quad now holds the four registers of the software interrupt lines. On commit 4686a89 the
+same four steps passed with 55,996, 41,989, 7 and 266,864 cells in 189 s, and on commit
+3c78a3f with 52,974, 41,806, 7 and 257,521 cells in 237 s.
 
 Routed netlists
 ~~~~~~~~~~~~~~~
@@ -1183,7 +1295,8 @@ against the RTL of its layout with the stages of the unit's synthesis as hints
 commit 3c78a3f with the tools of commit f0877ce. On commit 3c78a3f each layout started from
 a netlist of ``make synth-reduced-unit`` that is identical to the one proved above, stages
 included. The units laid out again on commit 4686a89 were proved in the same way on that
-commit, each in one run with a budget of 1,200 s and 4 GB. The routed quad was proved
+commit, and those laid out again on commit b2bb84d on that commit, each in one run with a
+budget of 1,200 s and 4 GB. The routed quad was proved
 against its flat synthesized netlist (``make equiv-routed-synth EQ_UNIT=alp_quad``), which
 carries the proof in parts on to the layout, because a proof from the RTL would again find
 no stages that it can read.
@@ -1228,17 +1341,17 @@ no stages that it can read.
      - equivalent
      - 2 s
    * - ``alp_ctrl``
-     - 4686a89
-     - 13,050
+     - b2bb84d
+     - 13,108
      - don't care
      - equivalent
-     - 3 s
+     - 5 s
    * - ``alp_trace``
-     - 4686a89
-     - 53,417
+     - b2bb84d
+     - 53,720
      - don't care
      - equivalent
-     - 13 s
+     - 17 s
    * - ``alp_router``
      - 3c78a3f
      - 64,193
@@ -1270,11 +1383,11 @@ no stages that it can read.
      - equivalent
      - 12 s
    * - ``alp_slice``
-     - 4686a89
-     - 139,264
+     - b2bb84d
+     - 155,749
      - don't care
      - equivalent
-     - 151 s
+     - 73 s
    * - ``alp_cache_switch``
      - 4686a89
      - 40,509
@@ -1282,18 +1395,20 @@ no stages that it can read.
      - equivalent
      - 5 s
    * - ``alp_quad``, against its synthesized netlist
-     - 4686a89
-     - 348,712
+     - b2bb84d
+     - 348,142
      - no x in the reference
      - equivalent
-     - 12 s
+     - 9 s
 
 Cells are those of the routed netlist, with the buffers and the clock tree of the layout.
 Tap and fill cells are not in it. The routed netlists of the cache switch and the quad hold
-28 and 128 registers fewer than their synthesized netlists, on both commits, and are
-equivalent all the same.
+28 and 128 registers fewer than their synthesized netlists, on every commit that they were
+laid out on, and are equivalent all the same.
 The bank was laid out twice, and the table gives the netlist of its second layout. The
-netlist of the first layout passed as well.
+netlist of the first layout passed as well. The slice was laid out twice on commit b2bb84d,
+and the table gives the netlist of its second layout, whose check passes. The netlist of
+its first layout was not proved.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1326,7 +1441,10 @@ bits against 126 and 84). It now connects and checks the trace outputs and gives
 signals the width of the port. On the RTL of commit 4686a89, with the netlist of ``make
 synth-unit UNIT=alp_ctrl`` (9,323 cells), ``make gls-ctrl`` passes with both the earlier and
 the current testbench, and ``make gls-ctrl-noreset`` passes, with unknown control outputs in
-all 64 checked cycles. Each run took under 3 s of wall time, synthesis included.
+all 64 checked cycles. Each run took under 3 s of wall time, synthesis included. On commit
+b2bb84d, whose control block reads the lost count as 0 until its clear has reached the trace
+unit, the netlist has 9,284 cells, ``make gls-ctrl`` passes and ``make gls-ctrl-noreset``
+passes with unknown control outputs in all 64 checked cycles.
 
 ``make gls-cluster`` runs the netlist of ``make synth-reduced`` in
 ``syn/gls/alp_cluster_gls_tb.sv``. Both resets are held for 16 clocks, and the AXI4 master
@@ -1392,6 +1510,15 @@ outputs, mesh valid, credit and link-up, and ``o_irq`` low).
      - fail. The testbench passes with the same figures, but the simulator fails the run on
        assertions of the RTL
      - the same
+   * - ``make gls-cluster``, synthesized netlist (970,137 cells), RTL of commit b2bb84d
+     - pass, 8 threads, 31 words compared, control outputs known in every cycle from the
+       release of ``i_rst_n``
+     - 28,400 from the release of ``i_rst_n``, of which 7,628 from the start of the threads
+       to the last pass
+   * - ``make gls-cluster-rtl``, RTL of commit b2bb84d, assertions on from the end of the
+       reset hold
+     - pass, no assertion fails
+     - the same
 
 The testbench compared ``ID`` with a value of its own, ``0x414C_0100``, and the first run on
 commit 4686a89 failed on that read alone, since the ID register of release 1.1 reads
@@ -1409,6 +1536,12 @@ in ``alp_thread_hpm.sv``) fails in every thread in every cycle until the threads
 cycle, whether or not a CSR is accessed, and the address, a field of the instruction
 register of the memory stage (``mem_insn_r``), is unknown until the first instruction
 reaches that stage. No assertion fails after that cycle.
+
+The decode check now looks at the address only when it is known (commit b72e6e9), and the
+testbench turns the assertions of the RTL off at power-up and on again once reset has been
+held for its 16 clocks, when every leaf of the reset pipeline holds it (commit 82645d0). On
+commit b2bb84d the RTL run passes with no failed assertion, and the netlist run passes with
+the same figures. Each took under 2 minutes of wall time with the build of the program.
 
 A netlist run took 8 to 13 minutes on a loaded machine. The run on commit 3c78a3f took
 141 s of processor time and 1.8 GB peak, and 139 s of wall time with the build of the
@@ -1428,8 +1561,15 @@ multiplier and the change to the FPU's stage L. These are the trace unit, the co
 the mesh interface, the slice, the quad and the cache switch, which carries the wider load
 answer. The instruction cache was laid out again for its new hold margin. The other eight
 units were synthesized again on commit 4686a89 and gave the cell counts of their rows, so
-their layouts of commit 3c78a3f stand. Every unit passes ``syn/check_pnr.py``, the bank on
-its second run with a hold margin of its own.
+their layouts of commit 3c78a3f stand. For the sign-off of release 1.1 the units whose RTL
+changed after commit 4686a89 were laid out again on commit b2bb84d: the trace unit (its
+former), the quad (the thread's registered trace hold, the counter assertion, the registered
+software interrupt lines, and the FPU pipe and F2I changes), the slice (the fields of its
+answer) and the control block (the read of the lost count). Every other unit gave the cell
+count of its row again in ``make synth-reduced-hier`` on that commit, so the rows of commits
+3c78a3f and 4686a89 stand for them. Every unit passes ``syn/check_pnr.py``, the bank on its
+second run and the slice on its second run of commit b2bb84d, each with a hold margin of
+its own.
 
 .. list-table:: Layout unit by unit (``make pnr PNR_UNIT=<module> PNR_TARGET=report``)
    :header-rows: 1
@@ -1507,28 +1647,28 @@ its second run with a hold margin of its own.
      - 5.4
      - pass
    * - ``alp_ctrl``
-     - 4686a89
-     - 9,303
+     - b2bb84d
+     - 8,595
      - 65.8
-     - 50.3
-     - +309.1
-     - +7.3
-     - +28.4, +602.7
-     - 13,695 of 13,695
+     - 51.5
+     - +302.3
+     - +5.9
+     - +29.1, +602.2
+     - 13,753 of 13,753
      - 0, 0
      - 0.3
      - pass
    * - ``alp_trace``
-     - 4686a89
-     - 40,601
-     - 158.5
-     - 43.1
-     - +850.0
+     - b2bb84d
+     - 40,969
+     - 158.9
+     - 43.0
+     - +786.8
      - +5.9
-     - +26.9, +1282.8
-     - 54,324 of 54,324
+     - +20.1, +1290.1
+     - 54,631 of 54,631
      - 0, 0
-     - 0.8
+     - 0.9
      - pass
    * - ``alp_router``
      - 3c78a3f
@@ -1591,16 +1731,16 @@ its second run with a hold margin of its own.
      - 5.3
      - pass
    * - ``alp_slice``
-     - 4686a89
-     - 99,220
-     - 338.0 by 208.6
-     - 44.7
-     - +71.9
-     - +3.5
-     - +25.2, +547.3
-     - 142,038 of 142,038
+     - b2bb84d
+     - 99,309
+     - 338.1 by 208.6
+     - 46.5
+     - +107.6
+     - +12.6
+     - +38.7, +665.0
+     - 158,519 of 158,519
      - 0, 0
-     - 4.1
+     - 3.7
      - pass
    * - ``alp_cache_switch``
      - 4686a89
@@ -1615,26 +1755,26 @@ its second run with a hold margin of its own.
      - 0.6
      - pass
    * - ``alp_quad``
-     - 4686a89
-     - 266,864
-     - 314.9
-     - 47.5
-     - +102.2
-     - +7.9
-     - +27.1, +479.6
-     - 364,204 of 364,204
+     - b2bb84d
+     - 268,394
+     - 315.8
+     - 47.3
+     - +78.9
+     - +8.2
+     - +23.0, +479.7
+     - 363,735 of 363,735
      - 0, 0
-     - 9.5
+     - 5.6
      - pass
 
-Cells are those of the unit's synthesis. Utilization counts the cells after layout, with
-the buffers, the clock tree and the tap cells, and the macros, against the core. The
-slacks of the governing checks (setup at ``WC``, hold at ``BC``) come first. Violations are
-those left by the router and those found by the design-rule check of the final layout. The
-run time is the wall time of ``make pnr`` with three cores (``PNR_CORES=3``), two layouts at
-a time on a shared machine, and synthesis added between 1 s and 93 s per unit. For the rows
-of commit 4686a89 it is the sum of the wall times of the flow steps, without synthesis, and
-the quad ran alone. Every routed netlist of the table was proved equal to its RTL, the
+Cells are those of the unit's synthesis. Utilization counts the cells after layout, with the
+buffers, the clock tree and the tap cells, and the macros, against the core. The slacks of
+the governing checks (setup at ``WC``, hold at ``BC``) come first. Violations are those left
+by the router and those found by the design-rule check of the final layout. The run time is
+the wall time of ``make pnr`` with three cores (``PNR_CORES=3``), two layouts at a time on a
+shared machine, and synthesis added between 1 s and 93 s per unit. For the rows of commits
+4686a89 and b2bb84d it is the sum of the wall times of the flow steps, without synthesis,
+and the quad ran alone. Every routed netlist of the table was proved equal to its RTL, the
 quad's through its synthesized netlist (section Equivalence and gate-level simulation).
 
 The first run of the bank missed hold at ``BC`` by 2.9 ps on the write data of its first
@@ -1664,12 +1804,26 @@ quad had missed 2.5 ns by 67 ps in the divide and square root unit
 (``u_fpu.u_divsqrt.rem_r``), a path that the layout repaired. The thread and FPU need no
 layout of their own. The floorplan removed 388 instances that drive nothing.
 
+On commit b2bb84d, with the registered trace hold of each thread and the registered software
+interrupt lines, the quad's synthesis has 268,394 cells and its core is 307.8 um. The hold
+repair after the clock tree found 35,205 endpoints under the margin and inserted 50,399
+buffers, and the floorplan again removed 388 instances that drive nothing. The layout routed
+all 363,735 signal nets without a violation, from 30,463 after the first pass, and met setup
+at ``WC`` by 78.9 ps on the fetch request of a thread (``g_thread[2].u_thread.u_fetch.pc_r``
+to ``o_fetch_valid[2]``) and hold at ``BC`` by 8.2 ps on a register of a thread's late
+results that holds its value (``g_thread[2].u_thread.u_late.fpu_r``).
+
 The trace unit takes the square core of the other units, 150.5 um for 40,601 cells and its
 one ``fakeram7_256x256`` (33.25 um by 84.0 um), and needs no settings of its own. The macro
 placer sets the macro in the upper right of the core with its pins to the left, facing the
 cells, and gives it the 12 um halo on that side. The layout routed every signal net without
 a violation and met setup at ``WC`` by 850.0 ps and hold at ``BC`` by 5.9 ps on the lost count
 (``lost_r``).
+On commit b2bb84d the unit has 40,969 cells and a core of 150.9 um. It routed all 54,631
+signal nets without a violation and met setup at ``WC`` by 786.8 ps and hold at ``BC`` by 5.9
+ps, on an entry of a thread's queue that holds its value (``g_thread[6].u_queue.mem_r``). The
+control block of that commit met hold at ``BC`` by 5.9 ps on its answer register
+(``th_rsp_r``) and setup at ``WC`` by 302.3 ps.
 
 In the trace unit, the slice, the mesh interface, the instruction cache and the cache switch
 the hold repair after the clock tree stopped at its limit on inserted buffers, and each of
@@ -1726,6 +1880,20 @@ missed bit, its synthesis has 25,924 cells, and it passes with +8.7 ps.
      - +71.9, +25.2
      - +547.3, +3.5
      - 4.1 min of flow steps, 1.7 of them in detailed routing, on three cores
+   * - Fifth (RTL of commit b2bb84d)
+     - 338.1 by 208.6, 44.4%
+     - the same
+     - 8,510 after the first pass, none at the end, and none on the final layout
+     - +109.3, +23.2
+     - +684.6, -0.1
+     - 4.4 min of flow steps, 2.3 of them in detailed routing, on three cores
+   * - Sixth (RTL of commit b2bb84d), hold margin of 20 ps
+     - 338.1 by 208.6, 46.5%
+     - the same
+     - 8,705 after the first pass, none at the end, and none on the final layout
+     - +107.6, +38.7
+     - +665.0, +12.6
+     - 3.7 min of flow steps, 1.5 of them in detailed routing, on three cores
 
 The first two runs had four cores each.
 
@@ -1752,6 +1920,18 @@ signal nets, left no violation in the router's report or on the final layout, an
 setup and hold at both corners, so its check passes. The array needs
 no further change. The fourth run, on the RTL of release 1.1 with the missed bit of the load
 answers, used the same settings and passes as well, with 142,038 signal nets routed.
+
+The fifth run, on the RTL of the release sign-off, routed all 140,858 signal nets without a
+violation and met setup at both corners, but missed hold at ``BC`` by 0.1 ps on the write
+enable of a data way's macro (``s3_way_r[0]`` through an AO332 gate and a buffer to
+``wen_in`` of a macro of way 2). The macro's library hold time is 50 ps, as on the bank's
+write data. The hold repair after the clock tree reached its limit on inserted buffers with
+18,376 endpoints under the margin, and the repair after global routing, to a margin of 0,
+left the path too close for routing. The slice's repair now keeps the bank's margin of 20 ps,
+set in ``syn/pnr/config.mk`` for this unit alone, and the sixth run passes with 12.6 ps of
+hold at ``BC``, on a path from the miss queue into the request register (``u_mshr.queue_r``
+to ``s1_op_r``). Its repair after global routing inserted 22,285 buffers, where that of the
+fifth run had inserted 4,602, and 158,519 signal nets were routed.
 
 No region binds the cells of a way to its place, and the placer moves them toward the way
 select in the middle of the die. In the layout of the second run the cells on the nets of
