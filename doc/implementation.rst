@@ -257,10 +257,15 @@ answer and control block had changed since commit 4686a89. On that commit the tr
 the quad, the slice and the control block were laid out and their routed netlists proved,
 and ``make equiv-reduced-units``, the four gate-level runs, ``make synth-reduced`` and the
 unit synthesis of the trace unit, the thread, the FPU, the quad, the slice and the control
-block were run. ``make synth`` was not run on that commit. Commit ba17044 changes the trace
-former again after these runs, and the trace unit's layout, its proofs and unit synthesis,
-``make synth-reduced`` and the two gate-level runs of the cluster have not been repeated on
-it.
+block were run. ``make synth`` was not run on that commit. Commit ba17044 then takes the
+trace former's start hold into a register at its event input, and commit ac73207 carries the
+RTL of the release. On ac73207 the trace unit was laid out, its routed netlist proved and
+its unit synthesized again, and ``make synth-reduced``, ``make gls-cluster`` and ``make
+gls-cluster-rtl`` were repeated. ``make synth-reduced`` met 2.5 ns by 77 ps there (969,066
+cells), against -15 ps on b2bb84d with the same RTL outside the trace former, so the
+whole-design estimate of the reduced cluster moves by about 90 ps from run to run. Both
+gate-level runs passed with the figures of b2bb84d. ``make equiv-reduced-units`` was not
+repeated on ac73207.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 3c78a3f)
@@ -372,12 +377,12 @@ goal of 20 ps.
      - Slack (ps)
      - Latest path
    * - ``alp_trace``
-     - b2bb84d
-     - 160,484
-     - 37,216
-     - 25,507
-     - 57
-     - ``g_thread[18].u_former.evt_r`` to ``g_thread[18].u_queue.mem_r``
+     - ac73207
+     - 160,752
+     - 37,184
+     - 25,450
+     - 100
+     - ``trace_on_r`` to ``g_thread[3].u_queue.mem_r``
    * - ``alp_thread``
      - b2bb84d
      - 55,430
@@ -1065,11 +1070,11 @@ were again too large for the check, and the proof of the router alone gave no an
      - equivalent
      - 5 s
    * - ``alp_trace``
-     - b2bb84d
-     - 40,969
+     - ac73207
+     - 53,995
      - don't care
      - equivalent
-     - 17 s
+     - 12 s
    * - ``alp_router``
      - b2bb84d
      - 47,470
@@ -1659,16 +1664,16 @@ its own.
      - 0.3
      - pass
    * - ``alp_trace``
-     - b2bb84d
-     - 40,969
-     - 158.9
+     - ac73207
+     - 40,783
+     - 158.8
      - 43.0
-     - +786.8
-     - +5.9
-     - +20.1, +1290.1
-     - 54,631 of 54,631
+     - +859.8
+     - +5.2
+     - +17.2, +1299.8
+     - 54,909 of 54,909
      - 0, 0
-     - 0.9
+     - 0.6
      - pass
    * - ``alp_router``
      - 3c78a3f
