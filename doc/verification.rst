@@ -1829,8 +1829,9 @@ The trace rows run against the reset phase of the trace unit testbench
 (``test-csr-csr``). The nine rows of M54 to M63 that run were each killed, in 2.2 processor
 minutes and 66 s of wall time together on two jobs with an empty compiler cache of their own.
 This adds about 1.1 minutes of wall time on two cores to the estimate above, which brings it to
-about 90 minutes, at the limit. ``make test-mutants`` proved M56 in 10 processor seconds, and
-still proves the other three. On commit ca130e5, before the rows of the reset
+about 90 minutes, at the limit. ``make test-mutants`` proved M56 in 10 processor seconds. Its
+line was later rewritten by the trace former's drop-mode reserve, so M56 left the table, and
+``make test-mutants`` proves the other three. On commit ca130e5, before the rows of the reset
 review were merged, ``make mutants-ci MUTANT_JOBS=2`` killed all 51 rows that ran, in 8.8
 processor minutes and 2.9 minutes of wall time, with a compiler cache that already held most of
 the unchanged testbenches.
