@@ -1509,6 +1509,17 @@ The following were tried and not taken.
 Measured runs
 ~~~~~~~~~~~~~
 
+On release 1.1, ``.ci/run`` ran on a fresh clone of commit b2bb84d under ``env -i`` with the
+machine's ``PATH`` and an empty ``HOME``, limited to two cores (``taskset -c 0,1``), while
+layouts, synthesis and gate-level runs used the other cores for part of the time. It took
+51.7 minutes of wall time and 101.7 minutes of processor time. Every job passed but
+``test-mutants``, in which row M56 no longer found its line, so the row left the table. The
+longest jobs, in wall and processor minutes: ``test-top`` 11.1 and 22.1, ``mutants-ci`` 16.7
+and 17.7, ``formal`` 14.4 and 13.3, the 2 x 2 model 10.2 and 9.3, the full model 9.3 and 8.8,
+the reduced model 3.8 and 3.8, ``test-top-trace`` 2.9 and 2.8. The eight trace unit jobs took
+3.7 processor minutes together. An earlier run of commit d60f6fc on all eight cores took 20.5
+minutes of wall time and 99.3 of processor time.
+
 The run below is ``.ci/run`` on a fresh clone of commit bf61827, under ``env -i`` with only
 the machine's ``PATH`` and an empty ``HOME``, started once under ``taskset -c 0,1`` and once
 under ``taskset -c 2-7`` at the same time on the eight-core machine, so that each had its own
