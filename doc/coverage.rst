@@ -284,12 +284,12 @@ not been measured yet, because the trace unit had not been merged.
 Measured figures
 ----------------
 
-The figures below are from the ``make coverage`` job of the last CI run of this release,
-on the RTL of the release, when that job still ran its own selection of the cluster programs
-on the reduced build alone. They have not been measured again from the suites' own runs on
-both builds. Every run passed its own checks, every unit is at 90% or more,
-and all 121 cover points were hit. 20 line points and 12 branch points are excluded, each
-with its reason in ``dv/coverage/exclusions.txt``.
+The figures below are from the ``coverage`` job of ``.ci/run`` on commit b2bb84d of release
+1.1, which merged the data of every suite that runs on the instrumented models: the unit
+testbenches, the trace unit testbench and the top-level suites on the reduced build. Every
+run passed its own checks, every unit is at 94% or more, and all 162 cover points were hit.
+25 line points and 20 branch points are excluded, each with its reason in
+``dv/coverage/exclusions.txt``.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
@@ -304,14 +304,14 @@ with its reason in ``dv/coverage/exclusions.txt``.
      - 151 of 151 (100.0%)
      - 136 of 136 (100.0%)
    * - common
-     - 34 of 34 (100.0%)
+     - 38 of 38 (100.0%)
      - 34 of 34 (100.0%)
    * - ctrl
-     - 249 of 249 (100.0%)
-     - 198 of 202 (98.0%)
+     - 285 of 285 (100.0%)
+     - 210 of 214 (98.1%)
    * - fpu
-     - 565 of 567 (99.6%)
-     - 209 of 210 (99.5%)
+     - 571 of 573 (99.7%)
+     - 213 of 214 (99.5%)
    * - icache
      - 92 of 92 (100.0%)
      - 78 of 78 (100.0%)
@@ -319,20 +319,23 @@ with its reason in ``dv/coverage/exclusions.txt``.
      - 43 of 43 (100.0%)
      - 34 of 34 (100.0%)
    * - mesh
-     - 312 of 312 (100.0%)
+     - 313 of 313 (100.0%)
      - 106 of 110 (96.4%)
    * - pkg
      - 10 of 10 (100.0%)
      - none
    * - slice
-     - 507 of 510 (99.4%)
-     - 332 of 332 (100.0%)
+     - 506 of 509 (99.4%)
+     - 334 of 334 (100.0%)
    * - switch
      - 100 of 100 (100.0%)
      - 49 of 52 (94.2%)
    * - thread
-     - 1,041 of 1,041 (100.0%)
-     - 359 of 360 (99.7%)
+     - 1,181 of 1,181 (100.0%)
+     - 443 of 444 (99.8%)
+   * - trace
+     - 110 of 114 (96.5%)
+     - 84 of 84 (100.0%)
    * - total
-     - 3,136 of 3,141 (99.8%)
-     - 1,571 of 1,584 (99.2%)
+     - 3,432 of 3,441 (99.7%)
+     - 1,757 of 1,770 (99.3%)
