@@ -656,8 +656,8 @@ The harness runs in simulation with a random driver
 (``dv/formal/trace/sim/alp_trace_formal_sim.sv``), which adds concurrent assertions over every
 record rather than a marked one. ``a_sim_order`` compares each record that leaves the merge
 with the oldest record its thread pushed, and ``a_sim_no_loss`` states ``a_no_loss`` as an
-implication. ``formal-sim-poppy`` runs it for 20,000 cycles on seeds 1 and 2 in drop and in
-stall mode. The random driver changes the mask at random times and did not reach the loss
+implication. The second simulator runs it for 20,000 cycles on seeds 1 and 2 in drop and in
+stall mode (tools/README.rst names the target). The random driver changes the mask at random times and did not reach the loss
 described under Findings.
 
 What the proofs leave out
