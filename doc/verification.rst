@@ -1518,7 +1518,8 @@ longest jobs, in wall and processor minutes: ``test-top`` 11.1 and 22.1, ``mutan
 and 17.7, ``formal`` 14.4 and 13.3, the 2 x 2 model 10.2 and 9.3, the full model 9.3 and 8.8,
 the reduced model 3.8 and 3.8, ``test-top-trace`` 2.9 and 2.8. The eight trace unit jobs took
 3.7 processor minutes together. An earlier run of commit d60f6fc on all eight cores took 20.5
-minutes of wall time and 99.3 of processor time.
+minutes of wall time and 99.3 of processor time. The last run before release, of commit 080a0e2 on all eight
+cores, passed every job (42) in 17.9 minutes of wall time and 107.3 of processor time.
 
 The run below is ``.ci/run`` on a fresh clone of commit bf61827, under ``env -i`` with only
 the machine's ``PATH`` and an empty ``HOME``, started once under ``taskset -c 0,1`` and once
