@@ -264,8 +264,12 @@ its unit synthesized again, and ``make synth-reduced``, ``make gls-cluster`` and
 gls-cluster-rtl`` were repeated. ``make synth-reduced`` met 2.5 ns by 77 ps there (969,066
 cells), against -15 ps on b2bb84d with the same RTL outside the trace former, so the
 whole-design estimate of the reduced cluster moves by about 90 ps from run to run. Both
-gate-level runs passed with the figures of b2bb84d. ``make equiv-reduced-units`` was not
-repeated on ac73207.
+gate-level runs passed with the figures of b2bb84d. On commit 22ad53a, whose RTL is that of
+ac73207, ``make synth-reduced-hier`` and ``make equiv-reduced-units`` proved every unit and
+the top level, and ``make synth`` gave 3,677,078 cells and 717,236 registers and missed 2.5 ns
+by 194 ps in the whole-design estimate, on a thread's trap target
+(``g_quad[7]`` ``u_thread.mem_dec_r`` to ``u_csr.irq_target_r``), a path that no change of
+this release touched and that the thread's own build meets.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 3c78a3f)
