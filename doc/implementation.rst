@@ -268,8 +268,8 @@ gate-level runs passed with the figures of b2bb84d. On commit 22ad53a, whose RTL
 ac73207, ``make synth-reduced-hier`` and ``make equiv-reduced-units`` proved every unit and
 the top level, and ``make synth`` gave 3,677,078 cells and 717,236 registers and missed 2.5 ns
 by 194 ps in the whole-design estimate, on a thread's trap target
-(``g_quad[7]`` ``u_thread.mem_dec_r`` to ``u_csr.irq_target_r``), a path that no change of
-this release touched and that the thread's own build meets.
+(``g_quad[7]`` ``u_thread.mem_dec_r`` to ``u_csr.irq_target_r``, the add of the vectored
+interrupt target from a written ``mtvec``), which the thread's own build meets.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 3c78a3f)
