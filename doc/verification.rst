@@ -1683,6 +1683,46 @@ changed program.
 The program runs that the list leaves out (its comment gives the reason) were not part of the
 sweep.
 
+The trace unit and the top-level tests that release 1.1 added were swept again on the RTL of
+commit 22ad53a. Every trace unit group ran on its own on seeds 3 to 12 (``make
+test-trace-<group> TRACE_SEEDS=<seed>``), and all 80 runs passed. ``make top-sweep`` then ran
+21 targets on seeds 3, 5, 11, 23, 31 and 43 with ``TOP_TRACE_ISA_SEEDS`` set to the same seeds,
+126 runs in 18 minutes of processor time. The targets were every top-level trace test, the
+three counter programs ``top-perf_cycles-full``, ``top-perf_retire-reduced`` and
+``top-perf_miss-full``, ``top-mul_late`` and ``top-irq_thread``. Each of them passes
+``TOP_SEED`` to the model, which draws the start state of the flops and the host's AXI4-Lite
+timing from it. The sweep sets ``TOP_SEED`` but not ``TOP_TRACE_ISA_SEEDS``, which must be
+given on the command line, because otherwise ``top-trace_isa-1`` runs the same stream on every
+seed. The decoder step of ``top-trace_decode`` takes no seed, and only its FFT run changes with
+it. Every run passed but the six below, and each of the six failed in the same way when run
+again.
+
+.. list-table:: Failures of the release 1.1 sweep
+   :header-rows: 1
+
+   * - target
+     - seeds
+     - expected
+     - observed
+   * - ``top-trace_isa-<seed>``
+     - 11, 43
+     - every stream traced to its end
+     - The disable at ``TRACE_WPTR`` 680 left 853 and 846 records, and the trace of hart 0
+       (seed 11, after 368 of its pcs) and of hart 1 (seed 43, after 355) ends inside its
+       stream. Stream 11 fails in the same way with ``TOP_SEED`` 7, so the failure follows
+       the stream. The passing streams ended with 950 to 1,015 records.
+   * - ``top-trace_atomics-complete``
+     - 5, 11, 23, 31
+     - the whole run of thread 28 in the buffer, opening with a ``SYNC`` of count 1 at the
+       boot pc
+     - The thread wrote more than 1,024 records, and the wrap-mode buffer overwrote the
+       first of them (``STATUS`` 0xC). The run reports that thread 28 does not start with a
+       ``SYNC`` count 1 at 0x80000000. Seeds 3 and 43 ended with 823 and 912 records, and
+       CI's seed 7 with 1,002.
+
+``top-trace_atomics-complete`` is listed in ``dv/known_failures.txt``. The other failing runs
+are outside CI, which traces stream 1 alone.
+
 
 Mutants
 -------
