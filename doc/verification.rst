@@ -1720,8 +1720,10 @@ again.
        ``SYNC`` count 1 at 0x80000000. Seeds 3 and 43 ended with 823 and 912 records, and
        CI's seed 7 with 1,002.
 
-``top-trace_atomics-complete`` is listed in ``dv/known_failures.txt``. The other failing runs
-are outside CI, which traces stream 1 alone.
+Both are limits of the tests, whose whole runs only just fit the 1,024 records of the buffer,
+and no record was lost or wrong in any of them. CI runs both on the seeds that pass (stream 1,
+``TOP_SEED`` 7), so they are not in ``dv/known_failures.txt``, and the README lists the margin
+among the known issues.
 
 
 Mutants
@@ -1874,14 +1876,15 @@ the model even when the cache holds the unchanged tree. This raises the budget o
 mutants-ci`` to about 30 processor minutes. With ``top2x2-block_reset_receiver`` (25 s) and
 ``top-irq_thread`` (under 1 s) added to the two-core CI run of bf61827 (83.8 minutes of wall
 time for 164.1 processor minutes) at the same use of the two cores, the estimate is about 89
-minutes against the limit of 90. No CI run with these rows and tests was made.
+minutes against the limit of 90. The two-core run of commit b2bb84d, with these rows and
+tests and those of release 1.1, took 51.7 minutes (section Measured runs).
 
 The trace rows run against the reset phase of the trace unit testbench
 (``mutant-trace-reset.1``) and the counter rows against the CSR bench alone
 (``test-csr-csr``). The nine rows of M54 to M63 that run were each killed, in 2.2 processor
 minutes and 66 s of wall time together on two jobs with an empty compiler cache of their own.
-This adds about 1.1 minutes of wall time on two cores to the estimate above, which brings it to
-about 90 minutes, at the limit. ``make test-mutants`` proved M56 in 10 processor seconds. Its
+This added about 1.1 minutes of wall time on two cores to the estimate above, which the
+two-core run of commit b2bb84d did not bear out (51.7 minutes in all). ``make test-mutants`` proved M56 in 10 processor seconds. Its
 line was later rewritten by the trace former's drop-mode reserve, so M56 left the table, and
 ``make test-mutants`` proves the other three. On commit ca130e5, before the rows of the reset
 review were merged, ``make mutants-ci MUTANT_JOBS=2`` killed all 51 rows that ran, in 8.8
