@@ -1529,8 +1529,93 @@ of processor time, within the limit of 90 minutes. On six cores it took 30.9 min
 wall time and 164.6 minutes of processor time. No run on all eight cores was made on this
 commit. Each job's figures are its wall time and the processor time of its processes.
 
-.. list-table:: CI jobs measured on two and on six cores (``.ci/run`` under ``taskset``)
+.. list-table:: CI jobs of commit bf61827 on two cores (``.ci/run`` under ``taskset -c 0,1``)
    :header-rows: 1
+
+   * - job
+     - wall (min)
+     - processor (min)
+   * - ``formal``
+     - 33.6
+     - 30.1
+   * - ``test-top``
+     - 14.9
+     - 27.9
+   * - ``mutants-ci``
+     - 17.5
+     - 22.4
+   * - ``model-top2x2``
+     - 24.2
+     - 18.6
+   * - ``model-full``
+     - 18.6
+     - 17.9
+   * - ``model-reduced``
+     - 7.5
+     - 7.3
+   * - ``test-router``
+     - 4.9
+     - 5.2
+   * - ``test-mem``
+     - 3.6
+     - 3.7
+   * - ``test-switch``
+     - 3.4
+     - 3.5
+   * - ``test-thread``
+     - 3.1
+     - 3.4
+   * - ``test-top2x2``
+     - 3.0
+     - 2.9
+   * - ``test-mutants``
+     - 2.4
+     - 2.3
+   * - ``test-slice``
+     - 1.9
+     - 2.2
+   * - ``lint``
+     - 2.0
+     - 2.0
+   * - ``test-fpu``
+     - 1.5
+     - 1.8
+   * - ``test-icache``
+     - 1.6
+     - 1.8
+   * - ``test-meshif``
+     - 1.4
+     - 1.7
+   * - ``test-slice-directed``
+     - 1.4
+     - 1.7
+   * - ``test-ctrl``
+     - 1.1
+     - 1.1
+   * - the seven second-simulator jobs (``tools/README.rst``)
+     - 2.9
+     - 2.9
+   * - ``test-block``
+     - 0.8
+     - 1.0
+   * - ``test-csr``
+     - 0.8
+     - 0.9
+   * - ``test-isa-qemu``
+     - 0.9
+     - 0.9
+   * - ``test-refmodel``
+     - 0.3
+     - 0.4
+   * - ``test-barrier``
+     - 0.3
+     - 0.3
+   * - ``coverage``
+     - 0.1
+     - 0.1
+   * - ``elab``
+     - 0.1
+     - 0.1
 
 The two runs shared the machine's memory and caches while both ran, which raises the
 processor time of the same work: the plain full model took 1,074 s in the
