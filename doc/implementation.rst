@@ -62,7 +62,7 @@ Virtual clock ``io_clk``        2,500 ps, 50 ps uncertainty, the reference of ev
 Input delay                     750 ps maximum, 125 ps minimum (30% and 5% of the period)
 Output delay                    750 ps maximum, 125 ps minimum
 Output load                     5 fF
-False paths                     From the cluster's ``i_rst_n`` port
+Timing exceptions               None
 =============================== ============================================================
 
 The port delays are applied to every port, so a combinational path from an input to an
@@ -82,13 +82,12 @@ path to a register missed hold by the insertion delay of the tree less the minim
 delay.
 
 The cluster reset passes a first register and one leaf register per unit (interface
-specification, section Reset). The path from the ``i_rst_n`` port of the cluster to the first
-register is the only timing exception. The reset source is held for many cycles, and its
-arrival only decides in which cycle the first register takes it, while every leaf follows
-that register. The leaf-to-flip-flop paths are ordinary single-cycle paths, so placement
+specification, section Reset). Both resets are synchronous inputs, so the path from the
+cluster's ``i_rst_n`` port to the first register of the pipeline has the input delays of
+every other port and no exception, and a reset of one cycle at the port reaches every leaf
+in the same cycle. The leaf-to-flip-flop paths are ordinary single-cycle paths, so placement
 buffers each leaf's net and times it like data. ``i_axi_rst_n`` is not pipelined and is timed
-as an input with the port delays of the other inputs. The SDC finds the cluster by its
-AXI4-Lite port (``i_lite_awvalid``), which no unit has.
+as an input with the same port delays.
 
 The leaf registers hold equal values, which synthesis would otherwise join into one register
 driving the whole cluster. They carry the ``keep`` attribute, and synthesis keeps each of them.
