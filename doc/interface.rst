@@ -74,7 +74,8 @@ response has been taken, and ``o_lite_arready`` likewise for reads. Read data is
 =================== ===================================================================
 Address             Target
 =================== ===================================================================
-bit 21 = 0          Control registers at ``AxADDR[11:0]``. ``WSTRB`` must be ``0xF``.
+bit 21 = 0          Control registers at ``AxADDR[11:0]``. ``AxADDR[20:12]`` are ignored.
+                    ``WSTRB`` must be ``0xF``.
 bit 21 = 1          Memory window, local-memory offset ``AxADDR[20:0]``
 =================== ===================================================================
 
@@ -247,10 +248,20 @@ Field       Bits  Meaning
 ``epoch``   2     Return field: store epoch of the thread
 =========== ===== ==============================================================================
 
-A request (``pkt_req_t``) continues with ``op`` (4 bits, as in ``mop_e``), ``amo`` (4),
+A request (``pkt_req_t``) continues with ``op`` (4 bits), ``amo`` (4),
 ``size`` (2), the 26-bit address in the destination cluster's memory (tag and offset, bits
 25:0 of the thread's address), ``wpoison`` (1), the 64-bit right-aligned store data, and
-two zero bits. A response (``pkt_rsp_t``) continues with the fields below, which
+two zero bits. ``op``, ``amo`` and ``size`` take these values.
+
+======== ========================================================================================
+Field    Values
+======== ========================================================================================
+``op``   0 load, 1 store, 2 LR, 3 SC, 4 AMO, 5 ``cbo.clean``, 6 ``cbo.flush``, 7 ``cbo.inval``
+``amo``  0 swap, 1 add, 2 xor, 3 and, 4 or, 5 min, 6 max, 7 minu, 8 maxu
+``size`` 0 byte, 1 halfword, 2 word, 3 doubleword
+======== ========================================================================================
+
+A response (``pkt_rsp_t``) continues with the fields below, which
 ``hdr_par`` covers. A line write acknowledgment uses the same layout with ``ack`` set. A line
 write head (``pkt_line_t``) continues with the 15-bit line number in the destination's
 local memory. Each of its four data flits carries two 64-bit words, lower address in bits
@@ -478,7 +489,7 @@ Error responses
 A load, LR, SC or AMO that is answered with poison writes its destination register marked as
 poisoned. The first instruction that reads that register raises a precise load access fault
 with ``mtval`` 0, and an instruction that only overwrites it clears the mark. Two reads do not
-fault and move the mark instead: the data of an ``sd``, which writes the word as poison, and a
+fault and move the mark instead: the data of an ``sd`` or ``fsd``, which writes the word as poison, and a
 ``csrrw`` that swaps the register with ``mscratch``. A store that is answered with an
 error acknowledgment sets ``msterr`` bit 0 and does not trap.
 
@@ -773,7 +784,8 @@ so the tick never stops. A ``BLK_CMD_HI`` write is refused while four commands a
 the reserved kind, and for a local block at or above ``MEM_SIZE``. It then changes no register
 and queues nothing. Every such ``SLVERR`` (or error acknowledgment to a thread), every window
 access at or above ``MEM_SIZE``, every refused defect-map write, and every scratchpad access
-that a slice answers as stale adds one to ``ERR_ACCESS``. ``BLK_CMD_LO`` is shared by every
+that a slice answers as stale adds one to ``ERR_ACCESS``. A window ``SLVERR`` for a poisoned or
+uncorrectable word is not counted in ``ERR_ACCESS``. ``BLK_CMD_LO`` is shared by every
 master (section Conflicts and ordering).
 
 ``RUN_START`` starts a thread only if the thread is stopped and its quad is enabled at the time
@@ -854,6 +866,9 @@ Scratchpad access and a ``PARTITION`` write of its slice       The access is che
 Thread access and memory window, one line                      Order free. The window bypasses the slices
 Block engine or line write and a thread, one line              Order free. Both bypass the slices, so a slice can keep, return or
                                                                later write back an older copy of the line
+Window, block engine or line write and instruction fetch       The I-cache of a quad pair keeps old code until a thread of the pair
+                                                               executes FENCE.I or the cluster resets. A start (``RUN_START``) does
+                                                               not invalidate it
 Slices, I-caches, block engine and window, one bank row        Performed one at a time in the order of the bank's round robin, which
                                                                is free. A write is acknowledged after the bank has performed it
 Two window accesses, one word                                  Performed one at a time in the order the window takes them,
