@@ -206,10 +206,11 @@ its two exempt reads are given in Interface, Error responses. The thread checks 
 and raises the fault with cause 5.
 
 ``mscratch`` has its own poison bit. ``csrrw`` to ``mscratch`` replaces the bit with the poison
-of its source, while ``csrrs`` and ``csrrc`` OR it in. A read of ``mscratch`` writes the bit into
+of its source. ``csrrs`` and ``csrrc`` fault on a poisoned source like any other read, so only
+``csrrw`` moves the bit. A read of ``mscratch`` writes the bit into
 its destination with the value, so ``csrrw sp, mscratch, sp`` swaps a poisoned ``sp`` out and
-later back without a fault. The architecture's Thread unit section exempts only the full
-store. The swap was added because a handler that begins with it would otherwise fault on its own
+later back without a fault.
+The swap was added because a handler that begins with it would otherwise fault on its own
 first instruction forever. Every other register write clears the bit, and a multiply result is
 never poisoned.
 
@@ -238,8 +239,9 @@ A request that is offered stays unchanged in MEM until it is taken. The thread c
 requests in flight, from acceptance until the result enters its result register, and sends no
 request at 15. The FPU itself refuses a thread with nine results in flight (Quad FPU, Ports).
 The flags of every result are ORed into ``fflags`` as it enters the result register. A read of
-``fflags`` or ``fcsr`` waits in MEM until no FPU result is in flight. ``FS`` becomes Dirty when
-an FP register write leaves MEM or when flags arrive, unless it is Off.
+``fflags`` or ``fcsr`` waits in MEM until no FPU result is in flight. ``FS`` becomes Dirty,
+unless it is Off, when an FP register write leaves MEM, when any FPU result arrives, whatever
+its flags, and when a CSR instruction writes ``fflags``, ``frm`` or ``fcsr``.
 
 Latencies
 ---------
@@ -264,6 +266,10 @@ Independent multiplies                   0        RTL, and ``make test-top``
 FPU pipe operation to its use            10       RTL with the FPU's 8 cycles: the dependent
                                                   issues one cycle after the result enters the
                                                   result register
+Independent FPU pipe operations          1        RTL: the result register takes a result only
+                                                  while it is empty, so the thread takes a
+                                                  result, and in a long run issues a pipe
+                                                  operation, at most every other cycle
 JAL or backward branch, predicted taken  1        RTL, and ``make test-thread`` (``spin_loop``:
                                                   a 15-instruction loop, 528 and 529 cycles
                                                   for 32 turns on the two seeds)
