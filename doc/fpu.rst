@@ -83,8 +83,10 @@ own.
 Each thread has a credit count of its results in flight, from acceptance until the thread
 takes the result. A thread's requests are refused while it has nine results in flight. Its
 response buffer holds nine results, so every finished result has room. Nine covers the pipe
-latency and the cycle in which a credit returns, so one thread alone can issue a pipe
-operation every cycle if it takes every result at once.
+latency and the cycle in which a credit returns. The thread's own FPU result register
+(Thread and quad, FPU interface) takes a result only while it is empty, so a thread takes a
+result at most every other cycle. One thread alone therefore issues pipe operations at most
+every other cycle, and two threads together fill the pipe.
 
 A finished result is first written into a result register of its thread and moves into the
 thread's response buffer in the next cycle. While the buffer is empty, the thread is offered
@@ -167,7 +169,8 @@ Integer divide and remainder     9 plus the number of significant bits of the di
 ================================ ==========================================================
 
 Divides with a NaN, infinite or zero operand and square roots of such values or of negative
-numbers finish in 5 cycles, and integer divides by zero in 6. The integer divider skips the
+numbers finish in 5 cycles, and an integer divide by zero takes 6 cycles whatever the dividend.
+The integer divider skips the
 leading zeros of the dividend, so that small dividends finish early.
 
 Both iterative units produce one quotient bit a cycle. The floating-point unit uses a single
