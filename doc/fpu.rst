@@ -146,11 +146,6 @@ is a power of two has one more leading zero than that magnitude, so stage N woul
 correction of its shift and of the sticky bits below it. The extra 55-bit adder in stage A
 runs beside the other adders and adds no logic to the path of that stage.
 
-The add was split into two halves of 81 and 82 bits before. The upper half with its carry
-in (``u_pipe.carry_3_r`` to ``u_pipe.high_one_4_r``) was then the latest path of the whole
-cluster's synthesis, although the quad met the clock on its own (Implementation chapter,
-section Results).
-
 Latency
 -------
 
@@ -169,9 +164,9 @@ Integer divide and remainder     9 plus the number of significant bits of the di
 ================================ ==========================================================
 
 Divides with a NaN, infinite or zero operand and square roots of such values or of negative
-numbers finish in 5 cycles, and an integer divide by zero takes 6 cycles whatever the dividend.
-The integer divider skips the
-leading zeros of the dividend, so that small dividends finish early.
+numbers finish in 5 cycles, and an integer divide by zero takes 6 cycles whatever the
+dividend. The integer divider skips the leading zeros of the dividend, so that small dividends
+finish early.
 
 Both iterative units produce one quotient bit a cycle. The floating-point unit uses a single
 add or subtract per step and keeps the minuend and subtrahend of the next step in registers,

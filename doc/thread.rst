@@ -207,12 +207,10 @@ and raises the fault with cause 5.
 
 ``mscratch`` has its own poison bit. ``csrrw`` to ``mscratch`` replaces the bit with the poison
 of its source. ``csrrs`` and ``csrrc`` fault on a poisoned source like any other read, so only
-``csrrw`` moves the bit. A read of ``mscratch`` writes the bit into
-its destination with the value, so ``csrrw sp, mscratch, sp`` swaps a poisoned ``sp`` out and
-later back without a fault.
-The swap was added because a handler that begins with it would otherwise fault on its own
-first instruction forever. Every other register write clears the bit, and a multiply result is
-never poisoned.
+``csrrw`` moves the bit. A read of ``mscratch`` writes the bit into its destination with the
+value, so ``csrrw sp, mscratch, sp`` swaps a poisoned ``sp`` out and later back without a
+fault, and a handler that begins with that swap never faults on its own first instruction.
+Every other register write clears the bit, and a multiply result is never poisoned.
 
 Multiplier
 ----------
