@@ -304,6 +304,19 @@ Tests
        link-up low for 2 to 7 or for 60 cycles after the fall. The next line write from the
        west and the next remote move must arrive whole, and every link must hold all its
        credits again.
+   * - ``top-bar_fabric-reduced``
+     - reduced
+     - The cluster is the tree root with its east and south links up. Barrier 1 is scoped
+       to the tree, and the east child sends the barrier's current bit, so it has not
+       arrived. Every thread arrives and polls for 400 cycles, then ``i_axi_rst_n`` is low
+       for 1, 2 and 3 cycles, 150 cycles apart. No thread may read the release, and each
+       child's view of ``o_bar_down`` (the last value taken while ``o_bar_link_up`` was high)
+       must stay at both bits of the barrier. Then the east child arrives and every thread
+       must pass within 400 cycles. Next the running threads hold the following phase's bit,
+       the east child sends nothing, the cluster resets and sweeps its memory, and
+       ``i_axi_rst_n`` is low for 1 to 3 cycles. The children must keep seeing the frozen
+       bit until the next ``BAR_PRESET`` write is accepted, and 0 once the write of 0 has
+       been answered.
    * - ``top-corner-hitmiss``
      - full
      - A thread of quad 1 (a remote miss) and a thread of quad 0 (local to

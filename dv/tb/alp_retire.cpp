@@ -166,6 +166,18 @@ uint64_t RetireMonitor::retired_total() const {
   return n;
 }
 
+unsigned RetireMonitor::arrived(unsigned k, unsigned n) const {
+  unsigned count = 0;
+  for (const auto &h : harts_) count += h.arrivals[k] > n ? 1 : 0;
+  return count;
+}
+
+unsigned RetireMonitor::released(unsigned k, unsigned n) const {
+  unsigned count = 0;
+  for (const auto &h : harts_) count += h.arrivals[k] > n + 1 || (h.arrivals[k] == n + 1 && !h.waiting[k]) ? 1 : 0;
+  return count;
+}
+
 static int64_t sign_extend(uint64_t value, unsigned bits) { return (int64_t)(value << (64 - bits)) >> (64 - bits); }
 
 // same-address order per thread: a load must return the bytes of the thread's

@@ -243,6 +243,9 @@ class RetireMonitor {
   void write_logs(const std::string &dir);
   unsigned threads_found() const { return (unsigned)harts_.size(); }
   uint64_t retired_total() const;
+  // threads that have arrived at phase n of barrier k, and those of them that read its release
+  unsigned arrived(unsigned k, unsigned n) const;
+  unsigned released(unsigned k, unsigned n) const;
   int worst_barrier_release = -1;
   int worst_barrier_release_low = -1;
   unsigned barrier_episodes = 0;
