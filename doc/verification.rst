@@ -370,6 +370,15 @@ Tests
        block read-only through PMP with ``mstatus.MPRV`` and MPP = U, then
        stores to both. Each store must fault with cause 7, its PC and its
        address in ``mtval``, and change nothing. Loads stay allowed.
+   * - ``top-sc_pmp-reduced``
+     - reduced
+     - One thread in user mode, with PMP entries that allow only its code (read and
+       execute) and a log line (read and write), runs five SCs. ``sc.d`` to the log line
+       without a reservation must retire with 1 and no trap. ``sc.d`` and ``sc.w`` to a
+       denied line without a reservation, and ``sc.d`` to it with a reservation on the log
+       line, must each fault with cause 7, their PC in ``mepc`` and the address in
+       ``mtval``, and leave ``rd`` alone. A misaligned ``sc.d`` to the denied line must
+       fault with cause 6. The denied line must keep its contents.
    * - ``top-corner-pmpkill``
      - full
      - Thread 4q of every quad may only read two lines through PMP (``mstatus.MPRV``, MPP =

@@ -304,6 +304,10 @@ TOP_TESTS += top-stop_atomics top-ctrl_contend top-stop_atomics-reduced top-ctrl
 $(eval $(call top_run,corner-ctrl,full,corner_ctrl,$(TOP_CORNER),))
 TOP_TESTS += top-corner-ctrl
 
+# user-mode SCs with and without a reservation to a line that PMP denies
+$(eval $(call top_run,sc_pmp-reduced,reduced,sc_pmp,+threads=0x1 +max_cycles=100000 +results=11,))
+TOP_TESTS += top-sc_pmp-reduced
+
 # acquire and release between threads on different quads and slices
 $(eval $(call top_run,litmus-reduced,reduced,litmus,+max_cycles=600000 +results=7,))
 TOP_TESTS += top-litmus-reduced
