@@ -1236,6 +1236,13 @@ target is printed as MISSED and is a known issue, but it does not fail the test.
        back-to-back ``rdcycle`` pair. The worst load is printed. The figure
        includes the cycle of the use, so it is an upper bound by about one
        cycle.
+   * - fairness beside atomics, at most 64
+     - ``fairness_atomic``
+     - The same measurement with 100 loads for each of three kinds of traffic from
+       threads 0 to 30 to their own lines in slice 0: ``amoadd.d`` and ``amoswap.d``,
+       the same AMOs alternating with stores, and ``lr.d``/``sc.d`` pairs with AMOs and
+       a store. Results 0 to 2 hold the worst load of each, and the program fails when
+       one exceeds 64.
    * - triad bandwidth, at least 32 bytes a cycle
      - ``triad``
      - 32 threads run triad on private vectors of 1,344 doubles each (three

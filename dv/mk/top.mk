@@ -143,6 +143,7 @@ $(eval $(call top_run,stream,full,stream,+max_cycles=400000,))
 $(eval $(call top_run,atomics,full,atomics,+max_cycles=400000,))
 $(eval $(call top_run,latency,full,latency,+max_cycles=200000 +threads=0x1 +results=6,))
 $(eval $(call top_run,fairness,full,fairness,+max_cycles=300000 +results=4,))
+$(eval $(call top_run,fairness_atomic,full,fairness_atomic,+max_cycles=300000 +results=5,))
 $(eval $(call top_run,barrier,full,barrier,+max_cycles=300000,))
 $(eval $(call top_run,triad,full,triad,+max_cycles=1500000 +results=3,))
 $(eval $(call top_run,remote_stream,full,remote_stream,+max_cycles=300000 +results=6,))
@@ -194,8 +195,8 @@ $(eval $(call top_reset,window_race,window_race,$(TOP_SEED),reduced))
 $(foreach b,full reduced,$(eval $(call top_reset,load_check-$(b),load_check,$(TOP_SEED),$(b))))
 
 TOP_TESTS := top-e2e top-e2e-reduced top-e2e-defect top-stream top-atomics top-latency \
-  top-fairness top-barrier top-triad top-reset_cluster top-reset_fabric top-reset_cluster-s2 \
-  top-reset_fabric-s2
+  top-fairness top-fairness_atomic top-barrier top-triad top-reset_cluster top-reset_fabric \
+  top-reset_cluster-s2 top-reset_fabric-s2
 TOP_TESTS += top-fft top-bfs
 TOP_TESTS += top-remote_stream top-mul_late
 TOP_TESTS += top-mesh_remote top-mesh_remote-reduced top-mesh_inject top-mesh_reset_cluster top-mesh_reset_fabric

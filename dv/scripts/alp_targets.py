@@ -28,6 +28,10 @@ def main():
 
     fair, _ = results(os.path.join(run, "fairness", "sim.log"))
     rows.append(("fairness, 32nd thread served", fair.get(0), "cycles", "at most", 64))
+    fair_atomic, _ = results(os.path.join(run, "fairness_atomic", "sim.log"))
+    for name, index in (("fairness beside AMOs", 0), ("fairness beside AMOs and stores", 1),
+                        ("fairness beside LR/SC, AMOs and stores", 2)):
+        rows.append((name, fair_atomic.get(index), "cycles", "at most", 64))
 
     _, text = results(os.path.join(run, "barrier", "sim.log"))
     m = re.search(r"^barrier release: (-?\d+) cycles \(no less than (-?\d+)\)", text, re.M)
