@@ -304,6 +304,19 @@ Tests
        link-up low for 2 to 7 or for 60 cycles after the fall. The next line write from the
        west and the next remote move must arrive whole, and every link must hold all its
        credits again.
+   * - ``top-bar_fabric-reduced``
+     - reduced
+     - The cluster is the tree root with its east and south links up. Barrier 1 is scoped
+       to the tree, and the east child sends the barrier's current bit, so it has not
+       arrived. Every thread arrives and polls for 400 cycles, then ``i_axi_rst_n`` is low
+       for 1, 2 and 3 cycles, 150 cycles apart. No thread may read the release, and each
+       child's view of ``o_bar_down`` (the last value taken while ``o_bar_link_up`` was high)
+       must stay at both bits of the barrier. Then the east child arrives and every thread
+       must pass within 400 cycles. Next the running threads hold the following phase's bit,
+       the east child sends nothing, the cluster resets and sweeps its memory, and
+       ``i_axi_rst_n`` is low for 1 to 3 cycles. The children must keep seeing the frozen
+       bit until the next ``BAR_PRESET`` write is accepted, and 0 once the write of 0 has
+       been answered.
    * - ``top-corner-hitmiss``
      - full
      - A thread of quad 1 (a remote miss) and a thread of quad 0 (local to
@@ -357,6 +370,15 @@ Tests
        block read-only through PMP with ``mstatus.MPRV`` and MPP = U, then
        stores to both. Each store must fault with cause 7, its PC and its
        address in ``mtval``, and change nothing. Loads stay allowed.
+   * - ``top-sc_pmp-reduced``
+     - reduced
+     - One thread in user mode, with PMP entries that allow only its code (read and
+       execute) and a log line (read and write), runs five SCs. ``sc.d`` to the log line
+       without a reservation must retire with 1 and no trap. ``sc.d`` and ``sc.w`` to a
+       denied line without a reservation, and ``sc.d`` to it with a reservation on the log
+       line, must each fault with cause 7, their PC in ``mepc`` and the address in
+       ``mtval``, and leave ``rd`` alone. A misaligned ``sc.d`` to the denied line must
+       fault with cause 6. The denied line must keep its contents.
    * - ``top-corner-pmpkill``
      - full
      - Thread 4q of every quad may only read two lines through PMP (``mstatus.MPRV``, MPP =
@@ -1214,6 +1236,13 @@ target is printed as MISSED and is a known issue, but it does not fail the test.
        back-to-back ``rdcycle`` pair. The worst load is printed. The figure
        includes the cycle of the use, so it is an upper bound by about one
        cycle.
+   * - fairness beside atomics, at most 64
+     - ``fairness_atomic``
+     - The same measurement with 100 loads for each of three kinds of traffic from
+       threads 0 to 30 to their own lines in slice 0: ``amoadd.d`` and ``amoswap.d``,
+       the same AMOs alternating with stores, and ``lr.d``/``sc.d`` pairs with AMOs and
+       a store. Results 0 to 2 hold the worst load of each, and the program fails when
+       one exceeds 64.
    * - triad bandwidth, at least 32 bytes a cycle
      - ``triad``
      - 32 threads run triad on private vectors of 1,344 doubles each (three
