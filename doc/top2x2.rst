@@ -336,9 +336,13 @@ under test to a cluster to the east, the only case in which both the request (we
 its answer (east to south) take turns that XY routing allows. The testbench keeps a copy of
 every region and checks every answer, and a packet sent through the cluster must leave it
 unchanged on its XY link, after every packet that its source sent before it on the same VC and
-link. The plusarg ``+mesh_watch`` takes a cluster id in bits 35:32 and an offset below it
-(``+mesh_watch=0x900006320`` for offset 0x6320 of cluster 9), and the testbench then prints a
-line for every packet that touches that word, from its issue to its answer.
+link. A scenario can have the neighbors hold the answers to the requests and line writes
+that it selects and send them later, in any order and after any delay. A held answer
+echoes the return fields of its request as they came, and every held answer must have been
+sent and taken by the cluster when the scenario ends. The plusarg ``+mesh_watch`` takes a
+cluster id in bits 35:32 and an offset below it (``+mesh_watch=0x900006320`` for offset 0x6320
+of cluster 9), and the testbench then prints a line for every packet that touches that word,
+from its issue to its answer.
 
 .. list-table:: Mesh scenarios of the single-cluster testbench
    :header-rows: 1

@@ -185,6 +185,11 @@ void MeshWorld::drive() {
     heap_.pop_back();
     perform(p);
   }
+  while (!releases_.empty() && releases_.begin()->first <= tb_.cycle) {
+    const HeldAnswer &a = held[releases_.begin()->second];
+    releases_.erase(releases_.begin());
+    send_toward(a.dir, a.answer);
+  }
   for (auto &t : traffic_) step_traffic(t.first);
   for (auto &l : links_) l->drive(tb_.dut);
 }
@@ -198,6 +203,47 @@ void MeshWorld::send_toward(unsigned dir, const Packet &p) {
   links_[dir]->send(p);
 }
 
+void MeshWorld::answer(unsigned dir, const Flit &request, uint64_t arrived, const Packet &p) {
+  if (!hold || !hold(request)) {
+    send_toward(dir, p);
+    return;
+  }
+  HeldAnswer a;
+  a.request = request;
+  a.answer = p;
+  a.dir = dir;
+  a.arrived = arrived;
+  held.push_back(a);
+  tb_.note("mesh %u: answer %zu held: %s", dir, held.size() - 1, describe(p[0]).c_str());
+}
+
+void MeshWorld::release(size_t index, uint64_t delay, const std::function<void(Flit &)> &edit) {
+  HeldAnswer &a = held.at(index);
+  if (a.released) {
+    tb_.error("mesh: held answer %zu released twice", index);
+    return;
+  }
+  a.released = true;
+  if (edit) {
+    edit(a.answer[0]);
+    seal(a.answer[0]);
+  }
+  releases_.insert({tb_.cycle + delay, index});
+}
+
+// the cluster took the last flit of a packet; a released answer is delivered by the first match
+void MeshWorld::packet_taken(unsigned dir, const Packet &p) {
+  for (size_t i = 0; i < held.size(); i++) {
+    HeldAnswer &a = held[i];
+    if (a.released && !a.delivered && a.dir == dir && a.answer == p) {
+      a.delivered = tb_.cycle;
+      tb_.note("mesh %u: held answer %zu delivered, %" PRIu64 " cycles after its request", dir, i,
+               tb_.cycle - a.arrived);
+      return;
+    }
+  }
+}
+
 void MeshWorld::check_route(unsigned dir, const Flit &f, const char *what) {
   unsigned dst = (unsigned)f.get(kDst, kClusterW);
   if (route(dst) != dir) tb_.error("mesh %u: %s for cluster %u left on the wrong link (XY gives %u)", dir, what, dst, route(dst));
@@ -209,7 +255,7 @@ void MeshWorld::check_route(unsigned dir, const Flit &f, const char *what) {
 void MeshWorld::schedule(unsigned dir, const Packet &p, const char *what) {
   const Flit &h = p[0];
   unsigned dst = (unsigned)h.get(kDst, kClusterW);
-  Pending q{tb_.cycle + latency_min + tb_.rnd(latency_max - latency_min + 1), seq_++, dst, dir, p};
+  Pending q{tb_.cycle + latency_min + tb_.rnd(latency_max - latency_min + 1), seq_++, dst, dir, p, tb_.cycle};
   uint64_t word = (uint64_t)dst << 32 | (h.get(kAddr, kAddrW) & kOffsetMask & ~7ull);
   uint64_t who = h.get(kSrc, kClusterW) << 8 | h.get(kId, kIdW);
   uint64_t &last = word_ready_[{word, who}];
@@ -256,6 +302,7 @@ void MeshWorld::receive(unsigned dir, const Packet &p) {
   if (h.get(kHdrPar, 1) != hdr_parity(h) || h.get(kRetPar, 1) != ret_parity(h))
     tb_.error("mesh %u: packet with bad parity left the cluster: %s", dir, describe(h).c_str());
   check_route(dir, h, kind_name(kind));
+  if (on_request && (kind == PKT_REQ || kind == PKT_LINE)) on_request(dir, p);
   unsigned id = (unsigned)h.get(kId, kIdW);
   switch (kind) {
     case PKT_REQ: {
@@ -335,7 +382,7 @@ void MeshWorld::perform(const Pending &p) {
   bool store_like = op == OP_STORE || op >= 5;
 
   if (tag == kTagPrivate || tag >= kTagReserved || offset >= mem_size || offset % bytes) {
-    send_toward(p.dir, respond(p.cluster, req, store_like, !store_like, true, 0));
+    answer(p.dir, req, p.arrived, respond(p.cluster, req, store_like, !store_like, true, 0));
     return;
   }
   auto clear_line = [&] {
@@ -356,30 +403,30 @@ void MeshWorld::perform(const Pending &p) {
   watch("performed, old value", p.cluster, req, old);
   switch (op) {
     case OP_LOAD:
-      send_toward(p.dir, respond(p.cluster, req, false, poisoned, false, poisoned ? 0 : old));
+      answer(p.dir, req, p.arrived, respond(p.cluster, req, false, poisoned, false, poisoned ? 0 : old));
       break;
     case OP_STORE:
       do_write(wdata, wpoison);
-      send_toward(p.dir, respond(p.cluster, req, true, false, false, 0));
+      answer(p.dir, req, p.arrived, respond(p.cluster, req, true, false, false, 0));
       break;
     case OP_LR:
       c.reservations[requester] = line;
-      send_toward(p.dir, respond(p.cluster, req, false, poisoned, false, poisoned ? 0 : old));
+      answer(p.dir, req, p.arrived, respond(p.cluster, req, false, poisoned, false, poisoned ? 0 : old));
       break;
     case OP_SC: {
       auto it = c.reservations.find(requester);
       bool ok = it != c.reservations.end() && it->second == line;
       if (it != c.reservations.end()) c.reservations.erase(it);
       if (ok) do_write(wdata, wpoison);
-      send_toward(p.dir, respond(p.cluster, req, false, false, false, ok ? 0 : 1));
+      answer(p.dir, req, p.arrived, respond(p.cluster, req, false, false, false, ok ? 0 : 1));
       break;
     }
     case OP_AMO:
       do_write(amo_apply(amo, bytes, old, wdata), poisoned);
-      send_toward(p.dir, respond(p.cluster, req, false, poisoned, false, poisoned ? 0 : old));
+      answer(p.dir, req, p.arrived, respond(p.cluster, req, false, poisoned, false, poisoned ? 0 : old));
       break;
     default:
-      send_toward(p.dir, respond(p.cluster, req, true, false, false, 0));
+      answer(p.dir, req, p.arrived, respond(p.cluster, req, true, false, false, 0));
       break;
   }
 }
@@ -393,7 +440,7 @@ void MeshWorld::answer_line_write(unsigned dir, const Packet &p) {
   if (error_tail || p.size() != 1 + kLineDataFlits) {
     if (!error_tail) tb_.error("mesh %u: line write of %zu flits", dir, p.size());
     fault_count["line write ended by an error tail at its destination"]++;
-    send_toward(dir, respond(dst, h, true, false, true, 0));
+    answer(dir, h, tb_.cycle, respond(dst, h, true, false, true, 0));
     return;
   }
   WorldCluster &c = clusters_[dst];
@@ -411,7 +458,7 @@ void MeshWorld::answer_line_write(unsigned dir, const Packet &p) {
         c.poisoned.erase(off);
     }
   }
-  send_toward(dir, respond(dst, h, true, false, false, 0));
+  answer(dir, h, tb_.cycle, respond(dst, h, true, false, false, 0));
 }
 
 void MeshWorld::answer_response(unsigned dir, const Flit &rsp) {
@@ -608,7 +655,7 @@ unsigned MeshWorld::open_requests() const {
 }
 
 bool MeshWorld::quiet() const {
-  if (!heap_.empty() || open_requests()) return false;
+  if (!heap_.empty() || !releases_.empty() || open_requests()) return false;
   for (auto &l : links_)
     if (!l->idle()) return false;
   return traffic_done();
@@ -638,6 +685,7 @@ void MeshWorld::cluster_reset() {
     t.second.generation++;
     t.second.lr_open.clear();
   }
+  expected_err_mesh = 0;
   tb_.note("mesh: %u requests may go unanswered after the cluster reset", marked);
 }
 
@@ -774,6 +822,10 @@ void MeshWorld::finish() {
     for (auto &p : in_transit_)
       tb_.error("mesh: packet sent through the cluster never arrived: %s", describe(p[0]).c_str());
   if (!heap_.empty()) tb_.error("mesh: %zu requests still waiting in the harness", heap_.size());
+  for (const HeldAnswer &a : held)
+    if (!a.delivered)
+      tb_.error("mesh: the answer to %s was held and %s", describe(a.request).c_str(),
+                a.released ? "never taken by the cluster" : "never sent");
   for (auto &l : links_)
     if (!l->idle()) tb_.error("mesh %u: link not idle at the end", l->dir());
   printf("mesh: %" PRIu64 " packets received, %" PRIu64 " sent, %" PRIu64 " passed through the cluster, %" PRIu64

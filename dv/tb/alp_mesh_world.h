@@ -204,6 +204,18 @@ struct WorldCluster {
   void write(uint64_t offset, unsigned bytes, uint64_t value);
 };
 
+// an answer that a neighbor keeps back until the scenario sends it
+struct HeldAnswer {
+  Flit request;
+  Packet answer;
+  unsigned dir = 0;
+  // cycle in which the request or line write reached the neighbor
+  uint64_t arrived = 0;
+  bool released = false;
+  // cycle in which the cluster took the answer's last flit, 0 until then
+  uint64_t delivered = 0;
+};
+
 struct RandomTraffic {
   unsigned requests = 0;
   unsigned max_outstanding = 6;
@@ -244,6 +256,16 @@ class MeshWorld {
 
   // write hook of the remote memory, for the ordering checks of a program
   std::function<void(unsigned cluster, uint64_t offset, unsigned bytes, uint64_t value, unsigned src)> on_write;
+  // every request and line write of the cluster, in the cycle it arrives
+  std::function<void(unsigned dir, const Packet &p)> on_request;
+
+  // The answers whose request or line write hold selects are kept in held, in the order in
+  // which they were formed, until release sends them. Return fields are echoed as they came,
+  // so a held answer goes back with whatever the cluster put there.
+  std::function<bool(const Flit &request)> hold;
+  std::deque<HeldAnswer> held;
+  void release(size_t index, uint64_t delay = 0, const std::function<void(Flit &)> &edit = nullptr);
+  void packet_taken(unsigned dir, const Packet &p);
 
   // scratch areas of the scenarios in the upper quarter of local memory, clear of
   // the program images; they scale with the memory to fit both builds
@@ -268,6 +290,7 @@ class MeshWorld {
     unsigned cluster;
     unsigned dir;
     Packet packet;
+    uint64_t arrived;
     bool operator<(const Pending &o) const { return ready != o.ready ? ready > o.ready : seq > o.seq; }
   };
   struct Traffic {
@@ -289,11 +312,13 @@ class MeshWorld {
   void check_route(unsigned dir, const Flit &f, const char *what);
   Packet respond(unsigned cluster, const Flit &req, bool ack, bool poison, bool err, uint64_t data);
   void send_toward(unsigned dir, const Packet &p);
+  void answer(unsigned dir, const Flit &request, uint64_t arrived, const Packet &p);
   void watch(const char *what, unsigned cluster, const Flit &f, uint64_t extra = 0);
   Tb &tb_;
   std::vector<std::unique_ptr<MeshLink>> links_;
   WorldCluster clusters_[kMeshClusters];
   std::vector<Pending> heap_;
+  std::multimap<uint64_t, size_t> releases_;
   uint64_t seq_ = 0;
   std::map<std::pair<uint64_t, uint64_t>, uint64_t> word_ready_;
   std::multiset<std::vector<Flit>> in_transit_;

@@ -243,6 +243,7 @@ void MeshLink::sample(Valp_cluster *d) {
     flits_out++;
     bool tail = queue_[v].front()[sent_in_packet_[v]].tail;
     if (++sent_in_packet_[v] == queue_[v].front().size() || tail) {
+      world_.packet_taken(dir_, queue_[v].front());
       queue_[v].pop_front();
       sent_in_packet_[v] = 0;
     }

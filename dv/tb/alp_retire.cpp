@@ -386,6 +386,18 @@ void RetireMonitor::sample() {
   for (auto &r : reads) barrier_read(*r.first, r.second);
 }
 
+void RetireMonitor::cluster_reset() {
+  for (auto &h : harts_) {
+    h.pending.clear();
+    h.memory.clear();
+    for (unsigned r = 0; r < 32; r++) {
+      h.x_known[r] = r == 0;
+      h.f_known[r] = false;
+    }
+    for (unsigned k = 0; k < 4; k++) h.waiting[k] = false;
+  }
+}
+
 // every load, FPU and divide result that retired pending has been written
 void RetireMonitor::finish() {
   for (auto &h : harts_) {

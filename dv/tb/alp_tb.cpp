@@ -59,6 +59,8 @@ void Tb::error(const char *fmt, ...) {
   vprintf(fmt, ap);
   printf("\n");
   va_end(ap);
+  // an RTL assertion can end the run at once, so errors must not wait in the buffer
+  fflush(stdout);
   if (errors == (int)kPrintedErrors) printf("ERROR further errors are counted, not printed\n");
 }
 

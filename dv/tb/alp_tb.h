@@ -239,6 +239,8 @@ class RetireMonitor {
   bool attach();
   void sample();
   void set_participants(uint32_t mask, uint8_t preset);
+  // a cluster reset loses the results still owed and the stores the checks knew
+  void cluster_reset();
   void finish();
   void write_logs(const std::string &dir);
   unsigned threads_found() const { return (unsigned)harts_.size(); }
