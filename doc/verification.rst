@@ -517,6 +517,35 @@ Tests
        registers must read their reset values, the block engine must go idle with the
        blocks holding the zeros of the sweep, new mesh traffic and two moves must complete,
        and ``e2e`` must pass on the same cluster.
+   * - ``top-stale_epoch-reduced``
+     - reduced
+     - With ``TICK_PERIOD`` 200, thread 0 runs ``stale_epoch.c``. Four stores to the east
+       neighbor are left unacknowledged and expire, and ``msterr`` must read 1 after each.
+       A store to the south neighbor and a FENCE follow. While the FENCE waits, the east
+       neighbor sends the four held acknowledgments, and the south store's own comes last,
+       120 cycles after the store. The store that the thread sends after the FENCE must
+       arrive after that acknowledgment with ``msterr`` 0, or two tick periods after the
+       south store at the earliest with ``msterr`` 1, and ``ERR_MESH`` must read 4.
+   * - ``top-stale_line-reduced``
+     - reduced
+     - With ``TICK_PERIOD`` 32, a remote move to the east neighbor whose line 15 is never
+       acknowledged must fail with ``ERR_MESH`` 1. Twelve ticks later a second move holds
+       its line 15 too, and the first move's acknowledgment of line 15 arrives, without an
+       error. The second move must not complete before its own line 15 is answered or has
+       expired, and its own acknowledgment, sent with the error bit, must fail it. ``ERR_MESH``
+       must read 2, or 3 if the old acknowledgment is counted as a drop.
+   * - ``top-stale_reset-reduced``, ``top-stale_reset``
+     - reduced, full
+     - ``TICK_PERIOD`` stays at 4096. A remote move to the east neighbor whose 16
+       acknowledgments are held, a cluster reset of four cycles, the block again and a
+       second move whose acknowledgments are held too. The old acknowledgments arrive first,
+       and the move must not complete in the next 300 cycles. Once its own acknowledgments
+       arrive it must complete without an error, and ``ERR_MESH`` must read 16. Then thread 0
+       runs ``stale_reset.c``: it loads a word of the east neighbor and stores beside it, both
+       answers held, and the cluster resets. In the next run the thread loads another word,
+       stores and executes a FENCE, and the neighbor sends the two old answers. The stores
+       after the FENCE must come only after the new acknowledgment has been sent, 400 cycles
+       later, and carry the new word and ``msterr`` 0, and ``ERR_MESH`` must read 2.
 
 The block engine scenarios (``top-block_moves``, ``top-block_reset``, ``top-block_boot``,
 ``top-block_remote_down`` and ``top-axi_timeout``) are described in the block engine chapter,
