@@ -300,9 +300,16 @@ The release time of an episode runs from the retirement of the last participant'
 the first cycle in which every participant's ``mbar`` read shows the phase released. A thread
 reads the view only every few cycles, so each thread's release lies between its last read that
 still showed the phase and its first read that showed it released. The testbench prints the
-worst episode as the larger bound with the smaller one beside it, and judges the target on both:
-met when the upper bound is within it, MISSED when the lower bound is beyond it, and not resolved
-otherwise. A miss is a known issue and does not fail the test.
+worst episode as the larger bound with the smaller one beside it.
+
+After its scenarios, ``make test-top2x2`` judges the upper bound of each global release figure
+against the 24-cycle target, one verdict per scenario (``target-top2x2-global``,
+``target-top2x2-reset_waiting``, ``target-top2x2-reset_arrived``,
+``target-top2x2-reset_forwarder`` and ``target-top2x2-restart``). A figure beyond the target or
+missing from its log fails the suite unless the verdict is listed in ``dv/known_failures.txt``
+with its reason. The local release of ``top2x2-local`` is printed without a verdict, because
+that program's polling cannot resolve the cluster's 6-cycle target, which ``make test-top``
+judges on ``top-barrier``.
 
 Remote load-to-use
 ------------------

@@ -180,7 +180,8 @@ reduced        00, 01, 02 (absent banks added)
 Tests
 -----
 
-``make test-top`` runs the tests below and then prints the target figures.
+``make test-top`` runs the tests below and then judges the performance targets (section
+Targets).
 ``make test-isa-qemu`` runs the instruction-set comparison.
 
 .. list-table:: Top-level tests
@@ -1171,8 +1172,13 @@ counts the buffer full at record 494 in the full build and 890 in the reduced bu
 Targets
 -------
 
-Every figure is printed by ``make test-top`` beside its target. A missed
-target is printed as MISSED and is a known issue, but it does not fail the test.
+After its tests, ``make test-top`` judges every target on the logs of the full-build runs
+(``dv/scripts/alp_targets.py``). Each target is a verdict of its own, named in the table
+below and counted by the suite's summary like a test. A target passes when its figure is
+within its limit, and fails as missed when it is beyond the limit or as not measured when
+its log or figure is missing. A failing target fails ``test-top`` unless it is listed in
+``dv/known_failures.txt`` with its reason. The 2 x 2 barrier targets are judged the same way
+by ``make test-top2x2`` (2 x 2 top chapter, section Release time).
 
 .. list-table:: Target measurements
    :header-rows: 1
@@ -1180,21 +1186,21 @@ target is printed as MISSED and is a known issue, but it does not fail the test.
    * - target
      - program
      - measurement
-   * - local hit load-to-use, at most 4 cycles
+   * - local hit load-to-use, at most 4 cycles (``target-local_hit``)
      - ``latency``
      - Thread 0 alone chases a chain of 64 dependent ``ld`` through lines
        already in its own slice, followed by one instruction that uses the
        last value, between two ``rdcycle``. The count holds 64 load-to-use
        gaps plus one cycle at each end, so the figure is the count less twice
        the cost of a back-to-back ``rdcycle`` pair, over 64.
-   * - remote-slice hit, at most 12
+   * - remote-slice hit, at most 12 (``target-remote_hit``)
      - ``latency``
      - The same chain placed in slice 1 (tag 01001).
-   * - miss to own bank, at most 24
+   * - miss to own bank, at most 24 (``target-own_bank_miss``)
      - ``latency``
      - The same chain over 64 lines that were written and then flushed, so
        every load misses.
-   * - barrier release, 32 threads, at most 6
+   * - barrier release, 32 threads, at most 6 (``target-barrier``)
      - ``barrier``
      - From the retire trace, for each of 12 barrier episodes. The start is
        the retirement of the last participant's arrival write. For each
@@ -1206,7 +1212,7 @@ target is printed as MISSED and is a known issue, but it does not fail the test.
        section Protocol) retires no read in three of its seven cycles, so
        the upper bound can exceed the hardware's release time. The target is
        met when the upper bound is within it.
-   * - fairness, at most 64
+   * - fairness, at most 64 (``target-fairness``)
      - ``fairness``
      - Threads 0 to 30 issue back-to-back loads and stores to their own
        lines in slice 0. Thread 31 (quad 7) times 64 loads to slice 0 with
@@ -1214,7 +1220,7 @@ target is printed as MISSED and is a known issue, but it does not fail the test.
        back-to-back ``rdcycle`` pair. The worst load is printed. The figure
        includes the cycle of the use, so it is an upper bound by about one
        cycle.
-   * - triad bandwidth, at least 32 bytes a cycle
+   * - triad bandwidth, at least 32 bytes a cycle (``target-triad``)
      - ``triad``
      - 32 threads run triad on private vectors of 1,344 doubles each (three
        vectors, 1 MB in all, four times the 256 KB of the slices), four
@@ -1231,7 +1237,7 @@ Running
    * - target
      - runs
    * - ``test-top``
-     - all top-level tests and the target figures
+     - all top-level tests and the targets
    * - ``top-<test>``
      - one test, with its log in ``build/verif/run/<test>/sim.log``
    * - ``test-isa-qemu``
@@ -1632,7 +1638,7 @@ Results
 
 The target figures of this release are listed with their make targets in the README, section
 Measured results, and are not repeated here. ``dv/known_failures.txt`` lists the top-level
-tests that fail on this release, with their reasons.
+tests and targets that fail on this release, with their reasons.
 
 On the RTL with the reset pipeline, ``top-reset_pulse`` passed in 28,956 cycles (3.9 s of
 processor time), ``top-reset_pulse-s2`` in 28,943 (4.5 s), ``top-reset_fabric_block`` in

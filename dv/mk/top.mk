@@ -350,6 +350,10 @@ CORNER_TRAP_PROGS := corner_repart corner_poison corner_pmp corner_remote corner
 $(foreach b,full reduced,$(addprefix $(TOP_PROG)/$(b)/,$(addsuffix .elf,$(CORNER_TRAP_PROGS)))): \
   dv/tests/cases/corner_trap.h
 
+# performance targets, judged on the logs of the full-build runs after the suite
+TOP_TARGETS := target-local_hit target-remote_hit target-own_bank_miss target-fairness target-barrier \
+  target-triad
+
 .PHONY: test-top top-model top-model-full top-model-reduced
 top-model: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
 top-model-full: $(TOP_MODEL_full)
@@ -361,8 +365,8 @@ test-top: $(TOP_MODEL_full) $(TOP_MODEL_reduced)
 	@{ $(MAKE) --no-print-directory -k $(if $(TOP_JOBS),-j$(TOP_JOBS)) --output-sync=target $(TOP_TESTS) 2>&1 \
 	  || true; } \
 	  | tee $(TOP_DIR)/test-top.log; \
-	  python3 $(TOP_SCRIPTS)/alp_targets.py $(TOP_RUN) | tee -a $(TOP_DIR)/test-top.log; \
-	  python3 $(TOP_SCRIPTS)/alp_summary.py $(TOP_DIR)/test-top.log $(TOP_TESTS)
+	  python3 $(TOP_SCRIPTS)/alp_targets.py $(TOP_RUN) $(TOP_TARGETS) | tee -a $(TOP_DIR)/test-top.log; \
+	  python3 $(TOP_SCRIPTS)/alp_summary.py $(TOP_DIR)/test-top.log $(TOP_TESTS) $(TOP_TARGETS)
 
 # instruction-set comparison against QEMU on random data-race-free streams
 define top_isa

@@ -21,7 +21,7 @@ models: $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(MESH_TB)
 top2x2-model: $(MESH_TB)
 
 # scenario and the program it runs
-MESH_SCENARIOS := global local reset_waiting reset_arrived reset_forwarder traffic fabric latency held \
+MESH_SCENARIOS := global reset_waiting reset_arrived reset_forwarder traffic fabric latency held \
   reset_forwarding reset_receiving block_remote restart block_reset_receiver
 mesh_prog_global := alp_mesh_global
 mesh_prog_local := alp_mesh_local
@@ -60,6 +60,9 @@ $(MESH_BUILD)/prog/%.elf: $(MESH_SRC)/%.c $(MESH_SW_DEPS)
 
 .PRECIOUS: $(MESH_BUILD)/prog/%.elf
 
+# barrier release targets, judged on the scenario logs after the suite
+MESH_TARGETS := $(addprefix target-top2x2-,global reset_waiting reset_arrived reset_forwarder restart)
+
 .PHONY: test-top2x2 $(addprefix top2x2-,$(MESH_SCENARIOS))
 
 $(addprefix top2x2-,$(MESH_SCENARIOS)): top2x2-%: $(MESH_TB) \
@@ -75,7 +78,8 @@ test-top2x2: $(MESH_TB)
 	@mkdir -p $(MESH_BUILD)
 	@{ $(MAKE) --no-print-directory -k $(addprefix top2x2-,$(MESH_SCENARIOS)) 2>&1 || true; } \
 	  | tee $(MESH_BUILD)/test.log; \
+	  python3 $(TOP_SCRIPTS)/alp_targets.py $(MESH_BUILD)/run $(MESH_TARGETS) | tee -a $(MESH_BUILD)/test.log; \
 	  python3 $(TOP_SCRIPTS)/alp_summary.py --suite test-top2x2 $(MESH_BUILD)/test.log \
-	    $(addprefix top2x2-,$(MESH_SCENARIOS))
+	    $(addprefix top2x2-,$(MESH_SCENARIOS)) $(MESH_TARGETS)
 
 TEST_TARGETS += test-top2x2

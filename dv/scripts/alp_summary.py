@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Count the PASS and FAIL lines of a top-level test log; a test without either failed.
 
-A failing test named in dv/known_failures.txt is reported with its reason and does not
-fail the suite. A listed test that passes is reported, so that its line can be removed.
+The performance targets that alp_targets.py judged are counted like tests. A failing test
+or target named in dv/known_failures.txt is reported with its reason and does not fail the
+suite. A listed one that passes is reported, so that its line can be removed.
 """
 import argparse
 import os
@@ -51,9 +52,6 @@ def main():
         else:
             failed.append(t)
             print(f"FAIL {t}: {why}")
-    for line in log:
-        if "MISSED" in line:
-            print(f"known issue: {line.strip()}")
     passed = len(args.tests) - len(failed) - len(listed)
     print(f"{args.suite}: {passed} passed, {len(failed)} failed, {len(listed)} known failures")
     return 1 if failed else 0

@@ -1,56 +1,83 @@
 #!/usr/bin/env python3
-"""Figures of the performance targets from the top-level run logs, printed beside each target."""
+"""Judge the performance targets named on the command line on the figures in the run logs.
+
+Each target gets one PASS or FAIL line, which alp_summary.py counts like a test. A target
+is missed when its figure is beyond its limit and not measured when its log or its figure is
+missing, and either fails.
+"""
 import os
 import re
 import sys
 
 
-def results(log):
-    values = {}
-    text = open(log).read() if os.path.exists(log) else ""
-    for m in re.finditer(r"^result\[(\d+)\] = (\d+)$", text, re.M):
-        values[int(m.group(1))] = int(m.group(2))
-    return values, text
+def results(text):
+    return {int(i): int(v) for i, v in re.findall(r"^result\[(\d+)\] = (\d+)$", text, re.M)}
+
+
+def result(index):
+    return lambda text: results(text).get(index)
+
+
+def chase(index):
+    # the count also holds one cycle into the first load and one out of the final use
+    def figure(text):
+        r = results(text)
+        return (r[index] - 2 * r[index + 1]) / 64.0 if index in r and index + 1 in r else None
+    return figure
+
+
+def bandwidth(text):
+    r = results(text)
+    return r[1] / r[0] if r.get(0) and 1 in r else None
+
+
+def release(label):
+    # a release lies between the last read that still showed the phase and the first that
+    # showed it released, so the upper bound is judged and the lower one is shown beside it
+    def figure(text):
+        m = re.search(rf"^{re.escape(label)}: (-?\d+) cycles \(no less than (-?\d+)\)", text, re.M)
+        return (int(m.group(1)), f"{m.group(2)} to {m.group(1)}") if m else None
+    return figure
+
+
+# name: log below the run folder, figure, unit, sense, limit
+TARGETS = {
+    "target-local_hit": ("latency/sim.log", chase(0), "cycles", "at most", 4),
+    "target-remote_hit": ("latency/sim.log", chase(2), "cycles", "at most", 12),
+    "target-own_bank_miss": ("latency/sim.log", chase(4), "cycles", "at most", 24),
+    "target-fairness": ("fairness/sim.log", result(0), "cycles", "at most", 64),
+    "target-barrier": ("barrier/sim.log", release("barrier release"), "cycles", "at most", 6),
+    "target-triad": ("triad/sim.log", bandwidth, "bytes/cycle", "at least", 32),
+    "target-top2x2-global": ("global.log", release("release global"), "cycles", "at most", 24),
+    "target-top2x2-reset_waiting": ("reset_waiting.log", release("release global after rejoin"), "cycles",
+                                    "at most", 24),
+    "target-top2x2-reset_arrived": ("reset_arrived.log", release("release global after an arrived reset"),
+                                    "cycles", "at most", 24),
+    "target-top2x2-reset_forwarder": ("reset_forwarder.log", release("release global through a reset forwarder"),
+                                      "cycles", "at most", 24),
+    "target-top2x2-restart": ("restart.log", release("release global after a software restart"), "cycles",
+                              "at most", 24),
+}
 
 
 def main():
     run = sys.argv[1]
-    rows = []
-
-    lat, _ = results(os.path.join(run, "latency", "sim.log"))
-    for name, index, limit in (("local-hit load-to-use", 0, 4), ("remote-slice hit load-to-use", 2, 12),
-                               ("miss to own bank load-to-use", 4, 24)):
-        if index in lat and index + 1 in lat:
-            # the count also holds one cycle into the first load and one out of the final use
-            rows.append((name, (lat[index] - 2 * lat[index + 1]) / 64.0, "cycles", "at most", limit))
-        else:
-            rows.append((name, None, "cycles", "at most", limit))
-
-    fair, _ = results(os.path.join(run, "fairness", "sim.log"))
-    rows.append(("fairness, 32nd thread served", fair.get(0), "cycles", "at most", 64))
-
-    _, text = results(os.path.join(run, "barrier", "sim.log"))
-    m = re.search(r"^barrier release: (-?\d+) cycles \(no less than (-?\d+)\)", text, re.M)
-    rows.append(("barrier release, 32 threads", (int(m.group(2)), int(m.group(1))) if m else None, "cycles",
-                 "at most", 6))
-
-    triad, _ = results(os.path.join(run, "triad", "sim.log"))
-    bw = triad[1] / triad[0] if triad.get(0) else None
-    rows.append(("triad bandwidth, 32 threads", bw, "bytes/cycle", "at least", 32))
-
-    for name, value, unit, sense, limit in rows:
+    for name in sys.argv[2:]:
+        if name not in TARGETS:
+            print(f"FAIL {name}: no such target")
+            continue
+        log, figure, unit, sense, limit = TARGETS[name]
+        path = os.path.join(run, log)
+        value = figure(open(path).read()) if os.path.isfile(path) else None
         if value is None:
-            verdict, shown = "MISSED (not measured)", "-"
-        elif isinstance(value, tuple):
-            # bounded by the gaps between a thread's reads
-            low, high = value
-            shown = f"{low} to {high}"
-            verdict = "met" if high <= limit else "MISSED" if low > limit else "MISSED (not resolved)"
+            print(f"FAIL {name}: not measured, no figure in {log} ({sense} {limit} {unit})")
+            continue
+        if isinstance(value, tuple):
+            value, shown = value
         else:
-            met = value <= limit if sense == "at most" else value >= limit
-            verdict = "met" if met else "MISSED"
             shown = f"{value:.1f}" if isinstance(value, float) else str(value)
-        print(f"target {name}: {shown} {unit} ({sense} {limit}) {verdict}")
+        met = value <= limit if sense == "at most" else value >= limit
+        print(f"{'PASS' if met else 'FAIL'} {name}: {shown} {unit} ({sense} {limit}){'' if met else ' missed'}")
     return 0
 
 

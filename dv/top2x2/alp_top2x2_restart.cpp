@@ -14,7 +14,6 @@ constexpr uint32_t kTickPeriod = 256;
 constexpr unsigned kRunMailbox = 30;
 constexpr unsigned kRounds = 16;
 constexpr unsigned kClusterReset = 16;
-constexpr int kGlobalTarget = 24;
 constexpr uint64_t kRunLimit = 400000;
 
 // (1,0) resets after a few global releases, at a cycle drawn from the seed
@@ -64,11 +63,9 @@ int scenario_restart(Tb &tb, const std::vector<uint32_t> &image) {
 
   const Monitor::Figure &f = tb.monitor.global_release;
   if (f.episodes != kRounds) tb.error("restart: %u complete episodes after the restart, expected %u", f.episodes, kRounds);
-  if (f.high >= 0) {
-    const char *verdict = f.high <= kGlobalTarget ? "met" : f.low > kGlobalTarget ? "MISSED" : "not resolved";
-    printf("release global after a software restart: %d cycles (no less than %d) over %u episodes, target %d: %s\n",
-           f.high, f.low, f.episodes, kGlobalTarget, verdict);
-  }
+  if (f.high >= 0)
+    printf("release global after a software restart: %d cycles (no less than %d) over %u episodes\n", f.high, f.low,
+           f.episodes);
   printf("restart: (1,0) reset after %u thread releases, %u releases in all after the restart\n", released,
          tb.monitor.released_reads(0) - stopped_at);
   return tb.errors ? 1 : 0;

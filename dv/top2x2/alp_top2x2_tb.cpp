@@ -26,8 +26,6 @@ constexpr uint32_t kFail = ALP_MAILBOX_FAIL(0);
 constexpr uint32_t kBankBytes = 16384;
 constexpr unsigned kClusterReset = 16;
 constexpr int kLinkUpDelay = 16;
-constexpr int kGlobalTarget = 24;
-constexpr int kClusterTarget = 6;
 constexpr unsigned kPhaseMailbox = 31;
 constexpr unsigned kArrivalSettle = 10;
 
@@ -460,13 +458,11 @@ void participate(Tb &tb, unsigned barrier, uint32_t clusters, bool global) {
 namespace {
 
 // the release lies between the last read that still showed the phase and the
-// first that showed it released, so a figure is judged on both bounds
-void report_release(Tb &tb, const Monitor::Figure &f, const char *what, int target, unsigned episodes) {
+// first that showed it released
+void report_release(Tb &tb, const Monitor::Figure &f, const char *what, unsigned episodes) {
   if (f.episodes != episodes) tb.error("%s: %u complete episodes measured, expected %u", what, f.episodes, episodes);
   if (f.high < 0) return;
-  const char *verdict = f.high <= target ? "met" : f.low > target ? "MISSED" : "not resolved by the polling";
-  printf("release %s: %d cycles (no less than %d) over %u episodes, target %d: %s\n", what, f.high, f.low,
-         f.episodes, target, verdict);
+  printf("release %s: %d cycles (no less than %d) over %u episodes\n", what, f.high, f.low, f.episodes);
   printf("release %s worst: %s\n", what, f.worst.c_str());
 }
 
@@ -483,7 +479,7 @@ int scenario_global(Tb &tb, const std::vector<uint32_t> &image) {
   wait_pass(tb, 0xF, 400000);
   stop(tb, 0xF);
   tb.monitor.finish();
-  report_release(tb, tb.monitor.global_release, "global", kGlobalTarget, kGlobalRounds);
+  report_release(tb, tb.monitor.global_release, "global", kGlobalRounds);
   for (auto &entry : tb.monitor.global_by_last_cluster)
     printf("release global, last arrival in (%u,%u): %d cycles (no less than %d) over %u episodes\n",
            x_of(entry.first), y_of(entry.first), entry.second.high, entry.second.low, entry.second.episodes);
@@ -500,7 +496,7 @@ int scenario_local(Tb &tb, const std::vector<uint32_t> &image) {
   wait_pass(tb, 0x7, 300000);
   stop(tb, 0x7);
   tb.monitor.finish();
-  report_release(tb, tb.monitor.local_release, "local", kClusterTarget, 6 + 9 + 12);
+  report_release(tb, tb.monitor.local_release, "local", 6 + 9 + 12);
   if (tb.monitor.global_release.episodes) tb.error("local: a global episode was seen");
   return tb.errors ? 1 : 0;
 }
@@ -564,7 +560,7 @@ int scenario_reset_waiting(Tb &tb, const std::vector<uint32_t> &image) {
   wait_pass(tb, 0xF, 400000);
   stop(tb, 0xF);
   tb.monitor.finish();
-  report_release(tb, tb.monitor.global_release, "global after rejoin", kGlobalTarget, kResetRounds);
+  report_release(tb, tb.monitor.global_release, "global after rejoin", kResetRounds);
   return tb.errors ? 1 : 0;
 }
 
@@ -612,7 +608,7 @@ int scenario_reset_arrived(Tb &tb, const std::vector<uint32_t> &image) {
   wait_pass(tb, 0xF, 400000);
   stop(tb, 0xF);
   tb.monitor.finish();
-  report_release(tb, tb.monitor.global_release, "global after an arrived reset", kGlobalTarget, kResetRounds - 1);
+  report_release(tb, tb.monitor.global_release, "global after an arrived reset", kResetRounds - 1);
   return tb.errors ? 1 : 0;
 }
 
@@ -652,7 +648,7 @@ int scenario_reset_forwarder(Tb &tb, const std::vector<uint32_t> &image) {
   wait_pass(tb, members, 400000);
   stop(tb, members);
   tb.monitor.finish();
-  report_release(tb, tb.monitor.global_release, "global through a reset forwarder", kGlobalTarget, kResetRounds);
+  report_release(tb, tb.monitor.global_release, "global through a reset forwarder", kResetRounds);
   return tb.errors ? 1 : 0;
 }
 
