@@ -179,6 +179,12 @@ module alp_mesh_if_tb;
       "slice answer sent, missed",
       "slice answer sent, not missed"
   };
+  string place_cases[4] = '{
+      "request placed, all slices",
+      "request placed, one of four",
+      "request placed, one of a pair",
+      "request placed, named slice"
+  };
 
   // edges at which the last item entered, and cycles to the matching output
   int t_meg = 0;
@@ -277,6 +283,13 @@ module alp_mesh_if_tb;
     return tag & 7;
   endfunction
 
+  function automatic string place_case(int tag);
+    if (tag == 1) return "request placed, all slices";
+    if ((tag >> 1) == 1) return "request placed, one of four";
+    if ((tag >> 2) == 1) return "request placed, one of a pair";
+    return "request placed, named slice";
+  endfunction
+
   function automatic string min_key(creq_t r, tgt_t t);
     r.slot = '0;
     r.gen = '0;
@@ -372,6 +385,7 @@ module alp_mesh_if_tb;
     expect_min(ingress_model(d), tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)]));
     eject(vc, '{one_flit(vc, d)});
     count_case("request performed");
+    count_case(place_case(tag));
   endtask
 
   // tags 8 to 15 place by tag alone, and the directed phases run with each slice serving
@@ -1292,6 +1306,9 @@ module alp_mesh_if_tb;
     if (cases.num() < 32) fail($sformatf("only %0d cases reached", cases.num()));
     foreach (missed_cases[i]) begin
       if (!cases.exists(missed_cases[i])) fail({"never reached: ", missed_cases[i]});
+    end
+    foreach (place_cases[i]) begin
+      if (!cases.exists(place_cases[i])) fail({"never reached: ", place_cases[i]});
     end
     if (errors == 0) $display("mesh_if: PASS");
     else $display("mesh_if: FAIL (%0d errors)", errors);
