@@ -49,11 +49,11 @@ alone, and a mesh interface point is hit when any of its VCs hits it. Like the
 line and branch points, a cover point is folded over every instance of its
 module, in the cluster and in a unit testbench.
 
-Package functions are measured in the cluster build only. Verilator removes a
-package whose functions are all inlined, together with the points of those
-functions, so that build keeps the package parameters public
-(``--public-params``), which keeps the package. The directed slice testbench,
-built with every signal public, also reports them.
+Package functions are measured in the cluster build and in the mesh interface
+testbench. Verilator removes a package whose functions are all inlined, together
+with the points of those functions, so both builds keep the package parameters
+public (``--public-params``), which keeps the package. The directed slice
+testbench, built with every signal public, also reports them.
 
 Builds and runs
 ---------------
@@ -156,9 +156,64 @@ or a block from one pattern to another. A rule that matches nothing is
 reported so that stale rules are removed. Excluded are the default arms of
 state machines whose cases list every state of a reset state register, and
 simulation-only checking logic between ```ifndef SYNTHESIS`` and ```endif``,
-the constant function that builds the SECDED columns at elaboration, and a
-package function that no module calls.
+and the constant function that builds the SECDED columns at elaboration.
 Reachable code is never excluded, however hard it is to reach.
+
+Home slice of incoming requests
+-------------------------------
+
+The package function ``home_slice`` places every request that the mesh interface
+takes in, and the cluster cover points also call it on the threads' requests.
+Its arms are counted as lines. The mesh interface evaluates it on the flit at
+its ejection port whether or not it is valid, so a hit arm does not show by
+itself that a request of that class was placed. The mesh interface testbench
+therefore counts the requests it sends by placement class, checks that each
+leaves toward the slice that its tag and line select, and fails unless every
+class was placed. The private tag is refused at the mesh interface, so its arm
+is reached only by refused requests and by other flits. The mesh neighbor models
+of the top-level harness send their requests with the all-slices tag only, and
+the top-level counts mix the calls of the cover points with those of the mesh
+interface.
+
+The arms were measured with ``make test-meshif`` (both builds, seeds 3 and 11)
+and the five mesh tests of the reduced cluster (``top-mesh_remote-reduced``,
+``top-mesh_inject-reduced``, ``top-mesh_reset_cluster-reduced``,
+``top-mesh_reset_fabric-reduced`` and ``top-mesh_forward-reduced``), every run
+passing. All 11 lines of the function were hit.
+
+.. list-table:: Hits of the ``home_slice`` arms
+   :header-rows: 1
+
+   * - tag
+     - arm
+     - mesh interface testbench, 4 runs
+     - top-level mesh tests, 5 runs
+     - requests placed per testbench run
+   * - ``00000``
+     - own quad
+     - 4,636
+     - 26,431
+     - none (refused)
+   * - ``00001``
+     - all slices
+     - 952
+     - 19,534
+     - 10 to 31
+   * - ``0001x``
+     - one of four
+     - 2,110
+     - 7
+     - 43 to 56
+   * - ``001xx``
+     - one of a pair
+     - 6,398
+     - 4,383
+     - 85 to 101
+   * - ``01xxx``, ``1xxxx``
+     - named slice, or reserved (refused)
+     - 31,806
+     - 2,571
+     - 181 to 208
 
 Cover points
 ------------

@@ -1,6 +1,7 @@
 MESH_IF_BUILD := $(BUILD)/mesh_if$(COV_TAG)
+# public package parameters keep the package, and the points of home_slice, in the coverage build
 MESH_IF_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O0" $(TB_UNROLL) --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS))
+  -CFLAGS "-O0" $(TB_UNROLL) --x-assign unique --x-initial unique $(if $(COV_DATA),$(COV_FLAGS) --public-params)
 MESH_IF_CONFIGS := full reduced
 MESH_IF_SEEDS := 3 11
 
