@@ -34,9 +34,14 @@ module alp_slice
   // reset and pipeline state
   logic running_r;
 
+  // request accepted beside an AMO in S1 that may not enter S0 then
+  logic req_hold_valid_r;
+  creq_t req_hold_r;
+
   logic s1_valid_r;
   op_t s1_op_r;
   beat_t s1_fill_r;
+  logic s1_hold_kill_r;
 
   logic s2_valid_r;
   op_t s2_op_r;
@@ -188,7 +193,11 @@ module alp_slice
 
   // -------- S0 --------
 
-  logic amo_block;
+  logic amo_s1;
+  logic req_fire;
+  logic req_passes;
+  logic req_park;
+  logic s0_hold;
   logic [2:0] in_flight;
   logic [2:0] ext_in_flight;
   logic rq_room;
@@ -207,9 +216,9 @@ module alp_slice
   logic s0_rq;
   logic s0_evict_first;
 
-  assign amo_block = s1_valid_r && is_request(s1_op_r.kind) && (s1_op_r.req.op == MOP_AMO);
-  assign in_flight = 3'(s1_valid_r) + 3'(s2_valid_r);
-  assign ext_in_flight = 3'(s1_valid_r && (s1_op_r.kind == OP_REQ)) +
+  assign amo_s1 = s1_valid_r && is_request(s1_op_r.kind) && (s1_op_r.req.op == MOP_AMO);
+  assign in_flight = 3'(req_hold_valid_r) + 3'(s1_valid_r) + 3'(s2_valid_r);
+  assign ext_in_flight = 3'(req_hold_valid_r) + 3'(s1_valid_r && (s1_op_r.kind == OP_REQ)) +
                          3'(s2_valid_r && (s2_op_r.kind == OP_REQ));
   assign rq_room = (32'(rq_count) + 32'(ext_in_flight) + 1) <= RQ_DEPTH;
 
@@ -217,8 +226,17 @@ module alp_slice
   assign replay_go = mshr_replay_valid && rsp_room;
   assign rq_go = rq_valid && rq_kick_r && !inflight_r && rsp_room;
 
-  assign o_req_ready = i_rst_n && running_r && !amo_block && !evict_second_r && !fillq_valid &&
-                       !evq_go && !walk_op && !replay_go && !rq_go && rq_room && rsp_room;
+  assign o_req_ready = i_rst_n && running_r && !req_hold_valid_r && !evict_second_r &&
+                       !fillq_valid && !evq_go && !walk_op && !replay_go && !rq_go && rq_room &&
+                       rsp_room;
+  assign req_fire = i_req_valid && o_req_ready;
+
+  // The AMO in S1 writes at the end of its S3, while the op behind it is in S2. Only a request
+  // to another set that writes nothing in S2 may follow it at once, and any other request
+  // waits one cycle in the hold register.
+  assign req_passes = ((i_req.op == MOP_LOAD) || (i_req.op == MOP_LR) || (i_req.op == MOP_AMO)) &&
+                      (i_req.addr[11:6] != s1_op_r.set);
+  assign req_park = req_fire && amo_s1 && !req_passes;
 
   assign fillq_data = fillq_out[BEAT_W+MSHR_W+1+WAY_W+LINE_W-1-:BEAT_W];
   assign fillq_mshr = fillq_out[MSHR_W+1+WAY_W+LINE_W-1-:MSHR_W];
@@ -233,9 +251,15 @@ module alp_slice
     s0_replay = 1'b0;
     s0_rq = 1'b0;
     s0_evict_first = 1'b0;
+    s0_hold = 1'b0;
     walk_op_grant = 1'b0;
-    if (amo_block) begin
-      s0_valid = 1'b0;
+    if (req_hold_valid_r) begin
+      s0_valid = 1'b1;
+      s0_hold = 1'b1;
+      s0_op = op_from_req(req_hold_r, OP_REQ, '0);
+    end else if (amo_s1) begin
+      s0_valid = req_fire && req_passes;
+      s0_op = op_from_req(i_req, OP_REQ, '0);
     end else if (evict_second_r) begin
       s0_valid = 1'b1;
       s0_op.kind = OP_EVICT;
@@ -287,14 +311,15 @@ module alp_slice
       s0_rq = 1'b1;
       s0_op = op_from_req(rq_head, OP_RQ, '0);
       s0_op.missed = rq_head_missed;
-    end else if (i_req_valid && o_req_ready) begin
+    end else if (req_fire) begin
       s0_valid = 1'b1;
       s0_op = op_from_req(i_req, OP_REQ, '0);
     end
   end
 
   assign fillq_pop = s0_fill;
-  assign ram_rd = s0_valid;
+  // a parked request is read as well, which keeps the set compare off the read enable
+  assign ram_rd = s0_valid || req_park;
   assign ram_rd_row = {s0_op.set, s0_op.half};
   assign ram_rd_word = s0_op.word;
 
@@ -328,7 +353,8 @@ module alp_slice
     );
   end
 
-  assign s1_kill = (s1_op_r.kind == OP_REQ) && i_req_kill;
+  // the kill of a parked request comes while it is in S0
+  assign s1_kill = (s1_op_r.kind == OP_REQ) && (i_req_kill || s1_hold_kill_r);
 
   // -------- S2 --------
 
@@ -353,6 +379,7 @@ module alp_slice
   logic s2_unc;
   logic s2_poison;
   logic s2_new_bad;
+  logic s2_scrub_blocked;
   logic [BEAT_WORDS-1:0][63:0] fill_word;
   logic [BEAT_WORDS-1:0] fill_corrected;
   logic [BEAT_WORDS-1:0] fill_unc;
@@ -433,6 +460,10 @@ module alp_slice
 
   assign s2_new_bad = s2_unc && !s2_poison;
 
+  // A load beside the write of an AMO in S3 finds the write port taken. It answers the
+  // corrected word but neither writes it back nor counts it, and the next read does both.
+  assign s2_scrub_blocked = s3_valid_r && (s2_q.op != MOP_AMO);
+
   alp_slice_fill u_fill (
     .i_row(s2_fill_r),
     .i_syndrome(s2_fill_syn_r),
@@ -509,9 +540,9 @@ module alp_slice
     .i_way(s2_way),
     .i_row(s2_row),
     .i_data(s2_word),
-    .i_corrected(s2_corrected),
+    .i_corrected(s2_corrected && !s2_scrub_blocked),
     .i_unc(s2_unc),
-    .i_new_bad(s2_new_bad),
+    .i_new_bad(s2_new_bad && !s2_scrub_blocked),
     .i_load(load_data),
     .i_store_cw(store_cw),
     .i_store_poison(store_poison),
@@ -891,7 +922,9 @@ module alp_slice
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       running_r <= 1'b0;
+      req_hold_valid_r <= 1'b0;
       s1_valid_r <= 1'b0;
+      s1_hold_kill_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
       h_valid_r <= '0;
@@ -910,11 +943,17 @@ module alp_slice
       err_corrected_pend_r <= '0;
       err_uncorrected_pend_r <= '0;
     end else begin
-      running_r  <= 1'b1;
+      running_r <= 1'b1;
 
       // pipeline
+      if (req_park) begin
+        req_hold_valid_r <= 1'b1;
+      end else if (s0_hold) begin
+        req_hold_valid_r <= 1'b0;
+      end
       s1_valid_r <= s0_valid;
-      if (s0_valid) begin
+      s1_hold_kill_r <= s0_hold && i_req_kill;
+      if (ram_rd) begin
         s1_op_r <= s0_op;
       end
       s2_valid_r <= s1_valid_r && !s1_kill;
@@ -1009,6 +1048,9 @@ module alp_slice
 
   // data-path registers without reset
   always_ff @(posedge i_clk) begin
+    if (req_park) begin
+      req_hold_r <= i_req;
+    end
     if (s0_fill) begin
       s1_fill_r <= fillq_data;
     end
@@ -1064,8 +1106,13 @@ module alp_slice
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fillq_push |-> fillq_ready);
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_valid_r && act.write));
-  a_amo_bubble :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> !s2_valid_r);
+  a_amo_follower :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s3_valid_r && s2_valid_r |-> (s2_op_r.kind == OP_REQ) &&
+      (s2_q.op inside {MOP_LOAD, MOP_LR, MOP_AMO}) && (s2_op_r.set != s3_row_r[ROW_AW-1:1]));
+  a_hold_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_hold_valid_r |-> !s1_valid_r && !evict_second_r && !o_req_ready);
   a_hit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_mem |-> $onehot0(s2_hit));
   a_evict_second :
@@ -1073,7 +1120,7 @@ module alp_slice
     evict_second_r |-> s0_valid && (s0_op.kind == OP_EVICT));
   a_kill_external :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_kill |-> s1_valid_r && (s1_op_r.kind == OP_REQ));
+    i_req_kill |-> (s1_valid_r && (s1_op_r.kind == OP_REQ)) || s0_hold);
   a_mreq_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mreq_valid && !i_mreq_ready |=> o_mreq_valid);

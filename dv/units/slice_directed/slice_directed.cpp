@@ -721,6 +721,116 @@ void t_amo_all(SliceTb &tb) {
   tb.drain();
 }
 
+Req amo_req(int src, uint32_t addr, uint64_t data, int op) {
+  Req r = mk(AMO, src, addr, data);
+  r.amo = op;
+  return r;
+}
+
+void t_amo_followers(SliceTb &tb) {
+  std::vector<uint32_t> lines;
+  for (int i = 0; i < 8; i++) {
+    uint32_t a = line_addr(2200 + i, 56 + i);
+    tb.preload_line(a);
+    tb.issue(mk(LOAD, OWN, a));
+    lines.push_back(a);
+  }
+  tb.drain();
+
+  // AMOs to other sets are accepted one a cycle
+  uint64_t first = 0, last = 0;
+  for (int i = 0; i < 32; i++) {
+    int id = tb.issue(amo_req(1 + i % 31, lines[i % 8] + 8 * ((i / 8) % 8), 3 + i, (i & 1) ? SWAP : ADD));
+    if (i == 0) first = tb.result(id).accept_cycle;
+    last = tb.result(id).accept_cycle;
+  }
+  tb.stats["32 AMOs to other sets, cycles"] = last - first + 1;
+  tb.expect_true(last - first == 31, "AMOs to other sets were not accepted one a cycle");
+  tb.drain();
+
+  // AMOs to one word: each waits a cycle in the hold register behind the one ahead
+  for (int i = 0; i < 12; i++) {
+    int id = tb.issue(amo_req(1 + i, lines[0] + 16, 100 + i, (i % 3) ? ADD : SWAP));
+    if (i == 0) first = tb.result(id).accept_cycle;
+    last = tb.result(id).accept_cycle;
+  }
+  tb.stats["12 AMOs to one word, cycles"] = last - first + 1;
+  tb.expect_true(last - first <= 22, "AMOs to one word were not accepted one in two cycles");
+  tb.drain();
+
+  // loads behind AMOs: to another set at once, to the AMO's row and word a cycle later
+  int a0 = tb.issue(amo_req(OWN, lines[1], 7, ADD));
+  int l0 = tb.issue(mk(LOAD, REMOTE, lines[2]));
+  tb.expect_true(tb.result(l0).accept_cycle == tb.result(a0).accept_cycle + 1,
+                 "load to another set did not follow an AMO at once");
+  tb.issue(amo_req(OWN, lines[3] + 8, 9, ADD));
+  tb.issue(mk(LOAD, REMOTE, lines[3] + 8));
+  int l1 = tb.issue(mk(LOAD, OWN, lines[3] + 24));
+  tb.issue(amo_req(REMOTE, lines[4], 11, XOR));
+  tb.issue(mk(LOAD, OWN, lines[4]));
+  tb.issue(amo_req(MESH, lines[4], 13, ADD));
+  tb.issue(mk(LR, OWN, lines[5]));
+  tb.issue(amo_req(REMOTE, lines[4], 5, MAXU));
+  tb.issue(mk(LOAD, MESH, lines[4]));
+  tb.drain();
+  tb.stats["load behind AMO to its row, accept to next"] =
+      tb.result(l1).accept_cycle - tb.result(l1 - 1).accept_cycle;
+
+  // stores, SC and cbo behind AMOs wait in the hold register
+  tb.issue(amo_req(OWN, lines[5] + 8, 21, ADD));
+  tb.issue(mk(STORE, REMOTE, lines[6], 0xABCD));
+  tb.issue(amo_req(OWN, lines[6] + 8, 22, ADD));
+  tb.issue(mk(STORE, REMOTE, lines[6] + 8, 0x1234, 2));
+  tb.issue(mk(LOAD, OWN, lines[6] + 8));
+  tb.issue(mk(SC, OWN, lines[5], 0x77));
+  tb.issue(amo_req(REMOTE, lines[7], 1, OR));
+  tb.issue(mk(CBO_CLEAN, OWN, lines[7]));
+  tb.issue(mk(LOAD, OWN, lines[7]));
+  tb.drain();
+
+  // a request parked behind an AMO can still be killed
+  tb.issue(amo_req(OWN, lines[1] + 32, 3, ADD));
+  tb.issue(mk(STORE, OWN, lines[2] + 32, 0xDEAD), true);
+  tb.issue(mk(LOAD, OWN, lines[2] + 32));
+  tb.issue(amo_req(OWN, lines[1] + 32, 4, ADD));
+  tb.issue(mk(LOAD, OWN, lines[1] + 32), true);
+  tb.issue(mk(LOAD, OWN, lines[1] + 40));
+  tb.drain();
+
+  // acceptance of AMOs alternating with stores, to other sets
+  for (int i = 0; i < 32; i++) {
+    uint32_t a = lines[i % 8] + 8 * ((i / 8) % 8);
+    int id = tb.issue((i & 1) ? mk(STORE, 1 + i, a, 0x5000 + i) : amo_req(1 + i, a, 1, ADD));
+    if (i == 0) first = tb.result(id).accept_cycle;
+    last = tb.result(id).accept_cycle;
+  }
+  tb.stats["16 AMOs and 16 stores to other sets, cycles"] = last - first + 1;
+  tb.drain();
+}
+
+void t_scrub_beside_amo(SliceTb &tb) {
+  // a load beside an AMO in S3 defers the write-back and the count of a corrected word
+  uint32_t a = line_addr(2300, 40);
+  uint32_t b = line_addr(2301, 41);
+  tb.preload_line(a);
+  tb.preload_line(b);
+  tb.issue(mk(LOAD, OWN, a));
+  tb.issue(mk(LOAD, OWN, b));
+  tb.drain();
+  tb.ram_flip(0, 41 * 2, 72 + 9);
+  int c0 = tb.corrected;
+  tb.issue(amo_req(OWN, a, 1, ADD));
+  tb.issue(mk(LOAD, REMOTE, b + 8));
+  tb.drain();
+  tb.expect_true(tb.corrected == c0, "word beside an AMO write counted");
+  tb.issue(mk(LOAD, REMOTE, b + 8));
+  tb.drain();
+  tb.expect_true(tb.corrected == c0 + 1, "deferred corrected word not counted at the next read");
+  tb.issue(mk(LOAD, REMOTE, b + 8));
+  tb.drain();
+  tb.expect_true(tb.corrected == c0 + 1, "corrected word counted twice");
+}
+
 void t_kill(SliceTb &tb) {
   uint32_t a = line_addr(1800, 48);
   tb.preload_line(a);
@@ -839,6 +949,8 @@ int main(int argc, char **argv) {
       {"full_mshrs_replay_queue", t_full_mshr_replay},
       {"victim_buffer_hits", t_victim_hits},
       {"amo_all", t_amo_all},
+      {"amo_followers", t_amo_followers},
+      {"scrub_beside_amo", t_scrub_beside_amo},
       {"kill", t_kill},
       {"response_backpressure", t_backpressure},
       {"random_mix", t_random_mix},
