@@ -42,9 +42,10 @@ use the same stages, so one ordering rule covers them.
 
 S0
    One operation is chosen and its row address goes to the read port of every way. The
-   request port has the lowest priority. Above it, in falling order, are the second half of an
-   eviction, a fill beat, the first half of an eviction, a walker step, an MSHR replay and a
-   replay-queue retry. ``o_req_ready`` is computed from registered state and the reset only.
+   request port has the lowest priority. Above it, in falling order, are the hold register
+   (see the hazards below), the second half of an eviction, a fill beat, the first half of an
+   eviction, a walker step, an MSHR replay and a replay-queue retry. ``o_req_ready`` is
+   computed from registered state and the reset only.
 S1
    The tags of the set are read from the flops and compared in all ways, parity is checked,
    and the syndrome of the addressed word is computed in every way. The row of the hitting way
@@ -57,13 +58,14 @@ S2
    the row write. A store merges its bytes into the row read by its own lookup and writes the
    row at the end of S2.
 S3
-   Only AMOs use it. The old value is answered in S2, the new value is computed and encoded in
-   S3 and written at its end. While an AMO is in S1 nothing enters S0, so the cycle behind an
-   AMO is empty and no operation meets it in S2.
+   Only late writes use it. An AMO answers the old value in S2, and its new value is computed,
+   encoded and written in S3. A store or SC that enters S0 directly behind an AMO or another
+   late write merges its row in S2 as usual and writes it at the end of S3.
 
 A load handshaken in cycle t is answered in cycle t + 2, which gives the own thread a
-load-to-use of 4 cycles. Hits, stores included, are accepted one a cycle, because a store writes
-through the write port and takes no lookup cycle.
+load-to-use of 4 cycles. Hits, stores and AMOs included, are accepted one a cycle, because a
+store writes through the write port and takes no lookup cycle. The exceptions are the requests
+that must wait behind a late write, described below.
 
 Hazards inside the pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -79,6 +81,28 @@ The tag compare in S1 runs one edge before the operation ahead of it changes the
 register keeps the ways that the operation ahead invalidated in its set, and S2 removes them
 from the hit vector. A fill cannot make a line appear behind the compare, because every request
 for a line that is being filled finds its MSHR and is queued.
+
+A late write reaches the RAM at the end of S3, while the operation behind it is in S2. That
+operation could neither receive the new words nor use the write port in the same cycle. While
+a late write is in S1, only a request from the port may enter S0, and only if it is a load,
+LR, AMO, store or SC to another set. A store or SC that enters this way becomes a late write
+itself. Every other operation waits one cycle: fills, evictions, walker steps, MSHR replays,
+replay-queue retries, cbo operations, and every request to the set of the late write.
+
+``o_req_ready`` cannot depend on the request offered, so it stays high while a late write is
+in S1. A request accepted in that cycle that may not enter S0 is placed in the hold register,
+which enters S0 in the next cycle ahead of every other operation, and ``o_req_ready`` is low
+while the register is full. No later request can pass a held one, so the ordering rules below
+hold unchanged. A held request is killed in the cycle it spends in S0, and the kill is
+registered and applied in S1.
+
+A request that follows a late write to its own set therefore costs two cycles, and so does
+each AMO of a series to one line. AMOs to other sets, and AMOs alternating with stores to other
+sets, are accepted one a cycle (``make test-slice-directed``, ``amo_followers``).
+
+A load or LR in S2 beside a late write finds the write port taken. It answers with the
+corrected word, but writes back and counts neither a corrected nor a newly found uncorrectable
+word. The next read of the word does both, so every bad word is still counted once.
 
 Misses
 ------

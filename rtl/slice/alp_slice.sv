@@ -34,7 +34,7 @@ module alp_slice
   // reset and pipeline state
   logic running_r;
 
-  // request accepted beside an AMO in S1 that may not enter S0 then
+  // request accepted beside a late write in S1 that may not enter S0 then
   logic req_hold_valid_r;
   creq_t req_hold_r;
 
@@ -56,10 +56,12 @@ module alp_slice
   logic [BEAT_WORDS-1:0][CHK_W-1:0] s2_fill_syn_r;
 
   logic s3_valid_r;
+  logic s3_amo_valid_r;
   logic [WAY_W-1:0] s3_way_r;
   logic [ROW_AW-1:0] s3_row_r;
   beat_t s3_data_r;
   logic [1:0] s3_word_r;
+  logic [BEAT_WORDS-1:0] s3_poison_r;
   logic [63:0] s3_old_r;
   logic [63:0] s3_operand_r;
   amo_e s3_amo_r;
@@ -193,7 +195,7 @@ module alp_slice
 
   // -------- S0 --------
 
-  logic amo_s1;
+  logic late_s1;
   logic req_fire;
   logic req_passes;
   logic req_park;
@@ -216,7 +218,8 @@ module alp_slice
   logic s0_rq;
   logic s0_evict_first;
 
-  assign amo_s1 = s1_valid_r && is_request(s1_op_r.kind) && (s1_op_r.req.op == MOP_AMO);
+  assign late_s1 = s1_valid_r && is_request(s1_op_r.kind) &&
+                   ((s1_op_r.req.op == MOP_AMO) || s1_op_r.late);
   assign in_flight = 3'(req_hold_valid_r) + 3'(s1_valid_r) + 3'(s2_valid_r);
   assign ext_in_flight = 3'(req_hold_valid_r) + 3'(s1_valid_r && (s1_op_r.kind == OP_REQ)) +
                          3'(s2_valid_r && (s2_op_r.kind == OP_REQ));
@@ -231,12 +234,14 @@ module alp_slice
                        rsp_room;
   assign req_fire = i_req_valid && o_req_ready;
 
-  // The AMO in S1 writes at the end of its S3, while the op behind it is in S2. Only a request
-  // to another set that writes nothing in S2 may follow it at once, and any other request
-  // waits one cycle in the hold register.
-  assign req_passes = ((i_req.op == MOP_LOAD) || (i_req.op == MOP_LR) || (i_req.op == MOP_AMO)) &&
+  // An AMO, and a store or SC that follows a late write at once, writes at the end of its S3,
+  // while the op behind it is in S2. Only a load, LR, AMO, store or SC to another set may
+  // follow it at once, a store or SC then writing late as well. Any other request waits one
+  // cycle in the hold register.
+  assign req_passes = ((i_req.op == MOP_LOAD) || (i_req.op == MOP_LR) || (i_req.op == MOP_AMO) ||
+                       (i_req.op == MOP_STORE) || (i_req.op == MOP_SC)) &&
                       (i_req.addr[11:6] != s1_op_r.set);
-  assign req_park = req_fire && amo_s1 && !req_passes;
+  assign req_park = req_fire && late_s1 && !req_passes;
 
   assign fillq_data = fillq_out[BEAT_W+MSHR_W+1+WAY_W+LINE_W-1-:BEAT_W];
   assign fillq_mshr = fillq_out[MSHR_W+1+WAY_W+LINE_W-1-:MSHR_W];
@@ -257,9 +262,10 @@ module alp_slice
       s0_valid = 1'b1;
       s0_hold = 1'b1;
       s0_op = op_from_req(req_hold_r, OP_REQ, '0);
-    end else if (amo_s1) begin
+    end else if (late_s1) begin
       s0_valid = req_fire && req_passes;
       s0_op = op_from_req(i_req, OP_REQ, '0);
+      s0_op.late = (i_req.op == MOP_STORE) || (i_req.op == MOP_SC);
     end else if (evict_second_r) begin
       s0_valid = 1'b1;
       s0_op.kind = OP_EVICT;
@@ -380,6 +386,7 @@ module alp_slice
   logic s2_poison;
   logic s2_new_bad;
   logic s2_scrub_blocked;
+  logic s2_late_write;
   logic [BEAT_WORDS-1:0][63:0] fill_word;
   logic [BEAT_WORDS-1:0] fill_corrected;
   logic [BEAT_WORDS-1:0] fill_unc;
@@ -460,9 +467,9 @@ module alp_slice
 
   assign s2_new_bad = s2_unc && !s2_poison;
 
-  // A load beside the write of an AMO in S3 finds the write port taken. It answers the
-  // corrected word but neither writes it back nor counts it, and the next read does both.
-  assign s2_scrub_blocked = s3_valid_r && (s2_q.op != MOP_AMO);
+  // A load beside a late write in S3 finds the write port taken. It answers the corrected
+  // word but neither writes it back nor counts it, and the next read does both.
+  assign s2_scrub_blocked = s3_valid_r && ((s2_q.op == MOP_LOAD) || (s2_q.op == MOP_LR));
 
   alp_slice_fill u_fill (
     .i_row(s2_fill_r),
@@ -629,7 +636,9 @@ module alp_slice
   assign vb_cap_line = {s2_evtag_r, s2_op_r.set};
   assign vb_reserved = vb_busy & ~vb_held;
 
-  // -------- AMO stage --------
+  // -------- S3: AMOs and late writes --------
+
+  assign s2_late_write = act.write && s2_op_r.late;
 
   logic [63:0] amo_new;
   cw_t amo_cw;
@@ -662,9 +671,12 @@ module alp_slice
       wr_now.ways[s3_way_r] = 1'b1;
       wr_now.row = s3_row_r;
       wr_now.words[s3_word_r] = 1'b1;
+      wr_now.poison = s3_poison_r;
       wr_now.data = s3_data_r;
-      wr_now.data[s3_word_r*CW_W+:CW_W] = amo_cw;
-    end else if (act.write) begin
+      if (s3_amo_valid_r) begin
+        wr_now.data[s3_word_r*CW_W+:CW_W] = amo_cw;
+      end
+    end else if (act.write && !s2_op_r.late) begin
       wr_now_valid = 1'b1;
       wr_now.ways = act.write_ways;
       wr_now.row = s2_row_addr;
@@ -927,6 +939,7 @@ module alp_slice
       s1_hold_kill_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
+      s3_amo_valid_r <= 1'b0;
       h_valid_r <= '0;
       xr_inval_r <= '0;
       rq_kick_r <= 1'b0;
@@ -957,7 +970,8 @@ module alp_slice
         s1_op_r <= s0_op;
       end
       s2_valid_r <= s1_valid_r && !s1_kill;
-      s3_valid_r <= act.amo;
+      s3_valid_r <= act.amo || s2_late_write;
+      s3_amo_valid_r <= act.amo;
 
       // write history and invalidations seen by the ops behind
       h_valid_r  <= {h_valid_r[0], wr_now_valid};
@@ -1066,11 +1080,12 @@ module alp_slice
       s2_fill_r <= s1_fill_r;
       s2_fill_syn_r <= s1_fill_syn;
     end
-    if (act.amo) begin
+    if (act.amo || s2_late_write) begin
       s3_way_r <= s2_way;
       s3_row_r <= s2_row_addr;
-      s3_data_r <= s2_row;
+      s3_data_r <= act.write_data;
       s3_word_r <= s2_op_r.word;
+      s3_poison_r <= act.write_poison;
       s3_old_r <= s2_word;
       s3_operand_r <= s2_q.wdata;
       s3_amo_r <= s2_q.amo;
@@ -1105,11 +1120,16 @@ module alp_slice
   a_fillq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fillq_push |-> fillq_ready);
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_valid_r && act.write));
-  a_amo_follower :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(s3_valid_r && act.write && !s2_op_r.late));
+  a_late_follower :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s3_valid_r && s2_valid_r |-> (s2_op_r.kind == OP_REQ) &&
-      (s2_q.op inside {MOP_LOAD, MOP_LR, MOP_AMO}) && (s2_op_r.set != s3_row_r[ROW_AW-1:1]));
+      (s2_q.op inside {MOP_LOAD, MOP_LR, MOP_AMO, MOP_STORE, MOP_SC}) &&
+      (s2_op_r.set != s3_row_r[ROW_AW-1:1]));
+  a_late_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && s2_op_r.late |-> (s2_op_r.kind == OP_REQ) && (s2_q.op inside {MOP_STORE, MOP_SC}));
   a_hold_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     req_hold_valid_r |-> !s1_valid_r && !evict_second_r && !o_req_ready);

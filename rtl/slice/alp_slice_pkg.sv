@@ -46,6 +46,7 @@ package alp_slice_pkg;
     logic zero;
     logic [REPLAY_GEN_W-1:0] gen;
     logic missed;
+    logic late;
   } op_t;
 
   typedef struct packed {

@@ -776,13 +776,22 @@ void t_amo_followers(SliceTb &tb) {
   tb.stats["load behind AMO to its row, accept to next"] =
       tb.result(l1).accept_cycle - tb.result(l1 - 1).accept_cycle;
 
-  // stores, SC and cbo behind AMOs wait in the hold register
-  tb.issue(amo_req(OWN, lines[5] + 8, 21, ADD));
-  tb.issue(mk(STORE, REMOTE, lines[6], 0xABCD));
+  // stores and SC to another set follow at once and write late, to the AMO's set they wait
+  a0 = tb.issue(amo_req(OWN, lines[5] + 8, 21, ADD));
+  int s0 = tb.issue(mk(STORE, REMOTE, lines[6], 0xABCD));
+  tb.expect_true(tb.result(s0).accept_cycle == tb.result(a0).accept_cycle + 1,
+                 "store to another set did not follow an AMO at once");
+  tb.issue(mk(STORE, OWN, lines[7] + 8, 0x99, 1));
+  tb.issue(mk(LOAD, REMOTE, lines[6]));
+  tb.issue(mk(LOAD, OWN, lines[7] + 8));
   tb.issue(amo_req(OWN, lines[6] + 8, 22, ADD));
   tb.issue(mk(STORE, REMOTE, lines[6] + 8, 0x1234, 2));
   tb.issue(mk(LOAD, OWN, lines[6] + 8));
-  tb.issue(mk(SC, OWN, lines[5], 0x77));
+  tb.issue(mk(LR, REMOTE, lines[3]));
+  tb.issue(amo_req(OWN, lines[2], 2, ADD));
+  tb.issue(mk(SC, REMOTE, lines[3], 0x77));
+  tb.issue(mk(STORE, OWN, lines[3] + 8, 0x78));
+  tb.issue(mk(LOAD, REMOTE, lines[3]));
   tb.issue(amo_req(REMOTE, lines[7], 1, OR));
   tb.issue(mk(CBO_CLEAN, OWN, lines[7]));
   tb.issue(mk(LOAD, OWN, lines[7]));
@@ -805,6 +814,7 @@ void t_amo_followers(SliceTb &tb) {
     last = tb.result(id).accept_cycle;
   }
   tb.stats["16 AMOs and 16 stores to other sets, cycles"] = last - first + 1;
+  tb.expect_true(last - first == 31, "AMOs and stores to other sets were not accepted one a cycle");
   tb.drain();
 }
 
