@@ -131,8 +131,15 @@ so fewer than 6 x 9 = 54 grants go to other requests. This holds while the slice
 ports are not held (see the response path).
 
 The architecture's figure of 4 x 9 grants does not count the requests in flight, and the
-two-entry buffers add one turn to the bound of the single-entry design (5 x 9). The cycle
-target of 64 still holds because a target grants one request a cycle.
+two-entry buffers add one turn to the bound of the single-entry design (5 x 9).
+
+In cycles, the bound depends on how fast the slice takes requests. A slice takes hits of loads,
+stores, LR, SC and AMOs one a cycle as long as no request follows an AMO or a late store to
+the same set (slice chapter, section Hazards inside the pipeline), and then fewer than 54
+cycles pass before the request is granted. Each request that does follow one to its own set
+costs a second cycle. When the saturating threads send AMOs to a single line or to lines of one
+set, every grant can cost two cycles, the bound grows to 108 cycles, and the target of 64
+cycles is not met.
 
 Reset
 ~~~~~
