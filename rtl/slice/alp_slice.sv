@@ -34,9 +34,14 @@ module alp_slice
   // reset and pipeline state
   logic running_r;
 
+  // request accepted beside a late write in S1 that may not enter S0 then
+  logic req_hold_valid_r;
+  creq_t req_hold_r;
+
   logic s1_valid_r;
   op_t s1_op_r;
   beat_t s1_fill_r;
+  logic s1_hold_kill_r;
 
   logic s2_valid_r;
   op_t s2_op_r;
@@ -51,10 +56,12 @@ module alp_slice
   logic [BEAT_WORDS-1:0][CHK_W-1:0] s2_fill_syn_r;
 
   logic s3_valid_r;
+  logic s3_amo_valid_r;
   logic [WAY_W-1:0] s3_way_r;
   logic [ROW_AW-1:0] s3_row_r;
   beat_t s3_data_r;
   logic [1:0] s3_word_r;
+  logic [BEAT_WORDS-1:0] s3_poison_r;
   logic [63:0] s3_old_r;
   logic [63:0] s3_operand_r;
   amo_e s3_amo_r;
@@ -188,7 +195,11 @@ module alp_slice
 
   // -------- S0 --------
 
-  logic amo_block;
+  logic late_s1;
+  logic req_fire;
+  logic req_passes;
+  logic req_park;
+  logic s0_hold;
   logic [2:0] in_flight;
   logic [2:0] ext_in_flight;
   logic rq_room;
@@ -207,9 +218,10 @@ module alp_slice
   logic s0_rq;
   logic s0_evict_first;
 
-  assign amo_block = s1_valid_r && is_request(s1_op_r.kind) && (s1_op_r.req.op == MOP_AMO);
-  assign in_flight = 3'(s1_valid_r) + 3'(s2_valid_r);
-  assign ext_in_flight = 3'(s1_valid_r && (s1_op_r.kind == OP_REQ)) +
+  assign late_s1 = s1_valid_r && is_request(s1_op_r.kind) &&
+                   ((s1_op_r.req.op == MOP_AMO) || s1_op_r.late);
+  assign in_flight = 3'(req_hold_valid_r) + 3'(s1_valid_r) + 3'(s2_valid_r);
+  assign ext_in_flight = 3'(req_hold_valid_r) + 3'(s1_valid_r && (s1_op_r.kind == OP_REQ)) +
                          3'(s2_valid_r && (s2_op_r.kind == OP_REQ));
   assign rq_room = (32'(rq_count) + 32'(ext_in_flight) + 1) <= RQ_DEPTH;
 
@@ -217,8 +229,19 @@ module alp_slice
   assign replay_go = mshr_replay_valid && rsp_room;
   assign rq_go = rq_valid && rq_kick_r && !inflight_r && rsp_room;
 
-  assign o_req_ready = i_rst_n && running_r && !amo_block && !evict_second_r && !fillq_valid &&
-                       !evq_go && !walk_op && !replay_go && !rq_go && rq_room && rsp_room;
+  assign o_req_ready = i_rst_n && running_r && !req_hold_valid_r && !evict_second_r &&
+                       !fillq_valid && !evq_go && !walk_op && !replay_go && !rq_go && rq_room &&
+                       rsp_room;
+  assign req_fire = i_req_valid && o_req_ready;
+
+  // An AMO, and a store or SC that follows a late write at once, writes at the end of its S3,
+  // while the op behind it is in S2. Only a load, LR, AMO, store or SC to another set may
+  // follow it at once, a store or SC then writing late as well. Any other request waits one
+  // cycle in the hold register.
+  assign req_passes = ((i_req.op == MOP_LOAD) || (i_req.op == MOP_LR) || (i_req.op == MOP_AMO) ||
+                       (i_req.op == MOP_STORE) || (i_req.op == MOP_SC)) &&
+                      (i_req.addr[11:6] != s1_op_r.set);
+  assign req_park = req_fire && late_s1 && !req_passes;
 
   assign fillq_data = fillq_out[BEAT_W+MSHR_W+1+WAY_W+LINE_W-1-:BEAT_W];
   assign fillq_mshr = fillq_out[MSHR_W+1+WAY_W+LINE_W-1-:MSHR_W];
@@ -233,9 +256,16 @@ module alp_slice
     s0_replay = 1'b0;
     s0_rq = 1'b0;
     s0_evict_first = 1'b0;
+    s0_hold = 1'b0;
     walk_op_grant = 1'b0;
-    if (amo_block) begin
-      s0_valid = 1'b0;
+    if (req_hold_valid_r) begin
+      s0_valid = 1'b1;
+      s0_hold = 1'b1;
+      s0_op = op_from_req(req_hold_r, OP_REQ, '0);
+    end else if (late_s1) begin
+      s0_valid = req_fire && req_passes;
+      s0_op = op_from_req(i_req, OP_REQ, '0);
+      s0_op.late = (i_req.op == MOP_STORE) || (i_req.op == MOP_SC);
     end else if (evict_second_r) begin
       s0_valid = 1'b1;
       s0_op.kind = OP_EVICT;
@@ -287,14 +317,15 @@ module alp_slice
       s0_rq = 1'b1;
       s0_op = op_from_req(rq_head, OP_RQ, '0);
       s0_op.missed = rq_head_missed;
-    end else if (i_req_valid && o_req_ready) begin
+    end else if (req_fire) begin
       s0_valid = 1'b1;
       s0_op = op_from_req(i_req, OP_REQ, '0);
     end
   end
 
   assign fillq_pop = s0_fill;
-  assign ram_rd = s0_valid;
+  // a parked request is read as well, which keeps the set compare off the read enable
+  assign ram_rd = s0_valid || req_park;
   assign ram_rd_row = {s0_op.set, s0_op.half};
   assign ram_rd_word = s0_op.word;
 
@@ -328,7 +359,8 @@ module alp_slice
     );
   end
 
-  assign s1_kill = (s1_op_r.kind == OP_REQ) && i_req_kill;
+  // the kill of a parked request comes while it is in S0
+  assign s1_kill = (s1_op_r.kind == OP_REQ) && (i_req_kill || s1_hold_kill_r);
 
   // -------- S2 --------
 
@@ -353,6 +385,8 @@ module alp_slice
   logic s2_unc;
   logic s2_poison;
   logic s2_new_bad;
+  logic s2_scrub_blocked;
+  logic s2_late_write;
   logic [BEAT_WORDS-1:0][63:0] fill_word;
   logic [BEAT_WORDS-1:0] fill_corrected;
   logic [BEAT_WORDS-1:0] fill_unc;
@@ -433,6 +467,10 @@ module alp_slice
 
   assign s2_new_bad = s2_unc && !s2_poison;
 
+  // A load beside a late write in S3 finds the write port taken. It answers the corrected
+  // word but neither writes it back nor counts it, and the next read does both.
+  assign s2_scrub_blocked = s3_valid_r && ((s2_q.op == MOP_LOAD) || (s2_q.op == MOP_LR));
+
   alp_slice_fill u_fill (
     .i_row(s2_fill_r),
     .i_syndrome(s2_fill_syn_r),
@@ -509,9 +547,9 @@ module alp_slice
     .i_way(s2_way),
     .i_row(s2_row),
     .i_data(s2_word),
-    .i_corrected(s2_corrected),
+    .i_corrected(s2_corrected && !s2_scrub_blocked),
     .i_unc(s2_unc),
-    .i_new_bad(s2_new_bad),
+    .i_new_bad(s2_new_bad && !s2_scrub_blocked),
     .i_load(load_data),
     .i_store_cw(store_cw),
     .i_store_poison(store_poison),
@@ -598,7 +636,9 @@ module alp_slice
   assign vb_cap_line = {s2_evtag_r, s2_op_r.set};
   assign vb_reserved = vb_busy & ~vb_held;
 
-  // -------- AMO stage --------
+  // -------- S3: AMOs and late writes --------
+
+  assign s2_late_write = act.write && s2_op_r.late;
 
   logic [63:0] amo_new;
   cw_t amo_cw;
@@ -631,9 +671,12 @@ module alp_slice
       wr_now.ways[s3_way_r] = 1'b1;
       wr_now.row = s3_row_r;
       wr_now.words[s3_word_r] = 1'b1;
+      wr_now.poison = s3_poison_r;
       wr_now.data = s3_data_r;
-      wr_now.data[s3_word_r*CW_W+:CW_W] = amo_cw;
-    end else if (act.write) begin
+      if (s3_amo_valid_r) begin
+        wr_now.data[s3_word_r*CW_W+:CW_W] = amo_cw;
+      end
+    end else if (act.write && !s2_op_r.late) begin
       wr_now_valid = 1'b1;
       wr_now.ways = act.write_ways;
       wr_now.row = s2_row_addr;
@@ -891,9 +934,12 @@ module alp_slice
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       running_r <= 1'b0;
+      req_hold_valid_r <= 1'b0;
       s1_valid_r <= 1'b0;
+      s1_hold_kill_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
+      s3_amo_valid_r <= 1'b0;
       h_valid_r <= '0;
       xr_inval_r <= '0;
       rq_kick_r <= 1'b0;
@@ -910,15 +956,22 @@ module alp_slice
       err_corrected_pend_r <= '0;
       err_uncorrected_pend_r <= '0;
     end else begin
-      running_r  <= 1'b1;
+      running_r <= 1'b1;
 
       // pipeline
+      if (req_park) begin
+        req_hold_valid_r <= 1'b1;
+      end else if (s0_hold) begin
+        req_hold_valid_r <= 1'b0;
+      end
       s1_valid_r <= s0_valid;
-      if (s0_valid) begin
+      s1_hold_kill_r <= s0_hold && i_req_kill;
+      if (ram_rd) begin
         s1_op_r <= s0_op;
       end
       s2_valid_r <= s1_valid_r && !s1_kill;
-      s3_valid_r <= act.amo;
+      s3_valid_r <= act.amo || s2_late_write;
+      s3_amo_valid_r <= act.amo;
 
       // write history and invalidations seen by the ops behind
       h_valid_r  <= {h_valid_r[0], wr_now_valid};
@@ -1009,6 +1062,9 @@ module alp_slice
 
   // data-path registers without reset
   always_ff @(posedge i_clk) begin
+    if (req_park) begin
+      req_hold_r <= i_req;
+    end
     if (s0_fill) begin
       s1_fill_r <= fillq_data;
     end
@@ -1024,11 +1080,12 @@ module alp_slice
       s2_fill_r <= s1_fill_r;
       s2_fill_syn_r <= s1_fill_syn;
     end
-    if (act.amo) begin
+    if (act.amo || s2_late_write) begin
       s3_way_r <= s2_way;
       s3_row_r <= s2_row_addr;
-      s3_data_r <= s2_row;
+      s3_data_r <= act.write_data;
       s3_word_r <= s2_op_r.word;
+      s3_poison_r <= act.write_poison;
       s3_old_r <= s2_word;
       s3_operand_r <= s2_q.wdata;
       s3_amo_r <= s2_q.amo;
@@ -1063,9 +1120,19 @@ module alp_slice
   a_fillq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fillq_push |-> fillq_ready);
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s3_valid_r && act.write));
-  a_amo_bubble :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> !s2_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(s3_valid_r && act.write && !s2_op_r.late));
+  a_late_follower :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s3_valid_r && s2_valid_r |-> (s2_op_r.kind == OP_REQ) &&
+      (s2_q.op inside {MOP_LOAD, MOP_LR, MOP_AMO, MOP_STORE, MOP_SC}) &&
+      (s2_op_r.set != s3_row_r[ROW_AW-1:1]));
+  a_late_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_valid_r && s2_op_r.late |-> (s2_op_r.kind == OP_REQ) && (s2_q.op inside {MOP_STORE, MOP_SC}));
+  a_hold_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_hold_valid_r |-> !s1_valid_r && !evict_second_r && !o_req_ready);
   a_hit_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_mem |-> $onehot0(s2_hit));
   a_evict_second :
@@ -1073,7 +1140,7 @@ module alp_slice
     evict_second_r |-> s0_valid && (s0_op.kind == OP_EVICT));
   a_kill_external :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_kill |-> s1_valid_r && (s1_op_r.kind == OP_REQ));
+    i_req_kill |-> (s1_valid_r && (s1_op_r.kind == OP_REQ)) || s0_hold);
   a_mreq_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mreq_valid && !i_mreq_ready |=> o_mreq_valid);
