@@ -1272,13 +1272,15 @@ by ``make test-top2x2`` (2 x 2 top chapter, section Release time).
        includes the cycle of the use, so it is an upper bound by about one
        cycle.
    * - fairness beside atomics, at most 64 (``target-fairness_amo``,
-       ``target-fairness_amo_store``, ``target-fairness_amo_lrsc``)
+       ``target-fairness_amo_store``, ``target-fairness_amo_lrsc``,
+       ``target-fairness_amo_word``)
      - ``fairness_atomic``
-     - The same measurement with 100 loads for each of three kinds of traffic from
-       threads 0 to 30 to their own lines in slice 0: ``amoadd.d`` and ``amoswap.d``,
-       the same AMOs alternating with stores, and ``lr.d``/``sc.d`` pairs with AMOs and
-       a store. Results 0 to 2 hold the worst load of each, and the program fails when
-       one exceeds 64.
+     - The same measurement with 100 loads for each of four kinds of traffic from
+       threads 0 to 30 in slice 0: ``amoadd.d`` and ``amoswap.d`` to their own lines,
+       the same AMOs alternating with stores, ``lr.d``/``sc.d`` pairs with AMOs and a
+       store, and ``amoadd.d`` of every thread to one word. Results 0 to 3 hold the
+       worst load of each. The program fails when one of the first three exceeds 64,
+       and the fourth is judged by its target alone.
    * - triad bandwidth, at least 32 bytes a cycle (``target-triad``)
      - ``triad``
      - 32 threads run triad on private vectors of 1,344 doubles each (three

@@ -5,11 +5,12 @@
 #define TARGET 64
 #define SETTLE 200
 
-enum { MIX_AMO, MIX_AMO_STORE, MIX_LRSC, MIXES };
+enum { MIX_AMO, MIX_AMO_STORE, MIX_LRSC, MIX_ONE_WORD, MIXES };
 enum { R_OVERHEAD = MIXES, R_SAMPLES };
 
 static uint64_t hot[ALP_MAX_THREADS][8] __attribute__((aligned(64)));
 static uint64_t mix_flag[8] __attribute__((aligned(64)));
+static uint64_t counter[8] __attribute__((aligned(64)));
 
 // sixteen AMOs to the thread's own line, four in flight
 static void amo(volatile uint64_t *line, uint64_t value) {
@@ -66,6 +67,17 @@ static void lrsc(volatile uint64_t *line, uint64_t value) {
       : "t0", "t1", "t2", "t3", "t4", "t5", "memory");
 }
 
+// AMOs of every thread to one word, as on a shared counter
+static void one_word(volatile uint64_t *word, uint64_t value) {
+  __asm__ volatile(
+      ".rept 16\n"
+      "amoadd.d t0, %1, (%0)\n"
+      ".endr\n"
+      :
+      : "r"(word), "r"(value)
+      : "t0", "memory");
+}
+
 static uint64_t worst_wait(volatile uint64_t *line, uint64_t overhead) {
   uint64_t worst = 0;
   for (unsigned s = 0; s < SAMPLES; s++) {
@@ -85,10 +97,12 @@ static uint64_t worst_wait(volatile uint64_t *line, uint64_t overhead) {
 }
 
 // The fairness measurement of fairness.c with AMOs, AMOs and stores, and LR/SC as the
-// traffic of the 31 other threads, all to their own lines of slice 0.
+// traffic of the 31 other threads to their own lines of slice 0, and with AMOs of all of them
+// to one word of slice 0. The one-word mix is judged by its performance target alone.
 int alp_main(unsigned tid) {
   volatile uint64_t *line = alp_tag(&hot[tid][0], ALP_PTAG_SLICE(0));
   volatile uint64_t *mix = alp_tag(mix_flag, ALP_PTAG_SLICE(2));
+  volatile uint64_t *word = alp_tag(counter, ALP_PTAG_SLICE(0));
   int errors = 0;
   line[0] = tid;
   if (tid == PROBE) *mix = MIX_AMO;
@@ -107,7 +121,7 @@ int alp_main(unsigned tid) {
       }
       uint64_t worst = worst_wait(line, overhead);
       alp_result(m, worst);
-      if (worst > TARGET) errors |= 1 << m;
+      if (worst > TARGET && m != MIX_ONE_WORD) errors |= 1 << m;
     }
     *mix = MIXES;
     alp_fence();
@@ -122,6 +136,8 @@ int alp_main(unsigned tid) {
         amo_store(line, tid);
       else if (m == MIX_LRSC)
         lrsc(line, tid);
+      else if (m == MIX_ONE_WORD)
+        one_word(word, tid);
       else
         break;
     }
