@@ -32,8 +32,10 @@ module alp_barrier_tree
   localparam bit COLUMN_ZERO = (MESH_X == 0);
   localparam bit ROOT = (MESH_X == 0) && (MESH_Y == 0);
 
-  // This logic runs on the fabric reset only, so a cluster reset neither stops the forwarding
-  // for other clusters nor changes what this cluster contributes.
+  // Only a reset of both domains clears the tree. Either reset alone keeps the forwarding for
+  // other clusters and every node's view of the global OR, and a cluster reset alone freezes
+  // what this cluster contributes.
+  logic power_up;
   logic [MBAR_W-1:0] scope_mask;
   logic [MBAR_W-1:0] live_contrib;
   logic [MBAR_W-1:0] frozen_contrib_r;
@@ -46,11 +48,12 @@ module alp_barrier_tree
     assign scope_mask[2*k+:2] = {2{i_scope[k]}};
   end
 
+  assign power_up = !i_axi_rst_n && !i_rst_n;
   assign live_contrib = i_cluster_or & scope_mask;
 
   // freeze the own contribution over a cluster reset until software presets mbar again
   always_ff @(posedge i_clk) begin
-    if (!i_axi_rst_n) begin
+    if (power_up) begin
       frozen_r <= 1'b0;
       was_live_r <= 1'b0;
       frozen_contrib_r <= '0;
@@ -89,7 +92,7 @@ module alp_barrier_tree
     assign down_in[d] = i_bar_link_up[d] ? i_bar_down[d] : down_last_r[d];
 
     always_ff @(posedge i_clk) begin
-      if (!i_axi_rst_n) begin
+      if (power_up) begin
         up_last_r[d]   <= '0;
         down_last_r[d] <= '0;
       end else begin
@@ -118,7 +121,7 @@ module alp_barrier_tree
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_axi_rst_n) begin
+    if (power_up) begin
       up_r   <= '0;
       down_r <= '0;
     end else begin
@@ -147,7 +150,7 @@ module alp_barrier_tree
   logic [FILL_W-1:0] fill_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_axi_rst_n) begin
+    if (power_up) begin
       fill_r <= '0;
     end else if (fill_r != FILL_W'(FILL_CYCLES)) begin
       fill_r <= fill_r + 1'b1;
@@ -157,16 +160,16 @@ module alp_barrier_tree
   assign o_bar_link_up = {NUM_DIRS{fill_r == FILL_W'(FILL_CYCLES)}};
 
   a_frozen_stable :
-  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n) frozen_r && $past(
+  assert property (@(posedge i_clk) disable iff (power_up) frozen_r && $past(
       frozen_r
   ) |-> $stable(
       frozen_contrib_r
   ));
   a_contrib_scoped :
-  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n)
+  assert property (@(posedge i_clk) disable iff (power_up)
     !frozen_r |-> ((contrib & ~scope_mask) == '0));
   a_hold_when_down :
-  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n) !i_bar_link_up[DIR_E] |=> $stable(
+  assert property (@(posedge i_clk) disable iff (power_up) !i_bar_link_up[DIR_E] |=> $stable(
       up_last_r[DIR_E]
   ));
 

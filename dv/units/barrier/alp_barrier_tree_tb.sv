@@ -146,6 +146,15 @@ module alp_barrier_tree_tb
     end
   endtask
 
+  function automatic logic links_up();
+    for (int i = 0; i < N; i++) begin
+      if (bar_link_up[i] != '1) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   initial begin
     int cycles;
     int worst;
@@ -239,18 +248,66 @@ module alp_barrier_tree_tb
     settle(40, cycles);
     check(cycles >= 0, "release not seen after the link came back");
 
-    // a fabric reset clears the values held for down links, so no node reads a stale OR
-    // while its links refill
-    $display("fabric reset clears held values");
+    // a fabric reset alone changes no node's view while a cluster has not arrived
+    $display("fabric reset alone keeps a waiting barrier");
     @(negedge clk);
     cluster_or[8] = 8'h20;
     settle(40, cycles);
     check(cycles >= 0, "contribution before the fabric reset never seen");
+    for (int low = 1; low <= 3; low++) begin
+      axi_rst_n = 1'b0;
+      hold_check(low, 8'h20, $sformatf("view changed in a fabric reset of %0d cycles", low));
+      axi_rst_n = 1'b1;
+      hold_check(40, 8'h20, $sformatf("view changed after a fabric reset of %0d cycles", low));
+      check(links_up(), "link-up fell in a fabric reset");
+    end
+    cluster_or[8] = 8'h00;
+    settle(40, cycles);
+    check(cycles >= 0, "release not seen after the fabric resets");
+
+    // a frozen contribution outlasts a later fabric reset and waits for the join
+    $display("fabric reset alone keeps a frozen contribution");
+    @(negedge clk);
+    cluster_or[4] = 8'h01;
+    settle(40, cycles);
+    rst_n[4] = 1'b0;
+    @(negedge clk);
+    cluster_or[4] = 8'h00;
+    repeat (4) @(negedge clk);
+    rst_n[4] = 1'b1;
+    repeat (10) @(negedge clk);
+    for (int low = 1; low <= 3; low++) begin
+      axi_rst_n = 1'b0;
+      hold_check(low, 8'h01, "frozen contribution lost in a fabric reset");
+      axi_rst_n = 1'b1;
+      hold_check(40, 8'h01, "frozen contribution lost after a fabric reset");
+    end
+    join_pulse[4] = 1'b1;
+    @(negedge clk);
+    join_pulse[4] = 1'b0;
+    settle(40, cycles);
+    check(cycles >= 0, "no release after join");
+
+    // a reset of both domains clears every node, frozen or not, and the links refill
+    $display("reset of both clears the tree");
+    @(negedge clk);
+    cluster_or[2] = 8'h40;
+    cluster_or[5] = 8'h02;
+    settle(40, cycles);
+    rst_n[5] = 1'b0;
+    @(negedge clk);
+    cluster_or[5] = 8'h00;
+    rst_n[5] = 1'b1;
+    hold_check(10, 8'h42, "frozen contribution lost before the reset of both");
     axi_rst_n = 1'b0;
+    rst_n = '0;
     cluster_or = '0;
     repeat (3) @(negedge clk);
     axi_rst_n = 1'b1;
-    hold_check(40, 8'h00, "stale value after the fabric reset");
+    rst_n = '1;
+    check(bar_link_up[0] == '0, "link up right after the reset of both");
+    hold_check(40, 8'h00, "value kept over the reset of both");
+    check(links_up(), "links down after the reset of both");
 
     $display("barrier tree: %0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
