@@ -80,6 +80,7 @@ void RetTag::put(Flit &f) const {
   f.set(kSlot, kSlotW, slot);
   f.set(kGen, kGenW, gen);
   f.set(kEpoch, kEpochW, epoch);
+  f.set(kRun, kRunW, run);
 }
 
 RetTag RetTag::of(const Flit &f) {
@@ -89,6 +90,7 @@ RetTag RetTag::of(const Flit &f) {
   t.slot = (unsigned)f.get(kSlot, kSlotW);
   t.gen = (unsigned)f.get(kGen, kGenW);
   t.epoch = (unsigned)f.get(kEpoch, kEpochW);
+  t.run = (unsigned)f.get(kRun, kRunW);
   return t;
 }
 
@@ -543,9 +545,9 @@ uint32_t MeshWorld::issue(unsigned src, unsigned dir, Flit head, Outstanding o, 
   WorldCluster &c = clusters_[src];
   unsigned id = (unsigned)head.get(kId, kIdW);
   RetTag tag;
-  for (unsigned tries = 0; tries < 64; tries++) {
-    unsigned n = c.next_tag++ % 64;
-    tag = RetTag{src, id, n & 3, (n >> 2) & 3, (n >> 4) & 3};
+  for (unsigned tries = 0; tries < 256; tries++) {
+    unsigned n = c.next_tag++ % 256;
+    tag = RetTag{src, id, n & 3, (n >> 2) & 3, (n >> 4) & 3, (n >> 6) & 3};
     if (!c.outstanding.count(tag.key())) break;
   }
   tag.put(head);

@@ -38,25 +38,26 @@ constexpr unsigned kId = 113, kIdW = 5;
 constexpr unsigned kSlot = 108, kSlotW = 2;
 constexpr unsigned kGen = 106, kGenW = 2;
 constexpr unsigned kEpoch = 104, kEpochW = 2;
-constexpr unsigned kRetFieldsW = kClusterW + kIdW + kSlotW + kGenW + kEpochW;
-constexpr unsigned kBodyTop = 102;
+constexpr unsigned kRun = 102, kRunW = 2;
+constexpr unsigned kRetFieldsW = kClusterW + kIdW + kSlotW + kGenW + kEpochW + kRunW;
+constexpr unsigned kBodyTop = 100;
 
 // request body
-constexpr unsigned kOp = 102, kOpW = 4;
-constexpr unsigned kAmo = 98, kAmoW = 4;
-constexpr unsigned kSize = 94, kSizeW = 2;
-constexpr unsigned kAddr = 92, kAddrW = 26;
-constexpr unsigned kWpoison = 66;
-constexpr unsigned kWdata = 65;
+constexpr unsigned kOp = 100, kOpW = 4;
+constexpr unsigned kAmo = 96, kAmoW = 4;
+constexpr unsigned kSize = 92, kSizeW = 2;
+constexpr unsigned kAddr = 90, kAddrW = 26;
+constexpr unsigned kWpoison = 64;
+constexpr unsigned kWdata = 63;
 
 // response body
-constexpr unsigned kAck = 102;
-constexpr unsigned kPoison = 101;
-constexpr unsigned kErr = 100;
-constexpr unsigned kRdata = 99;
+constexpr unsigned kAck = 100;
+constexpr unsigned kPoison = 99;
+constexpr unsigned kErr = 98;
+constexpr unsigned kRdata = 97;
 
 // line write head
-constexpr unsigned kLine = 102, kLineW = 15;
+constexpr unsigned kLine = 100, kLineW = 15;
 
 enum PktKind : unsigned { PKT_REQ = 0, PKT_RSP = 1, PKT_LINE = 2, PKT_LINE_ACK = 3 };
 enum MemOp : unsigned { OP_LOAD = 0, OP_STORE = 1, OP_LR = 2, OP_SC = 3, OP_AMO = 4 };
@@ -103,8 +104,8 @@ unsigned cluster_y(unsigned id);
 
 // return fields of a packet, compared as one number
 struct RetTag {
-  unsigned src = 0, id = 0, slot = 0, gen = 0, epoch = 0;
-  uint32_t key() const { return src << 11 | id << 6 | slot << 4 | gen << 2 | epoch; }
+  unsigned src = 0, id = 0, slot = 0, gen = 0, epoch = 0, run = 0;
+  uint32_t key() const { return src << 13 | id << 8 | slot << 6 | gen << 4 | epoch << 2 | run; }
   void put(Flit &f) const;
   static RetTag of(const Flit &f);
 };

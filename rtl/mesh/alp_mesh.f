@@ -7,4 +7,5 @@ rtl/mesh/alp_mesh_if_line.sv
 rtl/mesh/alp_mesh_if_rx_req.sv
 rtl/mesh/alp_mesh_if_rx_rsp.sv
 rtl/mesh/alp_mesh_if_table.sv
+rtl/mesh/alp_mesh_run.sv
 rtl/mesh/alp_mesh_if.sv

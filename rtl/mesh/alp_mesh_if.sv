@@ -13,6 +13,9 @@ module alp_mesh_if
   input mem_size_t i_mem_size,
   input subst_t    i_slice_subst,
 
+  // run of this cluster, written into every request and line write it sends
+  input logic [RUN_W-1:0] i_run,
+
   // router local port
   output logic               o_inj_valid,
   output flit_t              o_inj_flit,
@@ -88,13 +91,16 @@ module alp_mesh_if
   logic egress_vc;
   logic rsp_room;
   crsp_t rsp_head;
+  logic [RUN_W-1:0] rsp_run;
   logic [ENTRY_W-1:0] rsp_entry;
 
   logic [SLICE_SPAN-1:0] table_room;
   logic table_push;
   creq_t table_push_req;
+  logic [RUN_W-1:0] table_push_run;
   slice_id_t table_push_slice;
   crsp_t answer;
+  logic [RUN_W-1:0] answer_run;
   logic [ENTRY_W-1:0] answer_entry;
 
   logic line_store;
@@ -110,7 +116,7 @@ module alp_mesh_if
 
   // the space field is always SPACE_REMOTE here
   // verilator lint_off UNUSEDSIGNAL
-  function automatic flit_t request_flit(creq_t r);
+  function automatic flit_t request_flit(creq_t r, logic [RUN_W-1:0] run);
     pkt_req_t p;
     p = '0;
     p.head.kind = PKT_REQ;
@@ -120,6 +126,7 @@ module alp_mesh_if
     p.head.slot = r.slot;
     p.head.gen = r.gen;
     p.head.epoch = r.epoch;
+    p.head.run = run;
     p.op = r.op;
     p.amo = r.amo;
     p.size = r.size;
@@ -132,7 +139,7 @@ module alp_mesh_if
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic flit_t response_flit(crsp_t r);
+  function automatic flit_t response_flit(crsp_t r, logic [RUN_W-1:0] run);
     pkt_rsp_t p;
     p = '0;
     p.head.kind = PKT_RSP;
@@ -142,6 +149,7 @@ module alp_mesh_if
     p.head.slot = r.slot;
     p.head.gen = r.gen;
     p.head.epoch = r.epoch;
+    p.head.run = run;
     p.ack = r.ack;
     p.poison = r.poison;
     p.err = r.err;
@@ -152,8 +160,8 @@ module alp_mesh_if
     return '{head: 1'b1, tail: 1'b1, vc: VC_RSP0 | VC_W'(r.dst.id[0]), poison: '0, data: p};
   endfunction
 
-  // the engine leaves src and both parities of its line head to the interface
-  function automatic flit_t line_flit_out(flit_t f);
+  // the engine leaves src, run and both parities of its line head to the interface
+  function automatic flit_t line_flit_out(flit_t f, logic [RUN_W-1:0] run);
     flit_t o;
     pkt_line_t p;
     o = f;
@@ -162,6 +170,7 @@ module alp_mesh_if
       p = f.data;
       p.head.undeliv = 1'b0;
       p.head.src = CLUSTER_ID;
+      p.head.run = run;
       p.head.ret_par = pkt_ret_parity(p.head);
       p.head.hdr_par = pkt_hdr_parity(p);
       o.data = p;
@@ -241,6 +250,7 @@ module alp_mesh_if
     .i_room(table_room),
     .o_push(table_push),
     .o_push_req(table_push_req),
+    .o_push_run(table_push_run),
     .o_push_slice(table_push_slice),
     .o_ans_valid(src_valid[SRC_ANS]),
     .o_ans_flit(src_flit[SRC_ANS]),
@@ -280,6 +290,7 @@ module alp_mesh_if
   ) u_rx_rsp (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_run(i_run),
     .i_valid(ej_valid[3:2]),
     .i_flit(ej_flit[3:2]),
     .o_pop(ej_pop[3:2]),
@@ -315,6 +326,7 @@ module alp_mesh_if
     .o_room(table_room),
     .i_push(table_push),
     .i_push_req(table_push_req),
+    .i_push_run(table_push_run),
     .i_push_slice(table_push_slice),
     .o_min_req_valid(o_min_req_valid),
     .o_min_req(o_min_req),
@@ -322,6 +334,7 @@ module alp_mesh_if
     .i_min_req_ready(i_min_req_ready),
     .i_answer(i_min_rsp),
     .o_answer(answer),
+    .o_answer_run(answer_run),
     .o_answer_entry(answer_entry),
     .i_free(src_take[SRC_RSP]),
     .i_free_entry(rsp_entry)
@@ -340,7 +353,7 @@ module alp_mesh_if
       .i_rst_n(i_rst_n),
       .i_valid(i_meg_req_valid && o_meg_req_ready && (egress_vc == 1'(v))),
       .o_ready(egress_room[v]),
-      .i_data(request_flit(i_meg_req)),
+      .i_data(request_flit(i_meg_req, i_run)),
       .o_valid(src_valid[SRC_REQ+v]),
       .i_ready(src_take[SRC_REQ+v]),
       .o_data(src_flit[SRC_REQ+v]),
@@ -350,27 +363,27 @@ module alp_mesh_if
 
   // The table bounds the slice responses, so this queue never refuses one.
   alp_fifo #(
-    .WIDTH(ENTRY_W + $bits(crsp_t)),
+    .WIDTH(ENTRY_W + RUN_W + $bits(crsp_t)),
     .DEPTH(TABLE_ENTRIES)
   ) u_response (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_min_rsp_valid && o_min_rsp_ready),
     .o_ready(rsp_room),
-    .i_data({answer_entry, answer}),
+    .i_data({answer_entry, answer_run, answer}),
     .o_valid(src_valid[SRC_RSP]),
     .i_ready(src_take[SRC_RSP]),
-    .o_data({rsp_entry, rsp_head}),
+    .o_data({rsp_entry, rsp_run, rsp_head}),
     .o_count()
   );
   // verilator lint_on PINCONNECTEMPTY
 
   assign o_meg_req_ready = egress_room[egress_vc] && i_rst_n;
   assign o_min_rsp_ready = rsp_room && i_rst_n;
-  assign src_flit[SRC_RSP] = response_flit(rsp_head);
+  assign src_flit[SRC_RSP] = response_flit(rsp_head, rsp_run);
 
   assign src_valid[SRC_LINE] = i_be_tx_valid;
-  assign src_flit[SRC_LINE] = line_flit_out(i_be_tx_flit);
+  assign src_flit[SRC_LINE] = line_flit_out(i_be_tx_flit, i_run);
   assign o_be_tx_ready = src_take[SRC_LINE];
 
   alp_mesh_if_inject #(

@@ -37,6 +37,7 @@ module alp_mesh_if_line
     logic [SLOT_W-1:0] slot;
     logic [GEN_W-1:0] gen;
     logic [EPOCH_W-1:0] epoch;
+    logic [RUN_W-1:0] run;
   } ret_t;
 
   // two packet buffers, filled and handed over in turn
@@ -111,7 +112,8 @@ module alp_mesh_if_line
       id: line_head.id,
       slot: line_head.slot,
       gen: line_head.gen,
-      epoch: line_head.epoch
+      epoch: line_head.epoch,
+      run: line_head.run
   };
 
   assign hand_head = (read_r == '0);
@@ -164,6 +166,7 @@ module alp_mesh_if_line
     ack.head.slot = info.slot;
     ack.head.gen = info.gen;
     ack.head.epoch = info.epoch;
+    ack.head.run = info.run;
     ack.ack = 1'b1;
     ack.err = done_err;
     ack.head.ret_par = pkt_ret_parity(ack.head);

@@ -20,6 +20,7 @@ module alp_mesh_if_rx_req
   input  logic  [SLICE_SPAN-1:0] i_room,
   output logic                   o_push,
   output creq_t                  o_push_req,
+  output logic  [     RUN_W-1:0] o_push_run,
   output slice_id_t              o_push_slice,
 
   // answers given without an access
@@ -69,6 +70,7 @@ module alp_mesh_if_rx_req
   logic [REQ_VCS-1:0] act_abort;
   flit_t [REQ_VCS-1:0] ans_flit;
   creq_t [REQ_VCS-1:0] ing_req;
+  logic [REQ_VCS-1:0][RUN_W-1:0] ing_run;
   rx_state_e [REQ_VCS-1:0] state_nxt;
   saved_t [REQ_VCS-1:0] saved_nxt;
 
@@ -84,7 +86,7 @@ module alp_mesh_if_rx_req
   logic [$clog2(REQ_VCS)-1:0] gnt_idx;
   logic gnt_valid;
 
-  // An answer reads only the kind and the return fields of a head, and a request pad is zero.
+  // An answer reads only the kind and the return fields of a head.
   // verilator lint_off UNUSEDSIGNAL
   function automatic flit_t answer_flit(pkt_head_t h, logic store);
     pkt_rsp_t r;
@@ -98,6 +100,7 @@ module alp_mesh_if_rx_req
     r.head.slot = h.slot;
     r.head.gen = h.gen;
     r.head.epoch = h.epoch;
+    r.head.run = h.run;
     r.ack = line || store;
     r.poison = !(line || store);
     r.err = 1'b1;
@@ -177,6 +180,7 @@ module alp_mesh_if_rx_req
     assign last_data = (data_r[v] == DATA_W'(LINE_DATA_FLITS - 1));
 
     assign ing_req[v] = ingress_req(req);
+    assign ing_run[v] = head.run;
 
     always_comb begin
       go[v] = 1'b0;
@@ -290,6 +294,7 @@ module alp_mesh_if_rx_req
   assign o_pop = gnt;
   assign o_push = |(gnt & act_ing);
   assign o_push_req = ing_req[gnt_idx];
+  assign o_push_run = ing_run[gnt_idx];
   assign o_push_slice = i_slice[gnt_idx];
   assign o_drop = |(gnt & act_drop);
   assign o_line_store = |(gnt & act_store);

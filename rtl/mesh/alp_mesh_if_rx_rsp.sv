@@ -7,6 +7,9 @@ module alp_mesh_if_rx_rsp
   input logic i_clk,
   input logic i_rst_n,
 
+  // answers of another run are dropped
+  input logic [RUN_W-1:0] i_run,
+
   // heads of the response VC buffers
   input  logic  [RSP_VCS-1:0] i_valid,
   input  flit_t [RSP_VCS-1:0] i_flit,
@@ -43,6 +46,7 @@ module alp_mesh_if_rx_rsp
   logic [RSP_VCS-1:0] ret_bad;
   logic [RSP_VCS-1:0] dst_bad;
   logic [RSP_VCS-1:0] kind_bad;
+  logic [RSP_VCS-1:0] run_bad;
   logic [RSP_VCS-1:0] undeliv;
 
   logic [RSP_VCS-1:0] gnt;
@@ -67,9 +71,10 @@ module alp_mesh_if_rx_rsp
     assign ret_bad[v] = (head.ret_par != pkt_ret_parity(head));
     assign dst_bad[v] = (head.dst != CLUSTER_ID);
     assign kind_bad[v] = (head.kind != PKT_RSP) && (head.kind != PKT_LINE_ACK);
+    assign run_bad[v] = (head.run != i_run);
     assign undeliv[v] = head.undeliv;
     assign good = flit.head && flit.tail && !hdr_bad[v] && !ret_bad[v] && !dst_bad[v] &&
-                  !kind_bad[v] && !undeliv[v] && !drop_r[v];
+                  !kind_bad[v] && !run_bad[v] && !undeliv[v] && !drop_r[v];
 
     assign rsp[v] = '{
         dst: '{mesh: 1'b0, cluster: '0, id: head.id},
@@ -174,6 +179,9 @@ module alp_mesh_if_rx_rsp
     cover property (@(posedge i_clk) disable iff (!i_rst_n) start && kind_bad[v] && !hdr_bad[v]);
     c_undeliv :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) start && undeliv[v]);
+    c_run :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && run_bad[v] && !ret_bad[v] && !hdr_bad[v]);
     c_long :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) start && !i_flit[v].tail);
     c_stray :

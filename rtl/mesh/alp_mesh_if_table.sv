@@ -13,6 +13,7 @@ module alp_mesh_if_table
   output logic [SLICE_SPAN-1:0] o_room,
   input  logic                  i_push,
   input  creq_t                 i_push_req,
+  input  logic      [RUN_W-1:0]  i_push_run,
   input  slice_id_t             i_push_slice,
 
   // cache switch mesh ingress
@@ -24,6 +25,7 @@ module alp_mesh_if_table
   // slice answers, with their return fields put back
   input  crsp_t              i_answer,
   output crsp_t              o_answer,
+  output logic [RUN_W-1:0]   o_answer_run,
   output logic [ENTRY_W-1:0] o_answer_entry,
 
   // entries freed as their answers are injected
@@ -36,10 +38,15 @@ module alp_mesh_if_table
 
   typedef logic [TAG_W-1:0] tag_t;
 
+  typedef struct packed {
+    tag_t tag;
+    logic [RUN_W-1:0] run;
+  } ret_t;
+
   // entries
   logic [TABLE_ENTRIES-1:0] used_r;
   slice_id_t [TABLE_ENTRIES-1:0] slice_r;
-  tag_t [TABLE_ENTRIES-1:0] tag_r;
+  ret_t [TABLE_ENTRIES-1:0] ret_r;
   creq_t [TABLE_ENTRIES-1:0] req_r;
 
   // per slice: entries held and the queue of entries not yet taken by the switch
@@ -161,7 +168,7 @@ module alp_mesh_if_table
     tgt_r <= TGT_W'(gnt_idx);
     if (i_push) begin
       slice_r[alloc] <= i_push_slice;
-      tag_r[alloc] <= {i_push_req.slot, i_push_req.gen};
+      ret_r[alloc] <= '{tag: {i_push_req.slot, i_push_req.gen}, run: i_push_run};
       req_r[alloc] <= i_push_req;
     end
   end
@@ -174,7 +181,7 @@ module alp_mesh_if_table
   end
 
   // The slice only echoes slot and gen, so they carry the entry number to the slice and back,
-  // and the requester's values wait in the table. Entry numbers are unique among open requests,
+  // and the requester's values wait in the table with its run. Entry numbers are unique among open requests,
   // as a thread's slot and generation are.
   always_comb begin
     o_min_req = shown;
@@ -188,8 +195,10 @@ module alp_mesh_if_table
 
   always_comb begin
     o_answer = i_answer;
-    {o_answer.slot, o_answer.gen} = tag_r[o_answer_entry];
+    {o_answer.slot, o_answer.gen} = ret_r[o_answer_entry].tag;
   end
+
+  assign o_answer_run = ret_r[o_answer_entry].run;
 
   always_comb begin
     o_room = '0;

@@ -120,6 +120,7 @@ package alp_pkg;
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned GEN_W = 2;
   localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned RUN_W = 2;
   localparam int unsigned LOAD_SLOTS = 4;
 
   // requester: a thread of this cluster, or a thread of another cluster that reached this one
@@ -326,12 +327,13 @@ package alp_pkg;
     logic [SLOT_W-1:0] slot;
     logic [GEN_W-1:0] gen;
     logic [EPOCH_W-1:0] epoch;
+    logic [RUN_W-1:0] run;
   } pkt_head_t;
 
   localparam int unsigned PKT_HEAD_W = $bits(pkt_head_t);
-  localparam int unsigned PKT_RET_W = CLUSTER_W + TID_W + SLOT_W + GEN_W + EPOCH_W;
+  localparam int unsigned PKT_RET_W = CLUSTER_W + TID_W + SLOT_W + GEN_W + EPOCH_W + RUN_W;
 
-  // a thread's remote load, store, AMO, LR or SC
+  // a thread's remote load, store, AMO, LR or SC; it fills the flit exactly
   typedef struct packed {
     pkt_head_t head;
     mop_e op;
@@ -340,10 +342,9 @@ package alp_pkg;
     logic [REMOTE_ADDR_W-1:0] addr;
     logic wpoison;
     logic [XLEN-1:0] wdata;
-    logic [FLIT_W-PKT_HEAD_W-$bits(mop_e)-$bits(amo_e)-$bits(size_e)-REMOTE_ADDR_W-1-XLEN-1:0] pad;
   } pkt_req_t;
 
-  // the answer to a request or a line write; id, slot, gen and epoch come back unchanged
+  // the answer to a request or a line write; its return fields are those of the request
   typedef struct packed {
     pkt_head_t head;
     logic ack;
@@ -372,7 +373,7 @@ package alp_pkg;
   // both parities read only the fields they cover
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic pkt_ret_parity(pkt_head_t h);
-    return ^{h.src, h.id, h.slot, h.gen, h.epoch};
+    return ^{h.src, h.id, h.slot, h.gen, h.epoch, h.run};
   endfunction
 
   // parity over kind, dst and the body of the head flit

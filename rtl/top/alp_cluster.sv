@@ -102,7 +102,8 @@ module alp_cluster
   localparam int unsigned RST_BARRIER_TREE = RST_BARRIER + 1;
   localparam int unsigned RST_ROUTER = RST_BARRIER_TREE + 1;
   localparam int unsigned RST_MESH_IF = RST_ROUTER + 1;
-  localparam int unsigned RST_BLOCK = RST_MESH_IF + 1;
+  localparam int unsigned RST_MESH_RUN = RST_MESH_IF + 1;
+  localparam int unsigned RST_BLOCK = RST_MESH_RUN + 1;
   localparam int unsigned RST_CTRL = RST_BLOCK + 1;
   localparam int unsigned RST_ISO = RST_CTRL + 1;
   localparam int unsigned RST_TRACE = RST_ISO + 1;
@@ -834,6 +835,15 @@ module alp_cluster
     .i_ej_credit(ej_credit)
   );
 
+  logic [RUN_W-1:0] mesh_run;
+
+  alp_mesh_run u_mesh_run (
+    .i_clk(i_clk),
+    .i_axi_rst_n(i_axi_rst_n),
+    .i_rst_n(rst_n[RST_MESH_RUN]),
+    .o_run(mesh_run)
+  );
+
   alp_mesh_if #(
     .MESH_X(MESH_X),
     .MESH_Y(MESH_Y)
@@ -842,6 +852,7 @@ module alp_cluster
     .i_rst_n(rst_n[RST_MESH_IF]),
     .i_mem_size(mem_size),
     .i_slice_subst(slice_subst),
+    .i_run(mesh_run),
     .o_inj_valid(inj_valid),
     .o_inj_flit(inj_flit),
     .i_inj_credit(inj_credit),

@@ -43,7 +43,10 @@ module alp_mesh_if_formal
   input logic [TID_W-1:0]         i_watch_thread,
   input logic [CLUSTER_W-1:0]     i_watch_cluster,
   input logic [TID_W-1:0]         i_watch_remote,
-  input logic [REMOTE_ADDR_W-1:0] i_watch_addr
+  input logic [REMOTE_ADDR_W-1:0] i_watch_addr,
+
+  // run of the cluster, changed only in reset
+  input logic [RUN_W-1:0] i_run
 );
 
   localparam int unsigned MESH_X = 1;
@@ -83,6 +86,7 @@ module alp_mesh_if_formal
     .i_rst_n(i_rst_n),
     .i_mem_size(i_mem_size),
     .i_slice_subst(i_slice_subst),
+    .i_run(i_run),
     .o_inj_valid(inj_valid),
     .o_inj_flit(inj_flit),
     .i_inj_credit(i_inj_credit),
@@ -135,6 +139,7 @@ module alp_mesh_if_formal
   logic [REMOTE_ADDR_W-1:0] watch_addr_r;
   mem_size_t mem_size_r;
   subst_t subst_r;
+  logic [RUN_W-1:0] run_r;
 
   always_ff @(posedge i_clk) begin
     watch_ret_r <= i_watch_ret;
@@ -144,6 +149,7 @@ module alp_mesh_if_formal
     watch_addr_r <= i_watch_addr;
     mem_size_r <= i_mem_size;
     subst_r <= i_slice_subst;
+    run_r <= i_run;
   end
 
   // fields of the flits at both ports
@@ -158,8 +164,10 @@ module alp_mesh_if_formal
   assign ej_head = ej_req.head;
   assign inj_req = inj_flit.data;
   assign inj_head = inj_req.head;
-  assign ej_ret = {ej_head.src, ej_head.id, ej_head.slot, ej_head.gen, ej_head.epoch};
-  assign inj_ret = {inj_head.src, inj_head.id, inj_head.slot, inj_head.gen, inj_head.epoch};
+  assign ej_ret = {ej_head.src, ej_head.id, ej_head.slot, ej_head.gen, ej_head.epoch, ej_head.run};
+  assign inj_ret = {
+    inj_head.src, inj_head.id, inj_head.slot, inj_head.gen, inj_head.epoch, inj_head.run
+  };
 
   // router: ejection on credits, and injection buffers that return a credit per flit
   logic [NUM_VCS-1:0][CREDIT_W-1:0] ej_credits_r;
@@ -355,6 +363,9 @@ module alp_mesh_if_formal
         && (i_slice_subst == subst_r);
     end
     if (reset_seen_r && i_rst_n) begin
+      inputs_ok = inputs_ok && (i_run == run_r);
+    end
+    if (reset_seen_r && i_rst_n) begin
       // router
       if (i_ej_valid) begin
         inputs_ok = inputs_ok && (ej_credits_r[i_ej_flit.vc] != '0);
@@ -381,7 +392,7 @@ module alp_mesh_if_formal
       // payload bits that no property reads are zero, and a body flit is all zeros or all
       // ones, which an error tail needs
       if (i_ej_valid && i_ej_flit.head && !i_ej_flit.vc[1]) begin
-        inputs_ok = inputs_ok && (ej_req.wdata[XLEN-1:SEQ_W] == '0) && (ej_req.pad == '0)
+        inputs_ok = inputs_ok && (ej_req.wdata[XLEN-1:SEQ_W] == '0)
           && (ej_req.amo == AMO_SWAP) && (ej_req.size == SIZE_D) && !ej_req.wpoison
           && (ej_req.addr[OFFSET_W-2:LINE_LSB+3] == '0) && (ej_req.addr[LINE_LSB-1:0] == '0);
       end
@@ -419,6 +430,7 @@ module alp_mesh_if_formal
   logic slices_ok;
   logic egress_ok;
   logic remote_ok;
+  logic run_ok;
 
   always_comb begin
     vc_ok = 1'b1;
@@ -441,6 +453,8 @@ module alp_mesh_if_formal
     // a later request is ahead by less than half the number space
     remote_step = min_req.wdata[SEQ_W-1:0] - remote_last_r;
     remote_ok = !remote_out || !remote_seen_r || ((remote_step != '0) && !remote_step[SEQ_W-1]);
+    run_ok = !(inj_valid && inj_flit.head && ((inj_head.kind == PKT_REQ) || (inj_head.kind == PKT_LINE)))
+      || (inj_head.run == run_r);
   end
 
   // Every packet on the request network with good return parity is answered at most once,
@@ -468,5 +482,9 @@ module alp_mesh_if_formal
   assert property (@(posedge i_clk) !checking || !egress_out || (egress_out_r != egress_in_r));
   a_remote_order :
   assert property (@(posedge i_clk) !checking || remote_ok);
+
+  // every request and line write of this cluster carries its run
+  a_run :
+  assert property (@(posedge i_clk) !checking || run_ok);
 
 endmodule

@@ -27,6 +27,7 @@ module alp_mesh_if_tb;
 
   mem_size_t mem_size;
   subst_t slice_subst;
+  logic [RUN_W-1:0] run = '0;
 
   logic inj_valid;
   flit_t inj_flit;
@@ -72,6 +73,7 @@ module alp_mesh_if_tb;
     .i_rst_n(rst_n),
     .i_mem_size(mem_size),
     .i_slice_subst(slice_subst),
+    .i_run(run),
     .o_inj_valid(inj_valid),
     .o_inj_flit(inj_flit),
     .i_inj_credit(inj_credit),
@@ -130,11 +132,17 @@ module alp_mesh_if_tb;
   flit_t be_tx_q[$];
 
   // expected outcomes; requests in order per VC, ingress requests by contents without
-  // the slot, gen and epoch fields, which the interface uses for its own tag
+  // the slot, gen and epoch fields, which the interface uses for its own tag, and with the
+  // run of their packet
+  typedef struct {
+    creq_t req;
+    int run;
+  } ingress_t;
+
   flit_t exp_req[2][$];
   flit_t exp_line[$];
   flit_t exp_be_rx[$];
-  creq_t exp_min[string][$];
+  ingress_t exp_min[string][$];
   int exp_slice[string];
   int exp_answer[string];
   int exp_ack[string];
@@ -152,6 +160,7 @@ module alp_mesh_if_tb;
   typedef struct {
     crsp_t rsp;
     creq_t orig;
+    int run;
     int tgt;
     int due;
   } pend_t;
@@ -221,7 +230,7 @@ module alp_mesh_if_tb;
 
   // packet building by field position
   function automatic logic [127:0] head_bits(int kind, int dst, int src, int id, int slot,
-                                             int gen, int epoch);
+                                             int gen, int epoch, int run);
     logic [127:0] d;
     d = '0;
     d[124:122] = 3'(kind);
@@ -231,12 +240,13 @@ module alp_mesh_if_tb;
     d[108:107] = 2'(slot);
     d[106:105] = 2'(gen);
     d[104:103] = 2'(epoch);
+    d[102:101] = 2'(run);
     return d;
   endfunction
 
   function automatic logic [127:0] seal(logic [127:0] d);
-    d[B_HDR] = ^{d[124:118], d[102:0]};
-    d[B_RET] = ^d[117:103];
+    d[B_HDR] = ^{d[124:118], d[100:0]};
+    d[B_RET] = ^d[117:101];
     return d;
   endfunction
 
@@ -257,14 +267,15 @@ module alp_mesh_if_tb;
     int op;
     bit store;
     kind = int'(d[124:122]);
-    op = int'(d[102:99]);
+    op = int'(d[100:97]);
     store = (kind == K_REQ) && (op == int'(MOP_STORE) || op == int'(MOP_CBO_CLEAN) ||
                                 op == int'(MOP_CBO_FLUSH) || op == int'(MOP_CBO_INVAL));
     a = head_bits((kind == K_LINE) ? K_ACK : K_RSP, int'(d[117:114]), int'(d[117:114]),
-                  int'(d[113:109]), int'(d[108:107]), int'(d[106:105]), int'(d[104:103]));
-    a[102] = (kind == K_LINE) || store;
-    a[101] = !((kind == K_LINE) || store);
-    a[100] = 1'b1;
+                  int'(d[113:109]), int'(d[108:107]), int'(d[106:105]), int'(d[104:103]),
+                  int'(d[102:101]));
+    a[100] = (kind == K_LINE) || store;
+    a[99] = !((kind == K_LINE) || store);
+    a[98] = 1'b1;
     return one_flit((kind == K_LINE) ? 2 : 2 + int'(d[109]), seal(a));
   endfunction
 
@@ -284,8 +295,11 @@ module alp_mesh_if_tb;
     return $sformatf("%0h_%0h", t, r);
   endfunction
 
-  function automatic void expect_min(creq_t r, tgt_t t);
-    exp_min[min_key(r, t)].push_back(r);
+  function automatic void expect_min(logic [127:0] d, tgt_t t);
+    ingress_t e;
+    e.req = ingress_model(d);
+    e.run = int'(d[102:101]);
+    exp_min[min_key(e.req, t)].push_back(e);
   endfunction
 
   function automatic int exp_min_count();
@@ -325,26 +339,26 @@ module alp_mesh_if_tb;
   // a request packet toward this cluster, sealed
   function automatic logic [127:0] request_bits(int src, int id, int op, int tag, int offset);
     logic [127:0] d;
-    d = head_bits(K_REQ, OWN, src, id, rnd(0, 3), rnd(0, 3), rnd(0, 3));
-    d[102:99] = 4'(op);
-    d[98:95] = (op == int'(MOP_AMO)) ? 4'(rnd(0, 8)) : 4'(rnd(0, 15));
-    d[94:93] = 2'(rnd(0, 3));
-    d[92:88] = 5'(tag);
-    d[87:67] = 21'(offset);
-    d[66] = 1'(rnd(0, 1));
-    d[65:2] = rnd64();
+    d = head_bits(K_REQ, OWN, src, id, rnd(0, 3), rnd(0, 3), rnd(0, 3), rnd(0, 3));
+    d[100:97] = 4'(op);
+    d[96:93] = (op == int'(MOP_AMO)) ? 4'(rnd(0, 8)) : 4'(rnd(0, 15));
+    d[92:91] = 2'(rnd(0, 3));
+    d[90:86] = 5'(tag);
+    d[85:65] = 21'(offset);
+    d[64] = 1'(rnd(0, 1));
+    d[63:0] = rnd64();
     return seal(d);
   endfunction
 
   function automatic creq_t ingress_model(logic [127:0] d);
     creq_t r;
-    r.op = mop_e'(d[102:99]);
-    r.amo = amo_e'(d[98:95]);
-    r.size = size_e'(d[94:93]);
+    r.op = mop_e'(d[100:97]);
+    r.amo = amo_e'(d[96:93]);
+    r.size = size_e'(d[92:91]);
     r.space = SPACE_MEM;
-    r.addr = 32'h8000_0000 | {6'b0, d[92:67]};
-    r.wpoison = d[66];
-    r.wdata = d[65:2];
+    r.addr = 32'h8000_0000 | {6'b0, d[90:65]};
+    r.wpoison = d[64];
+    r.wdata = d[63:0];
     r.src.mesh = 1'b1;
     r.src.cluster = d[117:114];
     r.src.id = d[113:109];
@@ -369,7 +383,7 @@ module alp_mesh_if_tb;
     tag = rnd(1, 15);
     offset = good_offset();
     d = request_bits(rnd(0, 15), rnd(0, 15) * 2 + vc, good_op(), tag, offset);
-    expect_min(ingress_model(d), tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)]));
+    expect_min(d, tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)]));
     eject(vc, '{one_flit(vc, d)});
     count_case("request performed");
   endtask
@@ -383,7 +397,7 @@ module alp_mesh_if_tb;
     tag = 8 + slice;
     offset = good_offset();
     d = request_bits(rnd(0, 15), rnd(0, 15) * 2 + vc, good_op(), tag, offset);
-    expect_min(ingress_model(d), tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)]));
+    expect_min(d, tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)]));
     eject(vc, '{one_flit(vc, d)});
   endtask
 
@@ -443,8 +457,8 @@ module alp_mesh_if_tb;
   function automatic void line_packet(ref flit_t flits[$], input int src);
     logic [127:0] d;
     flit_t f;
-    d = head_bits(K_LINE, OWN, src, rnd(0, 31), rnd(0, 3), rnd(0, 3), rnd(0, 3));
-    d[102:88] = 15'(rnd(0, 32767));
+    d = head_bits(K_LINE, OWN, src, rnd(0, 31), rnd(0, 3), rnd(0, 3), rnd(0, 3), rnd(0, 3));
+    d[100:86] = 15'(rnd(0, 32767));
     flits.push_back(one_flit(0, seal(d)));
     flits[0].tail = 1'b0;
     for (int i = 0; i < LINE_DATA_FLITS; i++) begin
@@ -495,32 +509,32 @@ module alp_mesh_if_tb;
     eject(0, flits);
   endtask
 
-  function automatic logic [127:0] response_bits(int kind, int id);
+  function automatic logic [127:0] response_bits(int kind, int id, int run);
     logic [127:0] d;
-    d = head_bits(kind, OWN, OWN, id, rnd(0, 3), rnd(0, 3), rnd(0, 3));
-    d[102] = 1'(rnd(0, 1));
-    d[101] = 1'(rnd(0, 1));
+    d = head_bits(kind, OWN, OWN, id, rnd(0, 3), rnd(0, 3), rnd(0, 3), run);
     d[100] = 1'(rnd(0, 1));
-    d[99:36] = rnd64();
-    d[35] = 1'(rnd(0, 1));
+    d[99] = 1'(rnd(0, 1));
+    d[98] = 1'(rnd(0, 1));
+    d[97:34] = rnd64();
+    d[33] = 1'(rnd(0, 1));
     return seal(d);
   endfunction
 
   task automatic send_good_response(int vc);
     logic [127:0] d;
     crsp_t r;
-    d = response_bits(K_RSP, rnd(0, 15) * 2 + vc - 2);
+    d = response_bits(K_RSP, rnd(0, 15) * 2 + vc - 2, int'(run));
     r.dst.mesh = 1'b0;
     r.dst.cluster = '0;
     r.dst.id = d[113:109];
-    r.ack = d[102];
+    r.ack = d[100];
     r.slot = d[108:107];
     r.gen = d[106:105];
     r.epoch = d[104:103];
-    r.data = d[99:36];
-    r.poison = d[101];
-    r.err = d[100];
-    r.missed = d[35];
+    r.data = d[97:34];
+    r.poison = d[99];
+    r.err = d[98];
+    r.missed = d[33];
     bag_add(exp_meg_rsp, $sformatf("%0h", r));
     eject(vc, '{one_flit(vc, d)});
     count_case("response delivered");
@@ -529,18 +543,28 @@ module alp_mesh_if_tb;
 
   task automatic send_good_ack();
     logic [127:0] d;
-    d = response_bits(K_ACK, rnd(0, 31));
-    bag_add(exp_be_ack, $sformatf("%0h_%0d", d[113:109], d[100]));
+    d = response_bits(K_ACK, rnd(0, 31), int'(run));
+    bag_add(exp_be_ack, $sformatf("%0h_%0d", d[113:109], d[98]));
     eject(2, '{one_flit(2, d)});
     count_case("line ack delivered");
   endtask
 
   task automatic send_faulty_response(int vc, int fault);
     logic [127:0] d;
-    d = apply_fault(response_bits(rnd(0, 1) ? K_RSP : K_ACK, rnd(0, 31)), fault);
+    d = apply_fault(response_bits(rnd(0, 1) ? K_RSP : K_ACK, rnd(0, 31), int'(run)), fault);
     exp_drops++;
     eject(vc, '{one_flit(vc, d)});
     count_case({"response dropped, ", fault_name(fault)});
+  endtask
+
+  // an answer to a request of another run, dropped and counted
+  task automatic send_stale_response(int vc, int kind);
+    logic [127:0] d;
+    d = response_bits(kind, (kind == K_ACK) ? rnd(0, 31) : rnd(0, 15) * 2 + vc - 2,
+                      int'(run + 2'(rnd(1, 3))));
+    exp_drops++;
+    eject(vc, '{one_flit(vc, d)});
+    count_case((kind == K_ACK) ? "line ack dropped, run" : "response dropped, run");
   endtask
 
   // body flits without a head, dropped up to their tail and counted once
@@ -566,7 +590,7 @@ module alp_mesh_if_tb;
   task automatic send_long_response(int vc);
     flit_t head;
     flit_t body;
-    head = one_flit(vc, response_bits(K_RSP, rnd(0, 15) * 2 + vc - 2));
+    head = one_flit(vc, response_bits(K_RSP, rnd(0, 15) * 2 + vc - 2, int'(run)));
     head.tail = 1'b0;
     body = one_flit(vc, {rnd64(), rnd64()});
     body.head = 1'b0;
@@ -599,23 +623,27 @@ module alp_mesh_if_tb;
     r.gen = 2'(rnd(0, 3));
     r.epoch = 2'(rnd(0, 3));
     meg_q.push_back(r);
-    d = head_bits(K_REQ, dst, OWN, int'(r.src.id), int'(r.slot), int'(r.gen), int'(r.epoch));
-    d[102:99] = r.op;
-    d[98:95] = r.amo;
-    d[94:93] = r.size;
-    d[92:67] = r.addr[25:0];
-    d[66] = r.wpoison;
-    d[65:2] = r.wdata;
+    d = head_bits(K_REQ, dst, OWN, int'(r.src.id), int'(r.slot), int'(r.gen), int'(r.epoch),
+                  int'(run));
+    d[100:97] = r.op;
+    d[96:93] = r.amo;
+    d[92:91] = r.size;
+    d[90:65] = r.addr[25:0];
+    d[64] = r.wpoison;
+    d[63:0] = r.wdata;
     exp_req[r.src.id[0]].push_back(one_flit(int'(r.src.id[0]), seal(d)));
     count_case("egress request");
   endtask
 
-  // the engine leaves src and both parities to the interface
+  // the engine leaves src, run and both parities to the interface
   task automatic send_engine_line();
     flit_t flits[$];
     line_packet(flits, OWN);
+    flits[0].data[102:101] = run;
+    flits[0].data = seal(flits[0].data);
     foreach (flits[i]) exp_line.push_back(flits[i]);
     flits[0].data[117:114] = 4'(rnd(0, 15));
+    flits[0].data[102:101] = 2'(rnd(0, 3));
     flits[0].data[B_HDR] = 1'(rnd(0, 1));
     flits[0].data[B_RET] = 1'(rnd(0, 1));
     foreach (flits[i]) begin
@@ -635,7 +663,8 @@ module alp_mesh_if_tb;
     else if (pick < 46) send_faulty_line(rnd(0, 6));
     else if (pick < 60) send_good_response(rnd(2, 3));
     else if (pick < 66) send_good_ack();
-    else if (pick < 70) send_faulty_response(rnd(2, 3), rnd(0, 4));
+    else if (pick < 69) send_faulty_response(rnd(2, 3), rnd(0, 4));
+    else if (pick < 70) send_stale_response(rnd(2, 3), rnd(0, 1) ? K_RSP : K_ACK);
     else if (pick < 71) send_stray(rnd(0, 3));
     else if (pick < 72) send_long_response(rnd(2, 3));
     else if (pick < 92) send_egress(-1);
@@ -767,8 +796,12 @@ module alp_mesh_if_tb;
         if (!exp_min.exists(key)) begin
           fail($sformatf("unexpected ingress request %s", key));
           p.orig = min_req;
+          p.run = 0;
         end else begin
-          p.orig = exp_min[key].pop_front();
+          ingress_t e;
+          e = exp_min[key].pop_front();
+          p.orig = e.req;
+          p.run = e.run;
           if (exp_min[key].size() == 0) exp_min.delete(key);
         end
         lat_ingress = cycle - t_ej;
@@ -800,20 +833,22 @@ module alp_mesh_if_tb;
           logic [127:0] d;
           crsp_t r;
           creq_t o;
+          int o_run;
           r = slice_pend[k].rsp;
           o = slice_pend[k].orig;
+          o_run = slice_pend[k].run;
           at_slice[slice_pend[k].tgt]--;
           slice_pend.delete(k);
           min_rsp_valid <= 1'b1;
           min_rsp <= r;
           t_min_rsp = cycle + 1;
           d = head_bits(K_RSP, int'(r.dst.cluster), int'(r.dst.cluster), int'(r.dst.id),
-                        int'(o.slot), int'(o.gen), int'(o.epoch));
-          d[102] = r.ack;
-          d[101] = r.poison;
-          d[100] = r.err;
-          d[99:36] = r.data;
-          d[35] = r.missed;
+                        int'(o.slot), int'(o.gen), int'(o.epoch), o_run);
+          d[100] = r.ack;
+          d[99] = r.poison;
+          d[98] = r.err;
+          d[97:34] = r.data;
+          d[33] = r.missed;
           bag_add(exp_slice, flit_key(one_flit(2 + int'(r.dst.id[0]), seal(d))));
           count_case(r.missed ? "slice answer sent, missed" : "slice answer sent, not missed");
         end
@@ -874,9 +909,9 @@ module alp_mesh_if_tb;
         be_rx_done_err <= dn.err;
         d = head_bits(K_ACK, int'(dn.head[117:114]), int'(dn.head[117:114]),
                       int'(dn.head[113:109]), int'(dn.head[108:107]), int'(dn.head[106:105]),
-                      int'(dn.head[104:103]));
-        d[102] = 1'b1;
-        d[100] = dn.err;
+                      int'(dn.head[104:103]), int'(dn.head[102:101]));
+        d[100] = 1'b1;
+        d[98] = dn.err;
         bag_add(exp_ack, flit_key(one_flit(2, seal(d))));
       end
 
@@ -1203,6 +1238,9 @@ module alp_mesh_if_tb;
     for (int v = 0; v < NUM_VCS; v++) send_stray(v);
     send_long_response(2);
     send_long_response(3);
+    send_stale_response(2, K_RSP);
+    send_stale_response(3, K_RSP);
+    send_stale_response(2, K_ACK);
     for (int i = 0; i < 8; i++) send_refused_request(i % 2);
     drain("each fault");
   endtask
@@ -1243,12 +1281,36 @@ module alp_mesh_if_tb;
     fast_ports();
   endtask
 
+  // every cluster reset starts a new run
   task automatic do_reset(int cycles);
     rst_n <= 1'b0;
+    run <= run + 1'b1;
     repeat (cycles) @(posedge clk);
     forget();
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+  endtask
+
+  // Answers of the run before the reset arrive among those of the new run. Only the new
+  // run's are delivered, and every old one is dropped and counted.
+  task automatic check_old_run();
+    logic [RUN_W-1:0] old;
+    old = run;
+    do_reset(3);
+    for (int i = 0; i < 8; i++) begin
+      logic [127:0] d;
+      int kind;
+      int vc;
+      kind = (i % 3 == 2) ? K_ACK : K_RSP;
+      vc = (kind == K_ACK) ? 2 : 2 + i % 2;
+      d = response_bits(kind, (kind == K_ACK) ? rnd(0, 31) : rnd(0, 15) * 2 + vc - 2, int'(old));
+      exp_drops++;
+      eject(vc, '{one_flit(vc, d)});
+      if (i % 2 == 0) send_good_response(2 + i % 4 / 2);
+      else send_good_ack();
+    end
+    drain("old run");
+    count_case("answers of the old run dropped after a reset");
   endtask
 
   initial begin
@@ -1286,10 +1348,11 @@ module alp_mesh_if_tb;
       do_reset(rnd(2, 8));
       check_full_credits();
     end
+    check_old_run();
     random_traffic("after reset", 400);
 
     foreach (cases[name]) $display("  %-36s %0d", name, cases[name]);
-    if (cases.num() < 32) fail($sformatf("only %0d cases reached", cases.num()));
+    if (cases.num() < 35) fail($sformatf("only %0d cases reached", cases.num()));
     foreach (missed_cases[i]) begin
       if (!cases.exists(missed_cases[i])) fail({"never reached: ", missed_cases[i]});
     end

@@ -36,6 +36,7 @@ module alp_mesh_if_formal_sim
   logic [CLUSTER_W-1:0]     watch_cluster;
   logic [TID_W-1:0]         watch_remote;
   logic [REMOTE_ADDR_W-1:0] watch_addr;
+  logic [RUN_W-1:0]         run;
 
   alp_mesh_if_formal #(
     .TABLE_ENTRIES(TABLE_ENTRIES),
@@ -65,7 +66,8 @@ module alp_mesh_if_formal_sim
     .i_watch_thread(watch_thread),
     .i_watch_cluster(watch_cluster),
     .i_watch_remote(watch_remote),
-    .i_watch_addr(watch_addr)
+    .i_watch_addr(watch_addr),
+    .i_run(run)
   );
 
   initial clk = 1'b0;
@@ -96,7 +98,7 @@ module alp_mesh_if_formal_sim
     roll = pick(0, 99);
     p.head.kind = (roll < 75) ? PKT_REQ : (roll < 90 && vc == 0) ? PKT_LINE : pkt_e'(pick(0, 7));
     p.head.dst = (pick(0, 19) == 0) ? CLUSTER_W'(pick(0, 15)) : CLUSTER_W'(OWN);
-    {p.head.src, p.head.id, p.head.slot, p.head.gen, p.head.epoch} = PKT_RET_W'($urandom);
+    {p.head.src, p.head.id, p.head.slot, p.head.gen, p.head.epoch, p.head.run} = PKT_RET_W'($urandom);
     if (pick(0, 3) == 0 && vc == int'(watch_remote[0])) begin
       p.head.src = watch_cluster;
       p.head.id = watch_remote;
@@ -114,18 +116,18 @@ module alp_mesh_if_formal_sim
       p.wdata[u_harness.SEQ_W-1:0] = u_harness.remote_in_r;
     end
     if (watched) begin
-      {p.head.src, p.head.id, p.head.slot, p.head.gen, p.head.epoch} = watch_ret;
+      {p.head.src, p.head.id, p.head.slot, p.head.gen, p.head.epoch, p.head.run} = watch_ret;
       if (p.head.src == watch_cluster && p.head.id == watch_remote) begin
         p.addr = watch_addr;
         p.wdata[u_harness.SEQ_W-1:0] = u_harness.remote_in_r;
       end
-    end else if ({p.head.src, p.head.id, p.head.slot, p.head.gen, p.head.epoch} == watch_ret) begin
+    end else if ({p.head.src, p.head.id, p.head.slot, p.head.gen, p.head.epoch, p.head.run} == watch_ret) begin
       p.head.epoch = p.head.epoch + 1'b1;
     end
     p.head.ret_par = pkt_ret_parity(p.head) ^ (pick(0, 29) == 0);
     p.head.hdr_par = pkt_hdr_parity(p) ^ (pick(0, 29) == 0);
     p.head.undeliv = (pick(0, 39) == 0);
-    if (!watched && {p.head.src, p.head.id, p.head.slot, p.head.gen, p.head.epoch} == watch_ret) begin
+    if (!watched && {p.head.src, p.head.id, p.head.slot, p.head.gen, p.head.epoch, p.head.run} == watch_ret) begin
       p.head.ret_par = !pkt_ret_parity(p.head);
     end
     f.head = 1'b1;
@@ -177,7 +179,8 @@ module alp_mesh_if_formal_sim
       r = '0;
       r.head.kind = (pick(0, 3) == 0) ? PKT_LINE_ACK : PKT_RSP;
       r.head.dst = CLUSTER_W'(OWN);
-      {r.head.src, r.head.id, r.head.slot, r.head.gen, r.head.epoch} = PKT_RET_W'($urandom);
+      {r.head.src, r.head.id, r.head.slot, r.head.gen, r.head.epoch, r.head.run} = PKT_RET_W'($urandom);
+      if (chance(80)) r.head.run = run;
       r.head.ret_par = pkt_ret_parity(r.head);
       r.head.hdr_par = pkt_hdr_parity(r) ^ (pick(0, 19) == 0);
       ej_flit.head = 1'b1;
@@ -246,6 +249,7 @@ module alp_mesh_if_formal_sim
 
   initial begin
     rst_n = 1'b0;
+    run = RUN_W'(pick(0, 3));
     mem_size = mem_size_t'((NUM_SLICES == 8) ? 32'h0018_0000 : 32'h0000_8000);
     for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'(pick(0, NUM_SLICES - 1));
     watch_ret = PKT_RET_W'($urandom);
@@ -283,6 +287,7 @@ module alp_mesh_if_formal_sim
       end
       rst_n = (pick(0, 2999) != 0);
       if (!rst_n) begin
+        run = run + 1'b1;
         ej_left = '{0, 0};
         foreach (stray_left[v]) stray_left[v] = 0;
         watch_at = pick(0, 7);
@@ -316,6 +321,9 @@ module alp_mesh_if_formal_sim
   assert property (@(posedge clk) disable iff (!u_harness.checking)
     u_harness.remote_out && u_harness.remote_seen_r |->
       (u_harness.remote_step != '0) && !u_harness.remote_step[u_harness.SEQ_W-1]);
+
+  s_run :
+  assert property (@(posedge clk) disable iff (!u_harness.checking) u_harness.run_ok);
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_cap
     s_slice_cap :
