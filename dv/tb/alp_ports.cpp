@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <climits>
 
 #include "alp_mesh_world.h"
@@ -87,8 +88,8 @@ void Neighbors::drive() {
 // from the second cycle of a reset on, as the units see it after the reset
 // latency. In a fabric reset the master port's
 // BREADY and RREADY are free, as AXI asks only for VALID low in reset. The
-// barrier tree runs on the fabric reset and keeps forwarding through a cluster
-// reset, so its link-up is checked only in a fabric reset.
+// barrier tree is reset only while both resets are asserted, so its link-up
+// must fall in a reset of both and keep its value through either alone.
 void Neighbors::check() {
   Valp_cluster *d = tb_.dut;
   if (!tb_.powered_up()) return;
@@ -116,8 +117,12 @@ void Neighbors::check() {
                    {"o_axi_wvalid", d->o_axi_wvalid},     {"o_axi_arvalid", d->o_axi_arvalid}};
     for (auto &o : outputs)
       if (o.active) tb_.error("reset: %s asserted while the fabric is in reset", o.name);
-    if (d->o_bar_link_up) tb_.error("reset: barrier link up while the fabric is in reset");
   }
+  bool both = !tb_.axi_rst_n && !tb_.unit_rst_n && std::min(tb_.axi_rst_cycles, tb_.unit_rst_cycles) >= 2;
+  if (both && d->o_bar_link_up) tb_.error("reset: barrier link up in a reset of both");
+  if (!tb_.axi_rst_n && tb_.unit_rst_n && bar_link_up_ && d->o_bar_link_up != bar_link_up_)
+    tb_.error("reset: barrier link-up fell in a fabric reset alone");
+  bar_link_up_ = d->o_bar_link_up;
   if (world) world->sample();
 }
 

@@ -230,6 +230,7 @@ class Neighbors {
 
  private:
   Tb &tb_;
+  unsigned bar_link_up_ = 0;
 };
 
 // per-thread retire trace: commit logs and the invariants seen there
