@@ -41,10 +41,14 @@ Wire               Direction       Use
 ``bar_link_up``    all             The sender's registers hold live values
 =================  ==============  =====================================================
 
-The tree runs on the fabric reset (``i_axi_rst_n``) and not on the cluster reset, so a cluster
-in reset keeps forwarding its neighbors' values. A node raises ``o_bar_link_up`` 16 cycles after
-the fabric reset, enough for a 4 x 4 mesh to refill. An input whose link is down holds the last
-value received on it.
+The tree's registers (the held inputs, the up and down registers, the frozen contribution, the
+join and fill counts and link-up) are reset only in a cycle in which both the fabric reset
+(``i_axi_rst_n``) and the cluster reset leaf are asserted, as at power-up. A cluster in reset
+therefore keeps forwarding its neighbors' values, and a fabric reset alone changes neither any
+node's view of the global OR nor a frozen contribution, so it never releases a barrier early. A
+node raises ``o_bar_link_up`` 16 cycles after a reset of both, enough for a 4 x 4 mesh to refill.
+An input whose link is down holds the last value received on it. The barrier itself runs on the
+cluster reset alone.
 
 When the cluster resets after it has been running, the tree freezes the cluster's own
 contribution at its last value before the reset. A cluster that had not arrived therefore keeps
@@ -122,4 +126,6 @@ every round), and the scope selection and hold of a global bit against a driven 
 ``dv/units/barrier/alp_barrier_tree_tb.sv`` connects a 3 x 3 mesh of tree nodes and checks
 link-up after the refill, the latency from every node, random patterns with random scopes, the
 frozen contribution of a cluster reset before it arrived and its release after BAR_PRESET,
-forwarding through a cluster in reset, and the hold of a down link.
+forwarding through a cluster in reset, and the hold of a down link. A fabric reset alone of one
+to three cycles, during a waiting barrier and after a freeze, changes no node's view and keeps
+link-up high, and a reset of both clears every node, frozen or not, and refills the links.

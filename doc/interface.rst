@@ -237,7 +237,8 @@ Field       Bits  Meaning
 =========== ===== ==============================================================================
 ``undeliv`` 1     Set by a router that ejected the packet because its next link was down
 ``hdr_par`` 1     Even parity over ``kind``, ``dst`` and every head bit below the return fields
-``ret_par`` 1     Even parity over the return fields ``src``, ``id``, ``slot``, ``gen``, ``epoch``
+``ret_par`` 1     Even parity over the return fields ``src``, ``id``, ``slot``, ``gen``, ``epoch``,
+                  ``run``
 ``kind``    3     0 request, 1 response, 2 line write, 3 line write acknowledgment, others unknown
 ``dst``     4     Destination cluster id
 ``src``     4     Return field: source cluster id of a request or line write, echoed in its answer
@@ -245,12 +246,13 @@ Field       Bits  Meaning
 ``slot``    2     Return field: load slot of the thread
 ``gen``     2     Return field: generation of the load slot
 ``epoch``   2     Return field: store epoch of the thread
+``run``     2     Return field: run of the source cluster (section Mesh interface)
 =========== ===== ==============================================================================
 
 A request (``pkt_req_t``) continues with ``op`` (4 bits, as in ``mop_e``), ``amo`` (4),
 ``size`` (2), the 26-bit address in the destination cluster's memory (tag and offset, bits
-25:0 of the thread's address), ``wpoison`` (1), the 64-bit right-aligned store data, and
-two zero bits. A response (``pkt_rsp_t``) continues with the fields below, which
+25:0 of the thread's address), ``wpoison`` (1) and the 64-bit right-aligned store data,
+which end at bit 0. A response (``pkt_rsp_t``) continues with the fields below, which
 ``hdr_par`` covers. A line write acknowledgment uses the same layout with ``ack`` set. A line
 write head (``pkt_line_t``) continues with the 15-bit line number in the destination's
 local memory. Each of its four data flits carries two 64-bit words, lower address in bits
@@ -260,12 +262,12 @@ word is sent with zero data.
 =========== ========= ============================================================================
 Field       Flit bits Meaning
 =========== ========= ============================================================================
-``ack``     102       1 for stores, cbo and line writes
-``poison``  101       The data is poisoned
-``err``     100       The request or line write failed
-``data``    99:36     Load data, right-aligned
-``missed``  35        The load, LR or AMO missed in its home slice (section Performance counters)
-(zero)      34:0
+``ack``     100       1 for stores, cbo and line writes
+``poison``  99        The data is poisoned
+``err``     98        The request or line write failed
+``data``    97:34     Load data, right-aligned
+``missed``  33        The load, LR or AMO missed in its home slice (section Performance counters)
+(zero)      32:0
 =========== ========= ============================================================================
 
 When a link goes down in the middle of a packet, the receiving router ends the packet with
@@ -276,8 +278,9 @@ Mesh interface
 ^^^^^^^^^^^^^^
 
 Requests from threads to another cluster's address leave through the mesh interface,
-uncached. The interface fills ``src`` with the own cluster id and both parity bits. At the
-destination, the mesh interface checks every packet that the router ejects to it.
+uncached. The interface fills ``src`` with the own cluster id, ``run`` with the cluster's
+run, and both parity bits, in every request and line write. At the destination, the mesh
+interface checks every packet that the router ejects to it.
 
 ========================================================== ==============================================================
 Packet                                                     Outcome
@@ -289,11 +292,20 @@ Request or line write with a bad ``hdr_par``, an unknown   Dropped and counted i
 ``kind``, a ``dst`` other than the own id, ``undeliv``     response (``err`` set, and ``poison`` for a load, LR, SC or
 set, or ending in an error tail                            AMO) when ``ret_par`` is good, not answered otherwise
 Response or acknowledgment with bad parity, ``undeliv``    Dropped and counted in ``ERR_MESH``
-set or a wrong ``dst``
+set, a wrong ``dst`` or a ``run`` other than the own
 Request to an offset at or above ``MEM_SIZE``, with the    Answered with an error response, not counted
 private or a reserved tag, or of a kind a remote address
 does not allow
 ========================================================== ==============================================================
+
+A cluster keeps a run number of two bits (``RUN_W``), which the target echoes in every
+answer like the other return fields. The run advances by one in the first cycle of every
+cluster reset, so an answer to a request or line write sent before the reset is dropped by
+the mesh interface and counted in ``ERR_MESH``, and never completes a load, a ``FENCE`` or a
+block move of the new run. The run is cleared only in a cycle in which both resets are
+asserted, and a fabric reset alone leaves it unchanged. An answer that arrives after three
+or more later cluster resets, or after a reset of both domains, can carry the current run
+again and is then not told apart from the answers of the current run.
 
 A response whose slot, generation or epoch no longer matches the thread's state is dropped
 by the thread and counted in ``ERR_MESH``. The target accepts at most eight requests from the
@@ -345,12 +357,16 @@ Port                  Dir   Width   Description
 ``i_bar_link_up[d]``  in    4 × 1   Neighbor ``d`` holds live values
 ===================== ===== ======= =====================================================
 
-The tree carries only the bits of barriers whose ``BAR_SCOPE`` bit is set. Its registers run
-on the fabric reset (``i_axi_rst_n``), so a cluster in reset keeps forwarding its neighbors'
-values, and an input whose link is down holds the last value received on it. A node raises
-``o_bar_link_up`` 16 cycles after the fabric reset. After a cluster reset that follows a run, the
-cluster's own contribution holds its value from before the reset until four cycles after the next
-``BAR_PRESET`` write. The reset at power-up freezes nothing. After a cluster reset inside a
+The tree carries only the bits of barriers whose ``BAR_SCOPE`` bit is set. Its registers are
+reset only in a cycle in which both the fabric reset and the cluster reset are asserted, as at
+power-up. Either reset alone leaves them as they are, so a cluster in reset keeps forwarding its
+neighbors' values, and a fabric reset alone changes neither any node's view of the global OR
+nor a frozen contribution. An input whose link is down holds the last value received on it. A
+node raises ``o_bar_link_up`` 16 cycles after a reset of both. The cluster reset reaches the tree
+two cycles after ``i_rst_n`` falls, so a reset of both must hold both ports low together for at
+least three cycles. After a cluster reset that follows a run, the cluster's own contribution
+holds its value from before the reset until four cycles after the next ``BAR_PRESET`` write. The
+reset at power-up freezes nothing. After a cluster reset inside a
 running mesh, global barriers restart from software: the host stops the participating threads of
 every cluster, presets every cluster, and starts threads only when every preset is written.
 The tree is described in the barrier chapter.
@@ -360,8 +376,8 @@ Reset
 
 ``i_rst_n`` passes a reset pipeline at the top of the cluster before it reaches any unit: a
 first register, then one leaf register per unit (every quad, I-cache, slice and bank, the two
-switches, the barrier and its tree, the router, the mesh interface, the block engine, the
-control block, and the isolation stages). The reset latency is two cycles. Every flip-flop
+switches, the barrier and its tree, the router, the mesh interface and its run register, the
+block engine, the control block, and the isolation stages). The reset latency is two cycles. Every flip-flop
 of the cluster enters reset two cycles after ``i_rst_n`` falls and leaves it two cycles after
 ``i_rst_n`` rises, all in the same cycle, so a reset of one cycle at the port is a reset of
 one cycle in every unit. ``i_axi_rst_n`` is not pipelined and acts in the cycle in which it is
@@ -387,13 +403,14 @@ Barrier tree                    Keeps forwarding (section Barrier tree)
 ``o_irq``                       Low from the second cycle of the reset
 =============================== ============================================================
 
-``i_rst_n`` resets the whole cluster except the two AXI isolation stages and the barrier tree
-registers. After a cluster reset the banks write zero code words to every row
+``i_rst_n`` resets the whole cluster except the two AXI isolation stages, the barrier tree
+registers and the run register, which it advances by one (section Mesh interface). After a cluster reset the banks write zero code words to every row
 (``MEM_STATUS[0]`` reads 0 until then), so a cluster reset clears local memory, every thread
 is stopped, and every ``mbar`` view bit reads 0. A cluster in reset inside a mesh is a down
 link to each of its neighbors (section Mesh links).
 
-``i_axi_rst_n`` resets only the isolation stages and the barrier tree registers. The isolation
+``i_axi_rst_n`` resets only the isolation stages. The barrier tree registers and the run
+register are reset only in a cycle in which both resets are asserted. The isolation
 stages take "cluster in reset" from their own leaf of the pipeline, which is at the depth of
 the control block's and the block engine's, so a stage and the unit behind it always agree on
 whether the cluster is in reset.
@@ -421,6 +438,7 @@ When the fabric resets alone:
 * The master stage answers each of the block engine's outstanding bursts with ``SLVERR``,
   which fails the command in progress and empties the engine's owed counts (section AXI4
   timeout), and issues no new address until every old burst is answered.
+* The barrier tree and the run register keep their values.
 
 Address map
 -----------

@@ -20,6 +20,7 @@ Module                      Contents
                             line write acknowledgments
 ``alp_mesh_if_rx_rsp``      Checks of the response network, delivery to the threads and the block
                             engine
+``alp_mesh_run``            Run register of the cluster, outside the interface (section Run)
 =========================== ======================================================================
 
 Ports
@@ -32,6 +33,7 @@ Port                   Dir   Width Description
 ``i_rst_n``            in    1     Reset, synchronous, active low
 ``i_mem_size``         in    22    ``MEM_SIZE`` of the control block, bound of a remote offset
 ``i_slice_subst``      in    8 × 3 ``SLICE_SUBST`` of the control block
+``i_run``              in    2     Run of the cluster (section Run)
 ``o_inj_valid``        out   1     Flit valid toward the router's local port
 ``o_inj_flit``         out   134   ``flit_t`` toward the router
 ``i_inj_credit[v]``    in    4     Credit return for VC ``v`` from the router
@@ -85,6 +87,7 @@ Packet field                  Source
 ``src``                       Own cluster id, ``MESH_Y * 4 + MESH_X``
 ``id``, ``slot``, ``gen``,    ``src.id``, ``slot``, ``gen`` and ``epoch`` of the request
 ``epoch``
+``run``                       ``i_run``
 ``op``, ``amo``, ``size``,    Copied, with address bits 25:0 (tag and offset)
 ``wpoison``, ``wdata``
 ``hdr_par``, ``ret_par``      Computed, even parity
@@ -92,7 +95,7 @@ VC                            ``id[0]``
 ============================= =====================================================================
 
 The block engine builds its line write head with ``dst``, ``id`` (its line slot) and the line
-number. The interface fills ``src`` and both parities, clears ``undeliv`` and sets VC 0 on
+number. The interface fills ``src``, ``run`` and both parities, clears ``undeliv`` and sets VC 0 on
 every flit of the packet. ``o_be_tx_ready`` is the injection grant and is raised in the same
 cycle as ``i_be_tx_valid``. While a line write is open on VC 0, no request from the VC 0
 egress queue is injected, so the flits of two packets never interleave on one VC.
@@ -152,8 +155,8 @@ Packet                                                           Outcome
 ================================================================ =====================================================
 Response with a good head, one flit                              Delivered on ``o_meg_rsp``
 Line write acknowledgment with a good head, one flit             Delivered on ``o_be_ack_*``
-Bad parity, wrong ``dst``, ``undeliv`` set, another kind, or     Dropped and counted
-more than one flit
+Bad parity, wrong ``dst``, ``undeliv`` set, another kind, a      Dropped and counted
+``run`` other than ``i_run``, or more than one flit
 ================================================================ =====================================================
 
 A request with bad return parity is dropped, because an answer could reach the wrong thread.
@@ -166,7 +169,8 @@ Field                                 Value
 ===================================== =========================================================
 ``kind``                              ``PKT_LINE_ACK`` for a line write, ``PKT_RSP`` otherwise
 ``dst``, ``src``                      ``src`` of the packet
-``id``, ``slot``, ``gen``, ``epoch``  Copied
+``id``, ``slot``, ``gen``,            Copied
+``epoch``, ``run``
 ``ack``                               1 for a store, a cbo and a line write
 ``poison``                            1 when ``ack`` is 0
 ``err``                               1
@@ -183,8 +187,8 @@ Remote request table
 --------------------
 
 A good request takes one of eight table entries when it leaves its ejection buffer. The entry
-holds the request until the cache switch takes it, and the requester's ``slot`` and ``gen``
-until the slice's answer is injected, when the entry is freed. The home slice of a
+holds the request until the cache switch takes it, and the requester's ``slot``, ``gen`` and
+``run`` until the slice's answer is injected, when the entry is freed. The home slice of a
 request is looked up through ``i_slice_subst`` as the flit enters its ejection buffer.
 
 One slice may hold at most four entries (``SLICE_CAP``). A request finds no room when its
@@ -224,9 +228,9 @@ Field                      Value
 An SC from the mesh therefore uses the slice's mesh reservation entries, keyed on the
 requester's cluster and thread. Slice answers enter an eight-entry queue, which the table
 bounds, so ``o_min_rsp_ready`` is high whenever the cluster is out of reset. The response packet
-takes ``dst``, ``src`` and ``id`` from the answer's ``dst`` and ``slot`` and ``gen`` from the
-table entry, copies ``epoch``, ``ack``, ``poison``, ``err``, ``data`` and ``missed``, and leaves on
-VC ``2 + id[0]``. The slice's ``missed`` bit is bit 35 of the packet, which ``hdr_par`` covers
+takes ``dst``, ``src`` and ``id`` from the answer's ``dst`` and ``slot``, ``gen`` and ``run`` from
+the table entry, copies ``epoch``, ``ack``, ``poison``, ``err``, ``data`` and ``missed``, and leaves
+on VC ``2 + id[0]``. The slice's ``missed`` bit is bit 33 of the packet, which ``hdr_par`` covers
 (interface chapter, section Packets).
 
 Line writes
@@ -287,6 +291,24 @@ A good ``PKT_RSP`` becomes a ``crsp_t`` on ``o_meg_rsp`` with ``dst`` set to ``m
 counts it. A good ``PKT_LINE_ACK`` raises ``o_be_ack_valid`` for one cycle with its ``id`` and
 ``err``. The response checker waits only for ``i_meg_rsp_ready``, never for the request network.
 
+Run
+---
+
+``alp_mesh_run`` holds the run of the cluster, a two-bit count (``RUN_W``) on its own leaf of the
+reset pipeline. It advances by one in the first cycle of every cluster reset and is cleared only
+in a cycle in which both the fabric reset and its cluster reset leaf are asserted, as at
+power-up. A fabric reset alone leaves it unchanged. The interface writes the run into every
+request and line write it sends, and the target echoes it in the answer. The response checker
+drops a response or line write acknowledgment whose ``run`` differs from ``i_run`` and counts it,
+so an answer to a request sent before a cluster reset never completes a load, a ``FENCE`` or a
+block move of the new run, although the threads' and the engine's own return fields restart at
+the same values after every reset. The run changes only in reset, when the ejection buffers are
+empty, so the compare is a two-bit comparison with the head of the response buffer and adds no
+register to the path.
+
+An answer that arrives after three or more later cluster resets, or after a reset of both
+domains, can carry the current run again and is then taken as an answer of the current run.
+
 Drop pulse
 ----------
 
@@ -323,8 +345,9 @@ Synthesis
 
 ``make synth-unit UNIT=alp_mesh_if`` synthesizes the interface on its own with the full
 configuration and meets the 2.5 ns clock. The figures below were recorded with commit e3f5715,
-and the interface's RTL has not changed since. The latest path runs from the head of a request
-ejection buffer through the checks and the table's choice of the next shown entry:
+before the ``run`` field and its compare were added, and have not been repeated since. The
+latest path runs from the head of a request ejection buffer through the checks and the table's
+choice of the next shown entry:
 
 ==================================== ==========
 Result                               Value
@@ -372,8 +395,8 @@ Latency             One item at a time on each path
 Full credits        With no credit returned, exactly ``MESH_VC_DEPTH`` flits leave on VC 0
                     and on VC 1
 Random              600 mixed packets in both directions, every case of the tables above
-Each fault          Every fault on both networks, flits without a head, wrong lengths and
-                    every refused request
+Each fault          Every fault on both networks, flits without a head, wrong lengths,
+                    responses and acknowledgments of another run, and every refused request
 Full table          Slices hold their answers: exactly eight requests reach them, and
                     responses and acknowledgments are still delivered
 VC pass             No VC 0 credit returns: four VC 0 requests leave, two wait, a VC 1
@@ -391,6 +414,9 @@ Open line           A line write stops after its head and two data flits. Meanwh
 Backpressure        Slow ready on every port and slow credit return
 Reset in traffic    Three resets in the middle of random traffic, the reset outputs, then
                     full credits again
+Old run             After a reset, which advances ``i_run``, responses and acknowledgments
+                    of the run before it arrive among those of the new run: only the new
+                    ones are delivered, and every old one is dropped and counted
 =================== =========================================================================
 
 The directed phases run with every slice serving itself, so that tags 8 to 15 name the home
