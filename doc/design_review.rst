@@ -121,7 +121,7 @@ Second review
    * - R3
      - Resetting one cluster of a mesh releases a global barrier early, or a reset forwarding node makes a child miss a release.
      - high
-     - The mesh tree's forwarding registers run on the fabric reset, so a cluster reset leaves them running. A reset cluster's own contribution holds its value from before the reset until ``BAR_PRESET`` is written. This departs from the architecture, under which a cluster in reset was a down link to the tree.
+     - The mesh tree's registers are reset only while the fabric reset and the cluster reset are both asserted, so either reset alone leaves them running. A reset cluster's own contribution holds its value from before the reset until ``BAR_PRESET`` is written. This departs from the architecture, under which a cluster in reset was a down link to the tree.
      - ``make test-top2x2``: ``reset_waiting``, ``reset_arrived``, ``reset_forwarder``. ``make test-barrier``: the tree testbench.
    * - R4
      - A reset in mid-packet leaves a VC of the next router allocated to a packet that never ends, and the restarted neighbor overflows its input buffer.

@@ -59,9 +59,9 @@ assertions on. Flops and RAMs start from random values (``--x-initial unique`` a
      - Every cycle from the second cycle of the first reset. A cluster in reset from its second
        cycle sends no flit, no credit and no mesh link-up. No cluster raises an AXI4 master
        request from the second cycle of a fabric reset, and none raises an interrupt. Barrier
-       link-up is low during the fabric reset and rises on every inner link 16 or 17 cycles after
-       it (specified 16), and from then on may never fall, in particular not during a cluster
-       reset.
+       link-up is low from the second cycle of a reset of both and rises on every inner link 16
+       or 17 cycles after it (specified 16), and from then on may never fall, in particular not
+       during a cluster reset or a fabric reset alone.
    * - retire monitor
      - Finds the 32 threads through their public trace signals, assigns each to its cluster by
        the instance name and names it by its first ``mhartid`` read. It follows every ``mbar``
@@ -217,7 +217,7 @@ Tests
    * - ``top2x2-fabric``
      - As ``top2x2-traffic``, with the fabric reset low for 16 cycles 3,000 cycles after the
        start, while no AXI4-Lite transfer is open.
-     - As ``top2x2-traffic``. Barrier link-up rises again 16 cycles after the fabric reset.
+     - As ``top2x2-traffic``. Barrier link-up stays high through the fabric reset.
    * - ``top2x2-latency``
      - ``alp_mesh_latency`` on an otherwise idle mesh.
      - Prints the remote load-to-use over one and two hops.
@@ -263,8 +263,9 @@ Tests
        the block reads as written while the words next to it keep their values.
 
 The reset tests check the behavior that the Barrier chapter (section Mesh tree) and the
-Interface chapter (section Barrier tree) specify. The tree's registers run on the fabric reset,
-so a cluster in reset keeps forwarding its neighbors' values and its link-up does not fall.
+Interface chapter (section Barrier tree) specify. The tree's registers are reset only while the
+fabric reset and the cluster reset are both asserted, so a cluster in reset keeps forwarding
+its neighbors' values and its link-up does not fall.
 When a cluster that has been running is reset, the tree holds the cluster's own contribution at
 its last value before the reset until the next ``BAR_PRESET`` write. A cluster that had not
 arrived therefore keeps the barrier closed, one that had arrived lets the phase release but
@@ -488,7 +489,7 @@ Measured on the reduced build with seed 11, by the ``top2x2-*`` targets.
        less than 7). A copy of the program that stamps after its arrival instead of before
        failed its stamp check, so the check can see a thread pass before another arrived.
 
-Barrier link-up rose on every inner link 16 cycles after the fabric reset in every run.
+Barrier link-up rose on every inner link 16 cycles after the power-up reset in every run.
 
 With the scoreboard attached, ``top2x2-traffic`` applied and checked between 3,152 and 3,705
 slice requests per cluster, 1,438 to 1,891 of them from the mesh, with every request answered.

@@ -98,7 +98,7 @@ void Tb::note(const char *fmt, ...) {
 
 // port rules at the wrapper: a cluster in reset sends no flit, credit or
 // link-up, the masters are idle in a fabric reset, no interrupt, and tree
-// link-up live from its refill on
+// link-up live from its refill after a reset of both on, through either reset alone
 void port_checks(Tb &tb) {
   Valp_top2x2 *d = tb.dut;
   if (!tb.checking || tb.cycle <= kResetLatency) return;
@@ -115,9 +115,18 @@ void port_checks(Tb &tb) {
     if (credit) tb.error("cluster %u: mesh credit returned (%#x) in reset", c, credit);
   }
 
-  if (!tb.axi_rst_n) {
-    if (tb.axi_rst_cycles >= 2 && d->o_bar_link_up)
-      tb.error("barrier: link-up %#x during the fabric reset", (unsigned)d->o_bar_link_up);
+  // the tree resets only while both resets are asserted, and refills from the release of either
+  bool both = false;
+  for (unsigned c = 0; c < kClusters; c++) {
+    if (tb.axi_rst_n || tb.unit_rst_n[c]) continue;
+    both = true;
+    unsigned up = (unsigned)get_bits(d->o_bar_link_up, c * kDirs, kDirs);
+    if (tb.axi_rst_cycles >= 2 && tb.rst_cycles[c] >= 2 && up)
+      tb.error("barrier: cluster %u link-up %#x in a reset of both", c, up);
+  }
+  if (both) {
+    tb.links_checked = false;
+    tb.fabric_release_cycle = tb.cycle + 1;
     return;
   }
   uint32_t inner = 0, seen = 0;

@@ -67,7 +67,7 @@ int scenario_traffic(Tb &tb, const std::vector<uint32_t> &image) {
   return tb.errors ? 1 : 0;
 }
 
-// the fabric resets under running traffic; the mesh is outside its reset
+// the fabric resets under running traffic; the mesh and the barrier tree are outside its reset
 int scenario_fabric(Tb &tb, const std::vector<uint32_t> &image) {
   if (!run_all(tb, image, kAllClusters)) return 1;
   tb.steps(3000);
@@ -84,8 +84,6 @@ int scenario_fabric(Tb &tb, const std::vector<uint32_t> &image) {
   tb.steps(kResetCycles);
   flits_before = tb.dut->o_mesh_valid;
   tb.axi_rst_n = true;
-  tb.fabric_release_cycle = tb.cycle;
-  tb.links_checked = false;
   tb.step();
   tb.note("mesh valid at the release %#" PRIx64 ", in the first cycle after %#" PRIx64, flits_before,
           (uint64_t)tb.dut->o_mesh_valid);
