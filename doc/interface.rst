@@ -255,7 +255,16 @@ A request (``pkt_req_t``) continues with ``op`` (4 bits), ``amo`` (4),
 25:0 of the thread's address), ``wpoison`` (1) and the 64-bit right-aligned store data,
 which end at bit 0. ``op``, ``amo`` and ``size`` take these values.
 
-======== =================================================================================``hdr_par`` covers. A line write acknowledgment uses the same layout with ``ack`` set. A line
+======== ========================================================================================
+Field    Values
+======== ========================================================================================
+``op``   0 load, 1 store, 2 LR, 3 SC, 4 AMO, 5 ``cbo.clean``, 6 ``cbo.flush``, 7 ``cbo.inval``
+``amo``  0 swap, 1 add, 2 xor, 3 and, 4 or, 5 min, 6 max, 7 minu, 8 maxu
+``size`` 0 byte, 1 halfword, 2 word, 3 doubleword
+======== ========================================================================================
+
+A response (``pkt_rsp_t``) continues with the fields below, which
+``hdr_par`` covers. A line write acknowledgment uses the same layout with ``ack`` set. A line
 write head (``pkt_line_t``) continues with the 15-bit line number in the destination's
 local memory. Each of its four data flits carries two 64-bit words, lower address in bits
 63:0, and the flit's ``poison`` bits mark poisoned words (bit 0 the lower word). A poisoned
