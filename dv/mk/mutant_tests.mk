@@ -8,6 +8,7 @@ mutant-thread-%: $$(THREAD_TB) $$(THREAD_BUILD)/isa/$$(basename $$*).bin
 	@n=$(basename $*); s=$(patsubst .%,%,$(suffix $*)); \
 	m=; case $$n in load_use) m=+load_use;; spin_loop) m=+spin;; reset) m=+reset=$$((300 + 37 * s));; \
 	  store_saturate) m=+saturate;; late_answer) m=+late;; stale_answer) m=+stale;; \
+	  store_epoch*) m=+epochs;; \
 	  random_*) [ $$s = 2 ] && m=+irq=40;; esac; \
 	log=$(THREAD_BUILD)/mutant_$$n.$$s.log; \
 	if $(THREAD_TB) +image=$(THREAD_BUILD)/isa/$$n.bin +seed=$$s $$m > $$log 2>&1; then \

@@ -81,6 +81,7 @@ test-thread: $(THREAD_TB) $(THREAD_QUAD_TB) $(THREAD_PROGS)
 	    runs=$$((runs + 1)); \
 	    m=; case $$n in load_use) m=+load_use;; spin_loop) m=+spin;; reset) m=+reset=$$((300 + 37 * s));; \
       store_saturate) m=+saturate;; late_answer) m=+late;; stale_answer) m=+stale;; \
+	      store_epoch*) m=+epochs;; \
 	      random_*) m=+hold; [ $$s = 2 ] && m="+hold +irq=40";; esac; \
 	    rc=0; $(THREAD_TB) +image=$$p +seed=$$s $$m $(call cov_file,thread_$${n}_$$s) \
 	      > $(THREAD_BUILD)/$$n.$$s.log 2>&1 || rc=$$?; \

@@ -84,7 +84,7 @@ module alp_thread_lsu
   logic [SLICE_W-1:0] window_slice;
   logic window_enabled;
   logic map_fault;
-  logic slot_fault;
+  logic lost_fault;
   logic misaligned;
   logic is_load_type;
   logic is_store_type;
@@ -110,13 +110,28 @@ module alp_thread_lsu
   logic last_fault_r;
 
   logic [COUNT_W-1:0] count_r;
-  logic [EPOCH_W-1:0] epoch_r;
+  logic [COUNT_W-1:0] count_sum;
+  logic [STORE_EPOCH_W-1:0] epoch_r;
+  logic stores_lost_r;
   logic remote_store_r;
   logic [1:0] store_ticks_r;
   logic store_expire_r;
   logic [1:0] acks;
   logic ack_local;
   logic ack_switch;
+  logic lrsp_ack;
+  logic rsp_ack;
+  logic [STORE_EPOCH_W-1:0] lrsp_epoch;
+  logic [STORE_EPOCH_W-1:0] rsp_epoch;
+
+  // acknowledgments that expired epochs still owe
+  logic [STORE_EPOCHS-1:0][COUNT_W-1:0] owed_r;
+  logic [STORE_EPOCHS-1:0][COUNT_W-1:0] owed_nxt;
+  logic [STORE_EPOCHS-1:0] owed_any;
+  logic [STORE_EPOCHS-1:0][1:0] paid;
+  logic [STORE_EPOCHS-1:0] closed;
+  logic free_found;
+  logic [STORE_EPOCH_W-1:0] free_epoch;
 
   logic resv_valid_r;
   logic [31:0] resv_addr_r;
@@ -207,9 +222,10 @@ module alp_thread_lsu
     misaligned = misaligned && !is_cbo;
   end
 
-  // with every slot out of use a slot may never come back, so the access faults
-  assign slot_fault = needs_slot && i_slots_lost;
-  assign o_fault = misaligned || map_fault || slot_fault;
+  // With every slot out of use, or every store epoch owed, the access faults instead of
+  // waiting for answers that may never come.
+  assign lost_fault = needs_slot ? i_slots_lost : stores_lost_r;
+  assign o_fault = misaligned || map_fault || lost_fault;
   always_comb begin
     if (misaligned) begin
       o_cause = is_load_type ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
@@ -285,9 +301,9 @@ module alp_thread_lsu
     req.src.mesh = 1'b0;
     req.src.cluster = '0;
     req.src.id = i_thread_id;
-    req.slot = o_alloc_slot;
+    req.slot = needs_slot ? o_alloc_slot : epoch_r[STORE_EPOCH_W-1:EPOCH_W];
     req.gen = i_alloc_gen;
-    req.epoch = epoch_r;
+    req.epoch = epoch_r[EPOCH_W-1:0];
   end
 
   // launch: direct, or from the launch register after a lost arbitration
@@ -327,32 +343,79 @@ module alp_thread_lsu
     end
   end
 
-  // store acknowledgments
-  assign ack_local = i_lrsp_valid && i_lrsp.ack && (i_lrsp.epoch == epoch_r);
-  assign ack_switch = i_rsp_valid && i_rsp.ack && (i_rsp.epoch == epoch_r);
+  // store acknowledgments: the current epoch is counted, everything else is dropped
+  assign lrsp_ack = i_lrsp_valid && i_lrsp.ack;
+  assign rsp_ack = i_rsp_valid && i_rsp.ack;
+  assign lrsp_epoch = {i_lrsp.slot, i_lrsp.epoch};
+  assign rsp_epoch = {i_rsp.slot, i_rsp.epoch};
+  assign ack_local = lrsp_ack && !stores_lost_r && (lrsp_epoch == epoch_r);
+  assign ack_switch = rsp_ack && !stores_lost_r && (rsp_epoch == epoch_r);
   assign acks = {1'b0, ack_local} + {1'b0, ack_switch};
   assign o_store_err = store_expire_r || (ack_local && i_lrsp.err) || (ack_switch && i_rsp.err);
-  assign o_ack_stale_local = i_lrsp_valid && i_lrsp.ack && (i_lrsp.epoch != epoch_r);
-  assign o_ack_stale_switch = i_rsp_valid && i_rsp.ack && (i_rsp.epoch != epoch_r);
+  assign o_ack_stale_local = lrsp_ack && !ack_local;
+  assign o_ack_stale_switch = rsp_ack && !ack_switch;
+
+  assign count_sum = count_r + COUNT_W'(send && is_store_type) - COUNT_W'(acks)
+                   - COUNT_W'(last_counted_r && last_fault_r);
+
+  // Dropped acknowledgments of an owed epoch pay off its debt. An expiry leaves its count,
+  // less the acknowledgments absorbed in the same cycle, owed to the expiring epoch.
+  always_comb begin
+    for (int e = 0; e < STORE_EPOCHS; e++) begin
+      owed_any[e] = (owed_r[e] != '0);
+      paid[e] = 2'(lrsp_ack && owed_any[e] && (lrsp_epoch == STORE_EPOCH_W'(e)))
+              + 2'(rsp_ack && owed_any[e] && (rsp_epoch == STORE_EPOCH_W'(e)));
+      owed_nxt[e] = owed_r[e] - COUNT_W'(paid[e]);
+    end
+    if (store_expire_r) begin
+      owed_nxt[epoch_r] = count_sum;
+    end
+  end
+
+  // The next epoch after the current one, wrapping, that owes nothing. An expiry passes over
+  // the current epoch, and with every epoch owed the current one may be taken back.
+  always_comb begin
+    closed = owed_any;
+    if (!stores_lost_r) begin
+      closed[epoch_r] = 1'b1;
+    end
+    free_found = 1'b0;
+    free_epoch = epoch_r;
+    for (int i = 1; i <= STORE_EPOCHS; i++) begin
+      if (!free_found && !closed[STORE_EPOCH_W'(epoch_r+STORE_EPOCH_W'(i))]) begin
+        free_found = 1'b1;
+        free_epoch = STORE_EPOCH_W'(epoch_r + STORE_EPOCH_W'(i));
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
       epoch_r <= '0;
+      stores_lost_r <= 1'b0;
+      owed_r <= '0;
       remote_store_r <= 1'b0;
       store_ticks_r <= '0;
       store_expire_r <= 1'b0;
     end else begin
       logic [COUNT_W-1:0] count_nxt;
-      count_nxt = count_r + COUNT_W'(send && is_store_type) - COUNT_W'(acks)
-                - COUNT_W'(last_counted_r && last_fault_r);
+      count_nxt = count_sum;
       store_expire_r <= 1'b0;
       if (store_expire_r) begin
         // stores are held at MEM in this cycle, so nothing new carries the old epoch
         count_nxt = '0;
-        epoch_r <= epoch_r + 1'b1;
+        if (free_found) begin
+          epoch_r <= free_epoch;
+        end else if (count_sum != '0) begin
+          stores_lost_r <= 1'b1;
+        end
+      end else if (stores_lost_r && free_found) begin
+        epoch_r <= free_epoch;
+        stores_lost_r <= 1'b0;
       end
       count_r <= count_nxt;
+      owed_r <= owed_nxt;
 
       if (send && is_store_type && (tgt == TGT_MESH)) begin
         remote_store_r <= 1'b1;
@@ -415,5 +478,11 @@ module alp_thread_lsu
   // nothing new carries the old epoch once the count is cleared
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store_expire_r |-> !send);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store_expire_r |=> (count_r == '0));
+  // the counted epoch owes nothing, and without one nothing is counted
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !stores_lost_r |-> !owed_any[epoch_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_lost_r |-> (count_r == '0));
+  for (genvar e = 0; e < STORE_EPOCHS; e++) begin : g_owed_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[e] >= COUNT_W'(paid[e]));
+  end
 
 endmodule

@@ -84,6 +84,11 @@ package alp_thread_pkg;
   localparam int unsigned LATE_W = 3;
   localparam logic [LATE_W-1:0] LATE_FPU = 3'd4;
 
+  // A store, cbo or register write takes no load slot, so its store epoch travels in the
+  // slot and epoch return fields together.
+  localparam int unsigned STORE_EPOCH_W = SLOT_W + EPOCH_W;
+  localparam int unsigned STORE_EPOCHS = 2 ** STORE_EPOCH_W;
+
   // performance events, one bit per event number of hpm_event_e (bit 0 unused)
   localparam int unsigned HPM_EVENTS = 16;
 

@@ -1,5 +1,6 @@
 module alp_thread_tb_quad
   import alp_pkg::*;
+  import alp_thread_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -67,7 +68,8 @@ module alp_thread_tb_quad
     output logic [           1:0]       o_probe_wb_poison,
     output logic                        o_probe_launch_valid,
     output logic [          31:0]       o_probe_mem_insn,
-    output logic [   EPOCH_W-1:0]       o_probe_epoch,
+    output logic [STORE_EPOCH_W-1:0]       o_probe_epoch,
+    output logic                        o_probe_store_expire,
     output logic [LOAD_SLOTS-1:0][ 1:0] o_probe_late_state
 );
 
@@ -160,7 +162,8 @@ module alp_thread_tb_quad
   logic [T-1:0][1:0] wb_poison;
   logic [T-1:0] launch_valid;
   logic [T-1:0][31:0] mem_insn;
-  logic [T-1:0][EPOCH_W-1:0] epoch;
+  logic [T-1:0][STORE_EPOCH_W-1:0] epoch;
+  logic [T-1:0] store_expire;
   logic [T-1:0][LOAD_SLOTS-1:0][1:0] late_state;
 
   for (genvar t = 0; t < T; t++) begin : g_probe
@@ -176,6 +179,7 @@ module alp_thread_tb_quad
     assign launch_valid[t] = u_quad.g_thread[t].u_thread.u_lsu.launch_valid_r;
     assign mem_insn[t] = u_quad.g_thread[t].u_thread.mem_insn_r;
     assign epoch[t] = u_quad.g_thread[t].u_thread.u_lsu.epoch_r;
+    assign store_expire[t] = u_quad.g_thread[t].u_thread.u_lsu.store_expire_r;
     assign late_state[t] = u_quad.g_thread[t].u_thread.u_late.state_r;
   end
 
@@ -191,6 +195,7 @@ module alp_thread_tb_quad
   assign o_probe_launch_valid = launch_valid[sel];
   assign o_probe_mem_insn = mem_insn[sel];
   assign o_probe_epoch = epoch[sel];
+  assign o_probe_store_expire = store_expire[sel];
   assign o_probe_late_state = late_state[sel];
 
   // the other threads stay stopped

@@ -1,5 +1,6 @@
 module alp_thread_tb_single
   import alp_pkg::*;
+  import alp_thread_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -65,7 +66,8 @@ module alp_thread_tb_single
     output logic [           1:0]       o_probe_wb_poison,
     output logic                        o_probe_launch_valid,
     output logic [          31:0]       o_probe_mem_insn,
-    output logic [   EPOCH_W-1:0]       o_probe_epoch,
+    output logic [STORE_EPOCH_W-1:0]       o_probe_epoch,
+    output logic                        o_probe_store_expire,
     output logic [LOAD_SLOTS-1:0][ 1:0] o_probe_late_state
 );
 
@@ -126,6 +128,7 @@ module alp_thread_tb_single
   assign o_probe_launch_valid = u_thread.u_lsu.launch_valid_r;
   assign o_probe_mem_insn = u_thread.mem_insn_r;
   assign o_probe_epoch = u_thread.u_lsu.epoch_r;
+  assign o_probe_store_expire = u_thread.u_lsu.store_expire_r;
   assign o_probe_late_state = u_thread.u_late.state_r;
 
 endmodule

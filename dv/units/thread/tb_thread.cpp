@@ -51,6 +51,13 @@ constexpr unsigned kLateStoreLatency = 250;
 constexpr unsigned kRemoteStale = 3;
 constexpr unsigned kStaleReuses = 8;
 constexpr uint64_t kStaleData = 0xBAD0BAD0BAD0BAD0ull;
+// remote cluster whose store acknowledgments are held until the program releases them with a
+// load from one of the release offsets of the control space
+constexpr unsigned kRemoteHeld = 8;
+constexpr uint32_t kReleaseOne = 0x0F0;  // the oldest, kReleaseDelay cycles later
+constexpr uint32_t kReleaseAtExpiry = 0x0F4;  // the oldest, in the next cycle of a store expiry
+constexpr uint32_t kReleaseAll = 0x0F8;  // all of them, from kReleaseDelay cycles later on
+constexpr unsigned kReleaseDelay = 40;
 constexpr unsigned kStoreCountMax = 63;
 constexpr unsigned kTickPeriod = 64;
 constexpr unsigned kDisabledSlice = 7;
@@ -115,6 +122,7 @@ struct Request {
   unsigned slot, gen, epoch;
   unsigned tgt;
   uint64_t cycle;
+  unsigned stamp;  // store expiries seen before the store was counted
 };
 
 struct Response {
@@ -126,6 +134,7 @@ struct Response {
   bool stale;  // held back past the quarantine of its slot
   bool ack;
   unsigned slot, gen, epoch;
+  unsigned stamp;
   uint64_t data;
   bool poison, err;
 };
@@ -472,6 +481,12 @@ class Bench {
   unsigned stale_pulses_ = 0;
   unsigned most_reuses_ = 0;
 
+  // store acknowledgments held for the program, and the expiries of the store count
+  std::deque<Response> held_acks_;
+  bool release_at_expiry_ = false;
+  unsigned expiries_ = 0;
+  unsigned expected_stale_acks_ = 0;
+
   // fpu
   std::deque<FpuResult> fpu_q_;
   bool fpu_req_ready_ = false;
@@ -515,6 +530,7 @@ class Bench {
   bool expect_saturation_ = false;
   bool expect_late_ = false;
   bool expect_stale_ = false;
+  bool expect_epochs_ = false;
   bool hold_ = false;
   unsigned irq_period_ = 0;
   uint64_t reset_at_ = 0;
@@ -555,6 +571,8 @@ void Bench::clear_in_flight() {
   switch_q_.clear();
   delayed_.clear();
   held_.clear();
+  held_acks_.clear();
+  release_at_expiry_ = false;
   fpu_q_.clear();
   last_handshake_ = false;
   outstanding_ = 0;
@@ -587,6 +605,7 @@ void Bench::respond(const Request& r, uint64_t data, bool poison, bool err, bool
   p.slot = r.slot;
   p.gen = r.gen;
   p.epoch = r.epoch;
+  p.stamp = r.stamp;
   unsigned bytes = 1u << r.size;
   p.data = (bytes == 8) ? data : (data & ((1ull << (8 * bytes)) - 1));
   p.poison = poison;
@@ -624,6 +643,9 @@ void Bench::respond(const Request& r, uint64_t data, bool poison, bool err, bool
       // a slot times out at its third tick; answer at that tick or one or two cycles later
       uint64_t third = (r.cycle / kTickPeriod + 2) * kTickPeriod + (kTickPeriod - 1);
       p.due = third + rand_below(3);
+    } else if (cluster == kRemoteHeld && ack) {
+      held_acks_.push_back(p);
+      return;
     } else if (p.stale) {
       // data that no load of the program reads, so a wrong fill shows in its checks
       p.data = kStaleData;
@@ -679,6 +701,19 @@ void Bench::perform(const Request& r) {
     } else {
       uint64_t v = 0;
       if (off == 0) v = 0x414C0101;
+      if (off == kReleaseOne && !held_acks_.empty()) {
+        held_acks_.front().due = cycle_ + kReleaseDelay;
+        delayed_.push_back(held_acks_.front());
+        held_acks_.pop_front();
+      }
+      if (off == kReleaseAtExpiry) release_at_expiry_ = true;
+      if (off == kReleaseAll) {
+        for (Response& q : held_acks_) {
+          q.due = cycle_ + kReleaseDelay;
+          delayed_.push_back(q);
+        }
+        held_acks_.clear();
+      }
       else if (off == kMsip) v = msip_;
       else if (off >= kMailbox && off < kMailbox + 128) v = mailbox_[(off - kMailbox) / 4];
       respond(r, v, false, false, false);
@@ -701,6 +736,7 @@ void Bench::perform(const Request& r) {
     unsigned cluster = (r.addr >> 26) & 15;
     if (cluster == kRemoteSilent) return;
     if (cluster != kRemoteServed && cluster != kRemoteSlow && cluster != kRemoteLate &&
+        cluster != kRemoteHeld &&
         cluster != kRemoteStale) {
       respond(r, 0, !store_type, store_type, store_type);
       return;
@@ -807,6 +843,14 @@ void Bench::drive() {
     local_q_.pop_front();
     lrsp_valid_ = true;
   }
+  // an answer in the cycle of the expiry belongs to the expiring epoch
+  if (release_at_expiry_ && top_->o_probe_store_expire && !held_acks_.empty()) {
+    Response p = held_acks_.front();
+    held_acks_.pop_front();
+    p.due = cycle_;
+    switch_q_.push_front(p);
+    release_at_expiry_ = false;
+  }
   if (!switch_q_.empty() && switch_q_.front().due <= cycle_) {
     rsp_ = switch_q_.front();
     switch_q_.pop_front();
@@ -850,6 +894,7 @@ void Bench::drive() {
       if (aq_pending_ && p.slot == aq_slot_) aq_pending_ = false;
     }
     if (p.stale) stale_delivered_++;
+    if (p.ack && p.stamp != expiries_) expected_stale_acks_++;
   }
 
   // fpu
@@ -910,6 +955,13 @@ void Bench::sample() {
     r.slot = get_bits(w, creq.slot);
     r.gen = get_bits(w, creq.gen);
     r.epoch = get_bits(w, creq.epoch);
+    // A store-type request carries its store epoch in slot and epoch. One that differs from
+    // the current epoch waited in the launch register across the last expiry.
+    r.stamp = expiries_;
+    if ((r.op == MOP_STORE || r.op >= MOP_CBO_CLEAN) && expiries_ != 0 &&
+        ((r.slot << 2) | r.epoch) != unsigned(top_->o_probe_epoch)) {
+      r.stamp = expiries_ - 1;
+    }
     r.tgt = top_->o_req_tgt;
     r.cycle = cycle_;
     // a request that takes a slot must not carry the generation of an answer still held
@@ -957,6 +1009,7 @@ void Bench::sample() {
   for (int i = 2; i > 0; i--) mbar_pipe_[i] = mbar_pipe_[i - 1];
   mbar_pipe_[0] = top_->o_mbar;
   trace();
+  if (top_->o_probe_store_expire) expiries_++;
 }
 
 void Bench::trace() {
@@ -984,10 +1037,9 @@ void Bench::trace() {
   if (trap) traps_++;
   // a FENCE retires only after every load and every store of the current epoch is answered
   if (!trap && (insn & 0x707F) == 0x000F) {
-    unsigned epoch = top_->o_probe_epoch;
     fences_checked_++;
     for (const Response& q : in_flight_) {
-      if (q.bound && (!q.ack || q.epoch == epoch)) {
+      if (q.bound && (!q.ack || q.stamp == expiries_)) {
         fail("FENCE retired before an earlier access was answered");
         break;
       }
@@ -1220,6 +1272,15 @@ int Bench::run() {
       pass = false;
     }
   }
+  if (expect_epochs_) {
+    // the program receives no load answer that the thread must drop
+    printf("store acknowledgments: %u expiries, %u after the expiry of their epoch, %u counted as stale\n",
+           expiries_, expected_stale_acks_, stale_pulses_);
+    if (stale_pulses_ != expected_stale_acks_) {
+      printf("FAIL: every acknowledgment of an expired epoch must be counted once, and no other\n");
+      pass = false;
+    }
+  }
   if (expect_stale_) {
     // the program receives no other answer that the thread must drop
     printf("stale answers: %u delivered, the last after %u reuses of its slot, %u counted as stale\n",
@@ -1286,6 +1347,7 @@ int main(int argc, char** argv) {
     if (std::string(argv[i]) == "+saturate") bench.expect_saturation_ = true;
     if (std::string(argv[i]) == "+late") bench.expect_late_ = true;
     if (std::string(argv[i]) == "+stale") bench.expect_stale_ = true;
+    if (std::string(argv[i]) == "+epochs") bench.expect_epochs_ = true;
     if (std::string(argv[i]) == "+hold") bench.hold_ = true;
     if (std::string(argv[i]).rfind("+irq=", 0) == 0) bench.irq_period_ = atoi(argv[i] + 5);
     if (std::string(argv[i]).rfind("+reset=", 0) == 0) bench.reset_at_ = atoi(argv[i] + 7);

@@ -23,6 +23,12 @@
    loads around the tick that times their slot out */
 #define REMOTE_SLOW_CLUSTER 4
 #define REMOTE_LATE_CLUSTER 7
+/* cluster 8 holds its store acknowledgments until a load from a release address: the oldest
+   40 cycles later, the oldest in the next cycle in which the store count expires, or all */
+#define REMOTE_HELD_CLUSTER 8
+#define RELEASE_ONE 0x401000F0
+#define RELEASE_AT_EXPIRY 0x401000F4
+#define RELEASE_ALL 0x401000F8
 
 /* a mailbox write of this value asks the testbench for a stop and a new start */
 #define RESTART_CODE 0x5707
