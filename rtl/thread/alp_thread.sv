@@ -1177,7 +1177,8 @@ module alp_thread
       wb_serialize_r <= mem_serialize;
       wb_fence_i_r <= (mem_dec_r.unit == UNIT_FENCE_I);
       wb_buffer_flush_r <= mem_buffer_flush;
-      wb_pmp_fault_r <= mem_go && !lsu_sc_fail && !lsu_noop && lsu_pmp_fault;
+      // an SC that fails for want of a reservation is still checked, and PMP wins
+      wb_pmp_fault_r <= mem_go && !lsu_noop && lsu_pmp_fault;
     end
   end
 

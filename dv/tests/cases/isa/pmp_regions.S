@@ -52,6 +52,20 @@ amo_read_only:
   amoadd.w a0, a0, (s0)
   EXPECT_TRAP_AT CAUSE_STORE_ACCESS, amo_read_only, 5
 
+  // an SC without a reservation is checked like a store and leaves rd alone
+  li a2, 7
+sc_read_only:
+  sc.d a2, a0, (s0)
+  EXPECT_TRAP_AT CAUSE_STORE_ACCESS, sc_read_only, 16
+  bne s9, s0, fail_mtval
+  CHECK_EQ a2, 7, 17
+  addi a1, s0, 512
+sc_no_access:
+  sc.w a2, a0, (a1)
+  EXPECT_TRAP_AT CAUSE_STORE_ACCESS, sc_no_access, 18
+  bne s9, a1, fail_mtval
+  CHECK_EQ a2, 7, 19
+
   // entry 3 alone
   sw a0, 256(s0)
   lw a0, 508(s0)
@@ -94,7 +108,7 @@ load_unmatched:
   EXPECT_NO_TRAP 13
 
   BACK_TO_M
-  CHECK_EQ s11, 8, 14
+  CHECK_EQ s11, 10, 14
   j test_pass
 
 fail_1:
