@@ -242,9 +242,9 @@ Field       Bits  Meaning
 ``dst``     4     Destination cluster id
 ``src``     4     Return field: source cluster id of a request or line write, echoed in its answer
 ``id``      5     Return field: requesting thread, or the block engine's line slot
-``slot``    2     Return field: load slot of the thread
+``slot``    2     Return field: load slot of the thread, or bits 3:2 of a store's epoch
 ``gen``     2     Return field: generation of the load slot
-``epoch``   2     Return field: store epoch of the thread
+``epoch``   2     Return field: bits 1:0 of a store's epoch
 =========== ===== ==============================================================================
 
 A request (``pkt_req_t``) continues with ``op`` (4 bits, as in ``mop_e``), ``amo`` (4),
@@ -295,8 +295,11 @@ private or a reserved tag, or of a kind a remote address
 does not allow
 ========================================================== ==============================================================
 
-A response whose slot, generation or epoch no longer matches the thread's state is dropped
-by the thread and counted in ``ERR_MESH``. The target accepts at most eight requests from the
+A store, cbo or register write takes no load slot, so it carries the thread's 4-bit store epoch
+in ``slot`` and ``epoch`` together, and every target echoes both unchanged. A load answer whose
+slot or generation no longer matches the thread's state is dropped by the thread and counted in
+``ERR_MESH``, and so is an acknowledgment of any store epoch but the thread's current one.
+The target accepts at most eight requests from the
 mesh at a time, at most four of them for one home slice, and a request that finds no room
 waits in the router. Responses never wait on requests, because every requester has set aside
 room for every answer it can receive.

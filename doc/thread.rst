@@ -114,7 +114,8 @@ size, sign, FP flag and whether the target is the mesh, and its 2-bit generation
 every allocation, as described in Stale generations. A request carries the slot number and
 generation, and a response fills the slot only if both match and the slot is waiting. The slot
 sign- or zero-extends the data and NaN-boxes an ``flw`` result. Stores and cbo operations take
-no slot.
+no slot, and their requests carry the store epoch in the slot and epoch fields instead (Remote
+timeouts).
 
 A slot passes through these states:
 
@@ -166,13 +167,29 @@ that arrives while the slot is full or quarantined is discarded. A quarantined s
 allocated. Answers to the own slice and other slices of the cluster are never timed out.
 
 Stores are counted rather than tracked. The thread counts unacknowledged stores and cbo
-operations in a 6-bit counter and holds a further store in MEM at 63. Every request carries the
-thread's store epoch, and only acknowledgments of the current epoch are counted. Once a store to
-the mesh is outstanding, three ticks without any acknowledgment expire the count: the counter is
-cleared, the epoch advances and ``msterr`` is set. An acknowledgment with the error flag also
-sets ``msterr``. Stores are held in MEM in the cycle of the expiry, so no new store carries the
-old epoch. The expiry also forgets stores to the cluster's own slices that are still
+operations in a 6-bit counter and holds a further store in MEM at 63. Every store carries the
+thread's 4-bit store epoch (``STORE_EPOCH_W``), its upper two bits in the ``slot`` return field
+and its lower two in ``epoch``, and only acknowledgments of the current epoch are counted. Once
+a store to the mesh is outstanding, three ticks without any acknowledgment expire the count: the
+counter is cleared, ``msterr`` is set and the thread moves to another epoch. An acknowledgment of
+the current epoch with the error flag also sets ``msterr``. Stores are held in MEM in the cycle of
+the expiry. The expiry also forgets stores to the cluster's own slices that are still
 unacknowledged, so a FENCE after a timeout does not wait for them.
+
+An epoch is not used again while an acknowledgment of it may still come. At an expiry the count,
+less the acknowledgments that arrive in the same cycle, becomes the owed count of the expiring
+epoch, and the thread moves to the next epoch, counting up and wrapping, that owes nothing. An
+acknowledgment that arrives in the cycle of the expiry is absorbed by it and is not counted in
+``ERR_MESH``. An acknowledgment of an owed epoch decrements that epoch's owed count and is
+dropped. A store that waits in the launch register at the expiry keeps the old epoch and is owed
+with the rest. An acknowledgment that is lost for good keeps its epoch owed until the cluster is
+reset, and neither a stop nor a start clears the owed counts.
+
+An expiry that finds all fifteen other epochs owed leaves the thread without an epoch to count
+in, unless the expiring epoch itself owes nothing, in which case the thread keeps it. Without an
+epoch, a store or cbo does not wait but raises a store access fault (cause 7) in MEM with
+``mtval`` set to the address. The first owed epoch to drain becomes the current one, and stores
+are taken again. Loads, atomics and FENCE are not affected.
 
 Stale generations
 ~~~~~~~~~~~~~~~~~
@@ -193,7 +210,7 @@ address, so the thread never waits forever on answers that may not come.
 
 Every response that the thread drops is counted in ``ERR_MESH``: a load answer that fills no
 slot (its generation does not match, or the slot is not waiting for it) and an acknowledgment of
-an old store epoch. The thread reports each drop as a one-cycle pulse on ``o_rsp_stale``, one
+any epoch but the current one, owed or not. The thread reports each drop as a one-cycle pulse on ``o_rsp_stale``, one
 cycle after the answer. Both ports can drop an answer in the same cycle, and the second pulse
 then follows in the next cycle.
 
@@ -291,7 +308,8 @@ The thread raises a precise fault in MEM, with ``mtval`` set to the address, for
   word (Interface, Access rules),
 * a misaligned access (cause 4 for loads and LR, 6 otherwise). cbo operations are never
   misaligned,
-* a load, LR, SC or AMO while all four load slots are out of use (Stale generations).
+* a load, LR, SC or AMO while all four load slots are out of use (Stale generations),
+* a store or cbo while every store epoch is owed (Remote timeouts).
 
 Access faults are cause 5 for loads and LR and cause 7 otherwise. A cbo to the remote,
 scratchpad, slice-register or control space retires at once without a request and is not
@@ -331,7 +349,8 @@ LR reservation
 
 The thread keeps the address of the last LR and a valid bit. An LR that launches sets them, and
 every SC clears the bit. An SC whose address differs from the reservation or finds it invalid
-fails in the thread, writes 1 to ``rd`` and sends nothing. A matching SC is sent and its result
+fails in the thread, writes 1 to ``rd`` and sends nothing, unless PMP denies it a write, in which
+case it traps (Exceptions). A matching SC is sent and its result
 comes from the slice. A thread start clears the reservation. Traps do not.
 
 Cache block operations
@@ -498,8 +517,10 @@ Machine software interrupt 3     0                          MEM, with bit 63 of 
 ========================== ===== ========================== ==================================
 
 Within one instruction the order is: fetch fault or illegal encoding, poisoned source, misaligned
-target, MEM illegal checks, ECALL, EBREAK, address faults, PMP. An interrupt taken on an
-instruction in MEM takes precedence over all of its exceptions.
+target, MEM illegal checks, ECALL, EBREAK, address faults, PMP. The failure of an SC without a
+matching reservation comes after all of these. It is not an exception, and an SC that PMP denies
+traps whether or not it holds the reservation. An interrupt taken on an instruction in MEM takes
+precedence over all of its exceptions.
 
 The only interrupt is the machine software interrupt, ``mip.MSIP``, driven by the thread's bit of
 the control block's software interrupt register. The quad registers these bits at its port,
@@ -619,6 +640,16 @@ WB a cycle earlier (kind, ``epc``, the ``taken`` and ``mret`` flags, and ``targe
 pc of the next instruction to reach WB), and each start and stop. The random streams run with
 the trace hold raised in a fifth of the cycles, and answers carry random missed bits. No test
 reads the event counters of a program yet.
+
+A remote cluster of the testbench holds store acknowledgments until the program releases them
+with a load from the control space, either after 40 cycles or in the next cycle of a store
+expiry. ``store_epoch_wrap`` delivers an acknowledgment four expiries late while a FENCE waits
+for a newer store. ``store_epoch_owed`` has an acknowledgment absorbed in the cycle of the
+expiry, leaves fifteen epochs owed, checks the store and cbo faults after a seventeenth expiry,
+and takes stores again when one acknowledgment drains its epoch. In these programs and in
+``store_epoch`` the testbench also checks that the stale count equals the number of
+acknowledgments delivered after the expiry of their epoch. ``pmp_regions`` runs SCs without a
+reservation into denied regions.
 
 ``make test-csr`` runs the CSR file alone, with directed cases and 200,000 random cycles against
 a model of the CSRs. Its counter cases count across the two words of ``mcycle`` and ``minstret``

@@ -130,8 +130,11 @@ module alp_thread_lsu
   logic [STORE_EPOCHS-1:0] owed_any;
   logic [STORE_EPOCHS-1:0][1:0] paid;
   logic [STORE_EPOCHS-1:0] closed;
+  logic [STORE_EPOCHS-1:0] open_above;
   logic free_found;
   logic [STORE_EPOCH_W-1:0] free_epoch;
+  logic free_found_r;
+  logic [STORE_EPOCH_W-1:0] free_epoch_r;
 
   logic resv_valid_r;
   logic [31:0] resv_addr_r;
@@ -373,20 +376,37 @@ module alp_thread_lsu
   end
 
   // The next epoch after the current one, wrapping, that owes nothing. An expiry passes over
-  // the current epoch, and with every epoch owed the current one may be taken back.
+  // the current epoch, and with every epoch owed the current one may be taken back. The search
+  // is registered. Its state is at most one cycle old when used, because two expiries, or an
+  // expiry and a return from the lost state, are never in adjacent cycles, and an epoch that
+  // drained in the last cycle is only found a cycle later.
   always_comb begin
     closed = owed_any;
     if (!stores_lost_r) begin
       closed[epoch_r] = 1'b1;
     end
-    free_found = 1'b0;
-    free_epoch = epoch_r;
-    for (int i = 1; i <= STORE_EPOCHS; i++) begin
-      if (!free_found && !closed[STORE_EPOCH_W'(epoch_r+STORE_EPOCH_W'(i))]) begin
-        free_found = 1'b1;
-        free_epoch = STORE_EPOCH_W'(epoch_r + STORE_EPOCH_W'(i));
+    for (int e = 0; e < STORE_EPOCHS; e++) begin
+      open_above[e] = !closed[e] && (STORE_EPOCH_W'(e) > epoch_r);
+    end
+    free_found = (closed != '1);
+    free_epoch = '0;
+    for (int e = STORE_EPOCHS - 1; e >= 0; e--) begin
+      if ((open_above != '0) ? open_above[e] : !closed[e]) begin
+        free_epoch = STORE_EPOCH_W'(e);
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_found_r <= 1'b0;
+    end else begin
+      free_found_r <= free_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_epoch_r <= free_epoch;
   end
 
   always_ff @(posedge i_clk) begin
@@ -405,13 +425,13 @@ module alp_thread_lsu
       if (store_expire_r) begin
         // stores are held at MEM in this cycle, so nothing new carries the old epoch
         count_nxt = '0;
-        if (free_found) begin
-          epoch_r <= free_epoch;
+        if (free_found_r) begin
+          epoch_r <= free_epoch_r;
         end else if (count_sum != '0) begin
           stores_lost_r <= 1'b1;
         end
-      end else if (stores_lost_r && free_found) begin
-        epoch_r <= free_epoch;
+      end else if (stores_lost_r && free_found_r) begin
+        epoch_r <= free_epoch_r;
         stores_lost_r <= 1'b0;
       end
       count_r <= count_nxt;
@@ -481,6 +501,10 @@ module alp_thread_lsu
   // the counted epoch owes nothing, and without one nothing is counted
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stores_lost_r |-> !owed_any[epoch_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_lost_r |-> (count_r == '0));
+  // the registered search is never stale where it is used
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (store_expire_r || stores_lost_r) && free_found_r |->
+                   !owed_any[free_epoch_r] && (stores_lost_r || (free_epoch_r != epoch_r)));
   for (genvar e = 0; e < STORE_EPOCHS; e++) begin : g_owed_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[e] >= COUNT_W'(paid[e]));
   end
