@@ -67,6 +67,7 @@ module alp_block_engine
   input  logic             i_tx_ready,
   input  logic             i_ack_valid,
   input  logic [TID_W-1:0] i_ack_id,
+  input  logic [GEN_W-1:0] i_ack_gen,
   input  logic             i_ack_err,
 
   // mesh interface: incoming line writes from other clusters
@@ -183,6 +184,7 @@ module alp_block_engine
   logic timeout;
   logic timed_out;
   logic owed_full;
+  logic tx_blocked;
   logic rd_offer;
   logic [BLK_ROW_W-1:0] rd_row;
   logic [BLK_BUF_W-1:0] rd_slot;
@@ -205,7 +207,7 @@ module alp_block_engine
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_clear(cmd_done),
-    .i_read_go(bank_source && !(kind_to_axi && axi_stop)),
+    .i_read_go(bank_source && !(kind_to_axi && axi_stop) && !tx_blocked),
     .i_grant(cmd_grant),
     .o_read_offer(rd_offer),
     .o_read_row(rd_row),
@@ -409,7 +411,9 @@ module alp_block_engine
     .i_tx_ready(i_tx_ready),
     .i_ack_valid(i_ack_valid),
     .i_ack_id(i_ack_id),
+    .i_ack_gen(i_ack_gen),
     .i_ack_err(i_ack_err),
+    .o_blocked(tx_blocked),
     .o_fail(tx_fail),
     .o_done(tx_done),
     .o_err_mesh(o_err_mesh)

@@ -23,20 +23,19 @@ module alp_block_tx
   input  logic             i_tx_ready,
   input  logic             i_ack_valid,
   input  logic [TID_W-1:0] i_ack_id,
+  input  logic [GEN_W-1:0] i_ack_gen,
   input  logic             i_ack_err,
 
+  // a move that cannot start ends at once
+  output logic o_blocked,
   output logic o_fail,
   output logic o_done,
   output logic o_err_mesh
 );
 
   localparam int unsigned PEND_W = 6;
-
-  typedef enum logic [1:0] {
-    SLOT_FREE  = 2'd0,
-    SLOT_BUSY  = 2'd1,
-    SLOT_STALE = 2'd2
-  } slot_e;
+  localparam int unsigned GENS = 1 << GEN_W;
+  localparam int unsigned AGE_W = 2;
 
   logic [BLK_LINE_W:0] tx_line_r;
   logic [2:0] tx_flit_r;
@@ -48,22 +47,34 @@ module alp_block_tx
   logic tx_line_ready;
   logic tx_drop;
   logic tx_abandon_r;
-  slot_e [BLK_LINES-1:0] slot_r;
-  logic [BLK_LINES-1:0][2:0] slot_age_r;
-  logic [BLK_LINES-1:0] slot_busy;
+  logic [BLK_LINES-1:0] slot_busy_r;
+  logic [BLK_LINES-1:0][GEN_W-1:0] slot_gen_r;
+  logic [BLK_LINES-1:0][GENS-1:0] slot_stale_r;
+  logic [BLK_LINES-1:0][AGE_W-1:0] slot_age_r;
   logic [BLK_LINES-1:0] slot_timeout;
-  logic ack_hit;
+  logic [BLK_LINES-1:0] slot_dead;
+  logic [BLK_LINES-1:0] busy_stale;
+  logic [BLK_LINES-1:0] ack_done;
+  logic [BLK_LINES-1:0] ack_late;
+  logic ack_line;
+  logic ack_match;
   logic ack_fail;
+  logic ack_count;
   logic [BLK_LINE_W-1:0] ack_idx;
+  logic head_fire;
+  logic [GEN_W-1:0] head_gen;
+  logic tx_start;
+  logic dead_r;
 
   assign tx_idx = tx_line_r[BLK_LINE_W-1:0];
   assign tx_slot_lo = {tx_idx[BLK_BUF_W-2:0], 1'b0};
   assign tx_slot_hi = {tx_idx[BLK_BUF_W-2:0], 1'b1};
   assign tx_line_ready = i_go && (tx_line_r < (BLK_LINE_W + 1)'(BLK_LINES))
                          && i_full[tx_slot_lo] && i_full[tx_slot_hi];
-  assign o_tx_valid = tx_line_ready && (slot_r[tx_idx] == SLOT_FREE) && !tx_abandon_r;
+  assign o_tx_valid = tx_line_ready && !tx_abandon_r;
   assign tx_fire = o_tx_valid && i_tx_ready;
   assign tx_drop = tx_line_ready && tx_abandon_r;
+  assign head_fire = tx_fire && (tx_flit_r == '0);
 
   // A head that the mesh interface leaves waiting for three ticks ends the move. Each line that
   // is left is then read and dropped as a failed line write, so the command still completes.
@@ -98,6 +109,7 @@ module alp_block_tx
     head.head.kind = PKT_LINE;
     head.head.dst = i_cluster;
     head.head.id = TID_W'(tx_idx);
+    head.head.gen = head_gen;
     head.line = {i_dest_block, tx_idx};
     slot = (tx_flit_r > 3'd2) ? tx_slot_hi : tx_slot_lo;
     pair = {~tx_flit_r[0], 1'b0};
@@ -141,50 +153,111 @@ module alp_block_tx
     end
   end
 
-  assign ack_idx = i_ack_id[BLK_LINE_W-1:0];
-  assign ack_hit = i_ack_valid && (i_ack_id[TID_W-1:BLK_LINE_W] == '0);
-  assign ack_fail = ack_hit && i_ack_err && (slot_r[ack_idx] == SLOT_BUSY);
+  // generation of the next line write: the first after the last one used that has no
+  // acknowledgment outstanding
+  logic [GEN_W-1:0] alloc_gen;
+  logic [GEN_W-1:0] held_gen_r;
+  logic head_held_r;
 
-  // A line write that sees no acknowledgment by its third tick fails. Its slot then stays out
-  // of use until the late acknowledgment arrives or seven more ticks pass, so that a late
-  // acknowledgment is never taken for a newer line write.
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    alloc_gen = slot_gen_r[tx_idx];
+    for (int i = 1; i <= GENS; i++) begin
+      if (!found && !slot_stale_r[tx_idx][GEN_W'(slot_gen_r[tx_idx]+GEN_W'(i))]) begin
+        found = 1'b1;
+        alloc_gen = GEN_W'(slot_gen_r[tx_idx] + GEN_W'(i));
+      end
+    end
+  end
+
+  // A late acknowledgment can free an earlier generation while the head waits, so the choice
+  // is held until the head is taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      head_held_r <= 1'b0;
+    end else begin
+      head_held_r <= head_waiting;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_gen_r <= head_gen;
+  end
+
+  assign head_gen = head_held_r ? held_gen_r : alloc_gen;
+
+  // acknowledgments, matched on id and generation
+  assign ack_idx = i_ack_id[BLK_LINE_W-1:0];
+  assign ack_line = i_ack_valid && (i_ack_id[TID_W-1:BLK_LINE_W] == '0);
+
+  always_comb begin
+    for (int l = 0; l < BLK_LINES; l++) begin
+      ack_done[l] = ack_line && (ack_idx == BLK_LINE_W'(l)) && slot_busy_r[l]
+                    && (slot_gen_r[l] == i_ack_gen);
+      ack_late[l] = ack_line && (ack_idx == BLK_LINE_W'(l)) && slot_stale_r[l][i_ack_gen];
+      slot_timeout[l] = i_tick && slot_busy_r[l] && !ack_done[l]
+                        && (slot_age_r[l] == AGE_W'(BLK_TIMEOUT_TICKS - 1));
+      slot_dead[l] = (slot_stale_r[l] == '1);
+      busy_stale[l] = slot_stale_r[l][slot_gen_r[l]];
+    end
+  end
+
+  assign ack_match = (ack_done != '0);
+  assign ack_fail = ack_match && i_ack_err;
+  assign ack_count = i_ack_valid && (i_ack_err || !ack_match);
+
+  // A line write that sees no acknowledgment by its third tick fails, and its generation stays
+  // stale until that acknowledgment arrives, however late.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_r <= {BLK_LINES{SLOT_FREE}};
+      slot_busy_r <= '0;
+      slot_gen_r <= '0;
+      slot_stale_r <= '0;
       slot_age_r <= '0;
     end else begin
       for (int l = 0; l < BLK_LINES; l++) begin
-        if (ack_hit && ack_idx == BLK_LINE_W'(l)) begin
-          slot_r[l] <= SLOT_FREE;
+        if (ack_late[l]) begin
+          slot_stale_r[l][i_ack_gen] <= 1'b0;
+        end
+        if (head_fire && tx_idx == BLK_LINE_W'(l)) begin
+          slot_gen_r[l] <= head_gen;
+        end
+        if (ack_done[l]) begin
+          slot_busy_r[l] <= 1'b0;
+        end else if (slot_timeout[l]) begin
+          slot_busy_r[l] <= 1'b0;
+          slot_stale_r[l][slot_gen_r[l]] <= 1'b1;
         end else if (tx_fire && tx_tail && tx_idx == BLK_LINE_W'(l)) begin
-          slot_r[l] <= SLOT_BUSY;
+          slot_busy_r[l] <= 1'b1;
           slot_age_r[l] <= '0;
-        end else if (i_tick && slot_r[l] != SLOT_FREE) begin
+        end else if (i_tick && slot_busy_r[l]) begin
           slot_age_r[l] <= slot_age_r[l] + 1'b1;
-          if (slot_timeout[l]) begin
-            slot_r[l] <= SLOT_STALE;
-            slot_age_r[l] <= '0;
-          end else if (slot_r[l] == SLOT_STALE && slot_age_r[l] == 3'(BLK_QUARANTINE_TICKS - 1)) begin
-            slot_r[l] <= SLOT_FREE;
-          end
         end
       end
     end
   end
 
-  always_comb begin
-    for (int l = 0; l < BLK_LINES; l++) begin
-      slot_busy[l] = (slot_r[l] == SLOT_BUSY);
-      slot_timeout[l] = i_tick && slot_busy[l] && !(ack_hit && ack_idx == BLK_LINE_W'(l))
-                        && (slot_age_r[l] == 3'(BLK_TIMEOUT_TICKS - 1));
+  // Every move uses all sixteen ids, so one id out of use stops every move. Such a move ends in
+  // its first cycle with an error instead of waiting for an acknowledgment that may never come.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_r <= 1'b0;
+    end else begin
+      dead_r <= (slot_dead != '0);
     end
   end
+
+  assign tx_start = (tx_line_r == '0) && (tx_flit_r == '0);
+  assign o_blocked = i_go && tx_start && dead_r;
 
   // mesh failures are counted one a cycle, several timeouts can end on one tick
   logic [PEND_W-1:0] mesh_pend_r;
   logic [PEND_W-1:0] mesh_new;
+  logic [PEND_W-1:0] timeout_count;
 
-  assign mesh_new = PEND_W'($countones(slot_timeout)) + PEND_W'(ack_fail) + PEND_W'(tx_drop);
+  assign timeout_count = PEND_W'($countones(slot_timeout));
+  assign mesh_new = timeout_count + PEND_W'(ack_count) + PEND_W'(tx_drop) + PEND_W'(o_blocked);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,8 +268,8 @@ module alp_block_tx
   end
 
   assign o_err_mesh = (mesh_pend_r != '0);
-  assign o_fail = ack_fail || (slot_timeout != '0) || tx_drop;
-  assign o_done = (tx_line_r == (BLK_LINE_W + 1)'(BLK_LINES)) && (slot_busy == '0);
+  assign o_fail = ack_fail || (slot_timeout != '0) || tx_drop || o_blocked;
+  assign o_done = ((tx_line_r == (BLK_LINE_W + 1)'(BLK_LINES)) && (slot_busy_r == '0)) || o_blocked;
 
   a_tx_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -208,6 +281,15 @@ module alp_block_tx
   a_drop_between_packets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_abandon_r |-> (tx_flit_r == '0));
   a_no_busy_slot_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_go |-> (slot_busy == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_go |-> (slot_busy_r == '0));
+  a_none_busy_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_start |-> (slot_busy_r == '0));
+  a_send_free_generation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_valid && (tx_flit_r == '0) |-> !slot_busy_r[tx_idx] && !slot_stale_r[tx_idx][head_gen]);
+  a_busy_never_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_busy_r & busy_stale) == '0);
+  a_one_ack_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ack_done | ack_late));
 
 endmodule

@@ -463,7 +463,6 @@ package alp_pkg;
   localparam int unsigned BLK_QUEUE_DEPTH = 4;
   localparam int unsigned BLK_TAG_W = 4;
   localparam int unsigned BLK_TIMEOUT_TICKS = 3;
-  localparam int unsigned BLK_QUARANTINE_TICKS = 7;
   localparam int unsigned BLK_AXI_TIMEOUT_TICKS = 3;
   localparam int unsigned BLK_AXI_OWED_MAX = 3;
 

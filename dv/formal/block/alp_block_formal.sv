@@ -32,6 +32,7 @@ module alp_block_formal
   input logic             i_tx_ready,
   input logic             i_ack_valid,
   input logic [TID_W-1:0] i_ack_id,
+  input logic [GEN_W-1:0] i_ack_gen,
   input logic             i_ack_err
 );
 
@@ -129,6 +130,7 @@ module alp_block_formal
     .i_tx_ready(i_tx_ready),
     .i_ack_valid(i_ack_valid),
     .i_ack_id(i_ack_id),
+    .i_ack_gen(i_ack_gen),
     .i_ack_err(i_ack_err),
     .i_rx_valid(1'b0),
     .i_rx_flit('0),
