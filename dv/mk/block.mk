@@ -18,7 +18,7 @@ test-block: $(BLOCK_BUILD)/Valp_block_tb
 	@$(cov_start) for s in $(BLOCK_SEEDS); do \
 	  $(BLOCK_BUILD)/Valp_block_tb +verilator+seed+$$s +verilator+rand+reset+2 $(call cov_file,block_$$s) \
 	    > $(BLOCK_BUILD)/run_$$s.log 2>&1 || true; \
-	  grep -E '^(FAIL|PASS|clean|faults|timeouts|backpressure|after|held|silent|block)' $(BLOCK_BUILD)/run_$$s.log \
+	  grep -E '^(FAIL|PASS|clean|faults|late|dead|timeouts|backpressure|after|held|silent|block)' $(BLOCK_BUILD)/run_$$s.log \
 	    | head -40; \
 	  rc=0; grep -q '^PASS block' $(BLOCK_BUILD)/run_$$s.log || rc=1; \
 	  $(call cov_rc,block_$$s) [ $$rc -eq 0 ] || exit 1; \

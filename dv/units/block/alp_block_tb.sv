@@ -63,6 +63,7 @@ module alp_block_tb
   logic tx_ready;
   logic ack_valid;
   logic [TID_W-1:0] ack_id;
+  logic [GEN_W-1:0] ack_gen;
   logic ack_err;
   logic rx_valid;
   flit_t rx_flit;
@@ -185,6 +186,7 @@ module alp_block_tb
     .i_tx_ready(tx_ready),
     .i_ack_valid(ack_valid),
     .i_ack_id(ack_id),
+    .i_ack_gen(ack_gen),
     .i_ack_err(ack_err),
     .i_rx_valid(rx_valid),
     .i_rx_flit(rx_flit),
@@ -306,11 +308,12 @@ module alp_block_tb
 
   // tick
   int tick_count = 0;
+  int tick_cycles = TICK_CYCLES;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    tick_count <= (tick_count == TICK_CYCLES - 1) ? 0 : tick_count + 1;
-    tick <= (tick_count == TICK_CYCLES - 1);
+    tick_count <= (tick_count >= tick_cycles - 1) ? 0 : tick_count + 1;
+    tick <= (tick_count >= tick_cycles - 1);
   end
 
   // commands in flight, oldest first, and what each must end with
@@ -463,6 +466,16 @@ module alp_block_tb
   int hold_seen = 0;
   bit hold_on = 1'b0;
   longint last_handshake = 0;
+  longint last_engine_handshake = 0;
+
+  // The isolation stage passes a handshake on a few cycles later, so the shortest time to a
+  // timeout is measured from the engine's own ports.
+  always @(posedge clk) begin
+    if ((be_awvalid && be_awready) || (be_wvalid && be_wready) || be_bvalid
+        || (be_arvalid && be_arready) || (be_rvalid && be_rready)) begin
+      last_engine_handshake <= cycle;
+    end
+  end
 
   function automatic bit held(hold_e ch);
     return hold_on && hold_ch == ch;
@@ -677,8 +690,12 @@ module alp_block_tb
   end
 
   // mesh interface side: outgoing line writes and their acknowledgments
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam int GENS = 1 << GEN_W;
+
   typedef struct {
     int id;
+    int gen;
     bit err;
     longint due;
   } ack_t;
@@ -687,15 +704,32 @@ module alp_block_tb
   int tx_flits = 0;
   int tx_line = 0;
   int tx_id = 0;
-  logic [15:0] tx_ids_waiting;
+  int tx_gen = 0;
+  // acknowledgments not yet delivered, by id and generation
+  logic [15:0][GENS-1:0] tx_waiting;
   int lines_sent = 0;
   int lines_acked_late = 0;
+  // the acknowledgment of this line of every move is held until released
+  int hold_line = -1;
+
+  function automatic int waiting_gens(int id);
+    return $countones(tx_waiting[id]);
+  endfunction
+
+  function automatic int acks_due();
+    int n;
+    n = 0;
+    foreach (acks[i]) begin
+      if (acks[i].due != NEVER) n++;
+    end
+    return n;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       acks.delete();
       tx_flits = 0;
-      tx_ids_waiting = '0;
+      tx_waiting = '0;
       tx_ready <= 1'b0;
       ack_valid <= 1'b0;
     end else begin
@@ -715,8 +749,9 @@ module alp_block_tb
             fail("line write with no command");
           end
           tx_id = int'(h.head.id);
-          check(!tx_ids_waiting[tx_id[3:0]], $sformatf("line slot %0d reused before its answer",
-                                                     tx_id));
+          tx_gen = int'(h.head.gen);
+          check(!tx_waiting[tx_id[3:0]][tx_gen],
+                $sformatf("line slot %0d generation %0d reused before its answer", tx_id, tx_gen));
         end else begin
           check(tx_flit.head == 1'b0, "head flag on a data flit");
           check(tx_flit.tail == (tx_flits == LINE_DATA_FLITS), "tail flag misplaced");
@@ -742,25 +777,34 @@ module alp_block_tb
           tx_flits = 0;
           lines_sent++;
           a.id = tx_id;
+          a.gen = tx_gen;
           a.err = 1'b0;
           a.due = cycle + 1 + longint'($urandom_range(0, 30));
           roll = $urandom_range(0, 99);
+          // at most two generations of an id wait at once, so random losses never put an id
+          // out of use
+          if (tx_id == hold_line) begin
+            a.due = NEVER;
+            roll = 100;
+          end else if (waiting_gens(tx_id) >= 2) begin
+            roll = 100;
+          end
           if (roll < ack_err_pct) begin
             a.err = 1'b1;
           end else if (roll < ack_err_pct + ack_late_pct) begin
-            a.due = cycle + longint'((BLK_TIMEOUT_TICKS + 1) * TICK_CYCLES);
+            // the line fails at its third tick, and its acknowledgment counts once more
+            a.due = cycle + longint'((BLK_TIMEOUT_TICKS + 1) * tick_cycles);
             lines_acked_late++;
+            exp_mesh++;
           end else if (roll < ack_err_pct + ack_late_pct + ack_drop_pct) begin
-            a.id = -1;
+            a.due = NEVER;
           end
           if (roll < ack_err_pct + ack_late_pct + ack_drop_pct && cmds.size() != 0) begin
             cmds[0].exp_err = 1'b1;
             exp_mesh++;
           end
-          if (a.id >= 0) begin
-            tx_ids_waiting[a.id[3:0]] = 1'b1;
-            acks.push_back(a);
-          end
+          tx_waiting[a.id[3:0]][a.gen] = 1'b1;
+          acks.push_back(a);
         end
       end
       ack_valid <= 1'b0;
@@ -768,8 +812,9 @@ module alp_block_tb
         if (acks[i].due <= cycle) begin
           ack_valid <= 1'b1;
           ack_id <= TID_W'(acks[i].id);
+          ack_gen <= GEN_W'(acks[i].gen);
           ack_err <= acks[i].err;
-          tx_ids_waiting[acks[i].id[3:0]] = 1'b0;
+          tx_waiting[acks[i].id[3:0]][acks[i].gen] = 1'b0;
           acks.delete(i);
           break;
         end
@@ -777,6 +822,27 @@ module alp_block_tb
       tx_ready <= ($urandom_range(0, 99) < tx_ready_pct);
     end
   end
+
+  // the oldest held acknowledgment of an id goes out now
+  task automatic release_held(int id, bit err);
+    foreach (acks[i]) begin
+      if (acks[i].id == id && acks[i].due == NEVER) begin
+        acks[i].due = cycle;
+        acks[i].err = err;
+        return;
+      end
+    end
+    fail($sformatf("no held acknowledgment of id %0d", id));
+  endtask
+
+  function automatic int held_acks(int id);
+    int n;
+    n = 0;
+    foreach (acks[i]) begin
+      if (acks[i].id == id && acks[i].due == NEVER) n++;
+    end
+    return n;
+  endfunction
 
   // mesh interface side: incoming line writes from other clusters
   typedef struct {
@@ -1078,8 +1144,8 @@ module alp_block_tb
   task automatic wait_quiet(int limit, string what);
     int n;
     n = 0;
-    while ((cmds.size() != 0 || rx_todo.size() != 0 || rx_wait.size() != 0 || !engine_idle)
-           && n < limit) begin
+    while ((cmds.size() != 0 || rx_todo.size() != 0 || rx_wait.size() != 0 || !engine_idle
+            || acks_due() != 0) && n < limit) begin
       @(negedge clk);
       n++;
     end
@@ -1222,7 +1288,8 @@ module alp_block_tb
     zero_beats = 0;
     offered_beats = 0;
     check(hold_on, $sformatf("channel %0d was never held", ch));
-    since = (last_handshake > old_cmd.issued_at) ? last_handshake : old_cmd.issued_at;
+    since = (last_engine_handshake > old_cmd.issued_at) ? last_engine_handshake
+                                                         : old_cmd.issued_at;
     check(last_done - since >= longint'((BLK_AXI_TIMEOUT_TICKS - 1) * TICK_CYCLES),
           $sformatf("held channel %0d: timed out %0d cycles after the last handshake", ch,
                     last_done - since));
@@ -1287,6 +1354,88 @@ module alp_block_tb
     check_counts($sformatf("after silent channel %0d", ch));
   endtask
 
+  task automatic expect_mesh_failure();
+    cmds[cmds.size()-1].exp_err = 1'b1;
+    exp_mesh++;
+  endtask
+
+  // The first move's acknowledgment of its last line comes twelve ticks after that line failed,
+  // while the second move's line with the same id waits. It must not complete that line, which
+  // ends on its own error acknowledgment.
+  task automatic late_ack_case();
+    const int k = 15;
+    int n;
+    wait_quiet(400000, "moves before the late acknowledgment");
+    clear_counts();
+    tick_cycles = 32;
+    hold_line = k;
+    issue(BLK_BANK_TO_REMOTE, 0);
+    expect_mesh_failure();
+    wait_done(40000, "the move whose last line is not acknowledged");
+    repeat (12 * tick_cycles) @(negedge clk);
+
+    issue(BLK_BANK_TO_REMOTE, 0);
+    expect_mesh_failure();
+    n = 0;
+    while (held_acks(k) < 2 && n < 40000) begin
+      @(negedge clk);
+      n++;
+    end
+    check(held_acks(k) == 2, "the second move never sent its last line");
+    hold_line = -1;
+    release_held(k, 1'b0);
+    exp_mesh++;
+    // every other line has its acknowledgment by now, and the waiting one is short of its timeout
+    repeat (40) @(negedge clk);
+    check(cmds.size() == 1, "the second move completed on the first move's acknowledgment");
+    release_held(k, 1'b1);
+    wait_done(40000, "the second move");
+    wait_quiet(40000, "the late acknowledgment");
+    check_counts("late acknowledgment");
+    tick_cycles = TICK_CYCLES;
+  endtask
+
+  // Every generation of one id waits for a lost acknowledgment. The next move must end at once
+  // with an error and send nothing, and one late acknowledgment brings the id back.
+  task automatic dead_id_case();
+    const int k = 15;
+    int moves;
+    int sent;
+    wait_quiet(400000, "moves before the dead id");
+    clear_counts();
+    tick_cycles = 32;
+    hold_line = k;
+    moves = 0;
+    while (waiting_gens(k) < GENS && moves < 2 * GENS) begin
+      issue(BLK_BANK_TO_REMOTE, 0);
+      expect_mesh_failure();
+      wait_done(40000, $sformatf("move %0d with its last line held", moves));
+      moves++;
+    end
+    check(moves == GENS, $sformatf("%0d moves to put id %0d out of use", moves, k));
+    hold_line = -1;
+
+    sent = lines_sent;
+    issue(BLK_BANK_TO_REMOTE, 0);
+    expect_mesh_failure();
+    wait_done(8, "a move with an id out of use");
+    check(lines_sent == sent, "a move with an id out of use sent line writes");
+
+    release_held(k, 1'b0);
+    exp_mesh++;
+    repeat (4) @(negedge clk);
+    issue(BLK_BANK_TO_REMOTE, 0);
+    wait_done(40000, "a move after one late acknowledgment");
+    while (held_acks(k) != 0) begin
+      release_held(k, 1'b0);
+      exp_mesh++;
+      repeat (2) @(negedge clk);
+    end
+    wait_quiet(40000, "the dead id");
+    check_counts("dead id");
+    tick_cycles = TICK_CYCLES;
+  endtask
+
   // a reset while bursts are open: cluster reset of the engine, or fabric reset alone
   task automatic reset_during(blk_kind_e kind, bit cluster, int when);
     int n;
@@ -1342,10 +1491,14 @@ module alp_block_tb
     wait_quiet(400000, "faulty moves");
     check_counts("faults");
 
-    // lost and late acknowledgments time out, and their slots come back
+    // a late acknowledgment of an id in use again, and an id with every generation lost
     b_err_pct = 0;
     r_err_pct = 0;
     ack_err_pct = 0;
+    late_ack_case();
+    dead_id_case();
+
+    // lost and late acknowledgments time out, and a late one frees its generation
     ack_drop_pct = 8;
     ack_late_pct = 8;
     for (int i = 0; i < 6; i++) begin
