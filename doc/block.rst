@@ -146,13 +146,24 @@ counts let the engine open, and matches each response to the oldest open burst o
 Line writes and their acknowledgments
 -------------------------------------
 
-Every line write is answered by exactly one acknowledgment with its ``id``. A line write fails
-when its acknowledgment carries an error, or when none has arrived by the third tick of the
-control block (``o_tick``) after its tail was sent, which is two to three ``TICK_PERIOD``
-intervals. A failed line write sets the command's error and adds one to ``ERR_MESH``. Its id is
-then kept out of use until the late acknowledgment arrives or seven more ticks have passed, so
-a late acknowledgment is never taken for a newer line write. An acknowledgment for an id that
-is not waiting is ignored.
+Line n of a move is sent with ``id`` n and a generation of that id in ``gen``, and is answered
+by exactly one acknowledgment that echoes both. An acknowledgment completes a line write only
+if its id and generation match one that is waiting. A line write fails when its acknowledgment
+carries an error, or when none has arrived by the third tick of the control block (``o_tick``)
+after its tail was sent, which is two to three ``TICK_PERIOD`` intervals. A failed line write
+sets the command's error and adds one to ``ERR_MESH``.
+
+The mesh sets no bound on the time of an answer, so the generation of a line write that timed
+out stays stale until its acknowledgment arrives, however late. The next line write with the
+same id takes the first generation after the last one used that is not stale, and a late
+acknowledgment is never taken for a newer line write. An acknowledgment that matches a stale
+generation clears the mark. It is dropped and adds one to ``ERR_MESH``, as does an
+acknowledgment that matches no line write and no stale generation.
+
+An id whose four generations are all stale is out of use. Every move uses all sixteen ids, so a
+move that starts while an id is out of use completes in its first cycle with an error, adds one
+to ``ERR_MESH``, and neither reads the banks nor sends a line write. The id is in use again
+once one of its late acknowledgments has arrived, or after a cluster reset.
 
 The mesh interface may hold off a flit. A head that it leaves waiting for three ticks is
 withdrawn, and the engine then reads and drops every line of the move that it has not sent,
@@ -174,6 +185,9 @@ Destination cluster in reset or behind a down link    The router ejects the line
                                                       so each line counts twice in ``ERR_MESH``
 No acknowledgment                                     The line fails at its third tick, ``ERR_MESH``
                                                       + 1 for each such line
+Acknowledgment after the line has failed              Dropped, ``ERR_MESH`` + 1 again
+Every generation of an id stale                       The command fails in its first cycle,
+                                                      ``ERR_MESH`` + 1
 Poisoned or uncorrectable source word                 Sent as zero data with its poison bit, the
                                                       command fails
 ===================================================== =============================================
@@ -256,19 +270,28 @@ drives the memory switch port and the mesh interface side with models.
   responses and on read beats from a random beat onward, and checks burst type, size, length,
   4 KB boundaries and ``WLAST``.
 * The mesh side model checks the framing and every word of each line write against the source
-  block, and answers with acknowledgments, error acknowledgments, late acknowledgments and none.
+  block, and answers with acknowledgments, error acknowledgments, late acknowledgments and none,
+  each echoing the line write's id and generation. It fails a line write whose id and generation
+  still wait for an answer.
   It sends incoming line writes with poisoned words and lines beyond ``MEM_SIZE``, and checks
   the rows and the order and error of every done.
 
 Random commands of every kind run first clean, then with single-bit, double-bit and poison
-faults in the source, AXI4 errors and error acknowledgments, then with lost and late
-acknowledgments, with a mesh interface that takes no flit, and with heavy backpressure and a
-full queue.
+faults in the source, AXI4 errors and error acknowledgments. Two directed cases follow at a tick
+of 32 cycles. In the first, a move's last line is not acknowledged and fails, and its
+acknowledgment arrives twelve ticks later while the same line of a second move waits. That
+line must stay waiting and end on its own error acknowledgment, and both late answers count in
+``ERR_MESH``. In the second, four moves whose last line is never acknowledged leave every
+generation of that id stale, and the next move must end at once in error without a line write.
+One late acknowledgment must then bring the id back. Random remote moves then run with lost and
+late acknowledgments (at most two generations of an id waiting at a time), followed by a mesh
+interface that takes no flit, and heavy backpressure with a full queue.
 
 The AXI4 slave model then withholds, in turn, ``AWREADY`` after two addresses, ``WREADY`` after
 21 beats, ``BVALID`` after one response, ``ARREADY`` after two addresses and ``RVALID`` after 20
-beats. The command must fail no sooner than two ticks and no later than 3 ticks + 64 cycles after
-the last handshake at the fabric, and count once in ``ERR_AXI``. Each row of an AXI4-to-bank
+beats. The command must fail no sooner than two ticks after the last handshake at the engine's
+ports and no later than 3 ticks + 64 cycles after the last handshake at the fabric, and count
+once in ``ERR_AXI``. Each row of an AXI4-to-bank
 block must then hold its old contents or the new data. The model changes the AXI4 data, releases
 the channel and answers the owed bursts 60 cycles later with ``SLVERR``, while a new command to
 the same block is issued at once. Its bursts queue behind the late ones on the same IDs. The late
@@ -332,8 +355,8 @@ Results
 ================================= ====================================================================
 Run                               Result
 ================================= ====================================================================
-``make test-block``               Passes on seeds 3 and 11, 161 commands each, every completion,
-                                  word and error event as expected, 23 of them failed by the
+``make test-block``               Passes on seeds 3 and 11, 173 commands each, every completion,
+                                  word and error event as expected, 25 of them failed by the
                                   AXI4 timeout, each within the limit
 ``make formal``, ``block``        ``block_timeout`` and ``block_data`` pass to 20 cycles, and each
                                   of the seven planted faults fails its property

@@ -243,7 +243,7 @@ Field       Bits  Meaning
 ``src``     4     Return field: source cluster id of a request or line write, echoed in its answer
 ``id``      5     Return field: requesting thread, or the block engine's line slot
 ``slot``    2     Return field: load slot of the thread
-``gen``     2     Return field: generation of the load slot
+``gen``     2     Return field: generation of the load slot, or of the block engine's line slot
 ``epoch``   2     Return field: store epoch of the thread
 =========== ===== ==============================================================================
 
