@@ -527,6 +527,7 @@ module alp_cluster
   logic be_tx_ready;
   logic be_ack_valid;
   logic [TID_W-1:0] be_ack_id;
+  logic [GEN_W-1:0] be_ack_gen;
   logic be_ack_err;
   logic be_rx_valid;
   flit_t be_rx_flit;
@@ -589,6 +590,7 @@ module alp_cluster
     .i_tx_ready(be_tx_ready),
     .i_ack_valid(be_ack_valid),
     .i_ack_id(be_ack_id),
+    .i_ack_gen(be_ack_gen),
     .i_ack_err(be_ack_err),
     .i_rx_valid(be_rx_valid),
     .i_rx_flit(be_rx_flit),
@@ -866,6 +868,7 @@ module alp_cluster
     .o_be_tx_ready(be_tx_ready),
     .o_be_ack_valid(be_ack_valid),
     .o_be_ack_id(be_ack_id),
+    .o_be_ack_gen(be_ack_gen),
     .o_be_ack_err(be_ack_err),
     .o_be_rx_valid(be_rx_valid),
     .o_be_rx_flit(be_rx_flit),
