@@ -61,23 +61,24 @@ module alp_block_tx
   logic ack_fail;
   logic ack_count;
   logic [BLK_LINE_W-1:0] ack_idx;
-  logic head_fire;
-  logic [GEN_W-1:0] head_gen;
   logic tx_start;
-  logic dead_r;
+  logic all_dead_r;
+  logic res_valid_r;
+  logic [BLK_LINE_W-1:0] res_slot_r;
+  logic [GEN_W-1:0] res_gen_r;
 
   assign tx_idx = tx_line_r[BLK_LINE_W-1:0];
   assign tx_slot_lo = {tx_idx[BLK_BUF_W-2:0], 1'b0};
   assign tx_slot_hi = {tx_idx[BLK_BUF_W-2:0], 1'b1};
   assign tx_line_ready = i_go && (tx_line_r < (BLK_LINE_W + 1)'(BLK_LINES))
                          && i_full[tx_slot_lo] && i_full[tx_slot_hi];
-  assign o_tx_valid = tx_line_ready && !tx_abandon_r;
+  assign o_tx_valid = tx_line_ready && !tx_abandon_r && res_valid_r;
   assign tx_fire = o_tx_valid && i_tx_ready;
   assign tx_drop = tx_line_ready && tx_abandon_r;
-  assign head_fire = tx_fire && (tx_flit_r == '0);
 
-  // A head that the mesh interface leaves waiting for three ticks ends the move. Each line that
-  // is left is then read and dropped as a failed line write, so the command still completes.
+  // A head that the mesh interface leaves waiting for three ticks ends the move, and so does a
+  // move that runs out of usable slots. Each line that is left is then read and dropped as a
+  // failed line write, so the command still completes.
   logic [1:0] tx_wait_r;
   logic head_waiting;
 
@@ -96,6 +97,8 @@ module alp_block_tx
       tx_abandon_r <= 1'b0;
     end else if (head_waiting && i_tick && tx_wait_r == 2'(BLK_TIMEOUT_TICKS - 1)) begin
       tx_abandon_r <= 1'b1;
+    end else if (i_go && !tx_start && all_dead_r) begin
+      tx_abandon_r <= 1'b1;
     end
   end
 
@@ -108,8 +111,8 @@ module alp_block_tx
     head = '0;
     head.head.kind = PKT_LINE;
     head.head.dst = i_cluster;
-    head.head.id = TID_W'(tx_idx);
-    head.head.gen = head_gen;
+    head.head.id = TID_W'(res_slot_r);
+    head.head.gen = res_gen_r;
     head.line = {i_dest_block, tx_idx};
     slot = (tx_flit_r > 3'd2) ? tx_slot_hi : tx_slot_lo;
     pair = {~tx_flit_r[0], 1'b0};
@@ -153,39 +156,68 @@ module alp_block_tx
     end
   end
 
-  // generation of the next line write: the first after the last one used that has no
-  // acknowledgment outstanding
-  logic [GEN_W-1:0] alloc_gen;
-  logic [GEN_W-1:0] held_gen_r;
-  logic head_held_r;
+  // Each slot's next generation is the first after its last one that has no acknowledgment
+  // outstanding. A slot whose four generations are all stale is out of use.
+  logic [BLK_LINES-1:0][GEN_W-1:0] next_gen;
+  logic [BLK_LINES-1:0] slot_free;
 
   always_comb begin
-    logic found;
-    found = 1'b0;
-    alloc_gen = slot_gen_r[tx_idx];
-    for (int i = 1; i <= GENS; i++) begin
-      if (!found && !slot_stale_r[tx_idx][GEN_W'(slot_gen_r[tx_idx]+GEN_W'(i))]) begin
-        found = 1'b1;
-        alloc_gen = GEN_W'(slot_gen_r[tx_idx] + GEN_W'(i));
+    for (int l = 0; l < BLK_LINES; l++) begin
+      logic found;
+      found = 1'b0;
+      next_gen[l] = slot_gen_r[l];
+      for (int i = 1; i <= GENS; i++) begin
+        if (!found && !slot_stale_r[l][GEN_W'(slot_gen_r[l]+GEN_W'(i))]) begin
+          found = 1'b1;
+          next_gen[l] = GEN_W'(slot_gen_r[l] + GEN_W'(i));
+        end
+      end
+      slot_dead[l] = (slot_stale_r[l] == '1);
+      slot_free[l] = !slot_busy_r[l] && !slot_dead[l]
+                     && !(res_valid_r && res_slot_r == BLK_LINE_W'(l));
+    end
+  end
+
+  // The slot of the next line write is reserved a cycle ahead, from a pointer that moves on by
+  // one slot a line, so a move's lines keep the same slots while none is lost.
+  logic [BLK_LINE_W-1:0] ptr_r;
+  logic [BLK_LINES-1:0] free_ahead;
+  logic [BLK_LINE_W-1:0] pick;
+  logic pick_valid;
+
+  assign free_ahead = slot_free & ~((BLK_LINES'(1) << ptr_r) - 1'b1);
+
+  always_comb begin
+    pick = '0;
+    pick_valid = 1'b0;
+    for (int l = BLK_LINES - 1; l >= 0; l--) begin
+      if (slot_free[l]) begin
+        pick = BLK_LINE_W'(l);
+        pick_valid = 1'b1;
+      end
+    end
+    for (int l = BLK_LINES - 1; l >= 0; l--) begin
+      if (free_ahead[l]) begin
+        pick = BLK_LINE_W'(l);
       end
     end
   end
 
-  // A late acknowledgment can free an earlier generation while the head waits, so the choice
-  // is held until the head is taken.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      head_held_r <= 1'b0;
-    end else begin
-      head_held_r <= head_waiting;
+    if (!i_rst_n) begin
+      res_valid_r <= 1'b0;
+      res_slot_r <= '0;
+      res_gen_r <= '0;
+      ptr_r <= '0;
+    end else if (!res_valid_r || (tx_fire && tx_tail)) begin
+      res_valid_r <= pick_valid;
+      res_slot_r <= pick;
+      res_gen_r <= next_gen[pick];
+      if (pick_valid) begin
+        ptr_r <= pick + 1'b1;
+      end
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    held_gen_r <= head_gen;
-  end
-
-  assign head_gen = head_held_r ? held_gen_r : alloc_gen;
 
   // acknowledgments, matched on id and generation
   assign ack_idx = i_ack_id[BLK_LINE_W-1:0];
@@ -198,7 +230,6 @@ module alp_block_tx
       ack_late[l] = ack_line && (ack_idx == BLK_LINE_W'(l)) && slot_stale_r[l][i_ack_gen];
       slot_timeout[l] = i_tick && slot_busy_r[l] && !ack_done[l]
                         && (slot_age_r[l] == AGE_W'(BLK_TIMEOUT_TICKS - 1));
-      slot_dead[l] = (slot_stale_r[l] == '1);
       busy_stale[l] = slot_stale_r[l][slot_gen_r[l]];
     end
   end
@@ -220,16 +251,14 @@ module alp_block_tx
         if (ack_late[l]) begin
           slot_stale_r[l][i_ack_gen] <= 1'b0;
         end
-        if (head_fire && tx_idx == BLK_LINE_W'(l)) begin
-          slot_gen_r[l] <= head_gen;
-        end
         if (ack_done[l]) begin
           slot_busy_r[l] <= 1'b0;
         end else if (slot_timeout[l]) begin
           slot_busy_r[l] <= 1'b0;
           slot_stale_r[l][slot_gen_r[l]] <= 1'b1;
-        end else if (tx_fire && tx_tail && tx_idx == BLK_LINE_W'(l)) begin
+        end else if (tx_fire && tx_tail && res_slot_r == BLK_LINE_W'(l)) begin
           slot_busy_r[l] <= 1'b1;
+          slot_gen_r[l] <= res_gen_r;
           slot_age_r[l] <= '0;
         end else if (i_tick && slot_busy_r[l]) begin
           slot_age_r[l] <= slot_age_r[l] + 1'b1;
@@ -238,18 +267,18 @@ module alp_block_tx
     end
   end
 
-  // Every move uses all sixteen ids, so one id out of use stops every move. Such a move ends in
-  // its first cycle with an error instead of waiting for an acknowledgment that may never come.
+  // A move that finds every slot out of use ends in its first cycle with an error, instead of
+  // waiting for acknowledgments that may never come.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dead_r <= 1'b0;
+      all_dead_r <= 1'b0;
     end else begin
-      dead_r <= (slot_dead != '0);
+      all_dead_r <= (slot_dead == '1);
     end
   end
 
   assign tx_start = (tx_line_r == '0) && (tx_flit_r == '0);
-  assign o_blocked = i_go && tx_start && dead_r;
+  assign o_blocked = i_go && tx_start && all_dead_r;
 
   // mesh failures are counted one a cycle, several timeouts can end on one tick
   logic [PEND_W-1:0] mesh_pend_r;
@@ -286,9 +315,11 @@ module alp_block_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_start |-> (slot_busy_r == '0));
   a_send_free_generation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_valid && (tx_flit_r == '0) |-> !slot_busy_r[tx_idx] && !slot_stale_r[tx_idx][head_gen]);
+    res_valid_r |-> !slot_busy_r[res_slot_r] && !slot_stale_r[res_slot_r][res_gen_r]);
   a_busy_never_stale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_busy_r & busy_stale) == '0);
+  a_none_reserved_when_dead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) all_dead_r |-> !res_valid_r);
   a_one_ack_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ack_done | ack_late));
 
