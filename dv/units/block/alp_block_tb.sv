@@ -709,7 +709,9 @@ module alp_block_tb
   logic [15:0][GENS-1:0] tx_waiting;
   int lines_sent = 0;
   int lines_acked_late = 0;
-  // the acknowledgment of this line of every move is held until released
+  // the acknowledgment of this line of every move is held until released, of every line at
+  // HOLD_ALL
+  localparam int HOLD_ALL = 16;
   int hold_line = -1;
 
   function automatic int waiting_gens(int id);
@@ -744,7 +746,6 @@ module alp_block_tb
             check(h.head.dst == PEER, $sformatf("line write to cluster %0d", h.head.dst));
             tx_line = int'(h.line) - cmds[0].dest_block * 16;
             check(tx_line >= 0 && tx_line < 16, $sformatf("line %0d outside the block", h.line));
-            check(int'(h.head.id) == tx_line, "line slot is not the line index");
           end else begin
             fail("line write with no command");
           end
@@ -783,7 +784,7 @@ module alp_block_tb
           roll = $urandom_range(0, 99);
           // at most two generations of an id wait at once, so random losses never put an id
           // out of use
-          if (tx_id == hold_line) begin
+          if (tx_line == hold_line || hold_line == HOLD_ALL) begin
             a.due = NEVER;
             roll = 100;
           end else if (waiting_gens(tx_id) >= 2) begin
@@ -823,25 +824,32 @@ module alp_block_tb
     end
   end
 
-  // the oldest held acknowledgment of an id goes out now
-  task automatic release_held(int id, bit err);
+  // the oldest held acknowledgment goes out now
+  task automatic release_held(bit err);
     foreach (acks[i]) begin
-      if (acks[i].id == id && acks[i].due == NEVER) begin
+      if (acks[i].due == NEVER) begin
         acks[i].due = cycle;
         acks[i].err = err;
         return;
       end
     end
-    fail($sformatf("no held acknowledgment of id %0d", id));
+    fail("no held acknowledgment");
   endtask
 
-  function automatic int held_acks(int id);
+  function automatic int held_acks();
     int n;
     n = 0;
     foreach (acks[i]) begin
-      if (acks[i].id == id && acks[i].due == NEVER) n++;
+      if (acks[i].due == NEVER) n++;
     end
     return n;
+  endfunction
+
+  function automatic bit all_slots_waiting();
+    for (int id = 0; id < 16; id++) begin
+      if (waiting_gens(id) < GENS) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // mesh interface side: incoming line writes from other clusters
@@ -1360,79 +1368,94 @@ module alp_block_tb
   endtask
 
   // The first move's acknowledgment of its last line comes twelve ticks after that line failed,
-  // while the second move's line with the same id waits. It must not complete that line, which
-  // ends on its own error acknowledgment.
+  // while the second move's last line waits, normally in the same slot. It must not complete
+  // that line, which ends on its own error acknowledgment.
   task automatic late_ack_case();
-    const int k = 15;
     int n;
+    int first_id;
     wait_quiet(400000, "moves before the late acknowledgment");
     clear_counts();
     tick_cycles = 32;
-    hold_line = k;
+    hold_line = 15;
     issue(BLK_BANK_TO_REMOTE, 0);
     expect_mesh_failure();
     wait_done(40000, "the move whose last line is not acknowledged");
+    first_id = tx_id;
     repeat (12 * tick_cycles) @(negedge clk);
 
     issue(BLK_BANK_TO_REMOTE, 0);
     expect_mesh_failure();
     n = 0;
-    while (held_acks(k) < 2 && n < 40000) begin
+    while (held_acks() < 2 && n < 40000) begin
       @(negedge clk);
       n++;
     end
-    check(held_acks(k) == 2, "the second move never sent its last line");
+    check(held_acks() == 2, "the second move never sent its last line");
+    $display("late acknowledgment: last lines sent in slots %0d and %0d", first_id, tx_id);
     hold_line = -1;
-    release_held(k, 1'b0);
+    release_held(1'b0);
     exp_mesh++;
     // every other line has its acknowledgment by now, and the waiting one is short of its timeout
     repeat (40) @(negedge clk);
     check(cmds.size() == 1, "the second move completed on the first move's acknowledgment");
-    release_held(k, 1'b1);
+    release_held(1'b1);
     wait_done(40000, "the second move");
     wait_quiet(40000, "the late acknowledgment");
     check_counts("late acknowledgment");
     tick_cycles = TICK_CYCLES;
   endtask
 
-  // Every generation of one id waits for a lost acknowledgment. The next move must end at once
-  // with an error and send nothing, and one late acknowledgment brings the id back.
-  task automatic dead_id_case();
-    const int k = 15;
+  // Moves whose acknowledgments are all lost leave every generation of every slot stale. The
+  // next move must end at once in error without a line write. With one generation back, a move
+  // whose first line is lost again must drop the lines it cannot send, and one that is
+  // acknowledged must pass through that one slot.
+  task automatic dead_slots_case();
     int moves;
     int sent;
-    wait_quiet(400000, "moves before the dead id");
+    wait_quiet(400000, "moves before the dead slots");
     clear_counts();
     tick_cycles = 32;
-    hold_line = k;
+    hold_line = HOLD_ALL;
     moves = 0;
-    while (waiting_gens(k) < GENS && moves < 2 * GENS) begin
+    while (!all_slots_waiting() && moves < 2 * GENS) begin
       issue(BLK_BANK_TO_REMOTE, 0);
       expect_mesh_failure();
-      wait_done(40000, $sformatf("move %0d with its last line held", moves));
+      exp_mesh += 15;
+      wait_done(40000, $sformatf("move %0d with every acknowledgment lost", moves));
       moves++;
     end
-    check(moves == GENS, $sformatf("%0d moves to put id %0d out of use", moves, k));
-    hold_line = -1;
+    check(moves == GENS, $sformatf("%0d moves to put every slot out of use", moves));
 
     sent = lines_sent;
     issue(BLK_BANK_TO_REMOTE, 0);
     expect_mesh_failure();
-    wait_done(8, "a move with an id out of use");
-    check(lines_sent == sent, "a move with an id out of use sent line writes");
+    wait_done(8, "a move with every slot out of use");
+    check(lines_sent == sent, "a move with every slot out of use sent line writes");
 
-    release_held(k, 1'b0);
+    release_held(1'b0);
     exp_mesh++;
+    hold_line = 0;
     repeat (4) @(negedge clk);
     issue(BLK_BANK_TO_REMOTE, 0);
-    wait_done(40000, "a move after one late acknowledgment");
-    while (held_acks(k) != 0) begin
-      release_held(k, 1'b0);
+    expect_mesh_failure();
+    exp_mesh += 15;
+    wait_done(40000, "a move that runs out of slots");
+    check(lines_sent == sent + 1, $sformatf("%0d line writes sent with one slot in use",
+                                            lines_sent - sent));
+
+    release_held(1'b0);
+    exp_mesh++;
+    hold_line = -1;
+    repeat (4) @(negedge clk);
+    issue(BLK_BANK_TO_REMOTE, 0);
+    wait_done(40000, "a move through one slot");
+    while (held_acks() != 0) begin
+      release_held(1'b0);
       exp_mesh++;
-      repeat (2) @(negedge clk);
+      @(negedge clk);
     end
-    wait_quiet(40000, "the dead id");
-    check_counts("dead id");
+    wait_quiet(40000, "the dead slots");
+    check_counts("dead slots");
     tick_cycles = TICK_CYCLES;
   endtask
 
@@ -1491,12 +1514,12 @@ module alp_block_tb
     wait_quiet(400000, "faulty moves");
     check_counts("faults");
 
-    // a late acknowledgment of an id in use again, and an id with every generation lost
+    // a late acknowledgment of a slot in use again, and slots with every generation lost
     b_err_pct = 0;
     r_err_pct = 0;
     ack_err_pct = 0;
     late_ack_case();
-    dead_id_case();
+    dead_slots_case();
 
     // lost and late acknowledgments time out, and a late one frees its generation
     ack_drop_pct = 8;
