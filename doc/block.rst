@@ -146,24 +146,27 @@ counts let the engine open, and matches each response to the oldest open burst o
 Line writes and their acknowledgments
 -------------------------------------
 
-Line n of a move is sent with ``id`` n and a generation of that id in ``gen``, and is answered
-by exactly one acknowledgment that echoes both. An acknowledgment completes a line write only
-if its id and generation match one that is waiting. A line write fails when its acknowledgment
-carries an error, or when none has arrived by the third tick of the control block (``o_tick``)
-after its tail was sent, which is two to three ``TICK_PERIOD`` intervals. A failed line write
-sets the command's error and adds one to ``ERR_MESH``.
+Each line write takes one of sixteen slots. It carries the slot in ``id`` and the slot's
+generation in ``gen``, and is answered by exactly one acknowledgment that echoes both. The slots
+are taken in turn, skipping any that is busy or out of use, so while no acknowledgment is lost
+line n of every move uses slot n. An acknowledgment completes a line write only if its slot and
+generation match one that is waiting. A line write fails when its acknowledgment carries an
+error, or when none has arrived by the third tick of the control block (``o_tick``) after its
+tail was sent, which is two to three ``TICK_PERIOD`` intervals. A failed line write sets the
+command's error and adds one to ``ERR_MESH``.
 
 The mesh sets no bound on the time of an answer, so the generation of a line write that timed
-out stays stale until its acknowledgment arrives, however late. The next line write with the
-same id takes the first generation after the last one used that is not stale, and a late
-acknowledgment is never taken for a newer line write. An acknowledgment that matches a stale
-generation clears the mark. It is dropped and adds one to ``ERR_MESH``, as does an
-acknowledgment that matches no line write and no stale generation.
+out stays stale until its acknowledgment arrives, however late. A slot's next line write takes
+the first generation after its last one that is not stale, and a late acknowledgment is never
+taken for a newer line write. An acknowledgment that matches a stale generation clears the
+mark. It is dropped and adds one to ``ERR_MESH``, as does an acknowledgment that matches no line
+write and no stale generation.
 
-An id whose four generations are all stale is out of use. Every move uses all sixteen ids, so a
-move that starts while an id is out of use completes in its first cycle with an error, adds one
-to ``ERR_MESH``, and neither reads the banks nor sends a line write. The id is in use again
-once one of its late acknowledgments has arrived, or after a cluster reset.
+A slot whose four generations are all stale is out of use until one of its late
+acknowledgments arrives or the cluster is reset. A move that starts while every slot is out of
+use completes in its first cycle with an error, adds one to ``ERR_MESH``, and neither reads the
+banks nor sends a line write. A move whose last usable slots go out of use on the way reads and
+drops the lines that it has not sent, each counted as a failed line write.
 
 The mesh interface may hold off a flit. A head that it leaves waiting for three ticks is
 withdrawn, and the engine then reads and drops every line of the move that it has not sent,
@@ -186,8 +189,10 @@ Destination cluster in reset or behind a down link    The router ejects the line
 No acknowledgment                                     The line fails at its third tick, ``ERR_MESH``
                                                       + 1 for each such line
 Acknowledgment after the line has failed              Dropped, ``ERR_MESH`` + 1 again
-Every generation of an id stale                       The command fails in its first cycle,
+Every slot out of use at the start                    The command fails in its first cycle,
                                                       ``ERR_MESH`` + 1
+Every slot out of use during the move                 The lines not sent fail, ``ERR_MESH`` + 1
+                                                      for each
 Poisoned or uncorrectable source word                 Sent as zero data with its poison bit, the
                                                       command fails
 ===================================================== =============================================
@@ -271,20 +276,21 @@ drives the memory switch port and the mesh interface side with models.
   4 KB boundaries and ``WLAST``.
 * The mesh side model checks the framing and every word of each line write against the source
   block, and answers with acknowledgments, error acknowledgments, late acknowledgments and none,
-  each echoing the line write's id and generation. It fails a line write whose id and generation
-  still wait for an answer.
+  each echoing the line write's slot and generation. It fails a line write whose slot and
+  generation still wait for an answer.
   It sends incoming line writes with poisoned words and lines beyond ``MEM_SIZE``, and checks
   the rows and the order and error of every done.
 
 Random commands of every kind run first clean, then with single-bit, double-bit and poison
 faults in the source, AXI4 errors and error acknowledgments. Two directed cases follow at a tick
 of 32 cycles. In the first, a move's last line is not acknowledged and fails, and its
-acknowledgment arrives twelve ticks later while the same line of a second move waits. That
-line must stay waiting and end on its own error acknowledgment, and both late answers count in
-``ERR_MESH``. In the second, four moves whose last line is never acknowledged leave every
-generation of that id stale, and the next move must end at once in error without a line write.
-One late acknowledgment must then bring the id back. Random remote moves then run with lost and
-late acknowledgments (at most two generations of an id waiting at a time), followed by a mesh
+acknowledgment arrives twelve ticks later while the last line of a second move waits in the same
+slot. That line must stay waiting and end on its own error acknowledgment, and both late answers
+count in ``ERR_MESH``. In the second, four moves whose acknowledgments are all lost leave every
+generation of every slot stale, and the next move must end at once in error without a line
+write. With one generation back, a move whose first line is lost again must drop its other 15
+lines, and with one more back, a move must pass through that one slot. Random remote moves then run with lost and
+late acknowledgments (at most two generations of a slot waiting at a time), followed by a mesh
 interface that takes no flit, and heavy backpressure with a full queue.
 
 The AXI4 slave model then withholds, in turn, ``AWREADY`` after two addresses, ``WREADY`` after
