@@ -146,13 +146,27 @@ counts let the engine open, and matches each response to the oldest open burst o
 Line writes and their acknowledgments
 -------------------------------------
 
-Every line write is answered by exactly one acknowledgment with its ``id``. A line write fails
-when its acknowledgment carries an error, or when none has arrived by the third tick of the
-control block (``o_tick``) after its tail was sent, which is two to three ``TICK_PERIOD``
-intervals. A failed line write sets the command's error and adds one to ``ERR_MESH``. Its id is
-then kept out of use until the late acknowledgment arrives or seven more ticks have passed, so
-a late acknowledgment is never taken for a newer line write. An acknowledgment for an id that
-is not waiting is ignored.
+Each line write takes one of sixteen slots. It carries the slot in ``id`` and the slot's
+generation in ``gen``, and is answered by exactly one acknowledgment that echoes both. The slots
+are taken in turn, skipping any that is busy or out of use, so while no acknowledgment is lost
+line n of every move uses slot n. An acknowledgment completes a line write only if its slot and
+generation match one that is waiting. A line write fails when its acknowledgment carries an
+error, or when none has arrived by the third tick of the control block (``o_tick``) after its
+tail was sent, which is two to three ``TICK_PERIOD`` intervals. A failed line write sets the
+command's error and adds one to ``ERR_MESH``.
+
+The mesh sets no bound on the time of an answer, so the generation of a line write that timed
+out stays stale until its acknowledgment arrives, however late. A slot's next line write takes
+the first generation after its last one that is not stale, and a late acknowledgment is never
+taken for a newer line write. An acknowledgment that matches a stale generation clears the
+mark. It is dropped and adds one to ``ERR_MESH``, as does an acknowledgment that matches no line
+write and no stale generation.
+
+A slot whose four generations are all stale is out of use until one of its late
+acknowledgments arrives or the cluster is reset. A move that starts while every slot is out of
+use completes in its first cycle with an error, adds one to ``ERR_MESH``, and neither reads the
+banks nor sends a line write. A move whose last usable slots go out of use on the way reads and
+drops the lines that it has not sent, each counted as a failed line write.
 
 The mesh interface may hold off a flit. A head that it leaves waiting for three ticks is
 withdrawn, and the engine then reads and drops every line of the move that it has not sent,
@@ -174,6 +188,11 @@ Destination cluster in reset or behind a down link    The router ejects the line
                                                       so each line counts twice in ``ERR_MESH``
 No acknowledgment                                     The line fails at its third tick, ``ERR_MESH``
                                                       + 1 for each such line
+Acknowledgment after the line has failed              Dropped, ``ERR_MESH`` + 1 again
+Every slot out of use at the start                    The command fails in its first cycle,
+                                                      ``ERR_MESH`` + 1
+Every slot out of use during the move                 The lines not sent fail, ``ERR_MESH`` + 1
+                                                      for each
 Poisoned or uncorrectable source word                 Sent as zero data with its poison bit, the
                                                       command fails
 ===================================================== =============================================
@@ -256,19 +275,29 @@ drives the memory switch port and the mesh interface side with models.
   responses and on read beats from a random beat onward, and checks burst type, size, length,
   4 KB boundaries and ``WLAST``.
 * The mesh side model checks the framing and every word of each line write against the source
-  block, and answers with acknowledgments, error acknowledgments, late acknowledgments and none.
+  block, and answers with acknowledgments, error acknowledgments, late acknowledgments and none,
+  each echoing the line write's slot and generation. It fails a line write whose slot and
+  generation still wait for an answer.
   It sends incoming line writes with poisoned words and lines beyond ``MEM_SIZE``, and checks
   the rows and the order and error of every done.
 
 Random commands of every kind run first clean, then with single-bit, double-bit and poison
-faults in the source, AXI4 errors and error acknowledgments, then with lost and late
-acknowledgments, with a mesh interface that takes no flit, and with heavy backpressure and a
-full queue.
+faults in the source, AXI4 errors and error acknowledgments. Two directed cases follow at a tick
+of 32 cycles. In the first, a move's last line is not acknowledged and fails, and its
+acknowledgment arrives twelve ticks later while the last line of a second move waits in the same
+slot. That line must stay waiting and end on its own error acknowledgment, and both late answers
+count in ``ERR_MESH``. In the second, four moves whose acknowledgments are all lost leave every
+generation of every slot stale, and the next move must end at once in error without a line
+write. With one generation back, a move whose first line is lost again must drop its other 15
+lines, and with one more back, a move must pass through that one slot. Random remote moves then run with lost and
+late acknowledgments (at most two generations of a slot waiting at a time), followed by a mesh
+interface that takes no flit, and heavy backpressure with a full queue.
 
 The AXI4 slave model then withholds, in turn, ``AWREADY`` after two addresses, ``WREADY`` after
 21 beats, ``BVALID`` after one response, ``ARREADY`` after two addresses and ``RVALID`` after 20
-beats. The command must fail no sooner than two ticks and no later than 3 ticks + 64 cycles after
-the last handshake at the fabric, and count once in ``ERR_AXI``. Each row of an AXI4-to-bank
+beats. The command must fail no sooner than two ticks after the last handshake at the engine's
+ports and no later than 3 ticks + 64 cycles after the last handshake at the fabric, and count
+once in ``ERR_AXI``. Each row of an AXI4-to-bank
 block must then hold its old contents or the new data. The model changes the AXI4 data, releases
 the channel and answers the owed bursts 60 cycles later with ``SLVERR``, while a new command to
 the same block is issued at once. Its bursts queue behind the late ones on the same IDs. The late
@@ -332,8 +361,8 @@ Results
 ================================= ====================================================================
 Run                               Result
 ================================= ====================================================================
-``make test-block``               Passes on seeds 3 and 11, 161 commands each, every completion,
-                                  word and error event as expected, 23 of them failed by the
+``make test-block``               Passes on seeds 3 and 11, 173 commands each, every completion,
+                                  word and error event as expected, 25 of them failed by the
                                   AXI4 timeout, each within the limit
 ``make formal``, ``block``        ``block_timeout`` and ``block_data`` pass to 20 cycles, and each
                                   of the seven planted faults fails its property

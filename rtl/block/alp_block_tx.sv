@@ -23,20 +23,19 @@ module alp_block_tx
   input  logic             i_tx_ready,
   input  logic             i_ack_valid,
   input  logic [TID_W-1:0] i_ack_id,
+  input  logic [GEN_W-1:0] i_ack_gen,
   input  logic             i_ack_err,
 
+  // a move that cannot start ends at once
+  output logic o_blocked,
   output logic o_fail,
   output logic o_done,
   output logic o_err_mesh
 );
 
   localparam int unsigned PEND_W = 6;
-
-  typedef enum logic [1:0] {
-    SLOT_FREE  = 2'd0,
-    SLOT_BUSY  = 2'd1,
-    SLOT_STALE = 2'd2
-  } slot_e;
+  localparam int unsigned GENS = 1 << GEN_W;
+  localparam int unsigned AGE_W = 2;
 
   logic [BLK_LINE_W:0] tx_line_r;
   logic [2:0] tx_flit_r;
@@ -48,25 +47,38 @@ module alp_block_tx
   logic tx_line_ready;
   logic tx_drop;
   logic tx_abandon_r;
-  slot_e [BLK_LINES-1:0] slot_r;
-  logic [BLK_LINES-1:0][2:0] slot_age_r;
-  logic [BLK_LINES-1:0] slot_busy;
+  logic [BLK_LINES-1:0] slot_busy_r;
+  logic [BLK_LINES-1:0][GEN_W-1:0] slot_gen_r;
+  logic [BLK_LINES-1:0][GENS-1:0] slot_stale_r;
+  logic [BLK_LINES-1:0][AGE_W-1:0] slot_age_r;
   logic [BLK_LINES-1:0] slot_timeout;
-  logic ack_hit;
+  logic [BLK_LINES-1:0] slot_dead;
+  logic [BLK_LINES-1:0] busy_stale;
+  logic [BLK_LINES-1:0] ack_done;
+  logic [BLK_LINES-1:0] ack_late;
+  logic ack_line;
+  logic ack_match;
   logic ack_fail;
+  logic ack_count;
   logic [BLK_LINE_W-1:0] ack_idx;
+  logic tx_start;
+  logic all_dead_r;
+  logic res_valid_r;
+  logic [BLK_LINE_W-1:0] res_slot_r;
+  logic [GEN_W-1:0] res_gen_r;
 
   assign tx_idx = tx_line_r[BLK_LINE_W-1:0];
   assign tx_slot_lo = {tx_idx[BLK_BUF_W-2:0], 1'b0};
   assign tx_slot_hi = {tx_idx[BLK_BUF_W-2:0], 1'b1};
   assign tx_line_ready = i_go && (tx_line_r < (BLK_LINE_W + 1)'(BLK_LINES))
                          && i_full[tx_slot_lo] && i_full[tx_slot_hi];
-  assign o_tx_valid = tx_line_ready && (slot_r[tx_idx] == SLOT_FREE) && !tx_abandon_r;
+  assign o_tx_valid = tx_line_ready && !tx_abandon_r && res_valid_r;
   assign tx_fire = o_tx_valid && i_tx_ready;
   assign tx_drop = tx_line_ready && tx_abandon_r;
 
-  // A head that the mesh interface leaves waiting for three ticks ends the move. Each line that
-  // is left is then read and dropped as a failed line write, so the command still completes.
+  // A head that the mesh interface leaves waiting for three ticks ends the move, and so does a
+  // move that runs out of usable slots. Each line that is left is then read and dropped as a
+  // failed line write, so the command still completes.
   logic [1:0] tx_wait_r;
   logic head_waiting;
 
@@ -85,6 +97,8 @@ module alp_block_tx
       tx_abandon_r <= 1'b0;
     end else if (head_waiting && i_tick && tx_wait_r == 2'(BLK_TIMEOUT_TICKS - 1)) begin
       tx_abandon_r <= 1'b1;
+    end else if (i_go && !tx_start && all_dead_r) begin
+      tx_abandon_r <= 1'b1;
     end
   end
 
@@ -97,7 +111,8 @@ module alp_block_tx
     head = '0;
     head.head.kind = PKT_LINE;
     head.head.dst = i_cluster;
-    head.head.id = TID_W'(tx_idx);
+    head.head.id = TID_W'(res_slot_r);
+    head.head.gen = res_gen_r;
     head.line = {i_dest_block, tx_idx};
     slot = (tx_flit_r > 3'd2) ? tx_slot_hi : tx_slot_lo;
     pair = {~tx_flit_r[0], 1'b0};
@@ -141,50 +156,137 @@ module alp_block_tx
     end
   end
 
-  assign ack_idx = i_ack_id[BLK_LINE_W-1:0];
-  assign ack_hit = i_ack_valid && (i_ack_id[TID_W-1:BLK_LINE_W] == '0);
-  assign ack_fail = ack_hit && i_ack_err && (slot_r[ack_idx] == SLOT_BUSY);
+  // Each slot's next generation is the first after its last one that has no acknowledgment
+  // outstanding. A slot whose four generations are all stale is out of use.
+  logic [BLK_LINES-1:0][GEN_W-1:0] next_gen;
+  logic [BLK_LINES-1:0] slot_free;
 
-  // A line write that sees no acknowledgment by its third tick fails. Its slot then stays out
-  // of use until the late acknowledgment arrives or seven more ticks pass, so that a late
-  // acknowledgment is never taken for a newer line write.
+  always_comb begin
+    for (int l = 0; l < BLK_LINES; l++) begin
+      logic found;
+      found = 1'b0;
+      next_gen[l] = slot_gen_r[l];
+      for (int i = 1; i <= GENS; i++) begin
+        if (!found && !slot_stale_r[l][GEN_W'(slot_gen_r[l]+GEN_W'(i))]) begin
+          found = 1'b1;
+          next_gen[l] = GEN_W'(slot_gen_r[l] + GEN_W'(i));
+        end
+      end
+      slot_dead[l] = (slot_stale_r[l] == '1);
+      slot_free[l] = !slot_busy_r[l] && !slot_dead[l]
+                     && !(res_valid_r && res_slot_r == BLK_LINE_W'(l));
+    end
+  end
+
+  // The slot of the next line write is reserved a cycle ahead, from a pointer that moves on by
+  // one slot a line, so a move's lines keep the same slots while none is lost.
+  logic [BLK_LINE_W-1:0] ptr_r;
+  logic [BLK_LINES-1:0] free_ahead;
+  logic [BLK_LINE_W-1:0] pick;
+  logic pick_valid;
+
+  assign free_ahead = slot_free & ~((BLK_LINES'(1) << ptr_r) - 1'b1);
+
+  always_comb begin
+    pick = '0;
+    pick_valid = 1'b0;
+    for (int l = BLK_LINES - 1; l >= 0; l--) begin
+      if (slot_free[l]) begin
+        pick = BLK_LINE_W'(l);
+        pick_valid = 1'b1;
+      end
+    end
+    for (int l = BLK_LINES - 1; l >= 0; l--) begin
+      if (free_ahead[l]) begin
+        pick = BLK_LINE_W'(l);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_r <= {BLK_LINES{SLOT_FREE}};
+      res_valid_r <= 1'b0;
+      res_slot_r <= '0;
+      res_gen_r <= '0;
+      ptr_r <= '0;
+    end else if (!res_valid_r || (tx_fire && tx_tail)) begin
+      res_valid_r <= pick_valid;
+      res_slot_r <= pick;
+      res_gen_r <= next_gen[pick];
+      if (pick_valid) begin
+        ptr_r <= pick + 1'b1;
+      end
+    end
+  end
+
+  // acknowledgments, matched on id and generation
+  assign ack_idx = i_ack_id[BLK_LINE_W-1:0];
+  assign ack_line = i_ack_valid && (i_ack_id[TID_W-1:BLK_LINE_W] == '0);
+
+  always_comb begin
+    for (int l = 0; l < BLK_LINES; l++) begin
+      ack_done[l] = ack_line && (ack_idx == BLK_LINE_W'(l)) && slot_busy_r[l]
+                    && (slot_gen_r[l] == i_ack_gen);
+      ack_late[l] = ack_line && (ack_idx == BLK_LINE_W'(l)) && slot_stale_r[l][i_ack_gen];
+      slot_timeout[l] = i_tick && slot_busy_r[l] && !ack_done[l]
+                        && (slot_age_r[l] == AGE_W'(BLK_TIMEOUT_TICKS - 1));
+      busy_stale[l] = slot_stale_r[l][slot_gen_r[l]];
+    end
+  end
+
+  assign ack_match = (ack_done != '0);
+  assign ack_fail = ack_match && i_ack_err;
+  assign ack_count = i_ack_valid && (i_ack_err || !ack_match);
+
+  // A line write that sees no acknowledgment by its third tick fails, and its generation stays
+  // stale until that acknowledgment arrives, however late.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_busy_r <= '0;
+      slot_gen_r <= '0;
+      slot_stale_r <= '0;
       slot_age_r <= '0;
     end else begin
       for (int l = 0; l < BLK_LINES; l++) begin
-        if (ack_hit && ack_idx == BLK_LINE_W'(l)) begin
-          slot_r[l] <= SLOT_FREE;
-        end else if (tx_fire && tx_tail && tx_idx == BLK_LINE_W'(l)) begin
-          slot_r[l] <= SLOT_BUSY;
+        if (ack_late[l]) begin
+          slot_stale_r[l][i_ack_gen] <= 1'b0;
+        end
+        if (ack_done[l]) begin
+          slot_busy_r[l] <= 1'b0;
+        end else if (slot_timeout[l]) begin
+          slot_busy_r[l] <= 1'b0;
+          slot_stale_r[l][slot_gen_r[l]] <= 1'b1;
+        end else if (tx_fire && tx_tail && res_slot_r == BLK_LINE_W'(l)) begin
+          slot_busy_r[l] <= 1'b1;
+          slot_gen_r[l] <= res_gen_r;
           slot_age_r[l] <= '0;
-        end else if (i_tick && slot_r[l] != SLOT_FREE) begin
+        end else if (i_tick && slot_busy_r[l]) begin
           slot_age_r[l] <= slot_age_r[l] + 1'b1;
-          if (slot_timeout[l]) begin
-            slot_r[l] <= SLOT_STALE;
-            slot_age_r[l] <= '0;
-          end else if (slot_r[l] == SLOT_STALE && slot_age_r[l] == 3'(BLK_QUARANTINE_TICKS - 1)) begin
-            slot_r[l] <= SLOT_FREE;
-          end
         end
       end
     end
   end
 
-  always_comb begin
-    for (int l = 0; l < BLK_LINES; l++) begin
-      slot_busy[l] = (slot_r[l] == SLOT_BUSY);
-      slot_timeout[l] = i_tick && slot_busy[l] && !(ack_hit && ack_idx == BLK_LINE_W'(l))
-                        && (slot_age_r[l] == 3'(BLK_TIMEOUT_TICKS - 1));
+  // A move that finds every slot out of use ends in its first cycle with an error, instead of
+  // waiting for acknowledgments that may never come.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      all_dead_r <= 1'b0;
+    end else begin
+      all_dead_r <= (slot_dead == '1);
     end
   end
+
+  assign tx_start = (tx_line_r == '0) && (tx_flit_r == '0);
+  assign o_blocked = i_go && tx_start && all_dead_r;
 
   // mesh failures are counted one a cycle, several timeouts can end on one tick
   logic [PEND_W-1:0] mesh_pend_r;
   logic [PEND_W-1:0] mesh_new;
+  logic [PEND_W-1:0] timeout_count;
 
-  assign mesh_new = PEND_W'($countones(slot_timeout)) + PEND_W'(ack_fail) + PEND_W'(tx_drop);
+  assign timeout_count = PEND_W'($countones(slot_timeout));
+  assign mesh_new = timeout_count + PEND_W'(ack_count) + PEND_W'(tx_drop) + PEND_W'(o_blocked);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,8 +297,8 @@ module alp_block_tx
   end
 
   assign o_err_mesh = (mesh_pend_r != '0);
-  assign o_fail = ack_fail || (slot_timeout != '0) || tx_drop;
-  assign o_done = (tx_line_r == (BLK_LINE_W + 1)'(BLK_LINES)) && (slot_busy == '0);
+  assign o_fail = ack_fail || (slot_timeout != '0) || tx_drop || o_blocked;
+  assign o_done = ((tx_line_r == (BLK_LINE_W + 1)'(BLK_LINES)) && (slot_busy_r == '0)) || o_blocked;
 
   a_tx_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -208,6 +310,17 @@ module alp_block_tx
   a_drop_between_packets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_abandon_r |-> (tx_flit_r == '0));
   a_no_busy_slot_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_go |-> (slot_busy == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_go |-> (slot_busy_r == '0));
+  a_none_busy_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_start |-> (slot_busy_r == '0));
+  a_send_free_generation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    res_valid_r |-> !slot_busy_r[res_slot_r] && !slot_stale_r[res_slot_r][res_gen_r]);
+  a_busy_never_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_busy_r & busy_stale) == '0);
+  a_none_reserved_when_dead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) all_dead_r |-> !res_valid_r);
+  a_one_ack_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ack_done | ack_late));
 
 endmodule

@@ -47,6 +47,7 @@ module alp_mesh_if
   output logic              o_be_tx_ready,
   output logic              o_be_ack_valid,
   output logic [TID_W-1:0]  o_be_ack_id,
+  output logic [GEN_W-1:0]  o_be_ack_gen,
   output logic              o_be_ack_err,
 
   // block engine: incoming line writes, and one done per accepted head in order
@@ -299,6 +300,7 @@ module alp_mesh_if
     .i_meg_rsp_ready(i_meg_rsp_ready),
     .o_be_ack_valid(o_be_ack_valid),
     .o_be_ack_id(o_be_ack_id),
+    .o_be_ack_gen(o_be_ack_gen),
     .o_be_ack_err(o_be_ack_err),
     .o_drop(rsp_drop)
   );

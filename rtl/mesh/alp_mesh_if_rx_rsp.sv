@@ -21,6 +21,7 @@ module alp_mesh_if_rx_rsp
 
   output logic             o_be_ack_valid,
   output logic [TID_W-1:0] o_be_ack_id,
+  output logic [GEN_W-1:0] o_be_ack_gen,
   output logic             o_be_ack_err,
 
   output logic o_drop
@@ -31,6 +32,7 @@ module alp_mesh_if_rx_rsp
   crsp_t meg_rsp_r;
   logic ack_valid_r;
   logic [TID_W-1:0] ack_id_r;
+  logic [GEN_W-1:0] ack_gen_r;
   logic ack_err_r;
 
   logic out_free;
@@ -142,6 +144,7 @@ module alp_mesh_if_rx_rsp
     end
     if (|(gnt & act_ack)) begin
       ack_id_r <= pkt[gnt_idx].head.id;
+      ack_gen_r <= pkt[gnt_idx].head.gen;
       ack_err_r <= pkt[gnt_idx].err;
     end
   end
@@ -150,6 +153,7 @@ module alp_mesh_if_rx_rsp
   assign o_meg_rsp = meg_rsp_r;
   assign o_be_ack_valid = ack_valid_r;
   assign o_be_ack_id = ack_id_r;
+  assign o_be_ack_gen = ack_gen_r;
   assign o_be_ack_err = ack_err_r;
 
   a_meg_rsp_stable :

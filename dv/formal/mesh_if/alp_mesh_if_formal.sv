@@ -71,6 +71,7 @@ module alp_mesh_if_formal
   logic               be_tx_ready;
   logic               be_ack_valid;
   logic [TID_W-1:0]   be_ack_id;
+  logic [GEN_W-1:0]   be_ack_gen;
   logic               be_ack_err;
   logic               be_rx_valid;
   flit_t              be_rx_flit;
@@ -111,6 +112,7 @@ module alp_mesh_if_formal
     .o_be_tx_ready(be_tx_ready),
     .o_be_ack_valid(be_ack_valid),
     .o_be_ack_id(be_ack_id),
+    .o_be_ack_gen(be_ack_gen),
     .o_be_ack_err(be_ack_err),
     .o_be_rx_valid(be_rx_valid),
     .o_be_rx_flit(be_rx_flit),

@@ -63,6 +63,7 @@ module alp_block_tb
   logic tx_ready;
   logic ack_valid;
   logic [TID_W-1:0] ack_id;
+  logic [GEN_W-1:0] ack_gen;
   logic ack_err;
   logic rx_valid;
   flit_t rx_flit;
@@ -185,6 +186,7 @@ module alp_block_tb
     .i_tx_ready(tx_ready),
     .i_ack_valid(ack_valid),
     .i_ack_id(ack_id),
+    .i_ack_gen(ack_gen),
     .i_ack_err(ack_err),
     .i_rx_valid(rx_valid),
     .i_rx_flit(rx_flit),
@@ -306,11 +308,12 @@ module alp_block_tb
 
   // tick
   int tick_count = 0;
+  int tick_cycles = TICK_CYCLES;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    tick_count <= (tick_count == TICK_CYCLES - 1) ? 0 : tick_count + 1;
-    tick <= (tick_count == TICK_CYCLES - 1);
+    tick_count <= (tick_count >= tick_cycles - 1) ? 0 : tick_count + 1;
+    tick <= (tick_count >= tick_cycles - 1);
   end
 
   // commands in flight, oldest first, and what each must end with
@@ -463,6 +466,16 @@ module alp_block_tb
   int hold_seen = 0;
   bit hold_on = 1'b0;
   longint last_handshake = 0;
+  longint last_engine_handshake = 0;
+
+  // The isolation stage passes a handshake on a few cycles later, so the shortest time to a
+  // timeout is measured from the engine's own ports.
+  always @(posedge clk) begin
+    if ((be_awvalid && be_awready) || (be_wvalid && be_wready) || be_bvalid
+        || (be_arvalid && be_arready) || (be_rvalid && be_rready)) begin
+      last_engine_handshake <= cycle;
+    end
+  end
 
   function automatic bit held(hold_e ch);
     return hold_on && hold_ch == ch;
@@ -677,8 +690,12 @@ module alp_block_tb
   end
 
   // mesh interface side: outgoing line writes and their acknowledgments
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam int GENS = 1 << GEN_W;
+
   typedef struct {
     int id;
+    int gen;
     bit err;
     longint due;
   } ack_t;
@@ -687,15 +704,34 @@ module alp_block_tb
   int tx_flits = 0;
   int tx_line = 0;
   int tx_id = 0;
-  logic [15:0] tx_ids_waiting;
+  int tx_gen = 0;
+  // acknowledgments not yet delivered, by id and generation
+  logic [15:0][GENS-1:0] tx_waiting;
   int lines_sent = 0;
   int lines_acked_late = 0;
+  // the acknowledgment of this line of every move is held until released, of every line at
+  // HOLD_ALL
+  localparam int HOLD_ALL = 16;
+  int hold_line = -1;
+
+  function automatic int waiting_gens(int id);
+    return $countones(tx_waiting[id]);
+  endfunction
+
+  function automatic int acks_due();
+    int n;
+    n = 0;
+    foreach (acks[i]) begin
+      if (acks[i].due != NEVER) n++;
+    end
+    return n;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       acks.delete();
       tx_flits = 0;
-      tx_ids_waiting = '0;
+      tx_waiting = '0;
       tx_ready <= 1'b0;
       ack_valid <= 1'b0;
     end else begin
@@ -710,13 +746,13 @@ module alp_block_tb
             check(h.head.dst == PEER, $sformatf("line write to cluster %0d", h.head.dst));
             tx_line = int'(h.line) - cmds[0].dest_block * 16;
             check(tx_line >= 0 && tx_line < 16, $sformatf("line %0d outside the block", h.line));
-            check(int'(h.head.id) == tx_line, "line slot is not the line index");
           end else begin
             fail("line write with no command");
           end
           tx_id = int'(h.head.id);
-          check(!tx_ids_waiting[tx_id[3:0]], $sformatf("line slot %0d reused before its answer",
-                                                     tx_id));
+          tx_gen = int'(h.head.gen);
+          check(!tx_waiting[tx_id[3:0]][tx_gen],
+                $sformatf("line slot %0d generation %0d reused before its answer", tx_id, tx_gen));
         end else begin
           check(tx_flit.head == 1'b0, "head flag on a data flit");
           check(tx_flit.tail == (tx_flits == LINE_DATA_FLITS), "tail flag misplaced");
@@ -742,25 +778,34 @@ module alp_block_tb
           tx_flits = 0;
           lines_sent++;
           a.id = tx_id;
+          a.gen = tx_gen;
           a.err = 1'b0;
           a.due = cycle + 1 + longint'($urandom_range(0, 30));
           roll = $urandom_range(0, 99);
+          // at most two generations of an id wait at once, so random losses never put an id
+          // out of use
+          if (tx_line == hold_line || hold_line == HOLD_ALL) begin
+            a.due = NEVER;
+            roll = 100;
+          end else if (waiting_gens(tx_id) >= 2) begin
+            roll = 100;
+          end
           if (roll < ack_err_pct) begin
             a.err = 1'b1;
           end else if (roll < ack_err_pct + ack_late_pct) begin
-            a.due = cycle + longint'((BLK_TIMEOUT_TICKS + 1) * TICK_CYCLES);
+            // the line fails at its third tick, and its acknowledgment counts once more
+            a.due = cycle + longint'((BLK_TIMEOUT_TICKS + 1) * tick_cycles);
             lines_acked_late++;
+            exp_mesh++;
           end else if (roll < ack_err_pct + ack_late_pct + ack_drop_pct) begin
-            a.id = -1;
+            a.due = NEVER;
           end
           if (roll < ack_err_pct + ack_late_pct + ack_drop_pct && cmds.size() != 0) begin
             cmds[0].exp_err = 1'b1;
             exp_mesh++;
           end
-          if (a.id >= 0) begin
-            tx_ids_waiting[a.id[3:0]] = 1'b1;
-            acks.push_back(a);
-          end
+          tx_waiting[a.id[3:0]][a.gen] = 1'b1;
+          acks.push_back(a);
         end
       end
       ack_valid <= 1'b0;
@@ -768,8 +813,9 @@ module alp_block_tb
         if (acks[i].due <= cycle) begin
           ack_valid <= 1'b1;
           ack_id <= TID_W'(acks[i].id);
+          ack_gen <= GEN_W'(acks[i].gen);
           ack_err <= acks[i].err;
-          tx_ids_waiting[acks[i].id[3:0]] = 1'b0;
+          tx_waiting[acks[i].id[3:0]][acks[i].gen] = 1'b0;
           acks.delete(i);
           break;
         end
@@ -777,6 +823,34 @@ module alp_block_tb
       tx_ready <= ($urandom_range(0, 99) < tx_ready_pct);
     end
   end
+
+  // the oldest held acknowledgment goes out now
+  task automatic release_held(bit err);
+    foreach (acks[i]) begin
+      if (acks[i].due == NEVER) begin
+        acks[i].due = cycle;
+        acks[i].err = err;
+        return;
+      end
+    end
+    fail("no held acknowledgment");
+  endtask
+
+  function automatic int held_acks();
+    int n;
+    n = 0;
+    foreach (acks[i]) begin
+      if (acks[i].due == NEVER) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic bit all_slots_waiting();
+    for (int id = 0; id < 16; id++) begin
+      if (waiting_gens(id) < GENS) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // mesh interface side: incoming line writes from other clusters
   typedef struct {
@@ -1078,8 +1152,8 @@ module alp_block_tb
   task automatic wait_quiet(int limit, string what);
     int n;
     n = 0;
-    while ((cmds.size() != 0 || rx_todo.size() != 0 || rx_wait.size() != 0 || !engine_idle)
-           && n < limit) begin
+    while ((cmds.size() != 0 || rx_todo.size() != 0 || rx_wait.size() != 0 || !engine_idle
+            || acks_due() != 0) && n < limit) begin
       @(negedge clk);
       n++;
     end
@@ -1222,7 +1296,8 @@ module alp_block_tb
     zero_beats = 0;
     offered_beats = 0;
     check(hold_on, $sformatf("channel %0d was never held", ch));
-    since = (last_handshake > old_cmd.issued_at) ? last_handshake : old_cmd.issued_at;
+    since = (last_engine_handshake > old_cmd.issued_at) ? last_engine_handshake
+                                                         : old_cmd.issued_at;
     check(last_done - since >= longint'((BLK_AXI_TIMEOUT_TICKS - 1) * TICK_CYCLES),
           $sformatf("held channel %0d: timed out %0d cycles after the last handshake", ch,
                     last_done - since));
@@ -1287,6 +1362,103 @@ module alp_block_tb
     check_counts($sformatf("after silent channel %0d", ch));
   endtask
 
+  task automatic expect_mesh_failure();
+    cmds[cmds.size()-1].exp_err = 1'b1;
+    exp_mesh++;
+  endtask
+
+  // The first move's acknowledgment of its last line comes twelve ticks after that line failed,
+  // while the second move's last line waits, normally in the same slot. It must not complete
+  // that line, which ends on its own error acknowledgment.
+  task automatic late_ack_case();
+    int n;
+    int first_id;
+    wait_quiet(400000, "moves before the late acknowledgment");
+    clear_counts();
+    tick_cycles = 32;
+    hold_line = 15;
+    issue(BLK_BANK_TO_REMOTE, 0);
+    expect_mesh_failure();
+    wait_done(40000, "the move whose last line is not acknowledged");
+    first_id = tx_id;
+    repeat (12 * tick_cycles) @(negedge clk);
+
+    issue(BLK_BANK_TO_REMOTE, 0);
+    expect_mesh_failure();
+    n = 0;
+    while (held_acks() < 2 && n < 40000) begin
+      @(negedge clk);
+      n++;
+    end
+    check(held_acks() == 2, "the second move never sent its last line");
+    $display("late acknowledgment: last lines sent in slots %0d and %0d", first_id, tx_id);
+    hold_line = -1;
+    release_held(1'b0);
+    exp_mesh++;
+    // every other line has its acknowledgment by now, and the waiting one is short of its timeout
+    repeat (40) @(negedge clk);
+    check(cmds.size() == 1, "the second move completed on the first move's acknowledgment");
+    release_held(1'b1);
+    wait_done(40000, "the second move");
+    wait_quiet(40000, "the late acknowledgment");
+    check_counts("late acknowledgment");
+    tick_cycles = TICK_CYCLES;
+  endtask
+
+  // Moves whose acknowledgments are all lost leave every generation of every slot stale. The
+  // next move must end at once in error without a line write. With one generation back, a move
+  // whose first line is lost again must drop the lines it cannot send, and one that is
+  // acknowledged must pass through that one slot.
+  task automatic dead_slots_case();
+    int moves;
+    int sent;
+    wait_quiet(400000, "moves before the dead slots");
+    clear_counts();
+    tick_cycles = 32;
+    hold_line = HOLD_ALL;
+    moves = 0;
+    while (!all_slots_waiting() && moves < 2 * GENS) begin
+      issue(BLK_BANK_TO_REMOTE, 0);
+      expect_mesh_failure();
+      exp_mesh += 15;
+      wait_done(40000, $sformatf("move %0d with every acknowledgment lost", moves));
+      moves++;
+    end
+    check(moves == GENS, $sformatf("%0d moves to put every slot out of use", moves));
+
+    sent = lines_sent;
+    issue(BLK_BANK_TO_REMOTE, 0);
+    expect_mesh_failure();
+    wait_done(8, "a move with every slot out of use");
+    check(lines_sent == sent, "a move with every slot out of use sent line writes");
+
+    release_held(1'b0);
+    exp_mesh++;
+    hold_line = 0;
+    repeat (4) @(negedge clk);
+    issue(BLK_BANK_TO_REMOTE, 0);
+    expect_mesh_failure();
+    exp_mesh += 15;
+    wait_done(40000, "a move that runs out of slots");
+    check(lines_sent == sent + 1, $sformatf("%0d line writes sent with one slot in use",
+                                            lines_sent - sent));
+
+    release_held(1'b0);
+    exp_mesh++;
+    hold_line = -1;
+    repeat (4) @(negedge clk);
+    issue(BLK_BANK_TO_REMOTE, 0);
+    wait_done(40000, "a move through one slot");
+    while (held_acks() != 0) begin
+      release_held(1'b0);
+      exp_mesh++;
+      @(negedge clk);
+    end
+    wait_quiet(40000, "the dead slots");
+    check_counts("dead slots");
+    tick_cycles = TICK_CYCLES;
+  endtask
+
   // a reset while bursts are open: cluster reset of the engine, or fabric reset alone
   task automatic reset_during(blk_kind_e kind, bit cluster, int when);
     int n;
@@ -1342,10 +1514,14 @@ module alp_block_tb
     wait_quiet(400000, "faulty moves");
     check_counts("faults");
 
-    // lost and late acknowledgments time out, and their slots come back
+    // a late acknowledgment of a slot in use again, and slots with every generation lost
     b_err_pct = 0;
     r_err_pct = 0;
     ack_err_pct = 0;
+    late_ack_case();
+    dead_slots_case();
+
+    // lost and late acknowledgments time out, and a late one frees its generation
     ack_drop_pct = 8;
     ack_late_pct = 8;
     for (int i = 0; i < 6; i++) begin

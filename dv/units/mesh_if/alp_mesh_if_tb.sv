@@ -56,6 +56,7 @@ module alp_mesh_if_tb;
   logic be_tx_ready;
   logic be_ack_valid;
   logic [TID_W-1:0] be_ack_id;
+  logic [GEN_W-1:0] be_ack_gen;
   logic be_ack_err;
   logic be_rx_valid;
   flit_t be_rx_flit;
@@ -98,6 +99,7 @@ module alp_mesh_if_tb;
     .o_be_tx_ready(be_tx_ready),
     .o_be_ack_valid(be_ack_valid),
     .o_be_ack_id(be_ack_id),
+    .o_be_ack_gen(be_ack_gen),
     .o_be_ack_err(be_ack_err),
     .o_be_rx_valid(be_rx_valid),
     .o_be_rx_flit(be_rx_flit),
@@ -558,7 +560,7 @@ module alp_mesh_if_tb;
   task automatic send_good_ack();
     logic [127:0] d;
     d = response_bits(K_ACK, rnd(0, 31), int'(run));
-    bag_add(exp_be_ack, $sformatf("%0h_%0d", d[113:109], d[98]));
+    bag_add(exp_be_ack, $sformatf("%0h_%0h_%0d", d[113:109], d[106:105], d[98]));
     eject(2, '{one_flit(2, d)});
     count_case("line ack delivered");
   endtask
@@ -930,8 +932,9 @@ module alp_mesh_if_tb;
       end
 
       if (be_ack_valid) begin
-        if (!bag_take(exp_be_ack, $sformatf("%0h_%0d", be_ack_id, be_ack_err)))
-          fail($sformatf("unexpected line ack %0h err %0d", be_ack_id, be_ack_err));
+        if (!bag_take(exp_be_ack, $sformatf("%0h_%0h_%0d", be_ack_id, be_ack_gen, be_ack_err)))
+          fail($sformatf("unexpected line ack %0h gen %0h err %0d", be_ack_id, be_ack_gen,
+                         be_ack_err));
       end
     end
   end
