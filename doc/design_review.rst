@@ -296,3 +296,60 @@ same way before their RTL was written.
      - medium
      - The flag is set while the low word is all ones, so both words change in the same cycle, and a write sets the flag from the written value.
      - ``make test-csr``: every counter read in every cycle around the wrap of its low word, and writes in the cycle of an event. Mutant row M62, a wrong reset value of the flag of ``mcycle``, is killed by the flag's assertion.
+
+Late answers, reset domains and AMO followers
+---------------------------------------------
+
+The changes of this release to the store epoch, the line write generations, the run field,
+the reset of the barrier tree and the slice's acceptance behind an AMO were reviewed in the
+same way before their RTL was final.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 31
+     - 31 threads run ``amoadd`` on one counter. Every AMO must wait for the new value of the one ahead, which is written at the end of its S3, so the slice takes one every two cycles and the 32nd thread's hit waits about 2 x 54 cycles. An AMO followed by a store to the same row costs three cycles for the pair.
+     - high
+     - A load, LR or AMO to another set enters S0 behind an AMO at once, and a store or SC to another set follows at once and writes at the end of its own S3. Requests to the AMO's set still wait a cycle, so AMOs to one word or one set remain at one every two cycles. That mix misses the fairness target and is listed among the known issues.
+     - ``make test-top``: ``top-fairness_atomic`` and its targets ``target-fairness_amo``, ``target-fairness_amo_store``, ``target-fairness_amo_lrsc`` and ``target-fairness_amo_word`` (a known failure). ``make test-slice-directed``: ``amo_followers``, AMOs to other sets and AMOs alternating with stores accepted one a cycle.
+   * - 32
+     - A request of the own quad that arrives while an AMO is in S1 waits in the hold register, and its PMP kill comes while it is in S0, so nothing kills it in S1 and a denied store writes memory. Its acknowledgment then meets a count that was already taken back.
+     - high
+     - A kill that arrives while the held request is in S0 is registered and removes the request in S1.
+     - ``make test-slice-directed``: kills of requests held behind an AMO.
+   * - 33
+     - A load with a single-bit error behind an AMO to another set writes its corrected word back in S2 while the AMO writes in S3, two writes on one write port.
+     - medium
+     - A load or LR in S2 beside a write in S3 answers the corrected word and neither writes it back nor counts it. The next read corrects and counts the word.
+     - ``make test-slice-directed``: ``scrub_beside_amo``.
+   * - 34
+     - One count holds local and remote stores. A remote store is answered, and a FLUSH of the own slice is then answered after three ticks, so the count expires, ``msterr`` sets, FENCE passes with the flush running, and once every epoch is owed a trap handler's first local ``sd`` faults again.
+     - medium
+     - Local stores have a count of their own with no epoch, no expiry and no fault. A remote store-type request marks itself in ``gen``. Only the remote count expires and owes, and only remote stores fault when every epoch is owed. FENCE waits for both counts.
+     - ``make test-thread``: a held local acknowledgment over three ticks, a genuine expiry with a local store outstanding, and local stores while every epoch is owed.
+   * - 35
+     - A store launched in the cycle of an expiry carries the old epoch, and a store killed by PMP in that cycle is taken back from the new count.
+     - medium
+     - No store is launched in the cycle of an expiry, and the count that becomes owed is taken after the acknowledgments and the take-back of that cycle.
+     - ``make test-thread``: ``store_epoch_owed``, an acknowledgment in the cycle of the expiry. A PMP kill in that cycle is covered only by the LSU's assertions in the random streams.
+   * - 36
+     - Line n of a move always used line slot n. After four resets of a receiver one slot has every generation stale, and the next move fails or waits for that slot although the other fifteen are free.
+     - medium
+     - Line slots are taken in turn, and a slot that is busy or out of use is passed over. A move fails at once only when no slot can be used at its start, and drops its unsent lines if the last usable slots go out of use on the way.
+     - ``make test-block``: every slot out of use, a move through one slot, and a drop part-way. ``make test-top2x2``: ``top2x2-block_reset_receiver``.
+   * - 37
+     - An answer lost for good, because its target cluster reset with the request inside it, keeps its store epoch or line generation out of use until the requester's own cluster resets. Fifteen such losses make a thread's remote stores fault, and 64 make every remote move fail.
+     - medium
+     - None in hardware. The mesh sets no bound on answer time, so an owed tag cannot be freed by a timer. The limit is stated in the thread and block engine chapters and among the known issues, and a cluster reset frees every owed tag.
+     - ``make test-thread``: ``store_epoch_owed``, fifteen owed epochs, the fault and the recovery. ``make test-block``: every slot out of use.
+   * - 38
+     - Both reset ports are low together for one or two cycles. The fabric reset acts at once and the cluster reset two cycles later, so the two never overlap at the tree and the run register, which are then never cleared, and from an unknown state the tree's link-up stays unknown.
+     - medium
+     - A reset of both must hold both ports low together for at least three cycles (interface specification, section Reset). A cluster reset alone freezes a contribution only after the cluster has run.
+     - ``make test-barrier``: the reset of both that clears the tree and refills it. ``make gls``: both resets held together for 16 cycles from an unknown state.
