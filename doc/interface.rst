@@ -243,7 +243,7 @@ Field       Bits  Meaning
 ``src``     4     Return field: source cluster id of a request or line write, echoed in its answer
 ``id``      5     Return field: requesting thread, or the block engine's line slot
 ``slot``    2     Return field: load slot of the thread, or bits 3:2 of a store's epoch
-``gen``     2     Return field: generation of the load slot
+``gen``     2     Return field: generation of the load slot, or the count of a store
 ``epoch``   2     Return field: bits 1:0 of a store's epoch
 =========== ===== ==============================================================================
 
@@ -296,13 +296,14 @@ does not allow
 ========================================================== ==============================================================
 
 A store, cbo or register write takes no load slot, so it carries the thread's 4-bit store epoch
-in ``slot`` and ``epoch`` together, and every target echoes both unchanged. A load answer whose
-slot or generation no longer matches the thread's state is dropped by the thread and counted in
-``ERR_MESH``, and so is an acknowledgment of any store epoch but the thread's current one.
-The target accepts at most eight requests from the
-mesh at a time, at most four of them for one home slice, and a request that finds no room
-waits in the router. Responses never wait on requests, because every requester has set aside
-room for every answer it can receive.
+in ``slot`` and ``epoch`` together. It sets ``gen`` to 1 when it goes to another cluster and to 0
+for every target in its own cluster, so that its acknowledgment finds the right store count.
+Every target echoes all three fields unchanged. A load answer whose slot or generation no longer
+matches the thread's state is dropped by the thread and counted in ``ERR_MESH``, and so is an
+acknowledgment with ``gen`` 1 of any store epoch but the thread's current one. The target
+accepts at most eight requests from the mesh at a time, at most four of them for one home slice,
+and a request that finds no room waits in the router. Responses never wait on requests, because
+every requester has set aside room for every answer it can receive.
 
 Requests are queued per VC at the sender and per home slice at the target. A request that
 waits for a credit on one VC holds back a request on the other VC only once two requests of

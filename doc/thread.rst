@@ -166,30 +166,38 @@ quarantined until the answer arrives or seven ticks have passed since the timeou
 that arrives while the slot is full or quarantined is discarded. A quarantined slot is not
 allocated. Answers to the own slice and other slices of the cluster are never timed out.
 
-Stores are counted rather than tracked. The thread counts unacknowledged stores and cbo
-operations in a 6-bit counter and holds a further store in MEM at 63. Every store carries the
-thread's 4-bit store epoch (``STORE_EPOCH_W``), its upper two bits in the ``slot`` return field
-and its lower two in ``epoch``, and only acknowledgments of the current epoch are counted. Once
-a store to the mesh is outstanding, three ticks without any acknowledgment expire the count: the
-counter is cleared, ``msterr`` is set and the thread moves to another epoch. An acknowledgment of
-the current epoch with the error flag also sets ``msterr``. Stores are held in MEM in the cycle of
-the expiry. The expiry also forgets stores to the cluster's own slices that are still
-unacknowledged, so a FENCE after a timeout does not wait for them.
+Stores are counted rather than tracked. The thread counts unacknowledged stores, cbo operations
+and register writes in two 6-bit counters, the remote count for stores to another cluster and
+the local count for every other target. A further store waits in MEM while either counter is at
+63. A store-type request sets its ``gen`` return field to 1 (``GEN_STORE_REMOTE``) if it goes to
+the mesh and to 0 otherwise, and its acknowledgment, which echoes ``gen``, is counted against the
+same counter. Every target in the cluster answers, so the local count never expires and its
+acknowledgments are never dropped. FENCE, ``.rl``, a stop and ``o_drained`` wait for both counts.
+An acknowledgment with the error flag sets ``msterr`` if it is local or of the current epoch.
 
-An epoch is not used again while an acknowledgment of it may still come. At an expiry the count,
-less the acknowledgments that arrive in the same cycle, becomes the owed count of the expiring
-epoch, and the thread moves to the next epoch, counting up and wrapping, that owes nothing. An
-acknowledgment that arrives in the cycle of the expiry is absorbed by it and is not counted in
-``ERR_MESH``. An acknowledgment of an owed epoch decrements that epoch's owed count and is
-dropped. A store that waits in the launch register at the expiry keeps the old epoch and is owed
-with the rest. An acknowledgment that is lost for good keeps its epoch owed until the cluster is
-reset, and neither a stop nor a start clears the owed counts.
+Every store carries the thread's 4-bit store epoch (``STORE_EPOCH_W``), its upper two bits in
+the ``slot`` return field and its lower two in ``epoch``, and only remote acknowledgments of the
+current epoch are counted. While the remote count is not zero, three ticks without such an
+acknowledgment expire it: the remote count is cleared, ``msterr`` is set and the thread moves to
+another epoch. Stores are held in MEM in the cycle of the expiry. The local count is not touched,
+so a FENCE after a timeout still waits for the local stores.
+
+An epoch is not used again while an acknowledgment of it may still come. At an expiry the remote
+count, less the acknowledgments that arrive in the same cycle, becomes the owed count of the
+expiring epoch, and the thread moves to the next epoch, counting up and wrapping, that owes
+nothing. An acknowledgment that arrives in the cycle of the expiry is absorbed by it and is not
+counted in ``ERR_MESH``. An acknowledgment of an owed epoch decrements that epoch's owed count and
+is dropped. A store that waits in the launch register at the expiry keeps the old epoch and is
+owed with the rest. An acknowledgment that is lost for good keeps its epoch owed until the
+cluster is reset, and neither a stop nor a start clears the owed counts.
 
 An expiry that finds all fifteen other epochs owed leaves the thread without an epoch to count
 in, unless the expiring epoch itself owes nothing, in which case the thread keeps it. Without an
-epoch, a store or cbo does not wait but raises a store access fault (cause 7) in MEM with
-``mtval`` set to the address. The first owed epoch to drain becomes the current one, and stores
-are taken again. Loads, atomics and FENCE are not affected.
+epoch, a store to another cluster does not wait but raises a store access fault (cause 7) in MEM
+with ``mtval`` set to the address. The first owed epoch to drain becomes the current one, and
+remote stores are taken again. Stores and cbo operations within the cluster, loads, atomics and
+FENCE are not affected, so a trap handler can still write its stack. A cbo to a remote address
+retires without a request as always.
 
 Stale generations
 ~~~~~~~~~~~~~~~~~
@@ -209,10 +217,10 @@ raises an access fault in MEM (cause 5 for a load or LR, 7 otherwise) with ``mtv
 address, so the thread never waits forever on answers that may not come.
 
 Every response that the thread drops is counted in ``ERR_MESH``: a load answer that fills no
-slot (its generation does not match, or the slot is not waiting for it) and an acknowledgment of
-any epoch but the current one, owed or not. The thread reports each drop as a one-cycle pulse on ``o_rsp_stale``, one
-cycle after the answer. Both ports can drop an answer in the same cycle, and the second pulse
-then follows in the next cycle.
+slot (its generation does not match, or the slot is not waiting for it) and a remote
+acknowledgment of any epoch but the current one, owed or not. The thread reports each drop as a
+one-cycle pulse on ``o_rsp_stale``, one cycle after the answer. Both ports can drop an answer in
+the same cycle, and the second pulse then follows in the next cycle.
 
 Register poison
 ---------------
@@ -309,7 +317,7 @@ The thread raises a precise fault in MEM, with ``mtval`` set to the address, for
 * a misaligned access (cause 4 for loads and LR, 6 otherwise). cbo operations are never
   misaligned,
 * a load, LR, SC or AMO while all four load slots are out of use (Stale generations),
-* a store or cbo while every store epoch is owed (Remote timeouts).
+* a store to another cluster while every store epoch is owed (Remote timeouts).
 
 Access faults are cause 5 for loads and LR and cause 7 otherwise. A cbo to the remote,
 scratchpad, slice-register or control space retires at once without a request and is not
@@ -335,10 +343,10 @@ Ordering
 Instruction                  Rule
 ============================ ===================================================================
 FENCE                        Waits in MEM until the launch register is empty, no slot is busy
-                             and the store count is zero. Every FENCE encoding is a full fence
+                             and both store counts are zero. Every FENCE encoding is a full fence
 FENCE.I                      Waits as FENCE does, then empties the prefetch buffer and
                              invalidates the pair's I-cache (``o_icache_inval``) as it retires
-AMO, LR or SC with ``.rl``   Waits in MEM until no slot is busy and the store count is zero
+AMO, LR or SC with ``.rl``   Waits in MEM until no slot is busy and both store counts are zero
 AMO, LR or SC with ``.aq``   Every later memory instruction waits in MEM until its answer is in
 ============================ ===================================================================
 
@@ -543,7 +551,7 @@ the prefetch buffer, resets every CSR but ``mbar``, clears the reservation, and 
 ``i_boot_pc`` in machine mode. Registers keep their values.
 
 A stop (``i_stop``) ends issue. Instructions already past ID complete, a waiting WFI retires,
-and the thread reports stopped once its launch register, slots and store count are empty and no
+and the thread reports stopped once its launch register, slots and store counts are empty and no
 FPU result is in flight. ``mbar`` is cleared as the stop completes. While stopped, the control
 block can preset ``mbar``. A load or store waiting for the mesh while no tick arrives (tick
 period 0) keeps the stop from completing.
@@ -645,11 +653,17 @@ A remote cluster of the testbench holds store acknowledgments until the program 
 with a load from the control space, either after 40 cycles or in the next cycle of a store
 expiry. ``store_epoch_wrap`` delivers an acknowledgment four expiries late while a FENCE waits
 for a newer store. ``store_epoch_owed`` has an acknowledgment absorbed in the cycle of the
-expiry, leaves fifteen epochs owed, checks the store and cbo faults after a seventeenth expiry,
-and takes stores again when one acknowledgment drains its epoch. In these programs and in
-``store_epoch`` the testbench also checks that the stale count equals the number of
-acknowledgments delivered after the expiry of their epoch. ``pmp_regions`` runs SCs without a
-reservation into denied regions.
+expiry, leaves fifteen epochs owed, and after a seventeenth expiry checks that remote stores
+fault while a store and a cbo to local memory, a control block write and a remote cbo do not. It
+then takes remote stores again when one acknowledgment drains its epoch. The testbench
+acknowledges a write to a slice's ``FLUSH`` register 320 cycles after it, more than three tick
+periods. ``store_epoch_local`` writes the own slice's ``FLUSH`` behind a remote store that is
+acknowledged at once, where nothing may expire, and behind one that expires, and checks that
+FENCE waits for the ``FLUSH`` in both cases. In these programs and in ``store_epoch`` the
+testbench also checks that the stale count equals the number of remote acknowledgments delivered
+after the expiry of their epoch. In every program it checks the ``gen`` mark of each store-type
+request and that a FENCE retires only after every local acknowledgment. ``pmp_regions`` runs SCs
+without a reservation into denied regions.
 
 ``make test-csr`` runs the CSR file alone, with directed cases and 200,000 random cycles against
 a model of the CSRs. Its counter cases count across the two words of ``mcycle`` and ``minstret``

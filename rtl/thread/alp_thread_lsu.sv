@@ -91,7 +91,10 @@ module alp_thread_lsu
   logic is_atomic;
   logic is_cbo;
   logic needs_slot;
+  logic to_mesh;
   logic send;
+  logic send_remote;
+  logic send_local;
   logic pmp_read;
   logic pmp_write;
   logic pmp_fault;
@@ -106,21 +109,24 @@ module alp_thread_lsu
   logic direct_valid;
   logic handshake_direct;
   logic kill_r;
-  logic last_counted_r;
+  logic last_remote_r;
+  logic last_local_r;
   logic last_fault_r;
 
+  // remote stores, counted by epoch
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_sum;
   logic [STORE_EPOCH_W-1:0] epoch_r;
   logic stores_lost_r;
-  logic remote_store_r;
   logic [1:0] store_ticks_r;
   logic store_expire_r;
   logic [1:0] acks;
-  logic ack_local;
-  logic ack_switch;
+  logic lrsp_counted;
+  logic rsp_counted;
   logic lrsp_ack;
   logic rsp_ack;
+  logic lrsp_remote;
+  logic rsp_remote;
   logic [STORE_EPOCH_W-1:0] lrsp_epoch;
   logic [STORE_EPOCH_W-1:0] rsp_epoch;
 
@@ -135,6 +141,11 @@ module alp_thread_lsu
   logic [STORE_EPOCH_W-1:0] free_epoch;
   logic free_found_r;
   logic [STORE_EPOCH_W-1:0] free_epoch_r;
+
+  // stores to the own cluster
+  logic [COUNT_W-1:0] local_count_r;
+  logic [1:0] local_acks;
+  logic stores_idle;
 
   logic resv_valid_r;
   logic [31:0] resv_addr_r;
@@ -226,8 +237,9 @@ module alp_thread_lsu
   end
 
   // With every slot out of use, or every store epoch owed, the access faults instead of
-  // waiting for answers that may never come.
-  assign lost_fault = needs_slot ? i_slots_lost : stores_lost_r;
+  // waiting for answers that may never come. Only stores to another cluster need an epoch.
+  assign to_mesh = (tgt == TGT_MESH);
+  assign lost_fault = needs_slot ? i_slots_lost : (stores_lost_r && to_mesh && !o_noop);
   assign o_fault = misaligned || map_fault || lost_fault;
   always_comb begin
     if (misaligned) begin
@@ -258,6 +270,8 @@ module alp_thread_lsu
   // reservation and local SC failure
   assign o_sc_fail = (i_op == MOP_SC) && !(resv_valid_r && (resv_addr_r == addr));
   assign send = i_go && !o_sc_fail && !o_noop;
+  assign send_remote = send && is_store_type && to_mesh;
+  assign send_local = send && is_store_type && !to_mesh;
 
   // waits, all from flops
   always_comb begin
@@ -265,21 +279,23 @@ module alp_thread_lsu
     if (needs_slot && (i_slot_free == '0)) begin
       o_stall = 1'b1;
     end
-    if (is_store_type && (count_r == '1)) begin
+    if (is_store_type && ((count_r == '1) || (local_count_r == '1))) begin
       o_stall = 1'b1;
     end
     if (aq_valid_r && i_slot_busy[aq_slot_r]) begin
       o_stall = 1'b1;
     end
-    if (i_rl && ((i_slot_busy != '0) || (count_r != '0))) begin
+    if (i_rl && ((i_slot_busy != '0) || !stores_idle)) begin
       o_stall = 1'b1;
     end
   end
 
-  assign o_order_wait = (aq_valid_r && i_slot_busy[aq_slot_r])
-                     || (i_rl && ((i_slot_busy != '0) || (count_r != '0)));
+  assign stores_idle = (count_r == '0) && (local_count_r == '0);
 
-  assign o_drained = !launch_valid_r && (i_slot_busy == '0) && (count_r == '0);
+  assign o_order_wait = (aq_valid_r && i_slot_busy[aq_slot_r])
+                     || (i_rl && ((i_slot_busy != '0) || !stores_idle));
+
+  assign o_drained = !launch_valid_r && (i_slot_busy == '0) && stores_idle;
 
   always_comb begin
     o_alloc_slot = '0;
@@ -305,7 +321,11 @@ module alp_thread_lsu
     req.src.cluster = '0;
     req.src.id = i_thread_id;
     req.slot = needs_slot ? o_alloc_slot : epoch_r[STORE_EPOCH_W-1:EPOCH_W];
-    req.gen = i_alloc_gen;
+    if (needs_slot) begin
+      req.gen = i_alloc_gen;
+    end else begin
+      req.gen = to_mesh ? GEN_STORE_REMOTE : GEN_STORE_LOCAL;
+    end
     req.epoch = epoch_r[EPOCH_W-1:0];
   end
 
@@ -322,11 +342,13 @@ module alp_thread_lsu
       launch_valid_r <= 1'b0;
       launch_fault_r <= 1'b0;
       kill_r <= 1'b0;
-      last_counted_r <= 1'b0;
+      last_remote_r <= 1'b0;
+      last_local_r <= 1'b0;
       last_fault_r <= 1'b0;
     end else begin
       kill_r <= handshake_direct && pmp_fault;
-      last_counted_r <= send && is_store_type;
+      last_remote_r <= send_remote;
+      last_local_r <= send_local;
       last_fault_r <= send && pmp_fault;
       if (launch_valid_r) begin
         if (launch_fault_r || i_req_ready) begin
@@ -346,28 +368,34 @@ module alp_thread_lsu
     end
   end
 
-  // store acknowledgments: the current epoch is counted, everything else is dropped
+  // Store acknowledgments. A remote one of the current epoch is counted, and every other
+  // remote one is dropped. Local ones are always counted.
   assign lrsp_ack = i_lrsp_valid && i_lrsp.ack;
   assign rsp_ack = i_rsp_valid && i_rsp.ack;
+  assign lrsp_remote = lrsp_ack && (i_lrsp.gen == GEN_STORE_REMOTE);
+  assign rsp_remote = rsp_ack && (i_rsp.gen == GEN_STORE_REMOTE);
   assign lrsp_epoch = {i_lrsp.slot, i_lrsp.epoch};
   assign rsp_epoch = {i_rsp.slot, i_rsp.epoch};
-  assign ack_local = lrsp_ack && !stores_lost_r && (lrsp_epoch == epoch_r);
-  assign ack_switch = rsp_ack && !stores_lost_r && (rsp_epoch == epoch_r);
-  assign acks = {1'b0, ack_local} + {1'b0, ack_switch};
-  assign o_store_err = store_expire_r || (ack_local && i_lrsp.err) || (ack_switch && i_rsp.err);
-  assign o_ack_stale_local = lrsp_ack && !ack_local;
-  assign o_ack_stale_switch = rsp_ack && !ack_switch;
+  assign lrsp_counted = lrsp_remote && !stores_lost_r && (lrsp_epoch == epoch_r);
+  assign rsp_counted = rsp_remote && !stores_lost_r && (rsp_epoch == epoch_r);
+  assign acks = {1'b0, lrsp_counted} + {1'b0, rsp_counted};
+  assign local_acks = {1'b0, lrsp_ack && !lrsp_remote} + {1'b0, rsp_ack && !rsp_remote};
+  assign o_store_err = store_expire_r
+                    || (lrsp_ack && (lrsp_counted || !lrsp_remote) && i_lrsp.err)
+                    || (rsp_ack && (rsp_counted || !rsp_remote) && i_rsp.err);
+  assign o_ack_stale_local = lrsp_remote && !lrsp_counted;
+  assign o_ack_stale_switch = rsp_remote && !rsp_counted;
 
-  assign count_sum = count_r + COUNT_W'(send && is_store_type) - COUNT_W'(acks)
-                   - COUNT_W'(last_counted_r && last_fault_r);
+  assign count_sum = count_r + COUNT_W'(send_remote) - COUNT_W'(acks)
+                   - COUNT_W'(last_remote_r && last_fault_r);
 
   // Dropped acknowledgments of an owed epoch pay off its debt. An expiry leaves its count,
   // less the acknowledgments absorbed in the same cycle, owed to the expiring epoch.
   always_comb begin
     for (int e = 0; e < STORE_EPOCHS; e++) begin
       owed_any[e] = (owed_r[e] != '0);
-      paid[e] = 2'(lrsp_ack && owed_any[e] && (lrsp_epoch == STORE_EPOCH_W'(e)))
-              + 2'(rsp_ack && owed_any[e] && (rsp_epoch == STORE_EPOCH_W'(e)));
+      paid[e] = 2'(lrsp_remote && owed_any[e] && (lrsp_epoch == STORE_EPOCH_W'(e)))
+              + 2'(rsp_remote && owed_any[e] && (rsp_epoch == STORE_EPOCH_W'(e)));
       owed_nxt[e] = owed_r[e] - COUNT_W'(paid[e]);
     end
     if (store_expire_r) begin
@@ -415,7 +443,6 @@ module alp_thread_lsu
       epoch_r <= '0;
       stores_lost_r <= 1'b0;
       owed_r <= '0;
-      remote_store_r <= 1'b0;
       store_ticks_r <= '0;
       store_expire_r <= 1'b0;
     end else begin
@@ -437,20 +464,24 @@ module alp_thread_lsu
       count_r <= count_nxt;
       owed_r <= owed_nxt;
 
-      if (send && is_store_type && (tgt == TGT_MESH)) begin
-        remote_store_r <= 1'b1;
-      end else if (count_nxt == '0) begin
-        remote_store_r <= 1'b0;
-      end
-
       if ((acks != '0) || (count_r == '0) || store_expire_r) begin
         store_ticks_r <= '0;
-      end else if (i_tick && remote_store_r) begin
+      end else if (i_tick) begin
         store_ticks_r <= store_ticks_r + 1'b1;
         if (store_ticks_r == 2'(STORE_TICKS - 1)) begin
           store_expire_r <= 1'b1;
         end
       end
+    end
+  end
+
+  // Local stores are never timed out, because every target in the cluster answers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      local_count_r <= '0;
+    end else begin
+      local_count_r <= local_count_r + COUNT_W'(send_local) - COUNT_W'(local_acks)
+                     - COUNT_W'(last_local_r && last_fault_r);
     end
   end
 
@@ -494,6 +525,8 @@ module alp_thread_lsu
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (acks != '0) |-> ({1'b0, count_r} >= (COUNT_W + 1)'(acks)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (local_acks != '0) |-> ({1'b0, local_count_r} >= (COUNT_W + 1)'(local_acks)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go |-> !o_stall && !o_fault);
   // nothing new carries the old epoch once the count is cleared
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store_expire_r |-> !send);
@@ -501,6 +534,7 @@ module alp_thread_lsu
   // the counted epoch owes nothing, and without one nothing is counted
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !stores_lost_r |-> !owed_any[epoch_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_lost_r |-> (count_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stores_lost_r |-> !send_remote);
   // the registered search is never stale where it is used
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (store_expire_r || stores_lost_r) && free_found_r |->

@@ -88,6 +88,9 @@ package alp_thread_pkg;
   // slot and epoch return fields together.
   localparam int unsigned STORE_EPOCH_W = SLOT_W + EPOCH_W;
   localparam int unsigned STORE_EPOCHS = 2 ** STORE_EPOCH_W;
+  // The gen field of a store-type request tells its acknowledgment which count it belongs to.
+  localparam logic [GEN_W-1:0] GEN_STORE_LOCAL = GEN_W'(0);
+  localparam logic [GEN_W-1:0] GEN_STORE_REMOTE = GEN_W'(1);
 
   // performance events, one bit per event number of hpm_event_e (bit 0 unused)
   localparam int unsigned HPM_EVENTS = 16;

@@ -58,6 +58,12 @@ constexpr uint32_t kReleaseOne = 0x0F0;  // the oldest, kReleaseDelay cycles lat
 constexpr uint32_t kReleaseAtExpiry = 0x0F4;  // the oldest, in the next cycle of a store expiry
 constexpr uint32_t kReleaseAll = 0x0F8;  // all of them, from kReleaseDelay cycles later on
 constexpr unsigned kReleaseDelay = 40;
+// a FLUSH write to a slice register window is acknowledged after more than three ticks
+constexpr uint32_t kFlushOffset = 0x008;
+constexpr unsigned kFlushLatency = 320;
+constexpr unsigned kTargetMesh = 9;
+constexpr unsigned kGenStoreLocal = 0;
+constexpr unsigned kGenStoreRemote = 1;
 constexpr unsigned kStoreCountMax = 63;
 constexpr unsigned kTickPeriod = 64;
 constexpr unsigned kDisabledSlice = 7;
@@ -133,6 +139,7 @@ struct Response {
   bool late_load;
   bool stale;  // held back past the quarantine of its slot
   bool ack;
+  bool remote_store;  // counted by store epoch, and may expire
   unsigned slot, gen, epoch;
   unsigned stamp;
   uint64_t data;
@@ -456,6 +463,9 @@ class Bench {
   uint32_t launch_insn_ = 0;
   Request last_req_{};
   std::deque<Response> local_q_, switch_q_;
+  // FLUSH acknowledgments of the own slice, taken when the local port is free
+  std::vector<Response> slow_local_;
+  unsigned wrong_store_gens_ = 0;
   std::vector<Response> delayed_;
   Response lrsp_{}, rsp_{};
   bool lrsp_valid_ = false, rsp_valid_ = false;
@@ -572,6 +582,7 @@ void Bench::clear_in_flight() {
   delayed_.clear();
   held_.clear();
   held_acks_.clear();
+  slow_local_.clear();
   release_at_expiry_ = false;
   fpu_q_.clear();
   last_handshake_ = false;
@@ -602,6 +613,7 @@ void Bench::mem_write(std::vector<uint8_t>& m, uint32_t off, unsigned size, uint
 void Bench::respond(const Request& r, uint64_t data, bool poison, bool err, bool ack) {
   Response p{};
   p.ack = ack;
+  p.remote_store = ack && (r.tgt == kTargetMesh);
   p.slot = r.slot;
   p.gen = r.gen;
   p.epoch = r.epoch;
@@ -628,7 +640,12 @@ void Bench::respond(const Request& r, uint64_t data, bool poison, bool err, bool
     if (stores > kStoreCountMax) fail("more stores in flight than the store counter holds");
   }
   bool local = (r.tgt == (kThreadId >> 2));
-  if (local) {
+  bool flush = (r.space == SPACE_SLICE_REG) && (r.op == MOP_STORE) && ((r.addr & 0xFFF) == kFlushOffset);
+  if (flush) {
+    p.due = r.cycle + kFlushLatency;
+    if (local) slow_local_.push_back(p);
+    else delayed_.push_back(p);
+  } else if (local) {
     // the own slice answers in the second cycle after the handshake at the earliest
     p.due = r.cycle + 2 + (chance(70) ? 0 : rand_below(4));
     local_q_.push_back(p);
@@ -842,6 +859,10 @@ void Bench::drive() {
     lrsp_ = local_q_.front();
     local_q_.pop_front();
     lrsp_valid_ = true;
+  } else if (!slow_local_.empty() && slow_local_.front().due <= cycle_) {
+    lrsp_ = slow_local_.front();
+    slow_local_.erase(slow_local_.begin());
+    lrsp_valid_ = true;
   }
   // an answer in the cycle of the expiry belongs to the expiring epoch
   if (release_at_expiry_ && top_->o_probe_store_expire && !held_acks_.empty()) {
@@ -894,7 +915,7 @@ void Bench::drive() {
       if (aq_pending_ && p.slot == aq_slot_) aq_pending_ = false;
     }
     if (p.stale) stale_delivered_++;
-    if (p.ack && p.stamp != expiries_) expected_stale_acks_++;
+    if (p.remote_store && p.stamp != expiries_) expected_stale_acks_++;
   }
 
   // fpu
@@ -955,14 +976,17 @@ void Bench::sample() {
     r.slot = get_bits(w, creq.slot);
     r.gen = get_bits(w, creq.gen);
     r.epoch = get_bits(w, creq.epoch);
-    // A store-type request carries its store epoch in slot and epoch. One that differs from
-    // the current epoch waited in the launch register across the last expiry.
+    r.tgt = top_->o_req_tgt;
+    // A store-type request marks in gen whether it goes to another cluster, and a remote one
+    // carries its store epoch in slot and epoch. A remote one whose epoch differs from the
+    // current epoch waited in the launch register across the last expiry.
+    bool store_type = (r.op == MOP_STORE || r.op >= MOP_CBO_CLEAN);
+    bool remote_store = store_type && (r.tgt == kTargetMesh);
+    if (store_type && r.gen != (remote_store ? kGenStoreRemote : kGenStoreLocal)) wrong_store_gens_++;
     r.stamp = expiries_;
-    if ((r.op == MOP_STORE || r.op >= MOP_CBO_CLEAN) && expiries_ != 0 &&
-        ((r.slot << 2) | r.epoch) != unsigned(top_->o_probe_epoch)) {
+    if (remote_store && expiries_ != 0 && ((r.slot << 2) | r.epoch) != unsigned(top_->o_probe_epoch)) {
       r.stamp = expiries_ - 1;
     }
-    r.tgt = top_->o_req_tgt;
     r.cycle = cycle_;
     // a request that takes a slot must not carry the generation of an answer still held
     if (r.op != MOP_STORE && r.op < MOP_CBO_CLEAN) {
@@ -1035,11 +1059,12 @@ void Bench::trace() {
   }
   if (!trap) retired_++;
   if (trap) traps_++;
-  // a FENCE retires only after every load and every store of the current epoch is answered
+  // a FENCE retires only after every load, every local store and every remote store of the
+  // current epoch is answered
   if (!trap && (insn & 0x707F) == 0x000F) {
     fences_checked_++;
     for (const Response& q : in_flight_) {
-      if (q.bound && (!q.ack || q.stamp == expiries_)) {
+      if (q.bound && (!q.remote_store || q.stamp == expiries_)) {
         fail("FENCE retired before an earlier access was answered");
         break;
       }
@@ -1289,6 +1314,10 @@ int Bench::run() {
       printf("FAIL: every held answer must be delivered and counted once\n");
       pass = false;
     }
+  }
+  if (wrong_store_gens_ != 0) {
+    printf("FAIL: %u store-type requests with a gen that does not mark their target\n", wrong_store_gens_);
+    pass = false;
   }
   printf("fences checked: %u\n", fences_checked_);
   printf("trace events: %" PRIu64 " retirements, %" PRIu64 " traps, %u starts, %u stops, %" PRIu64

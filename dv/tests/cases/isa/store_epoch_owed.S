@@ -48,22 +48,31 @@ _start:
   CHECK_EQ t0, 0, 3
   EXPECT_NO_TRAP 4
 
-  // an expiry that finds every other epoch owed leaves no epoch to count stores in
+  // an expiry that finds every other epoch owed leaves no epoch to count remote stores in
   STORE_EXPIRE 16
 store_lost:
   sd a0, 8(s1)
   EXPECT_TRAP_AT CAUSE_STORE_ACCESS, store_lost, 5
   addi a2, s1, 8
   bne s9, a2, fail_mtval
-  la a2, line
-cbo_lost:
-  cbo.clean (a2)
-  EXPECT_TRAP_AT CAUSE_STORE_ACCESS, cbo_lost, 6
+store_lost_word:
+  sw a0, 16(s1)
+  EXPECT_TRAP_AT CAUSE_STORE_ACCESS, store_lost_word, 6
+  addi a2, s1, 16
   bne s9, a2, fail_mtval
-  // loads and fences go on
+  // stores and cbo operations in the own cluster go on, and so do loads, fences and a remote cbo
+  la a2, line
+  li a3, 0x3C3C
+  sd a3, 0(a2)
+  cbo.clean (a2)
+  li t1, CTRL_MSIP_CLEAR
+  sw zero, 0(t1)
+  cbo.clean (s1)
+  fence
+  ld a1, 0(a2)
+  bne a1, a3, fail_2
   ld a1, 0(s1)
   bne a1, a0, fail_2
-  fence
   EXPECT_NO_TRAP 7
 
   // one late acknowledgment drains its epoch, which takes stores again
