@@ -283,9 +283,10 @@ Responses at the requester
 
 A good ``PKT_RSP`` becomes a ``crsp_t`` on ``o_meg_rsp`` with ``dst`` set to ``mesh`` 0, ``cluster``
 0 and the packet's ``id``, and ``ack``, ``slot``, ``gen``, ``epoch``, ``data``, ``poison``, ``err`` and
-``missed`` copied. The thread drops a response whose slot, generation or epoch no longer matches and
-counts it. A good ``PKT_LINE_ACK`` raises ``o_be_ack_valid`` for one cycle with its ``id`` and
-``err``. The response checker waits only for ``i_meg_rsp_ready``, never for the request network.
+``missed`` copied. The thread drops and counts a load answer whose slot or generation no longer
+matches, and an acknowledgment of a remote store whose epoch is not its current one. A good
+``PKT_LINE_ACK`` raises ``o_be_ack_valid`` for one cycle with its ``id`` and ``err``. The
+response checker waits only for ``i_meg_rsp_ready``, never for the request network.
 
 Drop pulse
 ----------

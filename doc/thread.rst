@@ -188,8 +188,7 @@ expiring epoch, and the thread moves to the next epoch, counting up and wrapping
 nothing. An acknowledgment that arrives in the cycle of the expiry is absorbed by it and is not
 counted in ``ERR_MESH``. An acknowledgment of an owed epoch decrements that epoch's owed count and
 is dropped. A store that waits in the launch register at the expiry keeps the old epoch and is
-owed with the rest. An acknowledgment that is lost for good keeps its epoch owed until the
-cluster is reset, and neither a stop nor a start clears the owed counts.
+owed with the rest.
 
 An expiry that finds all fifteen other epochs owed leaves the thread without an epoch to count
 in, unless the expiring epoch itself owes nothing, in which case the thread keeps it. Without an
@@ -198,6 +197,13 @@ with ``mtval`` set to the address. The first owed epoch to drain becomes the cur
 remote stores are taken again. Stores and cbo operations within the cluster, loads, atomics and
 FENCE are not affected, so a trap handler can still write its stack. A cbo to a remote address
 retires without a request as always.
+
+An acknowledgment that is lost for good, because its target cluster was reset with the request
+inside it, keeps its epoch owed until the thread's own cluster is reset. Neither a stop nor a
+start clears the owed counts. Sixteen epochs therefore allow fifteen such losses. After the
+fifteenth, the next expiry leaves the thread without an epoch, and its stores to other clusters
+fault until the expiring epoch drains, or for good if that epoch's acknowledgments are lost too.
+The way out is a reset of the thread's own cluster.
 
 Stale generations
 ~~~~~~~~~~~~~~~~~
