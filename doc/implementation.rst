@@ -1619,16 +1619,16 @@ its own.
      - 1.6
      - pass
    * - ``alp_barrier_tree``
-     - 3c78a3f
-     - 248
+     - efd0e8b
+     - 251
      - 28.0
-     - 10.7
-     - +1354.7
-     - +8.0
-     - +74.4, +1539.7
-     - 376 of 376
+     - 10.6
+     - +1431.7
+     - +6.9
+     - +72.2, +1557.8
+     - 381 of 381
      - 0, 0
-     - 1.6
+     - 1.1
      - pass
    * - ``alp_axi_iso_master``
      - 3c78a3f
@@ -1679,7 +1679,7 @@ its own.
      - 0.6
      - pass
    * - ``alp_router``
-     - 3c78a3f
+     - efd0e8b
      - 47,470
      - 138.9
      - 48.5
@@ -1688,31 +1688,31 @@ its own.
      - +24.1, +697.1
      - 64,953 of 64,953
      - 0, 0
-     - 7.2
+     - 3.0
      - pass
    * - ``alp_mesh_if``
-     - 4686a89
-     - 23,236
-     - 100.4
+     - efd0e8b
+     - 23,349
+     - 100.8
      - 49.7
-     - +442.7
-     - +3.5
-     - +18.0, +655.4
-     - 32,331 of 32,331
+     - +507.7
+     - +6.1
+     - +16.3, +684.7
+     - 32,427 of 32,427
      - 0, 0
-     - 0.5
+     - 2.1
      - pass
    * - ``alp_block_engine``
-     - 3c78a3f
-     - 21,188
-     - 96.0
-     - 48.7
-     - +81.3
-     - +7.6
-     - +26.3, +483.4
-     - 29,070 of 29,070
+     - efd0e8b
+     - 21,800
+     - 97.3
+     - 48.6
+     - +82.6
+     - +7.5
+     - +17.7, +487.5
+     - 29,928 of 29,928
      - 0, 0
-     - 4.7
+     - 1.9
      - pass
    * - ``alp_icache``
      - 4686a89
@@ -1739,16 +1739,16 @@ its own.
      - 5.3
      - pass
    * - ``alp_slice``
-     - b2bb84d
-     - 99,309
-     - 338.1 by 208.6
-     - 46.5
-     - +107.6
-     - +12.6
-     - +38.7, +665.0
-     - 158,519 of 158,519
+     - efd0e8b
+     - 99,444
+     - 338.8 by 208.6
+     - 47.1
+     - +93.0
+     - +2.0
+     - +33.6, +634.2
+     - 162,082 of 162,082
      - 0, 0
-     - 3.7
+     - 7.3
      - pass
    * - ``alp_cache_switch``
      - 4686a89
@@ -1763,16 +1763,16 @@ its own.
      - 0.6
      - pass
    * - ``alp_quad``
-     - b2bb84d
-     - 268,394
-     - 315.8
-     - 47.3
-     - +78.9
-     - +8.2
-     - +23.0, +479.7
-     - 363,735 of 363,735
+     - efd0e8b
+     - 270,442
+     - 317.8
+     - 47.5
+     - +61.7
+     - +7.7
+     - +31.7, +768.0
+     - 371,055 of 371,055
      - 0, 0
-     - 5.6
+     - 6.9
      - pass
 
 Cells are those of the unit's synthesis. Utilization counts the cells after layout, with the
