@@ -72,12 +72,16 @@ The model also keeps, per line, the slices that may hold it. A slice may hold a 
 has accepted any request to it, and no longer after its flush or invalidate of the line. The
 model knows nothing of evictions, so it can say that a line is absent but never that it is
 present. ``Expect::missed`` is set for a load, LR or AMO whose slice cannot hold the line,
-which the slice must answer with the missed bit. A request that waits behind another
-request's miss to the same line carries the bit as well, and the model does not say so. The
-scoreboard checks the bit where the model sets it, and checks it clear on error answers, SC
+which the slice must answer with the missed bit. A line that a ``cbo.flush`` finds dirty stays
+valid until the eviction queued by the cbo reaches S2, three cycles later at the earliest, and
+a request accepted in between can still hit. The model therefore takes a line to be absent only
+once every ``cbo.flush`` and ``cbo.inval`` of it in that slice has been answered, as the slice
+chapter states, and counts the unanswered ones per line and slice. A request that waits behind
+another request's miss to the same line carries the bit as well, and the model does not say so.
+The scoreboard checks the bit where the model sets it, and checks it clear on error answers, SC
 answers, acknowledgments, scratchpad and slice register answers and the control block's read
-answers. ``alp_miss_expect`` replays the steps of the counter program
-``perf_miss`` through the model and writes the program's expected MISS counts.
+answers. ``alp_miss_expect`` replays the steps of the counter program ``perf_miss`` through the
+model and writes the program's expected MISS counts.
 
 A set also names the bytes that no member fixes. A word written past the model
 (``forget``) is unknown in all eight bytes. A window write fixes the bytes it writes and leaves

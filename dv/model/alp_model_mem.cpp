@@ -321,8 +321,15 @@ void MemModel::answered(unsigned slice, const Request &req) {
     r.answered = true;
   }
   auto it = lines_.find((req.addr & kOffsetMask) / kLineBytes);
-  if (it != lines_.end() && it->second.open[slice] > 0) {
-    it->second.open[slice]--;
+  if (it == lines_.end()) {
+    return;
+  }
+  Line &state = it->second;
+  if (state.open[slice] > 0) {
+    state.open[slice]--;
+  }
+  if ((req.op == Op::kCboFlush || req.op == Op::kCboInval) && state.dropping[slice] > 0) {
+    state.dropping[slice]--;
   }
 }
 
@@ -348,7 +355,10 @@ Expect MemModel::apply_mem(unsigned slice, const Request &req) {
   Cell &cell = state.words[index];
   Expect e;
   e.ack = is_ack_op(req.op);
-  e.missed = (req.op == Op::kLoad || req.op == Op::kLr || req.op == Op::kAmo) && !(state.holders & self);
+  // a line that a cbo.flush finds dirty stays valid until the eviction the cbo queued, so the
+  // line counts as absent only once every cbo.flush and cbo.inval of it has been answered
+  e.missed = (req.op == Op::kLoad || req.op == Op::kLr || req.op == Op::kAmo) && !(state.holders & self) &&
+             state.dropping[slice] == 0;
 
   // a partly known word is given up by any write of some of its bytes
   bool partial_write = (req.op == Op::kStore && size != kSizeD) || req.op == Op::kSc || req.op == Op::kAmo;
@@ -456,6 +466,7 @@ Expect MemModel::apply_mem(unsigned slice, const Request &req) {
         state.holders |= self;
       } else {
         state.holders &= static_cast<uint8_t>(~self);
+        state.dropping[slice]++;
       }
       e.outcomes.push_back(ack_expect(false).outcomes.front());
       break;

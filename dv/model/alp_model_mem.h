@@ -105,6 +105,8 @@ class MemModel {
     uint8_t flush_marks = 0;
     // requests applied and not yet answered, per slice
     std::array<uint16_t, kMaxSlices> open{};
+    // cbo.flush and cbo.inval applied and not yet answered, per slice
+    std::array<uint8_t, kMaxSlices> dropping{};
     std::array<Cell, kLineBytes / 8> words;
   };
   struct Reservation {

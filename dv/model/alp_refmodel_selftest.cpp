@@ -363,6 +363,32 @@ void test_loads_stores() {
   test_flush_register();
 }
 
+// a dirty line stays in its slice until the eviction of its cbo, so it is absent only once
+// the cbo has been answered
+void test_missed() {
+  MemModel m(Config::full());
+  const uint32_t a = 0x1000;
+  check(done(m, 0, make(Op::kLoad, 3, a)).missed, "first load finds the line absent");
+  check(!done(m, 0, make(Op::kLoad, 3, a)).missed, "held line");
+  done(m, 0, make(Op::kStore, 3, a, 0x1234));
+
+  Request flush = make(Op::kCboFlush, 3, a);
+  m.apply(0, flush);
+  check(!m.apply(0, make(Op::kLoad, 3, a)).missed, "load beside an open flush may hit");
+  m.answered(0, flush);
+  check(!done(m, 0, make(Op::kLoad, 3, a)).missed, "line read before the flush was answered");
+
+  Request inval = make(Op::kCboInval, 3, a);
+  m.apply(0, inval);
+  m.apply(0, flush);
+  m.answered(0, inval);
+  check(!m.apply(0, make(Op::kLoad, 3, a)).missed, "second cbo still open");
+  m.answered(0, flush);
+
+  done(m, 0, make(Op::kCboInval, 3, a));
+  check(done(m, 0, make(Op::kLoad, 3, a)).missed, "absent after the inval was answered");
+}
+
 void test_amo() {
   struct Case {
     Amo kind;
@@ -795,6 +821,7 @@ int main() {
       {"placement", test_placement},
       {"bank remap", test_remap},
       {"loads and stores", test_loads_stores},
+      {"missed bit", test_missed},
       {"amo", test_amo},
       {"lr/sc", test_lrsc},
       {"poison", test_poison},
