@@ -270,6 +270,67 @@ by 194 ps in the whole-design estimate, on a thread's trap target
 (``g_quad[7]`` ``u_thread.mem_dec_r`` to ``u_csr.irq_target_r``, the add of the vectored
 interrupt target from a written ``mtvec``), which the thread's own build meets.
 
+The mended late answers, the reset rule of the barrier tree, the slice's acceptance behind an
+AMO, the thread's split store counts and the timed reset port were signed off on commit
+efd0e8b. The barrier tree, the router (whose packet head gained the ``run`` field), the mesh
+interface, the block engine, the slice and the quad were laid out again and their routed
+netlists proved, the quad through ``make equiv-routed-synth`` and ``make
+equiv-reduced-parts``. ``make synth-reduced-hier`` and ``make equiv-reduced-units`` proved
+every unit and the top level, and ``make gls-cluster``, ``make gls-ctrl`` and ``make
+gls-ctrl-noreset`` passed. The other units gave the cell counts of their rows again in ``make
+synth-reduced-hier``, so their layouts stand.
+
+.. list-table:: Synthesis on commit efd0e8b (slack against 2,500 ps)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Slack (ps)
+     - Latest path
+   * - ``make synth``
+     - 3,708,284
+     - -137
+     - ``g_quad[7]`` ``u_fpu.u_pipe.sum_3_r`` to ``u_fpu.u_pipe.low_4_r``, the low part of
+       the FPU's stage A add, which the quad's own build meets
+   * - ``make synth-reduced``
+     - 976,311
+     - +69
+     - a thread's fetch pc into an I-cache tag read
+       (``u_fetch.pc_r`` to ``g_icache[0]`` ``u_tag.o_rdata``)
+   * - ``make synth-unit UNIT=alp_thread``
+     - 56,122
+     - +108
+     - ``ex_source_r`` to ``mem_tval_r``
+   * - ``make synth-unit UNIT=alp_quad``
+     - 270,442
+     - +60
+     - ``u_fpu.u_pipe.carry_3_r`` to ``u_fpu.u_pipe.low_carry_4_r``
+   * - ``make synth-unit UNIT=alp_slice``
+     - 99,444
+     - +88
+     - ``s2_op_r`` to ``o_rsp``
+   * - ``make synth-unit UNIT=alp_mesh_if``
+     - 24,218
+     - +68
+     - an ejection buffer's read pointer to ``u_table.entry_sel_r``
+   * - ``make synth-unit UNIT=alp_block_engine``
+     - 21,800
+     - +57
+     - ``i_mrsp`` to ``o_done_err``
+   * - ``make synth-unit UNIT=alp_router``
+     - 47,470
+     - +52
+     - an input buffer's read pointer to ``u_output.flit_r``
+   * - ``make synth-unit UNIT=alp_barrier_tree``
+     - 251
+     - +1,243
+     - ``i_rst_n`` to ``frozen_contrib_r``
+
+``make synth`` took 702 s of processor time with 4 threads and 11.2 GB at its peak. Its top
+level misses its aim by 63 ps on the answer of a slice to its own quad (``g_slice[5]``
+``o_rsp`` to ``g_quad[5]`` ``i_lrsp_valid``), as on the earlier runs. The path from the
+cluster's ``i_rst_n`` port, now timed, is not among the latest endpoints of any run.
+
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 3c78a3f)
    :header-rows: 1
