@@ -397,7 +397,9 @@ block engine, the control block, and the isolation stages). The reset latency is
 of the cluster enters reset two cycles after ``i_rst_n`` falls and leaves it two cycles after
 ``i_rst_n`` rises, all in the same cycle, so a reset of one cycle at the port is a reset of
 one cycle in every unit. ``i_axi_rst_n`` is not pipelined and acts in the cycle in which it is
-low.
+low. Both resets are synchronous inputs, timed with the input delays of every other port
+(implementation chapter, section Constraints), so each must be driven from the cluster's
+clock domain.
 
 In the table, "in reset" means from two cycles after ``i_rst_n`` falls until two cycles after
 it rises.
