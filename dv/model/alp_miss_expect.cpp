@@ -85,7 +85,7 @@ int main(int argc, char **argv) {
     if (s.op == PERF_LD || s.op == PERF_LW || s.op == PERF_LD_X0) count[PERF_MISS_LOADS]++;
     if (req.op == alp::Op::kLr || req.op == alp::Op::kAmo) count[PERF_MISS_ATOMICS]++;
     if (req.op == alp::Op::kStore) count[PERF_MISS_STORES]++;
-    model.answered(access.place.slice, req);
+    model.answered(access.place.slice, access.request);
   }
 
   std::ofstream file(out);

@@ -744,6 +744,7 @@ MemModel::Access MemModel::thread_access(unsigned thread, uint64_t addr, Request
   req.space = access.place.space;
   req.addr = static_cast<uint32_t>(addr);
   access.applied = true;
+  access.request = req;
   access.expect = apply(access.place.slice, req);
   return access;
 }

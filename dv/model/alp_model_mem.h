@@ -91,6 +91,8 @@ class MemModel {
     Placement place;
     bool applied = false;
     Expect expect;
+    // the request as applied, with its space and address filled in
+    Request request;
   };
   Access thread_access(unsigned thread, uint64_t addr, Request req);
 
