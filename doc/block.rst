@@ -106,9 +106,8 @@ Timing
 ~~~~~~
 
 Synthesis of the engine on its own (``make synth-unit UNIT=alp_block_engine``, full
-configuration, slow corner, recorded with commit 0c7dc55 before the engine was split into its
-modules) gives 21,038 cells, 4,913 of them registers, and meets the 2.5 ns
-clock by the estimate of the layout with 20 ps to spare. The latest path runs from the memory
+configuration, slow corner, recorded with commit efd0e8b) gives 21,800 cells, 4,989 of them
+registers, and meets the 2.5 ns clock by the estimate of the layout with 57 ps to spare. The latest path runs from the memory
 switch response through a decoder and the command's error to ``o_done_err``. The engine of
 the reduced build is laid out and proved equal to its RTL with the other units of the reduced
 cluster (implementation chapter).

@@ -345,19 +345,18 @@ Synthesis
 ---------
 
 ``make synth-unit UNIT=alp_mesh_if`` synthesizes the interface on its own with the full
-configuration and meets the 2.5 ns clock. The figures below were recorded with commit e3f5715,
-before the ``run`` field and its compare were added, and have not been repeated since. The
-latest path runs from the head of a request ejection buffer through the checks and the table's
-choice of the next shown entry:
+configuration and meets the 2.5 ns clock. The figures below were recorded with commit efd0e8b.
+The latest path runs from the head of a request ejection buffer through the checks to the
+table's choice of the next shown entry (``u_table.entry_sel_r``):
 
 ==================================== ==========
 Result                               Value
 ==================================== ==========
-Cells                                23,674
-Registers                            6,268
-Area                                 3,489.4 um²
-Worst slack, unbuffered wide nets    22 ps
-Spare time by the layout estimate    40 ps
+Cells                                24,218
+Registers                            6,335
+Area                                 3,532.0 um²
+Worst slack, unbuffered wide nets    -12 ps
+Spare time by the layout estimate    68 ps
 ==================================== ==========
 
 The copy of ``i_mem_size`` is registered inside the interface to keep the offset check off the
