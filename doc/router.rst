@@ -333,6 +333,6 @@ Synthesis
 
 ``make synth-unit UNIT=alp_router`` (recorded with commit efd0e8b) gives 47,470 cells with
 12,046 registers and an area of 6,856 square micrometers. The clock of 2.5 ns is met with 52 ps
-to spare by the estimate of the layout. Synthesis spends spare time on area here, and a build
-for speed would leave about 1.2 ns. The longest path runs from the read pointer of an input
+to spare by the estimate of the layout, because synthesis spends spare time on area. The
+longest path runs from the read pointer of an input
 buffer through both round robins to an output flit register.
