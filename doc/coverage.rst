@@ -339,12 +339,11 @@ not been measured yet, because the trace unit had not been merged.
 Measured figures
 ----------------
 
-The figures below are from the ``coverage`` job of ``.ci/run`` on commit b2bb84d of release
-1.1, which merged the data of every suite that runs on the instrumented models: the unit
-testbenches, the trace unit testbench and the top-level suites on the reduced build. Every
-run passed its own checks, every unit is at 94% or more, and all 162 cover points were hit.
-25 line points and 20 branch points are excluded, each with its reason in
-``dv/coverage/exclusions.txt``.
+The figures below are from the ``coverage`` job of ``.ci/run`` on commit 857cf1d, which merged
+the data of every suite that runs on the instrumented models: the unit testbenches, the trace
+unit testbench and the top-level suites on the reduced build. Every run passed its own
+checks, every unit is at 94% or more, and all 163 cover points were hit. 19 line points and
+20 branch points are excluded, each with its reason in ``dv/coverage/exclusions.txt``.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
@@ -356,8 +355,8 @@ run passed its own checks, every unit is at 94% or more, and all 162 cover point
      - 32 of 32 (100.0%)
      - 36 of 36 (100.0%)
    * - block
-     - 151 of 151 (100.0%)
-     - 136 of 136 (100.0%)
+     - 179 of 179 (100.0%)
+     - 148 of 148 (100.0%)
    * - common
      - 38 of 38 (100.0%)
      - 34 of 34 (100.0%)
@@ -374,23 +373,23 @@ run passed its own checks, every unit is at 94% or more, and all 162 cover point
      - 43 of 43 (100.0%)
      - 34 of 34 (100.0%)
    * - mesh
-     - 313 of 313 (100.0%)
-     - 106 of 110 (96.4%)
+     - 318 of 318 (100.0%)
+     - 110 of 114 (96.5%)
    * - pkg
-     - 10 of 10 (100.0%)
+     - 21 of 21 (100.0%)
      - none
    * - slice
-     - 506 of 509 (99.4%)
-     - 334 of 334 (100.0%)
+     - 515 of 518 (99.4%)
+     - 340 of 340 (100.0%)
    * - switch
      - 100 of 100 (100.0%)
      - 49 of 52 (94.2%)
    * - thread
-     - 1,181 of 1,181 (100.0%)
-     - 443 of 444 (99.8%)
+     - 1,199 of 1,199 (100.0%)
+     - 460 of 462 (99.6%)
    * - trace
      - 110 of 114 (96.5%)
-     - 84 of 84 (100.0%)
+     - 86 of 86 (100.0%)
    * - total
-     - 3,432 of 3,441 (99.7%)
-     - 1,757 of 1,770 (99.3%)
+     - 3,503 of 3,512 (99.7%)
+     - 1,798 of 1,812 (99.2%)
