@@ -496,8 +496,8 @@ Measured on the reduced build with seed 11, by the ``top2x2-*`` targets.
    * - ``top2x2-restart``
      - 98,052
      - Pass. (1,0) was reset after 96 thread releases. After the restart all 16 rounds completed
-       in every cluster with every stamp in place, and the release took at most 11 cycles (no
-       less than 7). A copy of the program that stamps after its arrival instead of before
+       in every cluster with every stamp in place, and the release took at most 12 cycles (no
+       less than 8) in the CI run of commit 857cf1d. A copy of the program that stamps after its arrival instead of before
        failed its stamp check, so the check can see a thread pass before another arrived.
 
 Barrier link-up rose on every inner link 16 cycles after the power-up reset in every run.
