@@ -1576,6 +1576,16 @@ The following were tried and not taken.
 Measured runs
 ~~~~~~~~~~~~~
 
+After the mended late answers, the barrier tree's reset rule, the slice's acceptance behind an
+AMO and the checked performance targets, ``.ci/run`` ran on a fresh clone of commit 119068d
+under ``env -i`` with the machine's ``PATH`` and an empty ``HOME``, limited to two cores
+(``taskset -c 0,1``) with no other job on them. Every job (42) passed in 55.2 minutes of wall
+time and 109.9 minutes of processor time. The longest jobs, in wall and processor minutes:
+``mutants-ci`` 17.7 and 19.3, ``formal`` 16.1 and 15.2, the full model 12.0 and 12.0, the 2 x 2
+model 11.1 and 10.3, ``test-top`` 10.4 and 20.6, the reduced model 4.6 and 4.6,
+``test-top-trace`` 3.6 and 3.6. A run of commit 857cf1d under ``taskset -c 2-7`` passed every
+job in 16.9 minutes of wall time and 98.7 minutes of processor time.
+
 On release 1.1, ``.ci/run`` ran on a fresh clone of commit b2bb84d under ``env -i`` with the
 machine's ``PATH`` and an empty ``HOME``, limited to two cores (``taskset -c 0,1``), while
 layouts, synthesis and gate-level runs used the other cores for part of the time. It took
