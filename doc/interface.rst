@@ -216,8 +216,9 @@ holds its credits for it at zero, except that a flit granted before the fall was
 still leave in the cycle of the fall or the next one. A receiver drops every flit that
 arrives while its own link-up toward the sender is low. A sender that has started a packet on
 a link sends the rest of it as its credits allow, for as long as the link stays up, and a
-receiver sets no time limit on an open packet. A link toward a position outside the mesh is
-simply a link that never comes up.
+receiver sets no time limit on an open packet. A link goes down only while the neighbor's
+mesh fabric is in reset, which takes a reset of both of its resets (section Reset), and a link
+toward a position outside the mesh is simply a link that never comes up.
 
 Packets
 ^^^^^^^
@@ -311,13 +312,27 @@ does not allow
 ========================================================== ==============================================================
 
 A cluster keeps a run number of two bits (``RUN_W``), which the target echoes in every
-answer like the other return fields. The run advances by one in the first cycle of every
-cluster reset, so an answer to a request or line write sent before the reset is dropped by
-the mesh interface and counted in ``ERR_MESH``, and never completes a load, a ``FENCE`` or a
-block move of the new run. The run is cleared only in a cycle in which both resets are
-asserted, and a fabric reset alone leaves it unchanged. An answer that arrives after three
-or more later cluster resets, or after a reset of both domains, can carry the current run
-again and is then not told apart from the answers of the current run.
+answer like the other return fields. For each of the four run values the interface counts the
+requests and line writes sent with it whose answers have not yet arrived. A request or line
+write is counted when its head flit enters the router. An answer is taken off the count of the
+run it carries when it reaches the interface on the response network with a good ``ret_par`` and
+``src`` equal to the own id, whether it is then delivered or dropped. A count never goes below
+zero.
+
+In the first cycle of every cluster reset the cluster keeps its run if the run's count is zero,
+and otherwise moves to the next run, counting up and wrapping, whose count is zero. A response
+or acknowledgment whose run is not the current one is dropped and counted in ``ERR_MESH``. A run
+is therefore never used again while an answer sent with it can still arrive, and an answer to a
+request or line write sent before a cluster reset never completes a load, a ``FENCE`` or a block
+move after it, however many resets came between.
+
+When every other run still waits for answers at a cluster reset, the cluster has no run until
+the count of one of them reaches zero, and that run then becomes the current one. Meanwhile the
+interface sends none of the cluster's requests and line writes. It answers each request at once
+with an error response (``err`` set, and ``poison`` for a load, LR, SC or AMO) and each line
+write with an error acknowledgment, and counts neither in ``ERR_MESH``. An answer that is lost
+for good, because a request or an answer was dropped for a bad ``ret_par``, keeps its run's count
+above zero until a reset of both.
 
 A store, cbo or register write takes no load slot, so it carries the thread's 4-bit store epoch
 in ``slot`` and ``epoch`` together. It sets ``gen`` to 1 when it goes to another cluster and to 0
@@ -392,9 +407,9 @@ Reset
 
 ``i_rst_n`` passes a reset pipeline at the top of the cluster before it reaches any unit: a
 first register, then one leaf register per unit (every quad, I-cache, slice and bank, the two
-switches, the barrier and its tree, the router, the mesh interface and its run register, the
-block engine, the control block, and the isolation stages). The reset latency is two cycles. Every flip-flop
-of the cluster enters reset two cycles after ``i_rst_n`` falls and leaves it two cycles after
+switches, the barrier and its tree, the mesh interface, the block engine, the control block,
+the trace unit and the isolation stages). The reset latency is two cycles. Every flip-flop
+of the cluster outside the mesh fabric enters reset two cycles after ``i_rst_n`` falls and leaves it two cycles after
 ``i_rst_n`` rises, all in the same cycle, so a reset of one cycle at the port is a reset of
 one cycle in every unit. ``i_axi_rst_n`` is not pipelined and acts in the cycle in which it is
 low. Both resets are synchronous inputs, timed with the input delays of every other port
@@ -414,24 +429,48 @@ AXI4-Lite slave                 Ready outputs low. Transfers accepted and not ye
                                 because it serves one transfer of each direction at a time
 AXI4 master                     Finishes the bursts that are open (below), issues no new
                                 address until all of them have ended
-Mesh links                      ``o_mesh_valid``, ``o_mesh_credit`` and ``o_mesh_link_up``
-                                low, incoming flits dropped. ``o_mesh_link_up`` stays low
-                                for 16 cycles after the reset (section Mesh links)
+Mesh links                      Keep running. The router forwards every packet, and the
+                                mesh interface answers the packets sent to the cluster
+                                (below)
 Barrier tree                    Keeps forwarding (section Barrier tree)
 ``o_irq``                       Low from the second cycle of the reset
 =============================== ============================================================
 
 ``i_rst_n`` resets the whole cluster except the two AXI isolation stages, the barrier tree
-registers and the run register, which it advances by one (section Mesh interface). After a cluster reset the banks write zero code words to every row
-(``MEM_STATUS[0]`` reads 0 until then), so a cluster reset clears local memory, every thread
-is stopped, and every ``mbar`` view bit reads 0. A cluster in reset inside a mesh is a down
-link to each of its neighbors (section Mesh links).
+registers and the mesh fabric, which is the router, the mesh interface and its run register.
+After a cluster reset the banks write zero code words to every row (``MEM_STATUS[0]`` reads 0
+until then), so a cluster reset clears local memory, every thread is stopped, and every
+``mbar`` view bit reads 0.
 
-``i_axi_rst_n`` resets only the isolation stages. The barrier tree registers and the run
-register are reset only in a cycle in which both resets are asserted. The isolation
-stages take "cluster in reset" from their own leaf of the pipeline, which is at the depth of
-the control block's and the block engine's, so a stage and the unit behind it always agree on
-whether the cluster is in reset.
+A cluster reset alone never takes a mesh link down. Packets between other clusters pass
+through the router during the reset, and the mesh interface takes "cluster in reset" from its
+own leaf of the pipeline. While the cluster is in reset the interface:
+
+* answers every request that reaches it with an error response (``err`` set, and ``poison``
+  for a load, LR, SC or AMO) when its ``ret_par`` is good, and every line write with an error
+  acknowledgment,
+* answers in the same way every request that it had passed to a home slice, and every line
+  write that it had passed to the block engine, and had not answered when the reset began,
+* drops every response and acknowledgment, after taking it off its run's count (section Mesh
+  interface),
+* discards the cluster's requests that it has not yet sent, and ends a line write of the block
+  engine that it was sending with an error tail.
+
+None of these is counted in ``ERR_MESH``. From the first cycle after the reset the interface
+passes requests to their home slices and line writes to the block engine again.
+
+``i_axi_rst_n`` resets only the isolation stages. The barrier tree registers and the mesh
+fabric are reset only by a reset of both, in which both ports are low in the same cycle. The
+mesh fabric has a reset pipeline of its own with the cluster reset's latency: it is in reset
+from two cycles after the first cycle in which both ports are low until two cycles after either
+port rises. It then starts as a router does after its own reset (section Mesh links). A reset of
+both clears the run and its counts, so it must be applied only while no packet from or to the
+cluster can be in the mesh, as when the whole mesh is reset at power-up. The barrier tree needs
+both ports low together for at least three cycles (section Barrier tree).
+
+The isolation stages take "cluster in reset" from their own leaf of the pipeline, which is at
+the depth of the control block's and the block engine's, so a stage and the unit behind it
+always agree on whether the cluster is in reset.
 
 When the cluster resets under the isolation stages:
 
@@ -456,7 +495,7 @@ When the fabric resets alone:
 * The master stage answers each of the block engine's outstanding bursts with ``SLVERR``,
   which fails the command in progress and empties the engine's owed counts (section AXI4
   timeout), and issues no new address until every old burst is answered.
-* The barrier tree and the run register keep their values.
+* The barrier tree and the mesh fabric keep running.
 
 Address map
 -----------
