@@ -316,8 +316,10 @@ answer like the other return fields. For each of the four run values the interfa
 requests and line writes sent with it whose answers have not yet arrived. A request or line
 write is counted when its head flit enters the router. An answer is taken off the count of the
 run it carries when it reaches the interface on the response network with a good ``ret_par`` and
-``src`` equal to the own id, whether it is then delivered or dropped. A count never goes below
-zero.
+``src`` equal to the own id, whether it is then delivered or dropped. Each count has 16 bits,
+enough for every answer that 32 threads and the block engine can owe. An answer that finds the
+count of its run at zero cannot answer a request of the cluster, so it is dropped and counted in
+``ERR_MESH``, and the count stays at zero.
 
 In the first cycle of every cluster reset the cluster keeps its run if the run's count is zero,
 and otherwise moves to the next run, counting up and wrapping, whose count is zero. A response
@@ -332,7 +334,8 @@ interface sends none of the cluster's requests and line writes. It answers each 
 with an error response (``err`` set, and ``poison`` for a load, LR, SC or AMO) and each line
 write with an error acknowledgment, and counts neither in ``ERR_MESH``. An answer that is lost
 for good, because a request or an answer was dropped for a bad ``ret_par``, keeps its run's count
-above zero until a reset of both.
+above zero until a reset of both. Four such losses in four runs leave the cluster without a run
+until the mesh is reset.
 
 A store, cbo or register write takes no load slot, so it carries the thread's 4-bit store epoch
 in ``slot`` and ``epoch`` together. It sets ``gen`` to 1 when it goes to another cluster and to 0
@@ -449,10 +452,12 @@ own leaf of the pipeline. While the cluster is in reset the interface:
 * answers every request that reaches it with an error response (``err`` set, and ``poison``
   for a load, LR, SC or AMO) when its ``ret_par`` is good, and every line write with an error
   acknowledgment,
-* answers in the same way every request that it had passed to a home slice, and every line
-  write that it had passed to the block engine, and had not answered when the reset began,
-* drops every response and acknowledgment, after taking it off its run's count (section Mesh
-  interface),
+* answers in the same way every request that it had passed to a home slice and whose answer
+  it does not yet hold, and every line write that it had passed to the block engine, in whole
+  or in part, and had not answered when the reset began. An answer that it already holds is
+  sent as it is, so every request gets exactly one answer,
+* drops every response and acknowledgment that it receives, after taking it off its run's
+  count (section Mesh interface), and every one that it holds for a thread or the block engine,
 * discards the cluster's requests that it has not yet sent, and ends a line write of the block
   engine that it was sending with an error tail.
 
@@ -464,9 +469,11 @@ fabric are reset only by a reset of both, in which both ports are low in the sam
 mesh fabric has a reset pipeline of its own with the cluster reset's latency: it is in reset
 from two cycles after the first cycle in which both ports are low until two cycles after either
 port rises. It then starts as a router does after its own reset (section Mesh links). A reset of
-both clears the run and its counts, so it must be applied only while no packet from or to the
-cluster can be in the mesh, as when the whole mesh is reset at power-up. The barrier tree needs
-both ports low together for at least three cycles (section Barrier tree).
+both clears the run and its counts and every packet in the router, so it is the reset of the
+whole mesh: it must be applied to every cluster of the mesh together, while no packet is in the
+mesh, as at power-up. The two ports must therefore never be low in the same cycle at any other
+time, even when each is asserted for a reason of its own. The barrier tree needs both ports low
+together for at least three cycles (section Barrier tree).
 
 The isolation stages take "cluster in reset" from their own leaf of the pipeline, which is at
 the depth of the control block's and the block engine's, so a stage and the unit behind it
