@@ -182,9 +182,15 @@ Destination line at or above the destination's        That line's acknowledgment
 Error acknowledgment, for example of a line write     The command fails, ``ERR_MESH`` + 1 for each
 dropped by a mesh interface                           failed line (the dropping interface counts
                                                       its drop as well)
-Destination cluster in reset or behind a down link    The router ejects the line write, the own mesh
+Destination cluster in reset                          Its mesh interface answers each line write
+                                                      with an error, the command fails,
+                                                      ``ERR_MESH`` + 1 for each line
+Destination behind a down link (outside the mesh)     The router ejects the line write, the own mesh
                                                       interface drops it and answers with an error,
                                                       so each line counts twice in ``ERR_MESH``
+The cluster has no run (interface specification,      Each line write is answered at once with an
+section Mesh interface)                               error and not sent, the command fails,
+                                                      ``ERR_MESH`` + 1 for each line
 No acknowledgment                                     The line fails at its third tick, ``ERR_MESH``
                                                       + 1 for each such line
 Acknowledgment after the line has failed              Dropped, ``ERR_MESH`` + 1 again

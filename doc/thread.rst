@@ -198,8 +198,8 @@ remote stores are taken again. Stores and cbo operations within the cluster, loa
 FENCE are not affected, so a trap handler can still write its stack. A cbo to a remote address
 retires without a request as always.
 
-An acknowledgment that is lost for good, because its target cluster was reset with the request
-inside it, keeps its epoch owed until the thread's own cluster is reset. Neither a stop nor a
+An acknowledgment that is lost for good, because the request or the acknowledgment was dropped
+for a bad return parity, keeps its epoch owed until the thread's own cluster is reset. Neither a stop nor a
 start clears the owed counts. Sixteen epochs therefore allow fifteen such losses. After the
 fifteenth, the next expiry leaves the thread without an epoch, and its stores to other clusters
 fault until the expiring epoch drains, or for good if that epoch's acknowledgments are lost too.
