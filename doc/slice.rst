@@ -64,8 +64,8 @@ S3
 
 A load handshaken in cycle t is answered in cycle t + 2, which gives the own thread a
 load-to-use of 4 cycles. Hits, stores and AMOs included, are accepted one a cycle, because a
-store writes through the write port and takes no lookup cycle. The exceptions are the requests
-that must wait behind a late write, described below.
+store writes through the write port and takes no lookup cycle. The exception is a cbo
+operation behind a late write, described below.
 
 Hazards inside the pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -82,23 +82,33 @@ register keeps the ways that the operation ahead invalidated in its set, and S2 
 from the hit vector. A fill cannot make a line appear behind the compare, because every request
 for a line that is being filled finds its MSHR and is queued.
 
-A late write reaches the RAM at the end of S3, while the operation behind it is in S2. That
-operation could neither receive the new words nor use the write port in the same cycle. While
-a late write is in S1, only a request from the port may enter S0, and only if it is a load,
-LR, AMO, store or SC to another set. A store or SC that enters this way becomes a late write
-itself. Every other operation waits one cycle: fills, evictions, walker steps, MSHR replays,
-replay-queue retries, cbo operations, and every request to the set of the late write.
+A late write reaches the RAM at the end of S3, while the operation behind it is in S2 and
+neither its read nor the history registers hold the new words. That operation takes them from
+S3 instead. The written word of a late store or SC replaces the word read, like a history
+entry, with the syndrome taken as zero or as the poison pattern. The new value of an AMO is
+computed in S3 in the same cycle, so it is placed after the correction, as the addressed word
+itself, and its encoded word is placed in the row. Whether the operation is in the way and row
+of the late write is decided in S1 by comparing its selected way and row with those of the
+operation then in S2, and is registered, so S2 only selects.
+
+The write port belongs to the late write in that cycle. While a late write is in S1, only a
+request from the port may enter S0, and only a load, LR, AMO, store or SC. A store or SC that
+enters this way becomes a late write itself, so writes stay one a cycle and in pipeline order.
+Every other operation waits one cycle: fills, evictions, walker steps, MSHR replays,
+replay-queue retries and cbo operations.
 
 ``o_req_ready`` cannot depend on the request offered, so it stays high while a late write is
-in S1. A request accepted in that cycle that may not enter S0 is placed in the hold register,
-which enters S0 in the next cycle ahead of every other operation, and ``o_req_ready`` is low
-while the register is full. No later request can pass a held one, so the ordering rules below
-hold unchanged. A held request is killed in the cycle it spends in S0, and the kill is
-registered and applied in S1.
+in S1. A cbo accepted in that cycle is placed in the hold register, which enters S0 in the
+next cycle ahead of every other operation, and ``o_req_ready`` is low while the register is
+full. No later request can pass a held one, so the ordering rules below hold unchanged. A held
+request is killed in the cycle it spends in S0, and the kill is registered and applied in S1.
 
-A request that follows a late write to its own set therefore costs two cycles, and so does
-each AMO of a series to one line. AMOs to other sets, and AMOs alternating with stores to other
-sets, are accepted one a cycle (``make test-slice-directed``, ``amo_followers``).
+Loads, LRs, AMOs, stores and SCs are therefore accepted one a cycle whatever they address,
+including a series of AMOs to one word, to one line or to lines of one set, mixed with loads,
+LRs, stores and SCs of those words (``make test-slice-directed``, ``amo_followers``). The cost
+is a 64-bit multiplexer behind the correction, the S3 word in the history multiplexer and one
+way and row compare in S1. The path from the S3 registers through the AMO unit to ``o_rsp`` is
+about as long as the path through the correction.
 
 A load or LR in S2 beside a late write finds the write port taken. It answers with the
 corrected word, but writes back and counts neither a corrected nor a newly found uncorrectable

@@ -134,12 +134,12 @@ The architecture's figure of 4 x 9 grants does not count the requests in flight,
 two-entry buffers add one turn to the bound of the single-entry design (5 x 9).
 
 In cycles, the bound depends on how fast the slice takes requests. A slice takes hits of loads,
-stores, LR, SC and AMOs one a cycle as long as no request follows an AMO or a late store to
-the same set (slice chapter, section Hazards inside the pipeline), and then fewer than 54
-cycles pass before the request is granted. Each request that does follow one to its own set
-costs a second cycle. When the saturating threads send AMOs to a single line or to lines of one
-set, every grant can cost two cycles, the bound grows to 108 cycles, and the target of 64
-cycles is not met.
+stores, LR, SC and AMOs one a cycle whatever lines they address, a series of AMOs to one word,
+to one line or to the lines of one set included (slice chapter, section Hazards inside the
+pipeline). Every grant to a saturated slice then costs one cycle, so fewer than 54 cycles pass
+before the request is granted, and the target of 64 cycles is met. A cbo behind an AMO or a
+late store costs a second cycle, and misses take the cycles of their fills and replays, which
+the bound does not cover.
 
 Reset
 ~~~~~

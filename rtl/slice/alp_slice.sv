@@ -49,6 +49,7 @@ module alp_slice
   logic [SLICE_WAYS-1:0] s2_terr_r;
   logic [SLICE_WAYS-1:0] s2_lost_r;
   logic [WAY_W-1:0] s2_sel_r;
+  logic s2_late_row_r;
   beat_t s2_row_r;
   logic [CHK_W-1:0] s2_syn_r;
   logic [CTAG_W-1:0] s2_evtag_r;
@@ -235,12 +236,11 @@ module alp_slice
   assign req_fire = i_req_valid && o_req_ready;
 
   // An AMO, and a store or SC that follows a late write at once, writes at the end of its S3,
-  // while the op behind it is in S2. Only a load, LR, AMO, store or SC to another set may
-  // follow it at once, a store or SC then writing late as well. Any other request waits one
-  // cycle in the hold register.
-  assign req_passes = ((i_req.op == MOP_LOAD) || (i_req.op == MOP_LR) || (i_req.op == MOP_AMO) ||
-                       (i_req.op == MOP_STORE) || (i_req.op == MOP_SC)) &&
-                      (i_req.addr[11:6] != s1_op_r.set);
+  // while the op behind it is in S2 and takes the new words from S3. Only a load, LR, AMO,
+  // store or SC may follow it at once, a store or SC then writing late as well. Any other
+  // request waits one cycle in the hold register.
+  assign req_passes = (i_req.op == MOP_LOAD) || (i_req.op == MOP_LR) || (i_req.op == MOP_AMO) ||
+                      (i_req.op == MOP_STORE) || (i_req.op == MOP_SC);
   assign req_park = req_fire && late_s1 && !req_passes;
 
   assign fillq_data = fillq_out[BEAT_W+MSHR_W+1+WAY_W+LINE_W-1-:BEAT_W];
@@ -324,7 +324,7 @@ module alp_slice
   end
 
   assign fillq_pop = s0_fill;
-  // a parked request is read as well, which keeps the set compare off the read enable
+  // a parked request is read as well, which keeps the op decode off the read enable
   assign ram_rd = s0_valid || req_park;
   assign ram_rd_row = {s0_op.set, s0_op.half};
   assign ram_rd_word = s0_op.word;
@@ -387,6 +387,9 @@ module alp_slice
   logic s2_new_bad;
   logic s2_scrub_blocked;
   logic s2_late_write;
+  logic s2_late_fwd;
+  logic [63:0] amo_new;
+  cw_t amo_cw;
   logic [BEAT_WORDS-1:0][63:0] fill_word;
   logic [BEAT_WORDS-1:0] fill_corrected;
   logic [BEAT_WORDS-1:0] fill_unc;
@@ -442,6 +445,14 @@ module alp_slice
     end
   end
 
+  // the op in S1 is in the way and row of this op, whose late write it meets in its own S2
+  logic s1_late_row;
+
+  assign s1_late_row = (s1_sel == s2_way) && (s1_op_r.set == s2_op_r.set) &&
+                       (s1_op_r.half == s2_op_r.half);
+
+  assign s2_late_fwd = s3_valid_r && s2_late_row_r;
+
   alp_slice_word u_word (
     .i_row(s2_row_r),
     .i_syndrome(s2_syn_r),
@@ -450,6 +461,13 @@ module alp_slice
     .i_word(s2_op_r.word),
     .i_hist_valid(h_valid_r),
     .i_hist(h_r),
+    .i_late_valid(s2_late_fwd),
+    .i_late_amo(s3_amo_valid_r),
+    .i_late_word(s3_word_r),
+    .i_late_row(s3_data_r),
+    .i_late_poison(s3_poison_r),
+    .i_late_new(amo_new),
+    .i_late_new_cw(amo_cw),
     .i_size(s2_q.size),
     .i_offset(s2_q.addr[2:0]),
     .i_wdata(s2_q.wdata),
@@ -639,9 +657,6 @@ module alp_slice
   // -------- S3: AMOs and late writes --------
 
   assign s2_late_write = act.write && s2_op_r.late;
-
-  logic [63:0] amo_new;
-  cw_t amo_cw;
 
   alp_slice_amo u_amo (
     .i_op(s3_amo_r),
@@ -1074,6 +1089,7 @@ module alp_slice
       s2_terr_r <= s1_terr;
       s2_lost_r <= s1_lost;
       s2_sel_r <= s1_sel;
+      s2_late_row_r <= s1_late_row;
       s2_row_r <= ram_row[s1_sel];
       s2_syn_r <= ram_syn[s1_sel];
       s2_evtag_r <= s1_good[s1_op_r.way];
@@ -1125,8 +1141,11 @@ module alp_slice
   a_late_follower :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s3_valid_r && s2_valid_r |-> (s2_op_r.kind == OP_REQ) &&
-      (s2_q.op inside {MOP_LOAD, MOP_LR, MOP_AMO, MOP_STORE, MOP_SC}) &&
-      (s2_op_r.set != s3_row_r[ROW_AW-1:1]));
+      (s2_q.op inside {MOP_LOAD, MOP_LR, MOP_AMO, MOP_STORE, MOP_SC}));
+  a_late_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s3_valid_r && s2_mem && s2_hit_any |->
+      s2_late_row_r == ((s2_way == s3_way_r) && (s2_row_addr == s3_row_r)));
   a_late_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s2_valid_r && s2_op_r.late |-> (s2_op_r.kind == OP_REQ) && (s2_q.op inside {MOP_STORE, MOP_SC}));
