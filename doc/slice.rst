@@ -58,9 +58,9 @@ S2
    the row write. A store merges its bytes into the row read by its own lookup and writes the
    row at the end of S2.
 S3
-   Only late writes use it. An AMO answers the old value in S2, and its new value is computed,
-   encoded and written in S3. A store or SC that enters S0 directly behind an AMO or another
-   late write merges its row in S2 as usual and writes it at the end of S3.
+   Only late writes use it. An AMO answers the old value in S2 and registers its new value
+   there, and S3 encodes and writes it. A request that enters S0 directly behind an AMO or
+   another late write merges its row in S2 as usual and writes it at the end of S3.
 
 A load handshaken in cycle t is answered in cycle t + 2, which gives the own thread a
 load-to-use of 4 cycles. Hits, stores and AMOs included, are accepted one a cycle, because a
@@ -83,19 +83,22 @@ from the hit vector. A fill cannot make a line appear behind the compare, becaus
 for a line that is being filled finds its MSHR and is queued.
 
 A late write reaches the RAM at the end of S3, while the operation behind it is in S2 and
-neither its read nor the history registers hold the new words. That operation takes them from
-S3 instead. The written word of a late store or SC replaces the word read, like a history
-entry, with the syndrome taken as zero or as the poison pattern. The new value of an AMO is
-computed in S3 in the same cycle, so it is placed after the correction, as the addressed word
-itself, and its encoded word is placed in the row. Whether the operation is in the way and row
-of the late write is decided in S1 by comparing its selected way and row with those of the
-operation then in S2, and is registered, so S2 only selects.
+neither its read nor the history registers hold the new word. That operation takes it from S3,
+like a third history entry: the encoded word that S3 writes replaces the word read, and its
+syndrome is taken as zero, or as the poison pattern for a poisoned word. A late write that
+writes nothing (an AMO on a poisoned word, a failed SC, a load with nothing to write back)
+forwards nothing. Whether the operation is in the way and row of the late write is decided in
+S1, by comparing its selected way and row with those of the operation then in S2, and is
+registered, so S2 only selects.
 
 The write port belongs to the late write in that cycle. While a late write is in S1, only a
-request from the port may enter S0, and only a load, LR, AMO, store or SC. A store or SC that
-enters this way becomes a late write itself, so writes stay one a cycle and in pipeline order.
-Every other operation waits one cycle: fills, evictions, walker steps, MSHR replays,
-replay-queue retries and cbo operations.
+request from the port may enter S0, and only a load, LR, AMO, store or SC. Such a request is
+marked late. A store or SC then writes at the end of its S3, and so does the write-back of a
+corrected or newly found uncorrectable word that a load or LR finds, so writes stay one a
+cycle and in pipeline order. Every other operation waits one cycle: fills, evictions, walker
+steps, MSHR replays, replay-queue retries and cbo operations. An internal operation that is
+ready holds ``o_req_ready`` low, so it enters S0 within two cycles however long a stream of
+AMOs lasts.
 
 ``o_req_ready`` cannot depend on the request offered, so it stays high while a late write is
 in S1. A cbo accepted in that cycle is placed in the hold register, which enters S0 in the
@@ -105,14 +108,13 @@ request is killed in the cycle it spends in S0, and the kill is registered and a
 
 Loads, LRs, AMOs, stores and SCs are therefore accepted one a cycle whatever they address,
 including a series of AMOs to one word, to one line or to lines of one set, mixed with loads,
-LRs, stores and SCs of those words (``make test-slice-directed``, ``amo_followers``). The cost
-is a 64-bit multiplexer behind the correction, the S3 word in the history multiplexer and one
-way and row compare in S1. The path from the S3 registers through the AMO unit to ``o_rsp`` is
-about as long as the path through the correction.
+LRs, stores and SCs of those words (``make test-slice-directed``, ``amo_followers``). The AMO
+unit works on the corrected word in S2 and ends in a register, off the answer path, which
+gains one multiplexer level with a registered select.
 
-A load or LR in S2 beside a late write finds the write port taken. It answers with the
-corrected word, but writes back and counts neither a corrected nor a newly found uncorrectable
-word. The next read of the word does both, so every bad word is still counted once.
+A late write writes back the other words of its row as they were read or forwarded, so it
+neither corrects nor spoils them, and a bad word among them is handled by the next operation
+that reads it (see Errors).
 
 Misses
 ------

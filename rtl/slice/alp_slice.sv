@@ -63,11 +63,7 @@ module alp_slice
   beat_t s3_data_r;
   logic [1:0] s3_word_r;
   logic [BEAT_WORDS-1:0] s3_poison_r;
-  logic [63:0] s3_old_r;
-  logic [63:0] s3_operand_r;
-  amo_e s3_amo_r;
-  logic s3_size_w_r;
-  logic s3_upper_r;
+  logic [63:0] s3_new_r;
 
   // writes of the last two edges, for reads that missed them
   logic [1:0] h_valid_r;
@@ -235,10 +231,10 @@ module alp_slice
                        rsp_room;
   assign req_fire = i_req_valid && o_req_ready;
 
-  // An AMO, and a store or SC that follows a late write at once, writes at the end of its S3,
+  // An AMO, and a request that follows a late write at once, writes at the end of its S3,
   // while the op behind it is in S2 and takes the new words from S3. Only a load, LR, AMO,
-  // store or SC may follow it at once, a store or SC then writing late as well. Any other
-  // request waits one cycle in the hold register.
+  // store or SC may follow it at once, and it writes late as well, which for a load or LR is
+  // the write-back of a bad word. Any other request waits one cycle in the hold register.
   assign req_passes = (i_req.op == MOP_LOAD) || (i_req.op == MOP_LR) || (i_req.op == MOP_AMO) ||
                       (i_req.op == MOP_STORE) || (i_req.op == MOP_SC);
   assign req_park = req_fire && late_s1 && !req_passes;
@@ -265,7 +261,7 @@ module alp_slice
     end else if (late_s1) begin
       s0_valid = req_fire && req_passes;
       s0_op = op_from_req(i_req, OP_REQ, '0);
-      s0_op.late = (i_req.op == MOP_STORE) || (i_req.op == MOP_SC);
+      s0_op.late = 1'b1;
     end else if (evict_second_r) begin
       s0_valid = 1'b1;
       s0_op.kind = OP_EVICT;
@@ -385,9 +381,9 @@ module alp_slice
   logic s2_unc;
   logic s2_poison;
   logic s2_new_bad;
-  logic s2_scrub_blocked;
   logic s2_late_write;
   logic s2_late_fwd;
+  cw_t s3_cw;
   logic [63:0] amo_new;
   cw_t amo_cw;
   logic [BEAT_WORDS-1:0][63:0] fill_word;
@@ -462,12 +458,9 @@ module alp_slice
     .i_hist_valid(h_valid_r),
     .i_hist(h_r),
     .i_late_valid(s2_late_fwd),
-    .i_late_amo(s3_amo_valid_r),
     .i_late_word(s3_word_r),
-    .i_late_row(s3_data_r),
-    .i_late_poison(s3_poison_r),
-    .i_late_new(amo_new),
-    .i_late_new_cw(amo_cw),
+    .i_late_cw(s3_cw),
+    .i_late_poison(s3_poison_r[s3_word_r]),
     .i_size(s2_q.size),
     .i_offset(s2_q.addr[2:0]),
     .i_wdata(s2_q.wdata),
@@ -485,9 +478,6 @@ module alp_slice
 
   assign s2_new_bad = s2_unc && !s2_poison;
 
-  // A load beside a late write in S3 finds the write port taken. It answers the corrected
-  // word but neither writes it back nor counts it, and the next read does both.
-  assign s2_scrub_blocked = s3_valid_r && ((s2_q.op == MOP_LOAD) || (s2_q.op == MOP_LR));
 
   alp_slice_fill u_fill (
     .i_row(s2_fill_r),
@@ -565,9 +555,9 @@ module alp_slice
     .i_way(s2_way),
     .i_row(s2_row),
     .i_data(s2_word),
-    .i_corrected(s2_corrected && !s2_scrub_blocked),
+    .i_corrected(s2_corrected),
     .i_unc(s2_unc),
-    .i_new_bad(s2_new_bad && !s2_scrub_blocked),
+    .i_new_bad(s2_new_bad),
     .i_load(load_data),
     .i_store_cw(store_cw),
     .i_store_poison(store_poison),
@@ -658,20 +648,23 @@ module alp_slice
 
   assign s2_late_write = act.write && s2_op_r.late;
 
+  // new value found in S2, encoded and written in S3
   alp_slice_amo u_amo (
-    .i_op(s3_amo_r),
-    .i_word(s3_size_w_r),
-    .i_upper(s3_upper_r),
-    .i_old(s3_old_r),
-    .i_operand(s3_operand_r),
+    .i_op(s2_q.amo),
+    .i_word(s2_q.size == SIZE_W),
+    .i_upper(s2_q.addr[2]),
+    .i_old(s2_word),
+    .i_operand(s2_q.wdata),
     .o_new(amo_new)
   );
 
   alp_secded_enc u_amo_enc (
-    .i_data(amo_new),
+    .i_data(s3_new_r),
     .i_poison(1'b0),
     .o_cw(amo_cw)
   );
+
+  assign s3_cw = s3_amo_valid_r ? amo_cw : s3_data_r[s3_word_r*CW_W+:CW_W];
 
   // -------- write port --------
 
@@ -688,9 +681,7 @@ module alp_slice
       wr_now.words[s3_word_r] = 1'b1;
       wr_now.poison = s3_poison_r;
       wr_now.data = s3_data_r;
-      if (s3_amo_valid_r) begin
-        wr_now.data[s3_word_r*CW_W+:CW_W] = amo_cw;
-      end
+      wr_now.data[s3_word_r*CW_W+:CW_W] = s3_cw;
     end else if (act.write && !s2_op_r.late) begin
       wr_now_valid = 1'b1;
       wr_now.ways = act.write_ways;
@@ -1102,11 +1093,7 @@ module alp_slice
       s3_data_r <= act.write_data;
       s3_word_r <= s2_op_r.word;
       s3_poison_r <= act.write_poison;
-      s3_old_r <= s2_word;
-      s3_operand_r <= s2_q.wdata;
-      s3_amo_r <= s2_q.amo;
-      s3_size_w_r <= (s2_q.size == SIZE_W);
-      s3_upper_r <= s2_q.addr[2];
+      s3_new_r <= amo_new;
     end
     h_r <= {h_r[0], wr_now};
   end
@@ -1148,7 +1135,8 @@ module alp_slice
       s2_late_row_r == ((s2_way == s3_way_r) && (s2_row_addr == s3_row_r)));
   a_late_store :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && s2_op_r.late |-> (s2_op_r.kind == OP_REQ) && (s2_q.op inside {MOP_STORE, MOP_SC}));
+    s2_valid_r && s2_op_r.late |-> (s2_op_r.kind == OP_REQ) &&
+      (s2_q.op inside {MOP_LOAD, MOP_LR, MOP_AMO, MOP_STORE, MOP_SC}));
   a_hold_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     req_hold_valid_r |-> !s1_valid_r && !evict_second_r && !o_req_ready);

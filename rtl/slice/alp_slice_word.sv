@@ -13,14 +13,11 @@ module alp_slice_word
   input logic [1:0] i_hist_valid,
   input wr_t  [1:0] i_hist,
 
-  // late write in S3 to this way and row, selected from registers
-  input logic                  i_late_valid,
-  input logic                  i_late_amo,
-  input logic  [          1:0] i_late_word,
-  input beat_t                 i_late_row,
-  input logic  [BEAT_WORDS-1:0] i_late_poison,
-  input logic  [         63:0] i_late_new,
-  input cw_t                   i_late_new_cw,
+  // word of the late write in S3 to this way and row, selected from registers
+  input logic       i_late_valid,
+  input logic [1:0] i_late_word,
+  input cw_t        i_late_cw,
+  input logic       i_late_poison,
 
   input size_e        i_size,
   input logic  [ 2:0] i_offset,
@@ -40,9 +37,6 @@ module alp_slice_word
 
   logic [BEAT_WORDS-1:0] fwd;
   logic [BEAT_WORDS-1:0] fwd_poison;
-  beat_t row;
-  logic late_new_word;
-  logic [63:0] fixed;
   cw_t cw;
   logic [CHK_W-1:0] syndrome;
   logic [63:0] mask;
@@ -50,14 +44,14 @@ module alp_slice_word
 
   // words written since the row was read replace the ones read
   always_comb begin
-    row = i_row;
+    o_row = i_row;
     fwd = '0;
     fwd_poison = '0;
     for (int e = 1; e >= 0; e--) begin
       if (i_hist_valid[e] && i_hist[e].ways[i_way] && (i_hist[e].row == i_row_addr)) begin
         for (int p = 0; p < BEAT_WORDS; p++) begin
           if (i_hist[e].words[p]) begin
-            row[p*CW_W+:CW_W] = i_hist[e].data[p*CW_W+:CW_W];
+            o_row[p*CW_W+:CW_W] = i_hist[e].data[p*CW_W+:CW_W];
             fwd[p] = 1'b1;
             fwd_poison[p] = i_hist[e].poison[p];
           end
@@ -65,36 +59,24 @@ module alp_slice_word
       end
     end
     if (i_late_valid) begin
-      row[i_late_word*CW_W+:CW_W] = i_late_row[i_late_word*CW_W+:CW_W];
+      o_row[i_late_word*CW_W+:CW_W] = i_late_cw;
       fwd[i_late_word] = 1'b1;
-      fwd_poison[i_late_word] = i_late_poison[i_late_word];
+      fwd_poison[i_late_word] = i_late_poison;
     end
   end
 
   // a written word is clean or carries the poison pattern
-  assign cw = row[i_word*CW_W+:CW_W];
+  assign cw = o_row[i_word*CW_W+:CW_W];
   assign syndrome = fwd[i_word] ? (fwd_poison[i_word] ? POISON_CHK : '0) : i_syndrome;
 
   alp_secded_fix u_fix (
     .i_cw(cw),
     .i_syndrome(syndrome),
-    .o_data(fixed),
+    .o_data(o_word),
     .o_corrected(o_corrected),
     .o_uncorrectable(o_unc),
     .o_poison(o_poison)
   );
-
-  // An AMO ahead computes its new value in S3, in this cycle. The value joins after the
-  // correction, so the AMO unit and the correction stay on separate paths.
-  assign late_new_word = i_late_valid && i_late_amo && (i_word == i_late_word);
-  assign o_word = late_new_word ? i_late_new : fixed;
-
-  always_comb begin
-    o_row = row;
-    if (i_late_valid && i_late_amo) begin
-      o_row[i_late_word*CW_W+:CW_W] = i_late_new_cw;
-    end
-  end
 
   // load alignment
   always_comb begin

@@ -727,6 +727,17 @@ Req amo_req(int src, uint32_t addr, uint64_t data, int op) {
   return r;
 }
 
+// requests issued back to back: cycles from the first acceptance to the last
+int accept_span(SliceTb &tb, const std::vector<Req> &reqs) {
+  uint64_t first = 0, last = 0;
+  for (size_t i = 0; i < reqs.size(); i++) {
+    int id = tb.issue(reqs[i]);
+    if (i == 0) first = tb.result(id).accept_cycle;
+    last = tb.result(id).accept_cycle;
+  }
+  return int(last - first + 1);
+}
+
 void t_amo_followers(SliceTb &tb) {
   std::vector<uint32_t> lines;
   for (int i = 0; i < 8; i++) {
@@ -748,17 +759,69 @@ void t_amo_followers(SliceTb &tb) {
   tb.expect_true(last - first == 31, "AMOs to other sets were not accepted one a cycle");
   tb.drain();
 
-  // AMOs to one word: each waits a cycle in the hold register behind the one ahead
-  for (int i = 0; i < 12; i++) {
-    int id = tb.issue(amo_req(1 + i, lines[0] + 16, 100 + i, (i % 3) ? ADD : SWAP));
-    if (i == 0) first = tb.result(id).accept_cycle;
-    last = tb.result(id).accept_cycle;
+  // AMOs to one word, every kind and both halves, take the new value of the one ahead
+  std::vector<Req> series;
+  for (int i = 0; i < 18; i++) {
+    Req r = amo_req(1 + i, lines[0] + 16, 0x8000000000000001ull * uint64_t(i + 3) + uint64_t(i) * 0x10001, i % 9);
+    if (i % 3 == 1) {
+      r.size = 2;
+      r.addr += 4 * uint32_t(i & 1);
+    }
+    series.push_back(r);
   }
-  tb.stats["12 AMOs to one word, cycles"] = last - first + 1;
-  tb.expect_true(last - first <= 22, "AMOs to one word were not accepted one in two cycles");
+  tb.expect_true(accept_span(tb, series) == 18, "AMOs to one word were not accepted one a cycle");
+  tb.stats["18 AMOs to one word, cycles"] = accept_span(tb, series);
   tb.drain();
 
-  // loads behind AMOs: to another set at once, to the AMO's row and word a cycle later
+  // AMOs to the words of one line, both halves, and to four lines of one set
+  series.clear();
+  for (int i = 0; i < 16; i++) series.push_back(amo_req(1 + i, lines[1] + 8 * uint32_t((i * 3) % 8), 5 + i, i % 9));
+  tb.expect_true(accept_span(tb, series) == 16, "AMOs to one line were not accepted one a cycle");
+  std::vector<uint32_t> in_set;
+  for (int i = 0; i < 4; i++) {
+    uint32_t a = line_addr(2240 + i, 50);
+    tb.preload_line(a);
+    tb.issue(mk(LOAD, OWN, a));
+    in_set.push_back(a);
+  }
+  tb.drain();
+  series.clear();
+  for (int i = 0; i < 24; i++) series.push_back(amo_req(1 + i % 31, in_set[i % 4] + 8 * uint32_t(i % 3), 7 + i, (i & 1) ? SWAP : ADD));
+  tb.expect_true(accept_span(tb, series) == 24, "AMOs to lines of one set were not accepted one a cycle");
+  tb.stats["24 AMOs to four lines of one set, cycles"] = 24;
+  tb.drain();
+
+  // loads, LR, stores and SC of those words mixed behind the AMOs
+  series.clear();
+  uint32_t w = lines[2] + 8;
+  series.push_back(mk(LR, REMOTE, w));
+  series.push_back(amo_req(OWN, w, 3, ADD));
+  series.push_back(mk(LOAD, REMOTE, w));
+  series.push_back(mk(LOAD, MESH, w + 4, 0, 2));
+  series.push_back(mk(SC, REMOTE, w, 0x55));
+  series.push_back(mk(LR, OWN, w + 8));
+  series.push_back(amo_req(REMOTE, w, 0xFFFF, XOR));
+  series.push_back(mk(STORE, MESH, w + 2, 0xA5, 0));
+  series.push_back(amo_req(OWN, w + 4, 0x7FFFFFFF, MAX));
+  series.push_back(mk(SC, OWN, w + 8, 0x66));
+  series.push_back(mk(LOAD, OWN, w));
+  series.push_back(amo_req(MESH, w, 9, SWAP));
+  series.push_back(mk(STORE, REMOTE, w, 0x1234));
+  series.push_back(amo_req(OWN, w, 1, ADD));
+  series.push_back(mk(LR, REMOTE, w));
+  series.push_back(mk(SC, REMOTE, w, 0x77));
+  series.push_back(amo_req(OWN, w, 2, ADD));
+  series.push_back(mk(LOAD, REMOTE, w + 8));
+  series.push_back(amo_req(OWN, w - 8, 4, OR));
+  series.push_back(mk(STORE, OWN, w + 32, 0x99));
+  series.push_back(amo_req(REMOTE, w + 32, 4, MINU));
+  series.push_back(mk(LOAD, MESH, w + 32));
+  series.push_back(mk(LOAD, OWN, w - 8));
+  tb.expect_true(accept_span(tb, series) == int(series.size()),
+                 "loads, LR, stores and SC behind AMOs of their words were not accepted one a cycle");
+  tb.drain();
+
+  // loads behind AMOs, to other sets and to the AMO's row and word, follow at once
   int a0 = tb.issue(amo_req(OWN, lines[1], 7, ADD));
   int l0 = tb.issue(mk(LOAD, REMOTE, lines[2]));
   tb.expect_true(tb.result(l0).accept_cycle == tb.result(a0).accept_cycle + 1,
@@ -776,7 +839,7 @@ void t_amo_followers(SliceTb &tb) {
   tb.stats["load behind AMO to its row, accept to next"] =
       tb.result(l1).accept_cycle - tb.result(l1 - 1).accept_cycle;
 
-  // stores and SC to another set follow at once and write late, to the AMO's set they wait
+  // stores and SC follow at once and write late
   a0 = tb.issue(amo_req(OWN, lines[5] + 8, 21, ADD));
   int s0 = tb.issue(mk(STORE, REMOTE, lines[6], 0xABCD));
   tb.expect_true(tb.result(s0).accept_cycle == tb.result(a0).accept_cycle + 1,
@@ -819,7 +882,7 @@ void t_amo_followers(SliceTb &tb) {
 }
 
 void t_scrub_beside_amo(SliceTb &tb) {
-  // a load beside an AMO in S3 defers the write-back and the count of a corrected word
+  // a load behind an AMO writes a corrected word back late and counts it at once
   uint32_t a = line_addr(2300, 40);
   uint32_t b = line_addr(2301, 41);
   tb.preload_line(a);
@@ -832,13 +895,157 @@ void t_scrub_beside_amo(SliceTb &tb) {
   tb.issue(amo_req(OWN, a, 1, ADD));
   tb.issue(mk(LOAD, REMOTE, b + 8));
   tb.drain();
-  tb.expect_true(tb.corrected == c0, "word beside an AMO write counted");
-  tb.issue(mk(LOAD, REMOTE, b + 8));
-  tb.drain();
-  tb.expect_true(tb.corrected == c0 + 1, "deferred corrected word not counted at the next read");
+  tb.expect_true(tb.corrected == c0 + 1, "corrected word behind an AMO write not counted");
   tb.issue(mk(LOAD, REMOTE, b + 8));
   tb.drain();
   tb.expect_true(tb.corrected == c0 + 1, "corrected word counted twice");
+
+  // in the AMO's own row, during a series of AMOs and loads
+  tb.ram_flip(0, 40 * 2, 144 + 5);
+  c0 = tb.corrected;
+  for (int i = 0; i < 6; i++) {
+    tb.issue(amo_req(1 + i, a, uint64_t(i), ADD));
+    tb.issue(mk(LOAD, REMOTE, a + 16));
+  }
+  tb.drain();
+  tb.expect_true(tb.corrected == c0 + 1, "corrected word in the AMO's row not counted once");
+
+  // an uncorrectable word found behind an AMO is written back as poison, then overwritten
+  tb.ram_flip(0, 40 * 2, 216 + 3);
+  tb.ram_flip(0, 40 * 2, 216 + 11);
+  int u0 = tb.uncorrected;
+  tb.issue(amo_req(OWN, a, 5, ADD));
+  tb.poison_next = true;
+  tb.issue(mk(LOAD, REMOTE, a + 24));
+  tb.poison_next = true;
+  tb.issue(mk(LOAD, OWN, a + 24));
+  tb.poison_next = true;
+  tb.issue(amo_req(MESH, a + 24, 5, ADD));
+  tb.issue(mk(STORE, OWN, a + 24, 0x4242));
+  tb.issue(amo_req(REMOTE, a + 24, 1, ADD));
+  tb.issue(mk(LOAD, OWN, a + 24));
+  tb.drain();
+  tb.expect_true(tb.uncorrected == u0 + 1, "uncorrectable word in the AMO's row not counted once");
+}
+
+// poison and bad words met by series of AMOs, stores and loads to one word
+void t_amo_series_ecc(SliceTb &tb) {
+  uint32_t a = line_addr(2320, 42);
+  tb.preload_line(a);
+  tb.issue(mk(LOAD, OWN, a));
+  tb.drain();
+
+  // a poisoned store behind an AMO writes late and its poison reaches the requests behind it
+  std::vector<Req> series;
+  series.push_back(amo_req(OWN, a + 8, 3, ADD));
+  Req p = mk(STORE, REMOTE, a + 8, 0xBAD);
+  p.wpoison = true;
+  series.push_back(p);
+  series.push_back(mk(LOAD, OWN, a + 8));
+  series.push_back(mk(STORE, MESH, a + 9, 0x5A, 0));
+  series.push_back(amo_req(REMOTE, a + 8, 1, ADD));
+  series.push_back(mk(LOAD, OWN, a + 8));
+  series.push_back(amo_req(OWN, a + 8, 2, SWAP));
+  series.push_back(mk(LR, REMOTE, a + 8));
+  series.push_back(mk(STORE, OWN, a + 8, 0x1111));
+  series.push_back(amo_req(REMOTE, a + 8, 2, ADD));
+  series.push_back(mk(LOAD, MESH, a + 8));
+  series.push_back(p);
+  series.push_back(amo_req(OWN, a + 16, 4, ADD));
+  series.push_back(mk(LOAD, OWN, a + 8));
+  series.push_back(mk(STORE, OWN, a + 8, 0x2222));
+  tb.expect_true(accept_span(tb, series) == int(series.size()),
+                 "AMOs, stores and loads of one word were not accepted one a cycle");
+  tb.drain();
+
+  // a corrected word is counted once by the first AMO of a series and rewritten by it
+  tb.ram_flip(0, 42 * 2, 72 * 3 + 40);
+  int c0 = tb.corrected;
+  series.clear();
+  for (int i = 0; i < 8; i++) series.push_back(amo_req(1 + i, a + 24, uint64_t(i + 1), i % 9));
+  series.push_back(mk(LOAD, OWN, a + 24));
+  accept_span(tb, series);
+  tb.drain();
+  tb.issue(mk(LOAD, OWN, a + 24));
+  tb.drain();
+  tb.expect_true(tb.corrected == c0 + 1, "corrected word under an AMO series not counted once");
+
+  // a word poisoned and a word corrected by the fill, met by the first series after it
+  uint32_t m = line_addr(2321, 43);
+  tb.preload_line(m);
+  tb.bank_flip(m + 16, 2);
+  tb.bank_flip(m + 16, 30);
+  tb.bank_flip(m + 24, 7);
+  series.clear();
+  series.push_back(amo_req(OWN, m, 1, ADD));
+  series.push_back(amo_req(REMOTE, m + 16, 1, ADD));
+  series.push_back(amo_req(MESH, m + 16, 2, ADD));
+  series.push_back(mk(LOAD, OWN, m + 16));
+  series.push_back(mk(STORE, REMOTE, m + 16, 0x3333));
+  series.push_back(amo_req(OWN, m + 16, 5, ADD));
+  series.push_back(mk(LR, REMOTE, m + 16));
+  series.push_back(mk(SC, REMOTE, m + 16, 0x4444));
+  series.push_back(amo_req(OWN, m + 16, 6, ADD));
+  series.push_back(amo_req(OWN, m + 24, 7, ADD));
+  series.push_back(mk(LOAD, MESH, m + 24));
+  series.push_back(mk(LOAD, MESH, m + 16));
+  accept_span(tb, series);
+  tb.drain();
+}
+
+// internal operations enter while AMOs to one word arrive every cycle
+void t_late_stream_internal(SliceTb &tb) {
+  const int kDelay = 4;
+  tb.mem_delay_min = tb.mem_delay_max = kDelay;
+  uint32_t hot = line_addr(2340, 45);
+  tb.preload_line(hot);
+  tb.issue(mk(LOAD, OWN, hot));
+  fill_set(tb, 46, 2350, 8, true);
+  tb.drain();
+
+  int n = 0;
+  auto stream = [&](int count) {
+    for (int i = 0; i < count; i++, n++) tb.issue(amo_req(1 + n % 31, hot, uint64_t(n), (n % 3) ? ADD : SWAP));
+  };
+  stream(8);
+
+  // a miss, answered from its fill, and a second request replayed from its MSHR
+  uint32_t miss = line_addr(2360, 47);
+  tb.preload_line(miss);
+  int m0 = tb.issue(mk(LOAD, REMOTE, miss + 40));
+  stream(1);
+  int m1 = tb.issue(mk(LOAD, MESH, miss));
+  stream(40);
+
+  // a miss in a set of dirty lines, which evicts one first
+  uint32_t evict = line_addr(2370, 46);
+  tb.preload_line(evict);
+  int e0 = tb.issue(mk(LOAD, OWN, evict + 8));
+  stream(40);
+
+  // walker steps
+  int w0 = tb.issue(reg_write(0x000, 1));
+  while (!tb.result(w0).done && n < 4000) stream(1);
+  tb.drain();
+  tb.k_scratch = 1;
+
+  // An internal operation that is ready closes the request port, so it enters S0 within two
+  // cycles however many AMOs wait. The bounds are the miss answer time of the slice chapter
+  // (7 cycles and the memory delay, one more for the second half) and two cycles for every
+  // eviction step, fill beat and replay on the way, and 6 cycles a set with two steps each
+  // waiting two cycles for the walk.
+  auto span = [&](int id) { return tb.result(id).rsp_cycle - tb.result(id).accept_cycle; };
+  tb.stats["miss beside AMOs, cycles"] = span(m0);
+  tb.stats["replay beside AMOs, cycles"] = span(m1);
+  tb.stats["miss with eviction beside AMOs, cycles"] = span(e0);
+  tb.stats["partition walk beside AMOs, cycles"] = span(w0);
+  tb.expect_true(tb.result(m0).done && span(m0) <= uint64_t(7 + kDelay + 1 + 2 * 2), "miss starved by AMOs");
+  tb.expect_true(tb.result(m1).done && span(m1) <= uint64_t(7 + kDelay + 2 * 3), "replay starved by AMOs");
+  tb.expect_true(tb.result(e0).done && span(e0) <= uint64_t(7 + kDelay + 2 * 4), "eviction starved by AMOs");
+  tb.expect_true(tb.result(w0).done && span(w0) <= uint64_t(64 * (6 + 2 * 2)), "walker starved by AMOs");
+  tb.mem_delay_min = 2;
+  tb.mem_delay_max = 6;
+  partition(tb, 0);
 }
 
 void t_kill(SliceTb &tb) {
@@ -961,6 +1168,8 @@ int main(int argc, char **argv) {
       {"amo_all", t_amo_all},
       {"amo_followers", t_amo_followers},
       {"scrub_beside_amo", t_scrub_beside_amo},
+      {"amo_series_ecc", t_amo_series_ecc},
+      {"late_stream_internal", t_late_stream_internal},
       {"kill", t_kill},
       {"response_backpressure", t_backpressure},
       {"random_mix", t_random_mix},
