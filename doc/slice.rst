@@ -350,10 +350,13 @@ checks that a line is in at most one way and never both cached and in the victim
 load returns the last stored value, that memory is current when the slice holds no copy, the
 per-source order of performed requests, and deadlock freedom.
 
-The pipeline model (``alp_slice_pipe.m``) steps the S0 to S2 pipeline cycle by cycle with two
+The pipeline model (``alp_slice_pipe.m``) steps the S0 to S3 pipeline cycle by cycle with two
 ways, one MSHR with back-to-back replays and their generation number, one victim-buffer entry,
 the replay queue retried on events, the RAM read in S0 with the two history registers, the tag
-compare in S1 and the invalidation register. It runs with MSHR queues of two and of three
+compare in S1 and the invalidation register. Its AMO reads in S0, answers in S2 and writes in
+S3. The model has the late writes of AMOs and of the stores behind them, the forward from S3
+selected by the registered way compare of S1, the hold register for a cbo, and the closed
+request port while an internal operation waits. It runs with MSHR queues of two and of three
 entries.
 
 ============================= ========================================================= ==========================================
@@ -372,14 +375,22 @@ Replay queue before MSHR      A request joins the MSHR queue ahead of an older r
 (pipeline model)              of its line in the replay queue
 Drop stale replays            A replay behind a failed one fetches the line a second    ``replay_refetch``
                               time (queue of three)
+Forward late writes           A load behind an AMO of its line returns the old value    ``model_late_forward``
+Followers write late          A store behind an AMO writes in the AMO's S3 cycle, two   ``model_late_follower``
+                              writes on one write port
 ============================= ========================================================= ==========================================
 
 The replay-queue rule was found by the first version of the pipeline model, which had checked
 the MSHR before the replay queue and issued one replay at a time. With back-to-back replays the
 model no longer reaches that case at its size, because replays and retries keep new requests out
 of S0 until the queue has drained. The rule stays, because a replay held for a resource lets new
-requests of its line reach S2 while an older one waits in the replay queue. The models leave out AMOs, LR/SC, the walker, tag parity, ECC, kills,
-response backpressure, and more than one row per line. Each completes in well under a minute.
+requests of its line reach S2 while an older one waits in the replay queue.
+
+The models leave out LR/SC, the walker, tag parity, ECC and poison, kills, response
+backpressure, more than one set, and more than one row per line. The words of a row, the other half of
+a line and the late write-back of a bad word found by a load are therefore not modelled, and
+the AMO of the pipeline model is an increment, so the operations of the AMO unit are left to
+the testbenches. Each run completes in under a minute.
 
 Parameters and budgets
 ----------------------

@@ -17,6 +17,8 @@ model:
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) FIX_TAGS
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) MSHR_FIRST
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) DROP_STALE QD=3
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) FWD_LATE
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) LATE_FOLLOW
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT)
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) ERR_TAIL
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) HOLD_EMPTY

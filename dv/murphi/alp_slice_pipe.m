@@ -1,4 +1,4 @@
--- slice pipeline, cycle by cycle: S0 read, S1 tags, S2 decide and write
+-- slice pipeline, cycle by cycle: S0 read, S1 tags, S2 decide and write, S3 late writes
 
 const
   NT: 2;
@@ -15,6 +15,8 @@ const
   MSHR_FIRST: 1;
   RQ_FIRST: 1;
   DROP_STALE: 1;
+  FWD_LATE: 1;
+  LATE_FOLLOW: 1;
 
 type
   thread_t: 0..NT-1;
@@ -22,7 +24,8 @@ type
   way_t: 0..NW-1;
   value_t: 0..NT;
   seq_t: 0..OPS;
-  op_t: enum {LD, ST, FL};
+  -- AM reads in S0, answers in S2 and writes in S3
+  op_t: enum {LD, ST, AM, FL};
   kind_t: enum {K_REQ, K_REPLAY, K_RQ, K_FILL, K_EVICT};
   mstate_t: enum {M_EVICT, M_EVICTING, M_ISSUE, M_WAIT, M_FILL, M_FILLING, M_REPLAY};
 
@@ -40,6 +43,9 @@ type
     hit: array [way_t] of boolean;
     data: array [way_t] of value_t;
     gen: 0..3;
+    late: boolean;
+    -- registered in S1: same way as the op ahead, whose late write meets this op's S2
+    lrow: boolean;
   end;
 
   wr_t: record
@@ -68,6 +74,9 @@ var
   s2: stage_t;
   h0: wr_t;
   h1: wr_t;
+  s3: wr_t;
+  hv: boolean;
+  hreq: req_t;
   tx: tagx_t;
   mv: boolean;
   mst: mstate_t;
@@ -101,6 +110,8 @@ begin
   undefine s.hit;
   undefine s.data;
   undefine s.gen;
+  s.late := false;
+  s.lrow := false;
 end;
 
 procedure init();
@@ -125,6 +136,11 @@ begin
   h1.valid := false;
   undefine h1.way;
   undefine h1.data;
+  s3.valid := false;
+  undefine s3.way;
+  undefine s3.data;
+  hv := false;
+  undefine hreq;
   tx.valid := false;
   undefine tx.fill;
   undefine tx.way;
@@ -160,6 +176,20 @@ begin
   init();
 end;
 
+function is_req(k: kind_t): boolean;
+begin
+  return k = K_REQ | k = K_REPLAY | k = K_RQ;
+end;
+
+-- only the write port may take a write, one a cycle
+procedure port_write(var wr: wr_t; w: way_t; d: value_t);
+begin
+  assert (!wr.valid) "two writes in one cycle";
+  wr.valid := true;
+  wr.way := w;
+  wr.data := d;
+end;
+
 function rq_has(l: line_t): boolean;
 begin
   for i: 0..RQD-1 do
@@ -170,11 +200,12 @@ begin
   return false;
 end;
 
--- requests in S1 and S2 that may still enter the replay queue
-function pending_reqs(): 0..2;
-var n: 0..2;
+-- requests held, in S1 and in S2 that may still enter the replay queue
+function pending_reqs(): 0..3;
+var n: 0..3;
 begin
   n := 0;
+  if hv then n := n + 1; endif;
   if s1.valid then
     if s1.kind = K_REQ then n := n + 1; endif;
   endif;
@@ -210,10 +241,16 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
   var popped: boolean;
   var ram_old: array [way_t] of value_t;
   var stale: boolean;
+  var ns3: wr_t;
+  var late1: boolean;
+  var internal: boolean;
   begin
-    wr.valid := false;
-    undefine wr.way;
-    undefine wr.data;
+    -- a late write owns the write port in its S3
+    wr := s3;
+    ns3.valid := false;
+    undefine ns3.way;
+    undefine ns3.data;
+    hw := NW;
     nx.valid := false;
     undefine nx.fill;
     undefine nx.way;
@@ -265,13 +302,15 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
           if h1.valid & h1.way = hw then d := h1.data; endif;
           if h0.valid & h0.way = hw then d := h0.data; endif;
         endif;
+        if s3.valid & is_req(s2.kind) then
+          assert (s2.lrow = (s3.way = hw)) "S1 compare missed the late write's way";
+          if FWD_LATE = 1 & s2.lrow then d := s3.data; endif;
+        endif;
       endif;
 
       switch s2.kind
       case K_FILL:
-        wr.valid := true;
-        wr.way := mway;
-        wr.data := filldata;
+        port_write(wr, mway, filldata);
         assert (!valid[mway]) "fill overwrites a valid way";
         valid[mway] := true;
         dirty[mway] := false;
@@ -373,12 +412,24 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
           case LD:
             assert (d = ghost[r.line]) "load returned a stale value";
           case ST:
-            wr.valid := true;
-            wr.way := hw;
-            wr.data := r.src + 1;
+            if s2.late then
+              ns3.valid := true;
+              ns3.way := hw;
+              ns3.data := r.src + 1;
+            else
+              port_write(wr, hw, r.src + 1);
+            endif;
             dirty[hw] := true;
             ghost[r.line] := r.src + 1;
+          case AM:
+            assert (d = ghost[r.line]) "AMO read a stale value";
+            ns3.valid := true;
+            ns3.way := hw;
+            ns3.data := (d + 1) % (NT + 1);
+            dirty[hw] := true;
+            ghost[r.line] := (d + 1) % (NT + 1);
           case FL:
+            assert (!s3.valid) "cbo beside a late write";
             if dirty[hw] then
               vbv := true;
               vbsent := false;
@@ -466,6 +517,18 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       memn := memn - 1;
     endif;
 
+    -- the op in S1 meets the late write of the op in S2, if any, in the same way
+    late1 := false;
+    if s1.valid then
+      if is_req(s1.kind) then
+        s1.lrow := false;
+        if s2.valid & !stale & hw < NW then
+          s1.lrow := s1.hit[hw];
+        endif;
+        late1 := s1.req.op = AM | s1.late;
+      endif;
+    endif;
+
     -- S1 to S2
     if s1.valid then
       s2 := s1;
@@ -473,9 +536,36 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       clear_stage(s2);
     endif;
 
-    -- S0: internal operations first, then the request port
+    -- S0: the hold register, then internal operations, then the request port. Behind a late
+    -- write in S1 only a load, store or AMO from the port enters and is marked late, a cbo is
+    -- parked, and a waiting internal operation keeps the port closed for a cycle.
+    internal := (mv & mst = M_EVICT) | (mv & mst = M_FILL & fillv) |
+                (mv & mst = M_REPLAY & missued < mqn) | (rqn > 0 & !inflight & rqkick);
     clear_stage(next1);
-    if mv & mst = M_EVICT then
+    if hv then
+      next1.valid := true;
+      next1.kind := K_REQ;
+      next1.req := hreq;
+      hv := false;
+      undefine hreq;
+    elsif late1 then
+      if !internal & t < NT & rqn + pending_reqs() < RQD then
+        r.op := o;
+        r.line := l;
+        r.src := t;
+        r.seq := issued[t];
+        issued[t] := issued[t] + 1;
+        if o = FL then
+          hv := true;
+          hreq := r;
+        else
+          next1.valid := true;
+          next1.kind := K_REQ;
+          next1.req := r;
+          next1.late := LATE_FOLLOW = 1;
+        endif;
+      endif;
+    elsif mv & mst = M_EVICT then
       next1.valid := true;
       next1.kind := K_EVICT;
       mst := M_EVICTING;
@@ -521,12 +611,14 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
     endif;
     h1 := h0;
     h0 := wr;
+    s3 := ns3;
     tx := nx;
   end;
 endruleset;
 
 rule "all done"
-  forall t: thread_t do done[t] = OPS endforall & !s1.valid & !s2.valid & !mv & !vbv & memn = 0
+  forall t: thread_t do done[t] = OPS endforall & !s1.valid & !s2.valid & !s3.valid & !hv & !mv &
+  !vbv & memn = 0
 ==>
 begin
   init();
@@ -544,5 +636,5 @@ invariant "a line is cached or in the victim buffer, not both"
 
 invariant "a valid way holds the latest value"
   forall w: way_t do
-    valid[w] -> ram[w] = ghost[tag[w]]
+    valid[w] -> (s3.valid & s3.way = w ? s3.data : ram[w]) = ghost[tag[w]]
   endforall;

@@ -928,6 +928,34 @@ void t_scrub_beside_amo(SliceTb &tb) {
   tb.expect_true(tb.uncorrected == u0 + 1, "uncorrectable word in the AMO's row not counted once");
 }
 
+// pipeline model: without the S3 forward a load or AMO right behind an AMO reads the old word
+void t_cx_late_forward(SliceTb &tb) {
+  uint32_t a = line_addr(2380, 48);
+  tb.preload_line(a);
+  tb.issue(mk(LOAD, OWN, a));
+  tb.drain();
+  tb.issue(amo_req(OWN, a + 8, 1, ADD));
+  tb.issue(mk(LOAD, REMOTE, a + 8));
+  tb.issue(amo_req(REMOTE, a + 8, 2, ADD));
+  tb.issue(amo_req(OWN, a + 8, 3, ADD));
+  tb.issue(mk(LOAD, MESH, a + 8));
+  tb.drain();
+}
+
+// pipeline model: a store right behind an AMO writes in its S3, or two writes meet on the port
+void t_cx_late_follower(SliceTb &tb) {
+  uint32_t a = line_addr(2381, 49);
+  tb.preload_line(a);
+  tb.issue(mk(LOAD, OWN, a));
+  tb.drain();
+  tb.issue(amo_req(OWN, a + 8, 1, ADD));
+  tb.issue(mk(STORE, REMOTE, a + 16, 0x5151));
+  tb.issue(mk(STORE, OWN, a + 8, 0x5252));
+  tb.issue(mk(LOAD, REMOTE, a + 16));
+  tb.issue(mk(LOAD, OWN, a + 8));
+  tb.drain();
+}
+
 // poison and bad words met by series of AMOs, stores and loads to one word
 void t_amo_series_ecc(SliceTb &tb) {
   uint32_t a = line_addr(2320, 42);
@@ -1155,6 +1183,8 @@ int main(int argc, char **argv) {
       {"model_invalidate_then_lookup", t_cx_fix_tags},
       {"model_mshr_before_hit", t_cx_mshr_first},
       {"model_replay_queue_before_mshr", t_cx_rq_first},
+      {"model_late_forward", t_cx_late_forward},
+      {"model_late_follower", t_cx_late_follower},
       {"remote_miss_local_hit", t_remote_miss_local_hit},
       {"repartition_with_misses", t_repartition_with_misses},
       {"walker_abort", t_walk_abort},
