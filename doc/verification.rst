@@ -1273,14 +1273,23 @@ by ``make test-top2x2`` (2 x 2 top chapter, section Release time).
        cycle.
    * - fairness beside atomics, at most 64 (``target-fairness_amo``,
        ``target-fairness_amo_store``, ``target-fairness_amo_lrsc``,
-       ``target-fairness_amo_word``)
+       ``target-fairness_amo_word``, ``target-fairness_amo_word_dense``,
+       ``target-fairness_amo_set``)
      - ``fairness_atomic``
-     - The same measurement with 100 loads for each of four kinds of traffic from
+     - The same measurement with 100 loads for each of six kinds of traffic from
        threads 0 to 30 in slice 0: ``amoadd.d`` and ``amoswap.d`` to their own lines,
        the same AMOs alternating with stores, ``lr.d``/``sc.d`` pairs with AMOs and a
-       store, and ``amoadd.d`` of every thread to one word. Results 0 to 3 hold the
-       worst load of each. The program fails when one of the first three exceeds 64,
-       and the fourth is judged by its target alone.
+       store, ``amoadd.d`` of every thread to one word, and ``amoadd.d`` and
+       ``amoswap.d`` back to back with four in flight per thread, first all to one word
+       and then each thread to word 0 of one of four lines 4 KB apart, which share a
+       set. The probe's line is in a set of its own, and a dense mix is timed only once
+       every thread has entered it. Results 0 to 5 hold the worst load of each. The
+       program fails when one of the first three exceeds 64, and the last three are
+       judged by their targets alone. After the run thread 31 checks every word of the
+       dense mixes against the sum of what its AMOs added (an add its operand, a swap
+       its value less the old value it returned), and results 8 and 9 give the number
+       of AMOs of each dense mix. The scoreboard checks the old value of every AMO
+       against the reference model.
    * - triad bandwidth, at least 32 bytes a cycle (``target-triad``)
      - ``triad``
      - 32 threads run triad on private vectors of 1,344 doubles each (three

@@ -143,7 +143,7 @@ $(eval $(call top_run,stream,full,stream,+max_cycles=400000,))
 $(eval $(call top_run,atomics,full,atomics,+max_cycles=400000,))
 $(eval $(call top_run,latency,full,latency,+max_cycles=200000 +threads=0x1 +results=6,))
 $(eval $(call top_run,fairness,full,fairness,+max_cycles=300000 +results=4,))
-$(eval $(call top_run,fairness_atomic,full,fairness_atomic,+max_cycles=400000 +results=6,))
+$(eval $(call top_run,fairness_atomic,full,fairness_atomic,+max_cycles=600000 +results=10,))
 $(eval $(call top_run,barrier,full,barrier,+max_cycles=300000,))
 $(eval $(call top_run,triad,full,triad,+max_cycles=1500000 +results=3,))
 $(eval $(call top_run,remote_stream,full,remote_stream,+max_cycles=300000 +results=6,))
@@ -357,7 +357,8 @@ $(foreach b,full reduced,$(addprefix $(TOP_PROG)/$(b)/,$(addsuffix .elf,$(CORNER
 
 # performance targets, judged on the logs of the full-build runs after the suite
 TOP_TARGETS := target-local_hit target-remote_hit target-own_bank_miss target-fairness target-fairness_amo \
-  target-fairness_amo_store target-fairness_amo_lrsc target-fairness_amo_word target-barrier \
+  target-fairness_amo_store target-fairness_amo_lrsc target-fairness_amo_word target-fairness_amo_word_dense \
+  target-fairness_amo_set target-barrier \
   target-triad
 
 .PHONY: test-top top-model top-model-full top-model-reduced

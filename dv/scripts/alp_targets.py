@@ -50,6 +50,8 @@ TARGETS = {
     "target-fairness_amo_store": ("fairness_atomic/sim.log", result(1), "cycles", "at most", 64),
     "target-fairness_amo_lrsc": ("fairness_atomic/sim.log", result(2), "cycles", "at most", 64),
     "target-fairness_amo_word": ("fairness_atomic/sim.log", result(3), "cycles", "at most", 64),
+    "target-fairness_amo_word_dense": ("fairness_atomic/sim.log", result(4), "cycles", "at most", 64),
+    "target-fairness_amo_set": ("fairness_atomic/sim.log", result(5), "cycles", "at most", 64),
     "target-barrier": ("barrier/sim.log", release("barrier release"), "cycles", "at most", 6),
     "target-triad": ("triad/sim.log", bandwidth, "bytes/cycle", "at least", 32),
     "target-top2x2-global": ("global.log", release("release global"), "cycles", "at most", 24),
