@@ -443,9 +443,10 @@ Measured on the reduced build with seed 11, by the ``top2x2-*`` targets.
      - 29,387
      - Pass. Global release at most 14 cycles (no less than 8) over 16 episodes, target 24, met.
    * - ``top2x2-local``
-     - 23,569
-     - Pass. Local release between 2 and 10 cycles. The cluster target of 6 is not resolved by
-       this program's polling and is measured by the cluster's own barrier test.
+     - 8,561
+     - Pass. Local release at most 5 cycles (no less than 2) over 27 episodes, printed without a
+       verdict. The cluster target of 6 is not resolved by this program's polling and is
+       measured by the cluster's own barrier test.
    * - ``top2x2-reset_waiting``
      - 50,187
      - Pass. No release before (1,1) arrived. Release after the rejoin at most 12 cycles (no

@@ -21,7 +21,7 @@ models: $(TOP_MODEL_full) $(TOP_MODEL_reduced) $(MESH_TB)
 top2x2-model: $(MESH_TB)
 
 # scenario and the program it runs
-MESH_SCENARIOS := global reset_waiting reset_arrived reset_forwarder traffic fabric latency held \
+MESH_SCENARIOS := global local reset_waiting reset_arrived reset_forwarder traffic fabric latency held \
   reset_forwarding reset_receiving block_remote restart block_reset_receiver
 mesh_prog_global := alp_mesh_global
 mesh_prog_local := alp_mesh_local
