@@ -98,7 +98,7 @@ corrected or newly found uncorrectable word that a load or LR finds, so writes s
 cycle and in pipeline order. Every other operation waits one cycle: fills, evictions, walker
 steps, MSHR replays, replay-queue retries and cbo operations. An internal operation that is
 ready holds ``o_req_ready`` low, so it enters S0 within two cycles however long a stream of
-AMOs lasts.
+AMOs lasts (``late_stream_internal``).
 
 ``o_req_ready`` cannot depend on the request offered, so it stays high while a late write is
 in S1. A cbo accepted in that cycle is placed in the hold register, which enters S0 in the
@@ -387,10 +387,10 @@ of S0 until the queue has drained. The rule stays, because a replay held for a r
 requests of its line reach S2 while an older one waits in the replay queue.
 
 The models leave out LR/SC, the walker, tag parity, ECC and poison, kills, response
-backpressure, more than one set, and more than one row per line. The words of a row, the other half of
-a line and the late write-back of a bad word found by a load are therefore not modelled, and
-the AMO of the pipeline model is an increment, so the operations of the AMO unit are left to
-the testbenches. Each run completes in under a minute.
+backpressure, more than one set, and more than one row per line. The words of a row, the other
+half of a line and the late write-back of a bad word found by a load are therefore not
+modelled, and the AMO of the pipeline model is an increment, so the operations of the AMO unit
+are left to the testbenches. Each run completes in under a minute.
 
 Parameters and budgets
 ----------------------

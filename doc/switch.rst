@@ -137,8 +137,8 @@ In cycles, the bound depends on how fast the slice takes requests. A slice takes
 stores, LR, SC and AMOs one a cycle whatever lines they address, a series of AMOs to one word,
 to one line or to the lines of one set included (slice chapter, section Hazards inside the
 pipeline). Every grant to a saturated slice then costs one cycle, so fewer than 54 cycles pass
-before the request is granted, and the target of 64 cycles is met. A cbo behind an AMO or a
-late store costs a second cycle, and misses take the cycles of their fills and replays, which
+before the request is granted, and the target of 64 cycles is met. A cbo behind a late write
+costs a second cycle, and misses take the cycles of their fills and replays, which
 the bound does not cover.
 
 Reset
