@@ -478,7 +478,6 @@ module alp_slice
 
   assign s2_new_bad = s2_unc && !s2_poison;
 
-
   alp_slice_fill u_fill (
     .i_row(s2_fill_r),
     .i_syndrome(s2_fill_syn_r),
