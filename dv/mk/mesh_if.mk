@@ -5,8 +5,9 @@ MESH_IF_VFLAGS := --binary --timing --assert --build-jobs 2 -O2 -Wno-fatal -Wno-
 MESH_IF_CONFIGS := full reduced
 MESH_IF_SEEDS := 3 11
 
+# the run register is built with the interface, which feeds its counts
 MESH_IF_RTL := rtl/common/alp_fifo.sv rtl/common/alp_rr_arb.sv \
-  $(filter rtl/mesh/alp_mesh_if%,$(shell cat rtl/mesh/alp_mesh.f))
+  $(filter rtl/mesh/alp_mesh_if% rtl/mesh/alp_mesh_run%,$(shell cat rtl/mesh/alp_mesh.f))
 MESH_IF_TB := dv/units/mesh_if/alp_mesh_if_tb.sv
 
 .PHONY: test-meshif

@@ -8,13 +8,20 @@ module alp_mesh_if
   parameter int unsigned SLICE_CAP = 4
 ) (
   input logic i_clk,
+  // mesh fabric reset, and the cluster's own reset, under which the interface keeps running
   input logic i_rst_n,
+  input logic i_cluster_rst_n,
 
   input mem_size_t i_mem_size,
   input subst_t    i_slice_subst,
 
   // run of this cluster, written into every request and line write it sends
-  input logic [RUN_W-1:0] i_run,
+  input  logic             i_run_valid,
+  input  logic [RUN_W-1:0] i_run,
+  output logic             o_sent_valid,
+  output logic [RUN_W-1:0] o_sent_run,
+  output logic             o_answered_valid,
+  output logic [RUN_W-1:0] o_answered_run,
 
   // router local port
   output logic               o_inj_valid,
@@ -74,7 +81,16 @@ module alp_mesh_if
   localparam int unsigned SRC_RSP = 3;
   localparam int unsigned SRC_ANS = 4;
   localparam int unsigned SRC_ACK = 5;
-  localparam int unsigned SOURCES = 6;
+  localparam int unsigned SRC_OWED = 6;
+  localparam int unsigned SOURCES = 7;
+
+  localparam flit_t ERR_TAIL = '{
+      head: 1'b0,
+      tail: 1'b1,
+      vc: VC_REQ0,
+      poison: ERR_TAIL_POISON,
+      data: ERR_TAIL_DATA
+  };
 
   logic [NUM_VCS-1:0] ej_valid;
   flit_t [NUM_VCS-1:0] ej_flit;
@@ -88,8 +104,12 @@ module alp_mesh_if
   flit_t [SOURCES-1:0] src_flit;
   logic [SOURCES-1:0] src_take;
 
+  logic in_reset;
+  logic egress_rst_n;
   logic [REQ_VCS-1:0] egress_room;
+  logic [REQ_VCS-1:0] egress_valid;
   logic egress_vc;
+  logic refuse_req_ready;
   logic rsp_room;
   crsp_t rsp_head;
   logic [RUN_W-1:0] rsp_run;
@@ -103,6 +123,24 @@ module alp_mesh_if
   crsp_t answer;
   logic [RUN_W-1:0] answer_run;
   logic [ENTRY_W-1:0] answer_entry;
+  crsp_t owed;
+  logic [RUN_W-1:0] owed_run;
+
+  logic line_open;
+  logic cut_r;
+  logic cut;
+  logic sink_r;
+  logic sink_take;
+  logic [TID_W-1:0] sink_id_r;
+  logic [GEN_W-1:0] sink_gen_r;
+  logic refuse_line;
+  logic [TID_W-1:0] refuse_line_id;
+  logic [GEN_W-1:0] refuse_line_gen;
+  // only the kind, id, gen and run of these heads are read
+  // verilator lint_off UNUSEDSIGNAL
+  pkt_head_t be_tx_head;
+  pkt_head_t inj_head;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic line_store;
   logic line_commit;
@@ -188,6 +226,8 @@ module alp_mesh_if
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  assign in_reset = !i_cluster_rst_n;
+
   // The home slice is looked up as a request enters its buffer, to keep the substitution
   // table off the path from the buffer head to the table. SLICE_SUBST changes only with a
   // defect map, which moves every offset anyway.
@@ -243,6 +283,7 @@ module alp_mesh_if
   ) u_rx_req (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cluster_rst_n(i_cluster_rst_n),
     .i_mem_size(i_mem_size),
     .i_valid(ej_valid[1:0]),
     .i_flit(ej_flit[1:0]),
@@ -270,6 +311,7 @@ module alp_mesh_if
   ) u_line (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cluster_rst_n(i_cluster_rst_n),
     .i_store(line_store),
     .i_flit(line_flit),
     .i_commit(line_commit),
@@ -291,6 +333,8 @@ module alp_mesh_if
   ) u_rx_rsp (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cluster_rst_n(i_cluster_rst_n),
+    .i_run_valid(i_run_valid),
     .i_run(i_run),
     .i_valid(ej_valid[3:2]),
     .i_flit(ej_flit[3:2]),
@@ -302,6 +346,14 @@ module alp_mesh_if
     .o_be_ack_id(o_be_ack_id),
     .o_be_ack_gen(o_be_ack_gen),
     .o_be_ack_err(o_be_ack_err),
+    .i_refuse_req_valid(i_meg_req_valid && !i_run_valid && !in_reset),
+    .i_refuse_req(i_meg_req),
+    .o_refuse_req_ready(refuse_req_ready),
+    .i_refuse_line_valid(refuse_line),
+    .i_refuse_line_id(refuse_line_id),
+    .i_refuse_line_gen(refuse_line_gen),
+    .o_answered_valid(o_answered_valid),
+    .o_answered_run(o_answered_run),
     .o_drop(rsp_drop)
   );
 
@@ -325,6 +377,7 @@ module alp_mesh_if
   ) u_table (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cluster_rst_n(i_cluster_rst_n),
     .o_room(table_room),
     .i_push(table_push),
     .i_push_req(table_push_req),
@@ -334,16 +387,24 @@ module alp_mesh_if
     .o_min_req(o_min_req),
     .o_min_req_tgt(o_min_req_tgt),
     .i_min_req_ready(i_min_req_ready),
+    .i_answer_valid(i_min_rsp_valid && o_min_rsp_ready),
     .i_answer(i_min_rsp),
     .o_answer(answer),
     .o_answer_run(answer_run),
     .o_answer_entry(answer_entry),
     .i_free(src_take[SRC_RSP]),
-    .i_free_entry(rsp_entry)
+    .i_free_entry(rsp_entry),
+    .o_owed_valid(src_valid[SRC_OWED]),
+    .o_owed(owed),
+    .o_owed_run(owed_run),
+    .i_owed_take(src_take[SRC_OWED])
   );
 
-  // egress requests, one queue per VC
+  assign src_flit[SRC_OWED] = response_flit(owed, owed_run);
+
+  // Egress requests, one queue per VC. A cluster reset discards the requests not yet sent.
   assign egress_vc = i_meg_req.src.id[0];
+  assign egress_rst_n = i_rst_n && i_cluster_rst_n;
 
   // verilator lint_off PINCONNECTEMPTY
   for (genvar v = 0; v < REQ_VCS; v++) begin : g_egress
@@ -352,15 +413,17 @@ module alp_mesh_if
       .DEPTH(EGRESS_DEPTH)
     ) u_queue (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_meg_req_valid && o_meg_req_ready && (egress_vc == 1'(v))),
+      .i_rst_n(egress_rst_n),
+      .i_valid(i_meg_req_valid && o_meg_req_ready && i_run_valid && (egress_vc == 1'(v))),
       .o_ready(egress_room[v]),
       .i_data(request_flit(i_meg_req, i_run)),
-      .o_valid(src_valid[SRC_REQ+v]),
+      .o_valid(egress_valid[v]),
       .i_ready(src_take[SRC_REQ+v]),
       .o_data(src_flit[SRC_REQ+v]),
       .o_count()
     );
+
+    assign src_valid[SRC_REQ+v] = egress_valid[v] && !in_reset;
   end
 
   // The table bounds the slice responses, so this queue never refuses one.
@@ -380,13 +443,50 @@ module alp_mesh_if
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign o_meg_req_ready = egress_room[egress_vc] && i_rst_n;
-  assign o_min_rsp_ready = rsp_room && i_rst_n;
+  // Without a run every request is answered at once with an error response.
+  assign o_meg_req_ready = i_rst_n && !in_reset && (i_run_valid ? egress_room[egress_vc] :
+      refuse_req_ready);
+  assign o_min_rsp_ready = rsp_room && i_rst_n && !in_reset;
   assign src_flit[SRC_RSP] = response_flit(rsp_head, rsp_run);
 
-  assign src_valid[SRC_LINE] = i_be_tx_valid;
-  assign src_flit[SRC_LINE] = line_flit_out(i_be_tx_flit, i_run);
-  assign o_be_tx_ready = src_take[SRC_LINE];
+  // A line write that a cluster reset cuts is closed with an error tail before the engine may
+  // send again.
+  assign cut = line_open && (cut_r || in_reset);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_r <= 1'b0;
+    end else begin
+      cut_r <= cut && !src_take[SRC_LINE];
+    end
+  end
+
+  // Without a run the engine's line writes are taken whole and refused at their tail. A line
+  // taken this way is finished the same way even if a run comes back meanwhile.
+  assign be_tx_head = i_be_tx_flit.data[FLIT_W-1-:PKT_HEAD_W];
+  assign sink_take = i_be_tx_valid && !in_reset && !line_open && (sink_r || !i_run_valid);
+  assign refuse_line = sink_take && i_be_tx_flit.tail;
+  assign refuse_line_id = i_be_tx_flit.head ? be_tx_head.id : sink_id_r;
+  assign refuse_line_gen = i_be_tx_flit.head ? be_tx_head.gen : sink_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || in_reset) begin
+      sink_r <= 1'b0;
+    end else if (sink_take) begin
+      sink_r <= !i_be_tx_flit.tail;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sink_take && i_be_tx_flit.head) begin
+      sink_id_r  <= be_tx_head.id;
+      sink_gen_r <= be_tx_head.gen;
+    end
+  end
+
+  assign src_valid[SRC_LINE] = cut || (i_be_tx_valid && !in_reset && i_run_valid && !sink_r);
+  assign src_flit[SRC_LINE] = cut ? ERR_TAIL : line_flit_out(i_be_tx_flit, i_run);
+  assign o_be_tx_ready = (src_take[SRC_LINE] && !cut) || sink_take;
 
   alp_mesh_if_inject #(
     .SOURCES(SOURCES),
@@ -398,17 +498,25 @@ module alp_mesh_if
     .i_valid(src_valid),
     .i_flit(src_flit),
     .o_take(src_take),
+    .o_line_open(line_open),
     .o_inj_valid(o_inj_valid),
     .o_inj_flit(o_inj_flit),
     .i_inj_credit(i_inj_credit)
   );
+
+  // run accounting: the heads of this cluster's requests and line writes entering the router
+  assign inj_head = o_inj_flit.data[FLIT_W-1-:PKT_HEAD_W];
+  assign o_sent_valid = o_inj_valid && o_inj_flit.head &&
+      ((inj_head.kind == PKT_REQ) || (inj_head.kind == PKT_LINE));
+  assign o_sent_run = inj_head.run;
 
   a_ej_no_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ej_valid |-> ej_room[i_ej_flit.vc]);
   a_ej_credit_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ej_pop & ~ej_valid) == '0);
   a_min_rsp_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_min_rsp_valid |-> o_min_rsp_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_min_rsp_valid && !in_reset |-> o_min_rsp_ready);
   a_min_rsp_mesh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_min_rsp_valid |-> i_min_rsp.dst.mesh);
   a_meg_req_remote :
@@ -420,5 +528,17 @@ module alp_mesh_if
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_be_tx_ready |-> i_be_tx_valid);
   a_inj_idle_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_inj_valid);
+  a_sent_with_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sent_valid |-> i_run_valid && (o_sent_run == i_run));
+  a_nothing_taken_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_reset |-> !o_meg_req_ready && !o_min_rsp_ready && !o_be_tx_ready && !o_min_req_valid &&
+      !o_meg_rsp_valid && !o_be_ack_valid && !o_be_rx_valid);
+  a_no_request_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_reset |-> !src_take[SRC_REQ] && !src_take[SRC_REQ+1] && (!src_take[SRC_LINE] || cut));
+  a_cut_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut |-> !sink_take);
 
 endmodule

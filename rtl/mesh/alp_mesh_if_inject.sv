@@ -1,7 +1,7 @@
 module alp_mesh_if_inject
   import alp_pkg::*;
 #(
-  parameter int unsigned SOURCES = 6,
+  parameter int unsigned SOURCES = 7,
   // the source whose packets span several flits on VC 0, and the one that shares that VC
   parameter int unsigned LINE_SOURCE = 2,
   parameter int unsigned SHARE_SOURCE = 0
@@ -12,6 +12,8 @@ module alp_mesh_if_inject
   input  logic  [SOURCES-1:0] i_valid,
   input  flit_t [SOURCES-1:0] i_flit,
   output logic  [SOURCES-1:0] o_take,
+  // a line write has left its head and not yet its tail
+  output logic                o_line_open,
 
   // router local port
   output logic               o_inj_valid,
@@ -82,6 +84,7 @@ module alp_mesh_if_inject
     end
   end
 
+  assign o_line_open = line_open_r;
   assign o_inj_valid = inj_valid_r;
   assign o_inj_flit = inj_flit_r;
 

@@ -5,6 +5,7 @@ module alp_mesh_if_line
 ) (
   input logic i_clk,
   input logic i_rst_n,
+  input logic i_cluster_rst_n,
 
   // writes from the request-network checks
   input  logic  i_store,
@@ -28,7 +29,8 @@ module alp_mesh_if_line
 
   localparam int unsigned LINE_FLITS = LINE_DATA_FLITS + 1;
   localparam int unsigned INDEX_W = $clog2(LINE_FLITS);
-  localparam int unsigned ACK_COUNT_W = $clog2(ACK_DEPTH + 1);
+  localparam int unsigned ACK_IDX_W = $clog2(ACK_DEPTH);
+  localparam int unsigned ACK_PTR_W = ACK_IDX_W + 1;
   localparam int unsigned BUFFERS = 2;
 
   typedef struct packed {
@@ -43,35 +45,46 @@ module alp_mesh_if_line
   // two packet buffers, filled and handed over in turn
   flit_t [BUFFERS-1:0][LINE_FLITS-1:0] flit_r;
   logic [BUFFERS-1:0] full_r;
+  logic [BUFFERS-1:0] fail_r;
   logic fill_buf_r;
   logic [INDEX_W-1:0] fill_r;
   logic read_buf_r;
   logic [INDEX_W-1:0] read_r;
 
+  // Return fields of every line write handed to the engine or failed, in order. Entries from
+  // the read pointer to the done pointer have their result, the rest wait for the engine.
+  ret_t [ACK_DEPTH-1:0] ret_r;
+  logic [ACK_DEPTH-1:0] err_r;
+  logic [ACK_PTR_W-1:0] wr_ptr_r;
+  logic [ACK_PTR_W-1:0] done_ptr_r;
+  logic [ACK_PTR_W-1:0] rd_ptr_r;
+
+  logic in_reset;
+  logic failed;
   logic hand;
+  logic flush;
+  logic push;
   logic hand_head;
   logic hand_last;
+  logic ring_room;
+  logic [ACK_PTR_W-1:0] waiting;
+  logic [ACK_PTR_W-1:0] wr_ptr_nxt;
   // only the return fields of the head are acknowledged
   // verilator lint_off UNUSEDSIGNAL
   pkt_head_t line_head;
   // verilator lint_on UNUSEDSIGNAL
   ret_t line_ret;
-
-  logic info_room;
-  logic info_valid;
   ret_t info;
-  logic [ACK_COUNT_W-1:0] info_count;
-  logic done_valid;
-  logic done_err;
-  logic [ACK_COUNT_W-1:0] done_count;
   pkt_rsp_t ack;
 
+  assign in_reset = !i_cluster_rst_n;
   assign o_free = (fill_r == '0) && !full_r[fill_buf_r];
 
   // packet store
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       full_r <= '0;
+      fail_r <= '0;
       fill_buf_r <= 1'b0;
       fill_r <= '0;
       read_buf_r <= 1'b0;
@@ -87,14 +100,18 @@ module alp_mesh_if_line
         fill_buf_r <= !fill_buf_r;
       end
 
-      if (hand) begin
-        if (hand_last) begin
-          read_r <= '0;
-          full_r[read_buf_r] <= 1'b0;
-          read_buf_r <= !read_buf_r;
-        end else begin
-          read_r <= read_r + 1'b1;
-        end
+      // the lines held when the cluster resets never reach the engine
+      if (in_reset) begin
+        fail_r <= full_r;
+      end
+
+      if (hand && !hand_last) begin
+        read_r <= read_r + 1'b1;
+      end else if (hand || flush) begin
+        read_r <= '0;
+        full_r[read_buf_r] <= 1'b0;
+        fail_r[read_buf_r] <= 1'b0;
+        read_buf_r <= !read_buf_r;
       end
     end
   end
@@ -116,45 +133,59 @@ module alp_mesh_if_line
       run: line_head.run
   };
 
+  assign ring_room = ((wr_ptr_r - rd_ptr_r) != ACK_PTR_W'(ACK_DEPTH));
   assign hand_head = (read_r == '0);
   assign hand_last = (read_r == INDEX_W'(LINE_FLITS - 1));
-  assign o_be_rx_valid = full_r[read_buf_r] && (!hand_head || info_room);
+  assign failed = fail_r[read_buf_r] || in_reset;
+  assign o_be_rx_valid = full_r[read_buf_r] && !failed && (!hand_head || ring_room);
   assign o_be_rx_flit = flit_r[read_buf_r][read_r];
   assign hand = o_be_rx_valid && i_be_rx_ready;
 
-  // return fields of every handed head, and the engine's results in the same order
-  alp_fifo #(
-    .WIDTH($bits(ret_t)),
-    .DEPTH(ACK_DEPTH)
-  ) u_info (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(hand && hand_head),
-    .o_ready(info_room),
-    .i_data(line_ret),
-    .o_valid(info_valid),
-    .i_ready(i_ack_take),
-    .o_data(info),
-    .o_count(info_count)
-  );
+  // A failed line is dropped whole in one cycle. Its acknowledgment is an error, entered with
+  // its result unless the engine already had its head, whose entry the reset fails.
+  assign flush = full_r[read_buf_r] && failed && (!hand_head || ring_room);
+  assign push = (hand || flush) && hand_head;
+  assign wr_ptr_nxt = wr_ptr_r + ACK_PTR_W'(push);
+  assign waiting = wr_ptr_r - done_ptr_r;
 
-  // a result always finds room, because it follows a head that holds an info entry
-  // verilator lint_off PINCONNECTEMPTY
-  alp_fifo #(
-    .WIDTH(1),
-    .DEPTH(ACK_DEPTH)
-  ) u_done (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_be_rx_done_valid),
-    .o_ready(),
-    .i_data(i_be_rx_done_err),
-    .o_valid(done_valid),
-    .i_ready(i_ack_take),
-    .o_data(done_err),
-    .o_count(done_count)
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      done_ptr_r <= '0;
+      rd_ptr_r <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_nxt;
+      if (i_ack_take) begin
+        rd_ptr_r <= rd_ptr_r + 1'b1;
+      end
+      if (in_reset || flush) begin
+        done_ptr_r <= wr_ptr_nxt;
+      end else if (i_be_rx_done_valid) begin
+        done_ptr_r <= done_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  // the lines that the engine had not finished when the cluster reset began fail
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      ret_r[wr_ptr_r[ACK_IDX_W-1:0]] <= line_ret;
+      err_r[wr_ptr_r[ACK_IDX_W-1:0]] <= flush;
+    end
+    if (in_reset) begin
+      for (int e = 0; e < ACK_DEPTH; e++) begin
+        logic [ACK_IDX_W-1:0] ahead;
+        ahead = ACK_IDX_W'(e) - done_ptr_r[ACK_IDX_W-1:0];
+        if ({1'b0, ahead} < waiting) begin
+          err_r[e] <= 1'b1;
+        end
+      end
+    end else if (i_be_rx_done_valid) begin
+      err_r[done_ptr_r[ACK_IDX_W-1:0]] <= i_be_rx_done_err;
+    end
+  end
+
+  assign info = ret_r[rd_ptr_r[ACK_IDX_W-1:0]];
 
   // acknowledgment packet
   always_comb begin
@@ -168,13 +199,17 @@ module alp_mesh_if_line
     ack.head.epoch = info.epoch;
     ack.head.run = info.run;
     ack.ack = 1'b1;
-    ack.err = done_err;
+    ack.err = err_r[rd_ptr_r[ACK_IDX_W-1:0]];
     ack.head.ret_par = pkt_ret_parity(ack.head);
     ack.head.hdr_par = pkt_hdr_parity(ack);
   end
 
-  assign o_ack_valid = info_valid && done_valid;
+  assign o_ack_valid = (rd_ptr_r != done_ptr_r);
   assign o_ack_flit = '{head: 1'b1, tail: 1'b1, vc: VC_RSP0, poison: '0, data: ack};
+
+  if (ACK_DEPTH != (1 << ACK_IDX_W)) begin : g_size
+    $error("the acknowledgment ring needs a power of two entries");
+  end
 
   a_store_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -189,13 +224,22 @@ module alp_mesh_if_line
     i_store && (fill_r == '0) |-> o_free && i_flit.head);
   a_rx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_be_rx_valid && !i_be_rx_ready |=> o_be_rx_valid && $stable(
+    o_be_rx_valid && !i_be_rx_ready |=> in_reset || o_be_rx_valid && $stable(
       o_be_rx_flit
   ));
   a_done_after_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_be_rx_done_valid |-> done_count < info_count);
+    i_be_rx_done_valid && !in_reset |-> waiting != '0);
   a_ack_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_take |-> o_ack_valid);
+  a_ring_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (done_ptr_r - rd_ptr_r) <= (wr_ptr_r - rd_ptr_r) &&
+      (wr_ptr_r - rd_ptr_r) <= ACK_PTR_W'(ACK_DEPTH));
+  a_flush_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush && !in_reset |-> waiting == '0);
+  a_nothing_kept_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_reset |-> !i_commit && !o_be_rx_valid);
 
 endmodule

@@ -7,6 +7,7 @@ module alp_mesh_if_rx_req
 ) (
   input logic i_clk,
   input logic i_rst_n,
+  input logic i_cluster_rst_n,
 
   input mem_size_t i_mem_size,
 
@@ -52,6 +53,7 @@ module alp_mesh_if_rx_req
     pkt_head_t head;
     logic answer;
     logic store;
+    logic quiet;
   } saved_t;
 
   rx_state_e [REQ_VCS-1:0] state_r;
@@ -59,6 +61,7 @@ module alp_mesh_if_rx_req
   logic [REQ_VCS-1:0][DATA_W-1:0] data_r;
   mem_size_t mem_size_r;
 
+  logic in_reset;
   logic ans_room;
 
   logic [REQ_VCS-1:0] go;
@@ -68,6 +71,7 @@ module alp_mesh_if_rx_req
   logic [REQ_VCS-1:0] act_store;
   logic [REQ_VCS-1:0] act_commit;
   logic [REQ_VCS-1:0] act_abort;
+  logic [REQ_VCS-1:0] cut;
   flit_t [REQ_VCS-1:0] ans_flit;
   creq_t [REQ_VCS-1:0] ing_req;
   logic [REQ_VCS-1:0][RUN_W-1:0] ing_run;
@@ -134,6 +138,8 @@ module alp_mesh_if_rx_req
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  assign in_reset = !i_cluster_rst_n;
+
   // decision per VC
   for (genvar v = 0; v < REQ_VCS; v++) begin : g_vc
     // the VC is known from the buffer the flit came from
@@ -152,6 +158,7 @@ module alp_mesh_if_rx_req
     logic is_req;
     logic answer;
     logic last_data;
+    logic counted;
 
     assign flit = i_flit[v];
     assign req = flit.data;
@@ -178,6 +185,10 @@ module alp_mesh_if_rx_req
                       ({1'b0, offset} < mem_size_r);
     assign answer = !ret_bad[v];
     assign last_data = (data_r[v] == DATA_W'(LINE_DATA_FLITS - 1));
+    assign counted = !in_reset && ((state_r[v] == RX_IDLE) || !saved_r[v].quiet);
+
+    // a line write still arriving when the cluster reset begins is ended at once
+    assign cut[v] = in_reset && (state_r[v] == RX_LINE) && !gnt[v];
 
     assign ing_req[v] = ingress_req(req);
     assign ing_run[v] = head.run;
@@ -197,13 +208,27 @@ module alp_mesh_if_rx_req
 
       unique case (state_r[v])
         RX_IDLE: begin
-          saved_nxt[v] = '{head: head, answer: answer, store: is_req && store_op};
+          saved_nxt[v] = '{
+              head: head,
+              answer: answer,
+              store: is_req && store_op,
+              quiet: in_reset
+          };
           if (!flit.head) begin
             // a body flit outside a packet is dropped with its packet, without an answer
             saved_nxt[v].answer = 1'b0;
-            go[v] = !flit.tail || i_drop_ok;
-            act_drop[v] = flit.tail;
+            go[v] = !flit.tail || !counted || i_drop_ok;
+            act_drop[v] = flit.tail && counted;
             state_nxt[v] = flit.tail ? RX_IDLE : RX_DROP;
+          end else if (in_reset) begin
+            // the cluster is in reset: every packet gets an error answer at its tail
+            if (flit.tail) begin
+              go[v] = !answer || ans_room;
+              act_ans[v] = answer;
+            end else begin
+              go[v] = 1'b1;
+              state_nxt[v] = RX_DROP;
+            end
           end else if (head_ok && shape_ok && is_req) begin
             if (op_ok && place_ok) begin
               go[v] = i_room[i_slice[v]];
@@ -227,7 +252,13 @@ module alp_mesh_if_rx_req
         end
 
         RX_LINE: begin
-          if (flit.tail && last_data && !err_tail[v] && !flit.head) begin
+          if (in_reset) begin
+            go[v] = !flit.tail || !saved_r[v].answer || ans_room;
+            act_abort[v] = 1'b1;
+            act_ans[v] = flit.tail && saved_r[v].answer;
+            saved_nxt[v].quiet = 1'b1;
+            state_nxt[v] = flit.tail ? RX_IDLE : RX_DROP;
+          end else if (flit.tail && last_data && !err_tail[v] && !flit.head) begin
             go[v] = 1'b1;
             act_store[v] = 1'b1;
             act_commit[v] = 1'b1;
@@ -249,8 +280,8 @@ module alp_mesh_if_rx_req
         end
 
         default: begin
-          go[v] = !flit.tail || (i_drop_ok && (!saved_r[v].answer || ans_room));
-          act_drop[v] = flit.tail;
+          go[v] = !flit.tail || ((!counted || i_drop_ok) && (!saved_r[v].answer || ans_room));
+          act_drop[v] = flit.tail && counted;
           act_ans[v] = flit.tail && saved_r[v].answer;
           state_nxt[v] = flit.tail ? RX_IDLE : RX_DROP;
         end
@@ -261,6 +292,8 @@ module alp_mesh_if_rx_req
       if (!i_rst_n) begin
         state_r[v] <= RX_IDLE;
         data_r[v] <= '0;
+      end else if (cut[v]) begin
+        state_r[v] <= RX_DROP;
       end else if (gnt[v]) begin
         state_r[v] <= state_nxt[v];
         if (state_r[v] != RX_LINE) begin
@@ -272,7 +305,9 @@ module alp_mesh_if_rx_req
     end
 
     always_ff @(posedge i_clk) begin
-      if (gnt[v]) begin
+      if (cut[v]) begin
+        saved_r[v].quiet <= 1'b1;
+      end else if (gnt[v]) begin
         saved_r[v] <= saved_nxt[v];
       end
     end
@@ -299,7 +334,7 @@ module alp_mesh_if_rx_req
   assign o_drop = |(gnt & act_drop);
   assign o_line_store = |(gnt & act_store);
   assign o_line_commit = |(gnt & act_commit);
-  assign o_line_abort = |(gnt & act_abort);
+  assign o_line_abort = |(gnt & act_abort) || (cut != '0);
   assign o_line_flit = i_flit[gnt_idx];
 
   // A copy one cycle late is harmless, because MEM_SIZE changes only with a defect map that
@@ -342,6 +377,9 @@ module alp_mesh_if_rx_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r[1] != RX_LINE);
   a_one_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_valid |-> $onehot(gnt));
+  a_nothing_kept_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_reset |-> !o_push && !o_line_commit && !o_drop);
 
   // drop reasons, each on a head that starts a packet
   for (genvar v = 0; v < REQ_VCS; v++) begin : g_cover

@@ -8,6 +8,7 @@ module alp_mesh_if_table
 ) (
   input logic i_clk,
   input logic i_rst_n,
+  input logic i_cluster_rst_n,
 
   // requests from the request network checks
   output logic [SLICE_SPAN-1:0] o_room,
@@ -23,6 +24,7 @@ module alp_mesh_if_table
   input  logic  i_min_req_ready,
 
   // slice answers, with their return fields put back
+  input  logic               i_answer_valid,
   input  crsp_t              i_answer,
   output crsp_t              o_answer,
   output logic [RUN_W-1:0]   o_answer_run,
@@ -30,7 +32,13 @@ module alp_mesh_if_table
 
   // entries freed as their answers are injected
   input logic               i_free,
-  input logic [ENTRY_W-1:0] i_free_entry
+  input logic [ENTRY_W-1:0] i_free_entry,
+
+  // error answers of the entries that a cluster reset left without a slice answer
+  output logic             o_owed_valid,
+  output crsp_t            o_owed,
+  output logic [RUN_W-1:0] o_owed_run,
+  input  logic             i_owed_take
 );
 
   localparam int unsigned CAP_W = $clog2(SLICE_CAP + 1);
@@ -43,8 +51,10 @@ module alp_mesh_if_table
     logic [RUN_W-1:0] run;
   } ret_t;
 
-  // entries
+  // entries, answered once the slice answer is queued, owed once a reset has taken the slice
   logic [TABLE_ENTRIES-1:0] used_r;
+  logic [TABLE_ENTRIES-1:0] answered_r;
+  logic [TABLE_ENTRIES-1:0] owed_r;
   slice_id_t [TABLE_ENTRIES-1:0] slice_r;
   ret_t [TABLE_ENTRIES-1:0] ret_r;
   creq_t [TABLE_ENTRIES-1:0] req_r;
@@ -62,8 +72,20 @@ module alp_mesh_if_table
   logic [TABLE_ENTRIES-1:0] entry_sel_r;
   tgt_t tgt_r;
 
+  // error answer being offered
+  logic owed_valid_r;
+  logic [ENTRY_W-1:0] owed_entry_r;
+  crsp_t owed_r_rsp;
+  logic [RUN_W-1:0] owed_run_r;
+
+  logic in_reset;
   logic [ENTRY_W-1:0] alloc;
   logic take;
+  logic free;
+  logic [ENTRY_W-1:0] free_entry;
+  logic [TABLE_ENTRIES-1:0] owed_left;
+  logic owed_load;
+  logic [ENTRY_W-1:0] owed_pick;
   logic [TABLE_ENTRIES-1:0] used_nxt;
   logic [NUM_SLICES-1:0][CAP_W-1:0] held_nxt;
   logic [NUM_SLICES-1:0][SLICE_CAP-1:0][ENTRY_W-1:0] queue_nxt;
@@ -86,14 +108,17 @@ module alp_mesh_if_table
     end
   end
 
-  assign take = show_r && i_min_req_ready;
-  assign free_slice = slice_r[i_free_entry];
+  assign in_reset = !i_cluster_rst_n;
+  assign take = show_r && i_min_req_ready && !in_reset;
+  assign free = i_free || i_owed_take;
+  assign free_entry = i_owed_take ? owed_entry_r : i_free_entry;
+  assign free_slice = slice_r[free_entry];
 
   // next state of the entries and the queues
   always_comb begin
     used_nxt = used_r;
-    if (i_free) begin
-      used_nxt[i_free_entry] = 1'b0;
+    if (free) begin
+      used_nxt[free_entry] = 1'b0;
     end
     if (i_push) begin
       used_nxt[alloc] = 1'b1;
@@ -105,7 +130,7 @@ module alp_mesh_if_table
       logic [CAP_W-1:0] kept;
       push = i_push && (i_push_slice == SLICE_W'(s));
       pop = take && pick_r[s];
-      held_nxt[s] = held_r[s] + CAP_W'(push) - CAP_W'(i_free && (free_slice == SLICE_W'(s)));
+      held_nxt[s] = held_r[s] + CAP_W'(push) - CAP_W'(free && (free_slice == SLICE_W'(s)));
 
       // the queue shifts toward its head
       queue_nxt[s] = queue_r[s];
@@ -119,6 +144,10 @@ module alp_mesh_if_table
         queue_nxt[s][kept] = alloc;
       end
       queued_nxt[s] = kept + CAP_W'(push);
+      // a reset empties the queues, and their entries are owed an answer
+      if (in_reset) begin
+        queued_nxt[s] = '0;
+      end
       waiting[s] = (queued_nxt[s] != '0);
     end
   end
@@ -162,6 +191,78 @@ module alp_mesh_if_table
     end
   end
 
+  // Every entry without a slice answer is owed an error answer at a cluster reset. The slices
+  // are reset with the cluster, so none of them answers such an entry later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answered_r <= '0;
+      owed_r <= '0;
+    end else begin
+      if (i_answer_valid) begin
+        answered_r[o_answer_entry] <= 1'b1;
+      end
+      if (in_reset) begin
+        owed_r <= owed_r | (used_r & ~answered_r);
+      end
+      if (free) begin
+        answered_r[free_entry] <= 1'b0;
+        owed_r[free_entry] <= 1'b0;
+      end
+    end
+  end
+
+  // one owed entry at a time, registered ahead of injection
+  assign owed_left = owed_r & ~((TABLE_ENTRIES'(owed_valid_r)) << owed_entry_r);
+  assign owed_load = (!owed_valid_r || i_owed_take) && (owed_left != '0);
+
+  always_comb begin
+    owed_pick = '0;
+    for (int e = TABLE_ENTRIES - 1; e >= 0; e--) begin
+      if (owed_left[e]) begin
+        owed_pick = ENTRY_W'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_valid_r <= 1'b0;
+    end else if (owed_load) begin
+      owed_valid_r <= 1'b1;
+    end else if (i_owed_take) begin
+      owed_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (owed_load) begin
+      // verilator lint_off UNUSEDSIGNAL
+      creq_t req;
+      // verilator lint_on UNUSEDSIGNAL
+      logic store;
+      req = req_r[owed_pick];
+      store = (req.op == MOP_STORE) || (req.op == MOP_CBO_CLEAN) || (req.op == MOP_CBO_FLUSH) ||
+          (req.op == MOP_CBO_INVAL);
+      owed_entry_r <= owed_pick;
+      owed_run_r <= ret_r[owed_pick].run;
+      owed_r_rsp <= '{
+          dst: req.src,
+          ack: store,
+          slot: ret_r[owed_pick].tag[TAG_W-1-:SLOT_W],
+          gen: ret_r[owed_pick].tag[GEN_W-1:0],
+          epoch: req.epoch,
+          data: '0,
+          poison: !store,
+          err: 1'b1,
+          missed: 1'b0
+      };
+    end
+  end
+
+  assign o_owed_valid = owed_valid_r;
+  assign o_owed = owed_r_rsp;
+  assign o_owed_run = owed_run_r;
+
   always_ff @(posedge i_clk) begin
     queue_r <= queue_nxt;
     entry_r <= entry_nxt;
@@ -188,7 +289,7 @@ module alp_mesh_if_table
     {o_min_req.slot, o_min_req.gen} = TAG_W'(entry_r);
   end
 
-  assign o_min_req_valid = show_r;
+  assign o_min_req_valid = show_r && !in_reset;
   assign o_min_req_tgt = tgt_r;
 
   assign o_answer_entry = ENTRY_W'({i_answer.slot, i_answer.gen});
@@ -224,6 +325,22 @@ module alp_mesh_if_table
     i_push |-> (int'(i_push_slice) < NUM_SLICES) && o_room[i_push_slice]);
   a_free_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> used_r[i_free_entry]);
+  a_free_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_free |-> answered_r[i_free_entry] && !owed_r[i_free_entry]);
+  a_one_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_free && i_owed_take));
+  a_answer_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_answer_valid |-> used_r[o_answer_entry] && !answered_r[o_answer_entry] &&
+      !owed_r[o_answer_entry]);
+  a_owed_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_owed_take |-> owed_valid_r && owed_r[owed_entry_r] && used_r[owed_entry_r]);
+  a_owed_unanswered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (owed_r & answered_r) == '0);
+  a_none_shown_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_reset |=> !show_r);
   a_shown_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) show_r |-> used_r[entry_r]);
   a_shown_onehot :

@@ -100,10 +100,8 @@ module alp_cluster
   localparam int unsigned RST_MEM_SWITCH = RST_CACHE_SWITCH + 1;
   localparam int unsigned RST_BARRIER = RST_MEM_SWITCH + 1;
   localparam int unsigned RST_BARRIER_TREE = RST_BARRIER + 1;
-  localparam int unsigned RST_ROUTER = RST_BARRIER_TREE + 1;
-  localparam int unsigned RST_MESH_IF = RST_ROUTER + 1;
-  localparam int unsigned RST_MESH_RUN = RST_MESH_IF + 1;
-  localparam int unsigned RST_BLOCK = RST_MESH_RUN + 1;
+  localparam int unsigned RST_MESH_IF = RST_BARRIER_TREE + 1;
+  localparam int unsigned RST_BLOCK = RST_MESH_IF + 1;
   localparam int unsigned RST_CTRL = RST_BLOCK + 1;
   localparam int unsigned RST_ISO = RST_CTRL + 1;
   localparam int unsigned RST_TRACE = RST_ISO + 1;
@@ -119,6 +117,25 @@ module alp_cluster
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .o_rst_n(rst_n)
+  );
+
+  // mesh fabric reset leaves
+  localparam int unsigned FABRIC_ROUTER = 0;
+  localparam int unsigned FABRIC_MESH_IF = 1;
+  localparam int unsigned FABRIC_RUN = 2;
+  localparam int unsigned FABRIC_LEAVES = 3;
+
+  // The router, the mesh interface and the run register are reset only when both ports are
+  // low together, through a pipeline of the same latency as the cluster's. A cluster reset
+  // alone leaves the links running.
+  logic [FABRIC_LEAVES-1:0] fabric_rst_n;
+
+  alp_reset_pipe #(
+    .LEAVES(FABRIC_LEAVES)
+  ) u_fabric_reset_pipe (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n || i_axi_rst_n),
+    .o_rst_n(fabric_rst_n)
   );
 
   // run control and configuration
@@ -820,7 +837,7 @@ module alp_cluster
     .MESH_Y(MESH_Y)
   ) u_router (
     .i_clk(i_clk),
-    .i_rst_n(rst_n[RST_ROUTER]),
+    .i_rst_n(fabric_rst_n[FABRIC_ROUTER]),
     .o_link_valid(o_mesh_valid),
     .o_link_flit(o_mesh_flit),
     .i_link_credit(i_mesh_credit),
@@ -837,12 +854,23 @@ module alp_cluster
     .i_ej_credit(ej_credit)
   );
 
+  logic mesh_run_valid;
   logic [RUN_W-1:0] mesh_run;
+  logic mesh_sent_valid;
+  logic [RUN_W-1:0] mesh_sent_run;
+  logic mesh_answered_valid;
+  logic [RUN_W-1:0] mesh_answered_run;
 
+  // the run register sees the cluster reset through the mesh interface's leaf
   alp_mesh_run u_mesh_run (
     .i_clk(i_clk),
-    .i_axi_rst_n(i_axi_rst_n),
-    .i_rst_n(rst_n[RST_MESH_RUN]),
+    .i_rst_n(fabric_rst_n[FABRIC_RUN]),
+    .i_cluster_rst_n(rst_n[RST_MESH_IF]),
+    .i_sent_valid(mesh_sent_valid),
+    .i_sent_run(mesh_sent_run),
+    .i_answered_valid(mesh_answered_valid),
+    .i_answered_run(mesh_answered_run),
+    .o_run_valid(mesh_run_valid),
     .o_run(mesh_run)
   );
 
@@ -851,10 +879,16 @@ module alp_cluster
     .MESH_Y(MESH_Y)
   ) u_mesh_if (
     .i_clk(i_clk),
-    .i_rst_n(rst_n[RST_MESH_IF]),
+    .i_rst_n(fabric_rst_n[FABRIC_MESH_IF]),
+    .i_cluster_rst_n(rst_n[RST_MESH_IF]),
     .i_mem_size(mem_size),
     .i_slice_subst(slice_subst),
+    .i_run_valid(mesh_run_valid),
     .i_run(mesh_run),
+    .o_sent_valid(mesh_sent_valid),
+    .o_sent_run(mesh_sent_run),
+    .o_answered_valid(mesh_answered_valid),
+    .o_answered_run(mesh_answered_run),
     .o_inj_valid(inj_valid),
     .o_inj_flit(inj_flit),
     .i_inj_credit(inj_credit),

@@ -21,13 +21,20 @@ module alp_mesh_if_tb;
   localparam int K_ACK = 3;
 
   logic clk = 1'b0;
+  // the mesh fabric's reset leaf, and the cluster's leaf seen by the interface
   logic rst_n = 1'b0;
+  logic crst_n = 1'b0;
 
   always #5 clk = ~clk;
 
   mem_size_t mem_size;
   subst_t slice_subst;
-  logic [RUN_W-1:0] run = '0;
+  logic run_valid;
+  logic [RUN_W-1:0] run;
+  logic sent_valid;
+  logic [RUN_W-1:0] sent_run;
+  logic answered_valid;
+  logic [RUN_W-1:0] answered_run;
 
   logic inj_valid;
   flit_t inj_flit;
@@ -72,9 +79,15 @@ module alp_mesh_if_tb;
   ) u_dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
+    .i_cluster_rst_n(crst_n),
     .i_mem_size(mem_size),
     .i_slice_subst(slice_subst),
+    .i_run_valid(run_valid),
     .i_run(run),
+    .o_sent_valid(sent_valid),
+    .o_sent_run(sent_run),
+    .o_answered_valid(answered_valid),
+    .o_answered_run(answered_run),
     .o_inj_valid(inj_valid),
     .o_inj_flit(inj_flit),
     .i_inj_credit(inj_credit),
@@ -109,6 +122,18 @@ module alp_mesh_if_tb;
     .o_err_drop(err_drop)
   );
 
+  alp_mesh_run u_run (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_cluster_rst_n(crst_n),
+    .i_sent_valid(sent_valid),
+    .i_sent_run(sent_run),
+    .i_answered_valid(answered_valid),
+    .i_answered_run(answered_run),
+    .o_run_valid(run_valid),
+    .o_run(run)
+  );
+
   // knobs, in percent a cycle
   int ej_rate = 60;
   int drain_rate = 70;
@@ -118,6 +143,7 @@ module alp_mesh_if_tb;
   int be_tx_rate = 80;
   bit hold_inject = 1'b0;
   bit slice_hold = 1'b0;
+  bit slice_one = 1'b0;
   bit hold_inject_vc[NUM_VCS];
   bit busy_req[MAX_SLICES];
   bit busy_rsp[MAX_SLICES];
@@ -139,7 +165,49 @@ module alp_mesh_if_tb;
   typedef struct {
     creq_t req;
     int run;
+    logic [127:0] d;
   } ingress_t;
+
+  // What the specification makes of a packet, fixed when the interface takes its head (or its
+  // tail, for a drop of a longer packet). The model learns of the take from the credit it
+  // returns, one cycle later, so it knows whether the cluster was in reset then.
+  typedef enum int {
+    M_NONE,
+    M_MIN,
+    M_ANSWER,
+    M_LINE,
+    M_RSP,
+    M_ACK
+  } meta_e;
+
+  typedef struct {
+    meta_e kind;
+    ingress_t ing;
+    tgt_t tgt;
+    string key;
+    int run;
+    bit drop;
+    string reset_key;
+    flit_t flits[LINE_DATA_FLITS+1];
+  } meta_t;
+
+  meta_t ej_meta[NUM_VCS][$];
+  flit_t ej_buf[NUM_VCS][$];
+  meta_t ej_buf_meta[NUM_VCS][$];
+
+  // run accounting of the specification, and the lines of the engine being injected
+  int m_owed[1<<RUN_W];
+  int m_run = 0;
+  bit m_valid = 1'b1;
+  bit m_in_reset = 1'b1;
+  bit model_live = 1'b0;
+  bit p_rst = 1'b0;
+  bit p_crst = 1'b0;
+  int p_sent = -1;
+  bit line_open = 1'b0;
+  bit line_sink = 1'b0;
+  logic [127:0] sink_head;
+  logic [127:0] sent_reqs[$];
 
   flit_t exp_req[2][$];
   flit_t exp_line[$];
@@ -163,9 +231,14 @@ module alp_mesh_if_tb;
     crsp_t rsp;
     creq_t orig;
     int run;
+    logic [127:0] d;
     int tgt;
     int due;
   } pend_t;
+  string last_slice_key;
+  string last_slice_err;
+  string last_done_key;
+  string last_done_err;
   pend_t slice_pend[$];
   typedef struct {
     logic [127:0] head;
@@ -189,6 +262,30 @@ module alp_mesh_if_tb;
       "response delivered, not missed",
       "slice answer sent, missed",
       "slice answer sent, not missed"
+  };
+  string reset_cases[] = '{
+      "run kept with nothing owed",
+      "run skipped while owed, one-cycle reset",
+      "no run while every run owes",
+      "request refused without a run",
+      "line write refused without a run",
+      "answer without a run dropped",
+      "run released when its count reaches zero",
+      "run released in reset by an answer",
+      "packet taken in reset, answered",
+      "answer taken in reset, not delivered",
+      "table entries answered by reset",
+      "one-cycle reset after a slice answer",
+      "one-cycle reset with a slice answer in it",
+      "slice answer in reset refused, error answer",
+      "incoming line write cut by reset",
+      "line writes in the engine answered by reset",
+      "line writes held for the engine answered by reset",
+      "engine line write cut by reset",
+      "egress queue discarded in reset",
+      "discarded requests owe nothing",
+      "reset of both clears the run and its counts",
+      "cluster reset in traffic"
   };
   string place_cases[4] = '{
       "request placed, all slices",
@@ -310,11 +407,39 @@ module alp_mesh_if_tb;
     return $sformatf("%0h_%0h", t, r);
   endfunction
 
-  function automatic void expect_min(logic [127:0] d, tgt_t t);
-    ingress_t e;
-    e.req = ingress_model(d);
-    e.run = int'(d[102:101]);
-    exp_min[min_key(e.req, t)].push_back(e);
+  function automatic meta_t no_meta();
+    meta_t m;
+    m.kind = M_NONE;
+    m.key = "";
+    m.run = 0;
+    m.drop = 1'b0;
+    m.reset_key = "";
+    return m;
+  endfunction
+
+  // a request that goes to its home slice, or gets an error answer when taken in a reset
+  function automatic meta_t min_meta(logic [127:0] d, tgt_t t);
+    meta_t m;
+    m = no_meta();
+    m.kind = M_MIN;
+    m.ing.req = ingress_model(d);
+    m.ing.run = int'(d[102:101]);
+    m.ing.d = d;
+    m.tgt = t;
+    m.reset_key = flit_key(error_answer(d));
+    return m;
+  endfunction
+
+  function automatic meta_t answer_meta(logic [127:0] d, bit drop);
+    meta_t m;
+    m = no_meta();
+    m.drop = drop;
+    if (d[B_RET] == ^d[117:101]) begin
+      m.kind = M_ANSWER;
+      m.key = flit_key(error_answer(d));
+      m.reset_key = m.key;
+    end
+    return m;
   endfunction
 
   function automatic int exp_min_count();
@@ -383,13 +508,43 @@ module alp_mesh_if_tb;
     return r;
   endfunction
 
-  // packets ejected to the interface, with the outcome the table gives them
-  task automatic eject(int vc, flit_t flits[$]);
+  // packets ejected to the interface, with what the specification makes of them on the head,
+  // or on the tail when only a drop is expected
+  task automatic eject(int vc, flit_t flits[$], meta_t m, bit at_tail = 1'b0);
     foreach (flits[i]) begin
       flits[i].vc = 2'(vc);
       ej_q[vc].push_back(flits[i]);
+      if ((!at_tail && i == 0) || (at_tail && i == flits.size() - 1)) ej_meta[vc].push_back(m);
+      else ej_meta[vc].push_back(no_meta());
     end
   endtask
+
+  // a response or acknowledgment, delivered if it carries the current run when it is taken
+  function automatic meta_t response_meta(logic [127:0] d);
+    meta_t m;
+    crsp_t r;
+    m = no_meta();
+    m.run = int'(d[102:101]);
+    if (int'(d[124:122]) == K_ACK) begin
+      m.kind = M_ACK;
+      m.key = $sformatf("%0h_%0h_%0d", d[113:109], d[106:105], d[98]);
+    end else begin
+      r.dst.mesh = 1'b0;
+      r.dst.cluster = '0;
+      r.dst.id = d[113:109];
+      r.ack = d[100];
+      r.slot = d[108:107];
+      r.gen = d[106:105];
+      r.epoch = d[104:103];
+      r.data = d[97:34];
+      r.poison = d[99];
+      r.err = d[98];
+      r.missed = d[33];
+      m.kind = M_RSP;
+      m.key = $sformatf("%0h", r);
+    end
+    return m;
+  endfunction
 
   task automatic send_good_request(int vc);
     logic [127:0] d;
@@ -398,8 +553,8 @@ module alp_mesh_if_tb;
     tag = rnd(1, 15);
     offset = good_offset();
     d = request_bits(rnd(0, 15), rnd(0, 15) * 2 + vc, good_op(), tag, offset);
-    expect_min(d, tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)]));
-    eject(vc, '{one_flit(vc, d)});
+    eject(vc, '{one_flit(vc, d)},
+          min_meta(d, tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)])));
     count_case("request performed");
     count_case(place_case(tag));
   endtask
@@ -413,8 +568,8 @@ module alp_mesh_if_tb;
     tag = 8 + slice;
     offset = good_offset();
     d = request_bits(rnd(0, 15), rnd(0, 15) * 2 + vc, good_op(), tag, offset);
-    expect_min(d, tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)]));
-    eject(vc, '{one_flit(vc, d)});
+    eject(vc, '{one_flit(vc, d)},
+          min_meta(d, tgt_t'(slice_subst[home_slice_model(tag, offset >> 6)])));
   endtask
 
   task automatic send_refused_request(int vc);
@@ -434,8 +589,7 @@ module alp_mesh_if_tb;
       default: begin op = rnd(5, 15); count_case("refused, operation"); end
     endcase
     d = request_bits(rnd(0, 15), rnd(0, 15) * 2 + vc, op, tag, offset);
-    bag_add(exp_answer, flit_key(error_answer(d)));
-    eject(vc, '{one_flit(vc, d)});
+    eject(vc, '{one_flit(vc, d)}, answer_meta(d, 1'b0));
   endtask
 
   // fault 0 hdr_par, 1 ret_par, 2 dst, 3 undeliv, 4 kind
@@ -464,9 +618,7 @@ module alp_mesh_if_tb;
     logic [127:0] d;
     d = apply_fault(request_bits(rnd(0, 15), rnd(0, 15) * 2 + vc, good_op(), rnd(1, 15),
                                  good_offset()), fault);
-    if (fault != 1) bag_add(exp_answer, flit_key(error_answer(d)));
-    exp_drops++;
-    eject(vc, '{one_flit(vc, d)});
+    eject(vc, '{one_flit(vc, d)}, answer_meta(d, 1'b1));
     count_case({"request dropped, ", fault_name(fault)});
   endtask
 
@@ -487,11 +639,19 @@ module alp_mesh_if_tb;
     end
   endfunction
 
+  function automatic meta_t line_meta(flit_t flits[$]);
+    meta_t m;
+    m = no_meta();
+    m.kind = M_LINE;
+    foreach (flits[i]) m.flits[i] = flits[i];
+    m.reset_key = flit_key(error_answer(flits[0].data));
+    return m;
+  endfunction
+
   task automatic send_good_line();
     flit_t flits[$];
     line_packet(flits, rnd(0, 15));
-    foreach (flits[i]) exp_be_rx.push_back(flits[i]);
-    eject(0, flits);
+    eject(0, flits, line_meta(flits));
     count_case("line write delivered");
   endtask
 
@@ -520,9 +680,7 @@ module alp_mesh_if_tb;
       flits.push_back(f);
       count_case("line write dropped, length");
     end
-    if (fault != 1) bag_add(exp_answer, flit_key(error_answer(flits[0].data)));
-    exp_drops++;
-    eject(0, flits);
+    eject(0, flits, answer_meta(flits[0].data, 1'b1), 1'b1);
   endtask
 
   function automatic logic [127:0] response_bits(int kind, int id, int run);
@@ -538,38 +696,26 @@ module alp_mesh_if_tb;
 
   task automatic send_good_response(int vc);
     logic [127:0] d;
-    crsp_t r;
-    d = response_bits(K_RSP, rnd(0, 15) * 2 + vc - 2, int'(run));
-    r.dst.mesh = 1'b0;
-    r.dst.cluster = '0;
-    r.dst.id = d[113:109];
-    r.ack = d[100];
-    r.slot = d[108:107];
-    r.gen = d[106:105];
-    r.epoch = d[104:103];
-    r.data = d[97:34];
-    r.poison = d[99];
-    r.err = d[98];
-    r.missed = d[33];
-    bag_add(exp_meg_rsp, $sformatf("%0h", r));
-    eject(vc, '{one_flit(vc, d)});
+    d = response_bits(K_RSP, rnd(0, 15) * 2 + vc - 2, m_run);
+    eject(vc, '{one_flit(vc, d)}, response_meta(d));
     count_case("response delivered");
-    count_case(r.missed ? "response delivered, missed" : "response delivered, not missed");
+    count_case(d[33] ? "response delivered, missed" : "response delivered, not missed");
   endtask
 
   task automatic send_good_ack();
     logic [127:0] d;
-    d = response_bits(K_ACK, rnd(0, 31), int'(run));
-    bag_add(exp_be_ack, $sformatf("%0h_%0h_%0d", d[113:109], d[106:105], d[98]));
-    eject(2, '{one_flit(2, d)});
+    d = response_bits(K_ACK, rnd(0, 31), m_run);
+    eject(2, '{one_flit(2, d)}, response_meta(d));
     count_case("line ack delivered");
   endtask
 
   task automatic send_faulty_response(int vc, int fault);
     logic [127:0] d;
-    d = apply_fault(response_bits(rnd(0, 1) ? K_RSP : K_ACK, rnd(0, 31), int'(run)), fault);
-    exp_drops++;
-    eject(vc, '{one_flit(vc, d)});
+    meta_t m;
+    d = apply_fault(response_bits(rnd(0, 1) ? K_RSP : K_ACK, rnd(0, 31), m_run), fault);
+    m = no_meta();
+    m.drop = 1'b1;
+    eject(vc, '{one_flit(vc, d)}, m);
     count_case({"response dropped, ", fault_name(fault)});
   endtask
 
@@ -577,9 +723,8 @@ module alp_mesh_if_tb;
   task automatic send_stale_response(int vc, int kind);
     logic [127:0] d;
     d = response_bits(kind, (kind == K_ACK) ? rnd(0, 31) : rnd(0, 15) * 2 + vc - 2,
-                      int'(run + 2'(rnd(1, 3))));
-    exp_drops++;
-    eject(vc, '{one_flit(vc, d)});
+                      int'(2'(m_run + rnd(1, 3))));
+    eject(vc, '{one_flit(vc, d)}, response_meta(d));
     count_case((kind == K_ACK) ? "line ack dropped, run" : "response dropped, run");
   endtask
 
@@ -587,6 +732,7 @@ module alp_mesh_if_tb;
   task automatic send_stray(int vc);
     flit_t flits[$];
     flit_t f;
+    meta_t m;
     int count;
     count = rnd(1, 3);
     for (int i = 0; i < count; i++) begin
@@ -597,8 +743,9 @@ module alp_mesh_if_tb;
       f.data = {rnd64(), rnd64()};
       flits.push_back(f);
     end
-    exp_drops++;
-    eject(vc, flits);
+    m = no_meta();
+    m.drop = 1'b1;
+    eject(vc, flits, m, 1'b1);
     count_case(vc < 2 ? "request network, stray flits" : "response network, stray flits");
   endtask
 
@@ -606,26 +753,27 @@ module alp_mesh_if_tb;
   task automatic send_long_response(int vc);
     flit_t head;
     flit_t body;
-    head = one_flit(vc, response_bits(K_RSP, rnd(0, 15) * 2 + vc - 2, int'(run)));
+    meta_t m;
+    head = one_flit(vc, response_bits(K_RSP, rnd(0, 15) * 2 + vc - 2, m_run));
     head.tail = 1'b0;
     body = one_flit(vc, {rnd64(), rnd64()});
     body.head = 1'b0;
-    exp_drops++;
-    eject(vc, '{head, body});
+    m = no_meta();
+    m.drop = 1'b1;
+    eject(vc, '{head, body}, m, 1'b1);
     count_case("response dropped, length");
   endtask
 
-  // this cluster's requests to others
-  task automatic send_egress(int vc);
+  // this cluster's requests to others; the packet is expected when the request is taken
+  task automatic send_egress(int vc, int op = -1);
     creq_t r;
-    logic [127:0] d;
     int dst;
     int tag;
     int id;
     dst = other_cluster();
     id = rnd(0, 15) * 2 + ((vc < 0) ? rnd(0, 1) : vc);
     tag = rnd(1, 15);
-    r.op = mop_e'(good_op());
+    r.op = mop_e'((op < 0) ? good_op() : op);
     r.amo = amo_e'(rnd(0, 8));
     r.size = size_e'(rnd(0, 3));
     r.space = SPACE_REMOTE;
@@ -639,34 +787,71 @@ module alp_mesh_if_tb;
     r.gen = 2'(rnd(0, 3));
     r.epoch = 2'(rnd(0, 3));
     meg_q.push_back(r);
-    d = head_bits(K_REQ, dst, OWN, int'(r.src.id), int'(r.slot), int'(r.gen), int'(r.epoch),
-                  int'(run));
+    count_case("egress request");
+  endtask
+
+  function automatic flit_t egress_flit(creq_t r, int run);
+    logic [127:0] d;
+    d = head_bits(K_REQ, int'(r.addr[29:26]), OWN, int'(r.src.id), int'(r.slot), int'(r.gen),
+                  int'(r.epoch), run);
     d[100:97] = r.op;
     d[96:93] = r.amo;
     d[92:91] = r.size;
     d[90:65] = r.addr[25:0];
     d[64] = r.wpoison;
     d[63:0] = r.wdata;
-    exp_req[r.src.id[0]].push_back(one_flit(int'(r.src.id[0]), seal(d)));
-    count_case("egress request");
-  endtask
+    return one_flit(int'(r.src.id[0]), seal(d));
+  endfunction
 
-  // the engine leaves src, run and both parities to the interface
-  task automatic send_engine_line();
+  // the error response to a request refused for want of a run
+  function automatic string refusal_key(creq_t q);
+    crsp_t r;
+    bit store;
+    store = (q.op == MOP_STORE) || (q.op == MOP_CBO_CLEAN) || (q.op == MOP_CBO_FLUSH) ||
+            (q.op == MOP_CBO_INVAL);
+    r.dst.mesh = 1'b0;
+    r.dst.cluster = '0;
+    r.dst.id = q.src.id;
+    r.ack = store;
+    r.slot = q.slot;
+    r.gen = q.gen;
+    r.epoch = q.epoch;
+    r.data = '0;
+    r.poison = !store;
+    r.err = 1'b1;
+    r.missed = 1'b0;
+    return $sformatf("%0h", r);
+  endfunction
+
+  // The engine leaves src, run and both parities to the interface. The packet is expected as
+  // its flits are taken.
+  task automatic send_engine_line(int flits_sent = LINE_DATA_FLITS + 1);
     flit_t flits[$];
     line_packet(flits, OWN);
-    flits[0].data[102:101] = run;
-    flits[0].data = seal(flits[0].data);
-    foreach (flits[i]) exp_line.push_back(flits[i]);
     flits[0].data[117:114] = 4'(rnd(0, 15));
     flits[0].data[102:101] = 2'(rnd(0, 3));
     flits[0].data[B_HDR] = 1'(rnd(0, 1));
     flits[0].data[B_RET] = 1'(rnd(0, 1));
-    foreach (flits[i]) begin
+    for (int i = 0; i < flits_sent; i++) begin
       flits[i].vc = 2'(rnd(0, 3));
       be_tx_q.push_back(flits[i]);
     end
     count_case("engine line write");
+  endtask
+
+  // an answer to one of this cluster's injected requests
+  task automatic send_answer(logic [127:0] req, bit counted = 1'b1);
+    logic [127:0] d;
+    int vc;
+    d = head_bits(K_RSP, OWN, counted ? OWN : (OWN + 1) % 16, int'(req[113:109]),
+                  int'(req[108:107]), int'(req[106:105]), int'(req[104:103]), int'(req[102:101]));
+    d[100] = (req[100:97] == 4'(MOP_STORE));
+    d[99] = 1'b0;
+    d[98] = 1'b0;
+    d[97:34] = rnd64();
+    d = seal(d);
+    vc = 2 + int'(req[109]);
+    eject(vc, '{one_flit(vc, d)}, response_meta(d));
   endtask
 
   task automatic send_random();
@@ -711,6 +896,8 @@ module alp_mesh_if_tb;
           v = (start + i) % NUM_VCS;
           if (!sent && ej_q[v].size() > 0 && ej_credits[v] > 0) begin
             ej_valid <= 1'b1;
+            ej_buf[v].push_back(ej_q[v][0]);
+            ej_buf_meta[v].push_back(ej_meta[v].pop_front());
             ej_flit <= ej_q[v].pop_front();
             t_ej = cycle + 1;
             ej_credits[v]--;
@@ -769,6 +956,7 @@ module alp_mesh_if_tb;
         e = exp_req[v].pop_front();
         lat_egress = cycle - t_meg;
         if (f !== e) fail($sformatf("request %s, expected %s", flit_key(f), flit_key(e)));
+        sent_reqs.push_back(f.data);
       end
     end else if (bag_take(exp_slice, flit_key(f))) begin
       slice_injected++;
@@ -778,11 +966,166 @@ module alp_mesh_if_tb;
     end
   endtask
 
+  // the outcome of a packet that the interface has taken
+  task automatic take_meta(int vc, meta_t m, bit in_reset);
+    if (in_reset) begin
+      if (m.reset_key != "") bag_add(exp_answer, m.reset_key);
+      if (m.kind != M_NONE) count_case(vc < 2 ? "packet taken in reset, answered" :
+                                                "answer taken in reset, not delivered");
+      return;
+    end
+    if (m.drop) exp_drops++;
+    case (m.kind)
+      M_MIN: exp_min[min_key(m.ing.req, m.tgt)].push_back(m.ing);
+      M_ANSWER: bag_add(exp_answer, m.key);
+      M_LINE: foreach (m.flits[i]) exp_be_rx.push_back(m.flits[i]);
+      M_RSP, M_ACK: begin
+        if (m_valid && m.run == m_run) begin
+          if (m.kind == M_RSP) bag_add(exp_meg_rsp, m.key);
+          else bag_add(exp_be_ack, m.key);
+        end else begin
+          exp_drops++;
+          count_case(m_valid ? "answer of another run dropped" : "answer without a run dropped");
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // one cycle of the run accounting
+  task automatic model_step(bit frst, bit crst, int sent, int answered);
+    bit found;
+    if (!frst) begin
+      foreach (m_owed[r]) m_owed[r] = 0;
+      m_run = 0;
+      m_valid = 1'b1;
+      m_in_reset = 1'b1;
+      return;
+    end
+    // the answers of a cycle are counted first, and a count never goes below zero
+    if (answered >= 0 && m_owed[answered] > 0) m_owed[answered]--;
+    if (sent >= 0) m_owed[sent]++;
+    if ((!crst && !m_in_reset) || !m_valid) begin
+      found = 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        if (!found && m_owed[(m_run + i) % 4] == 0) begin
+          found = 1'b1;
+          m_run = (m_run + i) % 4;
+        end
+      end
+      m_valid = found;
+    end
+    m_in_reset = !crst;
+  endtask
+
+  // Taken packets, the run and the ports that depend on it, in the middle of each cycle: the
+  // credits of this cycle show what was taken in the last one.
+  always @(negedge clk) begin
+    int answered;
+    int kind;
+    answered = -1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (ej_credit[v] === 1'b1) begin
+        if (ej_buf[v].size() == 0) fail($sformatf("credit on VC %0d without a flit", v));
+        else begin
+          flit_t f;
+          meta_t m;
+          f = ej_buf[v].pop_front();
+          m = ej_buf_meta[v].pop_front();
+          take_meta(v, m, !p_crst);
+          if (v >= 2 && f.head && f.data[B_RET] == ^f.data[117:101] &&
+              int'(f.data[117:114]) == OWN)
+            answered = int'(f.data[102:101]);
+        end
+      end
+    end
+    if (!rst_n) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        ej_buf[v].delete();
+        ej_buf_meta[v].delete();
+      end
+      model_live = 1'b1;
+    end
+    model_step(p_rst, p_crst, p_sent, answered);
+
+    if (model_live && rst_n && p_rst) begin
+      if (run_valid !== m_valid || run !== 2'(m_run))
+        fail($sformatf("run %0d valid %0d, expected %0d valid %0d", run, run_valid, m_run, m_valid));
+    end
+
+    // requests not sent when the reset began are discarded
+    if (!p_crst && (exp_req[0].size() + exp_req[1].size()) != 0) begin
+      count_case("egress queue discarded in reset");
+      exp_req[0].delete();
+      exp_req[1].delete();
+    end
+    if (!crst_n) begin
+      if (line_open && rst_n) begin
+        flit_t t;
+        t.head = 1'b0;
+        t.tail = 1'b1;
+        t.vc = '0;
+        t.poison = ERR_TAIL_POISON;
+        t.data = ERR_TAIL_DATA;
+        exp_line.push_back(t);
+        count_case("engine line write cut by reset");
+      end
+      line_open = 1'b0;
+      line_sink = 1'b0;
+    end
+
+    kind = int'(inj_flit.data[124:122]);
+    p_sent = -1;
+    if (rst_n && inj_valid && inj_flit.head && (kind == K_REQ || kind == K_LINE)) begin
+      p_sent = int'(inj_flit.data[102:101]);
+      if (!m_valid) fail("request or line write injected without a run");
+    end
+    p_rst = rst_n;
+    p_crst = crst_n;
+
+    // the switch's requests and the engine's flits, sent with the run or refused without one
+    if (rst_n && meg_req_valid && meg_req_ready) begin
+      if (m_valid) exp_req[meg_req.src.id[0]].push_back(egress_flit(meg_req, m_run));
+      else begin
+        bag_add(exp_meg_rsp, refusal_key(meg_req));
+        count_case("request refused without a run");
+      end
+    end
+    if (rst_n && be_tx_valid && be_tx_ready) begin
+      flit_t f;
+      f = be_tx_flit;
+      if (line_sink || (!line_open && !m_valid)) begin
+        if (f.head) sink_head = f.data;
+        line_sink = !f.tail;
+        if (f.tail) begin
+          bag_add(exp_be_ack, $sformatf("%0h_%0h_%0d", sink_head[113:109], sink_head[106:105], 1));
+          count_case("line write refused without a run");
+        end
+      end else begin
+        f.vc = '0;
+        if (f.head) begin
+          f.data[117:114] = 4'(OWN);
+          f.data[102:101] = 2'(m_run);
+          f.data[B_UNDELIV] = 1'b0;
+          f.data = seal(f.data);
+        end
+        exp_line.push_back(f);
+        line_open = !f.tail;
+      end
+    end
+  end
+
   // cache switch: egress requests in, responses out
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !crst_n) begin
+      // the threads are reset with the cluster, and the responses not yet taken are lost
+      if (rst_n && exp_meg_rsp.num() != 0) begin
+        count_case("responses lost in reset");
+        exp_meg_rsp.delete();
+      end
       meg_req_valid <= 1'b0;
       meg_rsp_ready <= 1'b0;
+      meg_q.delete();
     end else begin
       if (meg_req_valid && meg_req_ready) begin
         void'(meg_q.pop_front());
@@ -804,6 +1147,26 @@ module alp_mesh_if_tb;
     if (!rst_n) begin
       min_ready_rand <= 1'b0;
       min_rsp_valid <= 1'b0;
+    end else if (!crst_n) begin
+      // The slices are reset with the cluster. Every request the interface passed on and got
+      // no answer for, taken by a slice or not, gets an error answer instead.
+      if (min_rsp_valid) begin
+        void'(bag_take(exp_slice, last_slice_key));
+        bag_add(exp_answer, last_slice_err);
+        slice_accepted--;
+        count_case("slice answer in reset refused, error answer");
+      end
+      if (slice_pend.size() != 0 || exp_min.num() != 0) count_case("table entries answered by reset");
+      foreach (slice_pend[k]) bag_add(exp_answer, flit_key(error_answer(slice_pend[k].d)));
+      slice_accepted -= slice_pend.size();
+      slice_pend.delete();
+      foreach (exp_min[key]) begin
+        foreach (exp_min[key][i]) bag_add(exp_answer, flit_key(error_answer(exp_min[key][i].d)));
+      end
+      exp_min.delete();
+      for (int t = 0; t < MAX_SLICES; t++) at_slice[t] = 0;
+      min_ready_rand <= 1'b0;
+      min_rsp_valid <= 1'b0;
     end else begin
       if (min_req_valid && min_req_ready) begin
         pend_t p;
@@ -813,11 +1176,13 @@ module alp_mesh_if_tb;
           fail($sformatf("unexpected ingress request %s", key));
           p.orig = min_req;
           p.run = 0;
+          p.d = '0;
         end else begin
           ingress_t e;
           e = exp_min[key].pop_front();
           p.orig = e.req;
           p.run = e.run;
+          p.d = e.d;
           if (exp_min[key].size() == 0) exp_min.delete(key);
         end
         lat_ingress = cycle - t_ej;
@@ -842,10 +1207,10 @@ module alp_mesh_if_tb;
 
       if (min_rsp_valid && !min_rsp_ready) fail("slice response refused");
       min_rsp_valid <= 1'b0;
-      if (!slice_hold && slice_pend.size() > 0) begin
+      if ((!slice_hold || slice_one) && slice_pend.size() > 0) begin
         int k;
-        k = rnd(0, slice_pend.size() - 1);
-        if (slice_pend[k].due <= cycle && !busy_rsp[slice_pend[k].tgt]) begin
+        k = slice_one ? 0 : rnd(0, slice_pend.size() - 1);
+        if ((slice_pend[k].due <= cycle && !busy_rsp[slice_pend[k].tgt]) || slice_one) begin
           logic [127:0] d;
           crsp_t r;
           creq_t o;
@@ -853,6 +1218,8 @@ module alp_mesh_if_tb;
           r = slice_pend[k].rsp;
           o = slice_pend[k].orig;
           o_run = slice_pend[k].run;
+          last_slice_err = flit_key(error_answer(slice_pend[k].d));
+          slice_one = 1'b0;
           at_slice[slice_pend[k].tgt]--;
           slice_pend.delete(k);
           min_rsp_valid <= 1'b1;
@@ -865,7 +1232,8 @@ module alp_mesh_if_tb;
           d[98] = r.err;
           d[97:34] = r.data;
           d[33] = r.missed;
-          bag_add(exp_slice, flit_key(one_flit(2 + int'(r.dst.id[0]), seal(d))));
+          last_slice_key = flit_key(one_flit(2 + int'(r.dst.id[0]), seal(d)));
+          bag_add(exp_slice, last_slice_key);
           count_case(r.missed ? "slice answer sent, missed" : "slice answer sent, not missed");
         end
       end
@@ -883,6 +1251,29 @@ module alp_mesh_if_tb;
   // block engine
   always @(posedge clk) begin
     if (!rst_n) begin
+      be_tx_valid <= 1'b0;
+      be_rx_ready <= 1'b0;
+      be_rx_done_valid <= 1'b0;
+    end else if (!crst_n) begin
+      // The engine is reset with the cluster. Every line write it was given and had not
+      // finished, and every one still held for it, gets an error acknowledgment.
+      if (be_rx_done_valid) begin
+        void'(bag_take(exp_ack, last_done_key));
+        bag_add(exp_ack, last_done_err);
+        count_case("engine done in reset refused, error acknowledgment");
+      end
+      if (done_q.size() != 0) count_case("line writes in the engine answered by reset");
+      foreach (done_q[k]) bag_add(exp_ack, flit_key(error_answer(done_q[k].head)));
+      done_q.delete();
+      foreach (exp_be_rx[k]) begin
+        if (exp_be_rx[k].head) begin
+          bag_add(exp_ack, flit_key(error_answer(exp_be_rx[k].data)));
+          count_case("line writes held for the engine answered by reset");
+        end
+      end
+      exp_be_rx.delete();
+      exp_be_ack.delete();
+      be_tx_q.delete();
       be_tx_valid <= 1'b0;
       be_rx_ready <= 1'b0;
       be_rx_done_valid <= 1'b0;
@@ -928,7 +1319,9 @@ module alp_mesh_if_tb;
                       int'(dn.head[104:103]), int'(dn.head[102:101]));
         d[100] = 1'b1;
         d[98] = dn.err;
-        bag_add(exp_ack, flit_key(one_flit(2, seal(d))));
+        last_done_key = flit_key(one_flit(2, seal(d)));
+        last_done_err = flit_key(error_answer(dn.head));
+        bag_add(exp_ack, last_done_key);
       end
 
       if (be_ack_valid) begin
@@ -943,15 +1336,19 @@ module alp_mesh_if_tb;
     if (rst_n && err_drop) seen_drops++;
   end
 
-  // nothing is accepted and nothing leaves during reset
+  // Nothing is offered to or taken from the cluster while it is in reset. The router port
+  // is idle from the second cycle of a reset of both.
   logic rst_q = 1'b0;
 
   always @(posedge clk) begin
     rst_q <= rst_n;
+    if (!crst_n && model_live) begin
+      if (meg_req_ready || be_tx_ready || min_rsp_ready || min_req_valid || meg_rsp_valid ||
+          be_rx_valid || be_ack_valid)
+        fail("cluster port active in reset");
+    end
     if (!rst_n && !rst_q) begin
-      if (meg_req_ready || be_tx_ready || min_rsp_ready || ej_credit != '0 || inj_valid ||
-          min_req_valid || meg_rsp_valid || be_rx_valid || be_ack_valid || err_drop)
-        fail("port active in reset");
+      if (ej_credit != '0 || inj_valid) fail("router port active in reset");
     end
   end
 
@@ -965,7 +1362,7 @@ module alp_mesh_if_tb;
   function automatic bit idle();
     int queued;
     queued = 0;
-    for (int v = 0; v < NUM_VCS; v++) queued += ej_q[v].size();
+    for (int v = 0; v < NUM_VCS; v++) queued += ej_q[v].size() + ej_buf[v].size();
     return queued == 0 && meg_q.size() == 0 && be_tx_q.size() == 0 && exp_req[0].size() == 0 &&
            exp_req[1].size() == 0 && exp_line.size() == 0 && exp_be_rx.size() == 0 &&
            exp_min.num() == 0 &&
@@ -995,8 +1392,20 @@ module alp_mesh_if_tb;
     $display("%s: done at cycle %0d", phase, cycle);
   endtask
 
+  // flits not yet taken on the VCs from first_vc up
+  function automatic int arriving(int first_vc);
+    int n;
+    n = 0;
+    for (int v = first_vc; v < NUM_VCS; v++) n += ej_q[v].size() + ej_buf[v].size();
+    return n;
+  endfunction
+
   task automatic forget();
-    for (int v = 0; v < NUM_VCS; v++) ej_q[v].delete();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      ej_q[v].delete();
+      ej_meta[v].delete();
+    end
+    sent_reqs.delete();
     meg_q.delete();
     be_tx_q.delete();
     exp_req[0].delete();
@@ -1204,7 +1613,7 @@ module alp_mesh_if_tb;
     int waited;
     line_packet(flits, rnd(0, 15));
     while (flits.size() > 3) void'(flits.pop_back());
-    eject(0, flits);
+    eject(0, flits, no_meta());
     while (ej_q[0].size() != 0) @(posedge clk);
     repeat (10) @(posedge clk);
     engine_flits = be_rx_flits;
@@ -1215,7 +1624,7 @@ module alp_mesh_if_tb;
     send_good_ack();
     send_good_ack();
     waited = 0;
-    while (waited < 1000 && (exp_min_count() != 0 || exp_slice.num() != 0 ||
+    while (waited < 1000 && (exp_min_count() != 0 || exp_slice.num() != 0 || arriving(1) != 0 ||
                              exp_meg_rsp.num() != 0 || exp_be_ack.num() != 0)) begin
       @(posedge clk);
       waited++;
@@ -1233,9 +1642,7 @@ module alp_mesh_if_tb;
     tail.vc = '0;
     tail.poison = ERR_TAIL_POISON;
     tail.data = ERR_TAIL_DATA;
-    bag_add(exp_answer, flit_key(error_answer(flits[0].data)));
-    exp_drops++;
-    eject(0, '{tail});
+    eject(0, '{tail}, answer_meta(flits[0].data, 1'b1));
     send_good_line();
     drain("open line");
     count_case("open line write ended by its error tail");
@@ -1298,31 +1705,67 @@ module alp_mesh_if_tb;
     fast_ports();
   endtask
 
-  // every cluster reset starts a new run
-  task automatic do_reset(int cycles);
+  // a reset of both ports, as at power-up, which also clears the run and its counts
+  task automatic reset_both(int cycles);
     rst_n <= 1'b0;
-    run <= run + 1'b1;
+    crst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     forget();
     rst_n <= 1'b1;
+    crst_n <= 1'b1;
     repeat (2) @(posedge clk);
+  endtask
+
+  // a cluster reset alone, under which the interface keeps running
+  task automatic cluster_reset(int cycles);
+    crst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    crst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // the newest injected request of a run
+  function automatic logic [127:0] request_of_run(int r);
+    for (int i = sent_reqs.size() - 1; i >= 0; i--) begin
+      if (int'(sent_reqs[i][102:101]) == r) return sent_reqs[i];
+    end
+    errors++;
+    $display("ERROR cycle %0d: no request of run %0d was sent", cycle, r);
+    return '0;
+  endfunction
+
+  task automatic expect_run(bit valid, int r, string name);
+    if (run_valid !== valid || (valid && run !== 2'(r)))
+      fail($sformatf("%s: run %0d valid %0d, expected %0d valid %0d", name, run, run_valid, r, valid));
+    else count_case(name);
+  endtask
+
+  // one request that stays unanswered, and the run it was sent with
+  task automatic owe(string phase, int r);
+    int sent;
+    sent = sent_reqs.size();
+    send_egress(0);
+    drain(phase);
+    if (sent_reqs.size() != sent + 1 || int'(sent_reqs[sent][102:101]) != r)
+      fail($sformatf("%s: request not sent on run %0d", phase, r));
   endtask
 
   // Answers of the run before the reset arrive among those of the new run. Only the new
   // run's are delivered, and every old one is dropped and counted.
   task automatic check_old_run();
-    logic [RUN_W-1:0] old;
-    old = run;
-    do_reset(3);
+    int old;
+    old = m_run;
+    owe("old run, request", old);
+    cluster_reset(3);
+    expect_run(1'b1, (old + 1) % 4, "run moved past one that owes an answer");
     for (int i = 0; i < 8; i++) begin
       logic [127:0] d;
       int kind;
       int vc;
       kind = (i % 3 == 2) ? K_ACK : K_RSP;
       vc = (kind == K_ACK) ? 2 : 2 + i % 2;
-      d = response_bits(kind, (kind == K_ACK) ? rnd(0, 31) : rnd(0, 15) * 2 + vc - 2, int'(old));
-      exp_drops++;
-      eject(vc, '{one_flit(vc, d)});
+      d = response_bits(kind, (kind == K_ACK) ? rnd(0, 31) : rnd(0, 15) * 2 + vc - 2, old);
+      eject(vc, '{one_flit(vc, d)}, response_meta(d));
       if (i % 2 == 0) send_good_response(2 + i % 4 / 2);
       else send_good_ack();
     end
@@ -1330,12 +1773,199 @@ module alp_mesh_if_tb;
     count_case("answers of the old run dropped after a reset");
   endtask
 
+  // A run that owes nothing is kept at a cluster reset, one that owes is left for the next
+  // free one, and with every run owed the cluster has none until an answer frees one.
+  task automatic check_runs();
+    reset_both(3);
+    cluster_reset(2);
+    expect_run(1'b1, 0, "run kept with nothing owed");
+    owe("run kept", 0);
+    cluster_reset(1);
+    expect_run(1'b1, 1, "run skipped while owed, one-cycle reset");
+    send_answer(request_of_run(0));
+    owe("run skipped", 1);
+
+    cluster_reset(2);
+    expect_run(1'b1, 2, "run after a freed one");
+    owe("second run", 2);
+    cluster_reset(2);
+    owe("third run", 3);
+    cluster_reset(2);
+    owe("fourth run", 0);
+    cluster_reset(2);
+    expect_run(1'b0, 0, "no run while every run owes");
+
+    // requests and line writes refused at once, answers dropped
+    send_egress(0, int'(MOP_STORE));
+    send_egress(1, int'(MOP_LOAD));
+    send_egress(0, int'(MOP_AMO));
+    send_egress(1, int'(MOP_SC));
+    send_engine_line();
+    send_engine_line();
+    send_answer(request_of_run(1), 1'b0);
+    send_answer(request_of_run(3), 1'b0);
+    drain("no run");
+    expect_run(1'b0, 0, "no run kept without an answer");
+
+    send_answer(request_of_run(2));
+    drain("run released");
+    expect_run(1'b1, 2, "run released when its count reaches zero");
+    owe("released run", 2);
+  endtask
+
+  // Every run owes an answer when the cluster resets. In the reset one answer frees a run,
+  // without reaching a thread, and every request and line write that arrives is answered
+  // with an error without a drop being counted.
+  task automatic check_reset_traffic();
+    crst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    expect_run(1'b0, 0, "no run at a reset with every run owed");
+    send_answer(request_of_run(3));
+    send_good_request(0);
+    send_good_request(1);
+    send_refused_request(0);
+    send_faulty_request(1, 0);
+    send_faulty_request(0, 1);
+    send_good_line();
+    send_stray(1);
+    send_answer(request_of_run(1), 1'b0);
+    while (arriving(0) != 0) @(posedge clk);
+    repeat (6) @(posedge clk);
+    expect_run(1'b1, 3, "run released in reset by an answer");
+    crst_n <= 1'b1;
+    @(posedge clk);
+    drain("traffic in reset");
+  endtask
+
+  // Table entries across a one-cycle reset: a slice answer in the last cycle before it, or in
+  // its only cycle, where it is not taken. Every entry is answered once.
+  task automatic check_table_reset(bit late);
+    slice_hold = 1'b1;
+    busy_req[NUM_SLICES-1] <= 1'b1;
+    for (int i = 0; i < 6; i++) send_slice_request(i % 2, i % NUM_SLICES);
+    while (arriving(0) != 0 || slice_pend.size() < 2) @(posedge clk);
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    slice_one = 1'b1;
+    @(posedge clk);
+    if (!late) @(posedge clk);
+    crst_n <= 1'b0;
+    @(posedge clk);
+    crst_n <= 1'b1;
+    slice_hold = 1'b0;
+    busy_req[NUM_SLICES-1] <= 1'b0;
+    drain(late ? "table, answer in the reset" : "table, answer before the reset");
+    count_case(late ? "one-cycle reset with a slice answer in it" :
+                      "one-cycle reset after a slice answer");
+  endtask
+
+  // line writes cut or held when the cluster resets
+  task automatic check_line_resets();
+    flit_t flits[$];
+    flit_t rest[$];
+
+    // incoming, cut after its head and two data flits
+    line_packet(flits, rnd(0, 15));
+    for (int i = 3; i < flits.size(); i++) rest.push_back(flits[i]);
+    eject(0, '{flits[0], flits[1], flits[2]}, line_meta(flits));
+    while (arriving(0) != 0) @(posedge clk);
+    repeat (3) @(posedge clk);
+    cluster_reset(3);
+    eject(0, rest, no_meta());
+    drain("incoming line write cut");
+    count_case("incoming line write cut by reset");
+
+    // one line in the engine, two held for it
+    be_rx_rate = 100;
+    done_min = 400;
+    done_max = 400;
+    send_good_line();
+    while (arriving(0) != 0 || exp_be_rx.size() != 0) @(posedge clk);
+    be_rx_rate = 0;
+    send_good_line();
+    send_good_line();
+    while (arriving(0) != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    cluster_reset(1);
+    done_min = 6;
+    done_max = 20;
+    be_rx_rate = 70;
+    drain("line writes at the engine");
+
+    // outgoing, the engine stops after its head and two data flits
+    send_engine_line(3);
+    while (be_tx_q.size() != 0) @(posedge clk);
+    repeat (5) @(posedge clk);
+    cluster_reset(2);
+    send_engine_line();
+    drain("outgoing line write cut");
+  endtask
+
+  // Requests waiting in the egress queue are discarded and never counted: once the four
+  // that left are answered, the first run is free again after three more resets.
+  task automatic check_discard();
+    reset_both(3);
+    wait_cycles_until_empty_router();
+    sent_reqs.delete();
+    hold_inject_vc[0] = 1'b1;
+    for (int i = 0; i < MESH_VC_DEPTH + EGRESS_DEPTH; i++) send_egress(0);
+    repeat (40) @(posedge clk);
+    if (sent_reqs.size() != MESH_VC_DEPTH || meg_q.size() != 0)
+      fail($sformatf("%0d requests left with no credit returned", sent_reqs.size()));
+    cluster_reset(2);
+    hold_inject_vc[0] = 1'b0;
+    foreach (sent_reqs[i]) send_answer(sent_reqs[i]);
+    drain("egress discarded");
+    owe("discard, second run", 1);
+    cluster_reset(2);
+    owe("discard, third run", 2);
+    cluster_reset(2);
+    owe("discard, fourth run", 3);
+    cluster_reset(2);
+    expect_run(1'b1, 0, "discarded requests owe nothing");
+
+    // a reset of both clears the counts
+    owe("before the reset of both", 0);
+    reset_both(3);
+    cluster_reset(2);
+    expect_run(1'b1, 0, "reset of both clears the run and its counts");
+  endtask
+
+  // Cluster resets of one to eight cycles in random traffic. Only packets that end within
+  // their first flit or are good line writes, so that every outcome is fixed by the cycle
+  // in which the interface takes them.
+  task automatic random_cluster_resets(string phase, int resets);
+    reset_both(3);
+    for (int i = 0; i < resets; i++) begin
+      for (int k = 0; k < 120; k++) begin
+        int pick;
+        pick = rnd(0, 99);
+        if (pick < 22) send_good_request(rnd(0, 1));
+        else if (pick < 28) send_refused_request(rnd(0, 1));
+        else if (pick < 34) send_faulty_request(rnd(0, 1), rnd(0, 4));
+        else if (pick < 42) send_good_line();
+        else if (pick < 56) send_good_response(rnd(2, 3));
+        else if (pick < 62) send_good_ack();
+        else if (pick < 65) send_faulty_response(rnd(2, 3), rnd(0, 4));
+        else if (pick < 67) send_stale_response(rnd(2, 3), rnd(0, 1) ? K_RSP : K_ACK);
+        else if (pick < 70 && sent_reqs.size() > 0) send_answer(sent_reqs[rnd(0, sent_reqs.size() - 1)]);
+        else if (pick < 90) send_egress(-1);
+        else send_engine_line();
+        if (rnd(0, 1) == 1) @(posedge clk);
+      end
+      repeat (rnd(0, 40)) @(posedge clk);
+      count_case("cluster reset in traffic");
+      cluster_reset(rnd(1, 8));
+    end
+    drain(phase);
+  endtask
+
   initial begin
     if (NUM_SLICES == 8) mem_size = mem_size_t'(32'h0018_0000);
     else mem_size = mem_size_t'(32'h0000_8000);
     for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'(rnd(0, NUM_SLICES - 1));
 
-    do_reset(5);
+    reset_both(5);
     measure_latency();
     check_full_credits();
     random_traffic("random", 600);
@@ -1349,6 +1979,14 @@ module alp_mesh_if_tb;
     check_busy_slice_table();
     measure_line_rate();
     check_open_line();
+
+    // runs and cluster resets
+    check_runs();
+    check_reset_traffic();
+    check_table_reset(1'b0);
+    check_table_reset(1'b1);
+    check_line_resets();
+    check_discard();
     for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'(rnd(0, NUM_SLICES - 1));
 
     slow_ports();
@@ -1361,12 +1999,16 @@ module alp_mesh_if_tb;
         if (rnd(0, 1) == 1) @(posedge clk);
       end
       repeat (rnd(20, 120)) @(posedge clk);
-      count_case("reset in traffic");
-      do_reset(rnd(2, 8));
+      count_case("reset of both in traffic");
+      reset_both(rnd(2, 8));
       check_full_credits();
     end
     check_old_run();
     random_traffic("after reset", 400);
+    random_cluster_resets("cluster resets in traffic", 6);
+    slow_ports();
+    random_cluster_resets("cluster resets under backpressure", 4);
+    fast_ports();
 
     foreach (cases[name]) $display("  %-36s %0d", name, cases[name]);
     if (cases.num() < 35) fail($sformatf("only %0d cases reached", cases.num()));
@@ -1375,6 +2017,9 @@ module alp_mesh_if_tb;
     end
     foreach (place_cases[i]) begin
       if (!cases.exists(place_cases[i])) fail({"never reached: ", place_cases[i]});
+    end
+    foreach (reset_cases[i]) begin
+      if (!cases.exists(reset_cases[i])) fail({"never reached: ", reset_cases[i]});
     end
     if (errors == 0) $display("mesh_if: PASS");
     else $display("mesh_if: FAIL (%0d errors)", errors);
