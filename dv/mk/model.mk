@@ -3,6 +3,7 @@ MODEL_OUT := $(BUILD)/model
 MODEL_MSG := dv/murphi/alp_slice_msg.m
 MODEL_PIPE := dv/murphi/alp_slice_pipe.m
 MODEL_LINK := dv/murphi/alp_mesh_link.m
+MODEL_RUN := dv/murphi/alp_mesh_run.m
 
 .PHONY: model
 
@@ -23,3 +24,9 @@ model:
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) RESTART_FULL
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) SEND_WAIT
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) RECV_WAIT
+	dv/murphi/run_model.sh $(MODEL_RUN) $(MODEL_OUT)
+	dv/murphi/run_model.sh $(MODEL_RUN) $(MODEL_OUT)/run4 "" RUNS=4
+	dv/murphi/run_model.sh $(MODEL_RUN) $(MODEL_OUT) WAIT_DRAIN THREAD_DROPS=1
+	dv/murphi/run_model.sh $(MODEL_RUN) $(MODEL_OUT)/run4 WAIT_DRAIN THREAD_DROPS=1 RUNS=4
+	dv/murphi/run_model.sh $(MODEL_RUN) $(MODEL_OUT) COUNT_ANSWERS_IN_RESET
+	dv/murphi/run_model.sh $(MODEL_RUN) $(MODEL_OUT)/run4 COUNT_ANSWERS_IN_RESET RUNS=4
