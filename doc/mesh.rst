@@ -448,3 +448,86 @@ Known limitations
   can still hold back one request VC, within the bounds of the section Head-of-line bounds.
 - The table entry number replaces the requester's ``slot`` and ``gen`` on the way to the
   slice, so a probe at the switch port sees entry numbers in those fields.
+
+Protocol model
+--------------
+
+The Murphi model ``dv/murphi/alp_mesh_run.m`` checks the run rule of the interface
+specification (section Mesh interface) across cluster resets. It holds one requester cluster
+with its run register and run counts, one thread with one load slot, and a target that answers
+every request exactly once. Requests and answers in the mesh form an unordered multiset and may
+stay there for any number of steps. A cluster reset can begin and end between any two steps. It
+frees the load slot, restarts its generation and discards a request that has not been injected,
+and it leaves the run and its counts. An answer that arrives during a reset is taken off its
+run's count and dropped. A request injected while the cluster has no run is answered at once
+with an error and is neither sent nor counted.
+
+``make model`` runs the model with two runs (``RUNS``) and two generations (``GENS``), and again
+with the design's four runs. Each run completes in under a second.
+
+============================================ ====================================================
+Check                                        Message on failure
+============================================ ====================================================
+The slot takes only the answer to the        ``answer completes another request``
+request it waits for
+Every answer of the current run finds its    ``answer the thread does not wait for``
+slot waiting with the same generation
+A waiting request has exactly one answer in  ``waiting request without exactly one answer due``
+flight, with the current run and the slot's
+generation
+No count goes below zero                     ``run count below zero``
+At most ``RUNS`` answers are owed            ``more answers owed than runs``
+Without a run, every run owes an answer      ``no run while every run could drain``
+Without a run, an answer is in flight        ``no run with nothing in flight``
+From every state the cluster can get a run   Liveness ``the cluster gets a run again``
+again
+============================================ ====================================================
+
+Cover points make sure that the model reaches a cluster without a run, a request answered
+without a run, a drained run becoming current, an answer dropped in reset, an answer of an old
+run dropped after the reset, a slot taking its answer, and an answer of every run in flight at
+once. A cover point that is not reached fails the run.
+
+================================ ==============================================================
+Decision                         Counterexample when it is turned off
+================================ ==============================================================
+A run is used again only at a    The run advances at every reset and wraps. A load sent before
+count of zero (``WAIT_DRAIN``)   a reset and answered after ``RUNS`` more resets completes the
+                                 first load after them, which carries the same slot and
+                                 generation
+Answers dropped in reset are     Each reset that an answer outlasts leaves its run with a count
+counted                          that never drains. Once every run is stuck, the cluster has no
+(``COUNT_ANSWERS_IN_RESET``)     run with an empty mesh, and every remote load fails until a
+                                 reset of both
+================================ ==============================================================
+
+=================================== =========================================================
+Run                                 Result
+=================================== =========================================================
+Two runs                            Passes, 170 states
+Four runs                           Passes, 5,780 states
+``WAIT_DRAIN`` off, two runs        Stale completion after 9 steps with 2 resets
+``WAIT_DRAIN`` off, four runs       Stale completion after 13 steps with 4 resets
+``COUNT_ANSWERS_IN_RESET`` off,     No run with nothing in flight after 11 steps with 2 resets
+two runs
+``COUNT_ANSWERS_IN_RESET`` off,     No run with nothing in flight after 27 steps with 4 resets
+four runs
+=================================== =========================================================
+
+The thread's generation check drops a non-matching answer in the design. The model treats such
+an answer as an error instead, and passes, so the run rule alone keeps every answer from before
+a reset away from the thread. The run with ``WAIT_DRAIN`` turned off lets the thread drop such
+answers as the design does, which does not prevent the stale completion, because the generation
+restarts at the reset.
+
+The model injects a request and counts it in one step. The design counts a request when its
+head flit enters the router, and the run is chosen in the first cycle of the reset, so a head
+that enters the router in that cycle must be seen by the choice. Otherwise the run is kept while
+it owes an answer. A cluster reset while the cluster has no run leaves it without one, because
+every count is then above zero. An answer is the only event that drains a count, and a run that
+drains becomes current at once, in reset or not. A request answered locally carries no run and
+is not compared with one.
+
+The model leaves out line writes and the block engine, more than one thread or load slot,
+timeouts and quarantined slots (a slot always waits for its answer), answers lost for good, the
+reset of both, and the cycle timing of the reset pipeline.
