@@ -18,6 +18,7 @@ module alp_mesh_if
   // run of this cluster, written into every request and line write it sends
   input  logic             i_run_valid,
   input  logic [RUN_W-1:0] i_run,
+  input  logic [(1<<RUN_W)-1:0] i_run_idle,
   output logic             o_sent_valid,
   output logic [RUN_W-1:0] o_sent_run,
   output logic             o_answered_valid,
@@ -336,6 +337,7 @@ module alp_mesh_if
     .i_cluster_rst_n(i_cluster_rst_n),
     .i_run_valid(i_run_valid),
     .i_run(i_run),
+    .i_run_idle(i_run_idle),
     .i_valid(ej_valid[3:2]),
     .i_flit(ej_flit[3:2]),
     .o_pop(ej_pop[3:2]),

@@ -11,6 +11,8 @@ module alp_mesh_if_rx_rsp
   // answers of another run, or of any run while the cluster has none, are dropped
   input logic             i_run_valid,
   input logic [RUN_W-1:0] i_run,
+  // runs that owe no answer: an answer of such a run answers nothing of this cluster
+  input logic [(1<<RUN_W)-1:0] i_run_idle,
 
   // heads of the response VC buffers
   input  logic  [RSP_VCS-1:0] i_valid,
@@ -73,6 +75,7 @@ module alp_mesh_if_rx_rsp
   logic [RSP_VCS-1:0] dst_bad;
   logic [RSP_VCS-1:0] kind_bad;
   logic [RSP_VCS-1:0] run_bad;
+  logic [RSP_VCS-1:0] idle_bad;
   logic [RSP_VCS-1:0] undeliv;
 
   logic [RSP_VCS-1:0] gnt;
@@ -100,9 +103,10 @@ module alp_mesh_if_rx_rsp
     assign kind_bad[v] = (head.kind != PKT_RSP) && (head.kind != PKT_LINE_ACK);
     assign run_bad[v] = !i_run_valid || (head.run != i_run);
     assign undeliv[v] = head.undeliv;
-    assign good = flit.head && flit.tail && !hdr_bad[v] && !ret_bad[v] && !dst_bad[v] &&
-                  !kind_bad[v] && !run_bad[v] && !undeliv[v] && !drop_r[v];
     assign counted[v] = flit.head && !ret_bad[v] && (head.src == CLUSTER_ID);
+    assign idle_bad[v] = counted[v] && i_run_idle[head.run];
+    assign good = flit.head && flit.tail && !hdr_bad[v] && !ret_bad[v] && !dst_bad[v] &&
+                  !kind_bad[v] && !run_bad[v] && !idle_bad[v] && !undeliv[v] && !drop_r[v];
 
     assign rsp[v] = '{
         dst: '{mesh: 1'b0, cluster: '0, id: head.id},
@@ -258,6 +262,9 @@ module alp_mesh_if_rx_rsp
     c_run :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
       start && run_bad[v] && !ret_bad[v] && !hdr_bad[v]);
+    c_idle :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && idle_bad[v] && !run_bad[v] && !hdr_bad[v]);
     c_long :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) start && !i_flit[v].tail);
     c_stray :

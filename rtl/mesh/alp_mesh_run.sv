@@ -14,8 +14,10 @@ module alp_mesh_run
   input logic             i_answered_valid,
   input logic [RUN_W-1:0] i_answered_run,
 
-  output logic             o_run_valid,
-  output logic [RUN_W-1:0] o_run
+  output logic                    o_run_valid,
+  output logic [     RUN_W-1:0]   o_run,
+  // runs that owe no answer, before the answers of this cycle
+  output logic [(1<<RUN_W)-1:0] o_run_idle
 );
 
   // Sized for the most answers a cluster can owe: four load slots and 16 store epochs of 63
@@ -93,6 +95,7 @@ module alp_mesh_run
 
   assign o_run_valid = valid_r;
   assign o_run = run_r;
+  assign o_run_idle = zero_r;
 
   for (genvar r = 0; r < RUNS; r++) begin : g_checks
     a_zero_flag :

@@ -856,6 +856,7 @@ module alp_cluster
 
   logic mesh_run_valid;
   logic [RUN_W-1:0] mesh_run;
+  logic [(1<<RUN_W)-1:0] mesh_run_idle;
   logic mesh_sent_valid;
   logic [RUN_W-1:0] mesh_sent_run;
   logic mesh_answered_valid;
@@ -871,7 +872,8 @@ module alp_cluster
     .i_answered_valid(mesh_answered_valid),
     .i_answered_run(mesh_answered_run),
     .o_run_valid(mesh_run_valid),
-    .o_run(mesh_run)
+    .o_run(mesh_run),
+    .o_run_idle(mesh_run_idle)
   );
 
   alp_mesh_if #(
@@ -885,6 +887,7 @@ module alp_cluster
     .i_slice_subst(slice_subst),
     .i_run_valid(mesh_run_valid),
     .i_run(mesh_run),
+    .i_run_idle(mesh_run_idle),
     .o_sent_valid(mesh_sent_valid),
     .o_sent_run(mesh_sent_run),
     .o_answered_valid(mesh_answered_valid),

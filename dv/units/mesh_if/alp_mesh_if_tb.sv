@@ -31,6 +31,7 @@ module alp_mesh_if_tb;
   subst_t slice_subst;
   logic run_valid;
   logic [RUN_W-1:0] run;
+  logic [(1<<RUN_W)-1:0] run_idle;
   logic sent_valid;
   logic [RUN_W-1:0] sent_run;
   logic answered_valid;
@@ -84,6 +85,7 @@ module alp_mesh_if_tb;
     .i_slice_subst(slice_subst),
     .i_run_valid(run_valid),
     .i_run(run),
+    .i_run_idle(run_idle),
     .o_sent_valid(sent_valid),
     .o_sent_run(sent_run),
     .o_answered_valid(answered_valid),
@@ -131,7 +133,8 @@ module alp_mesh_if_tb;
     .i_answered_valid(answered_valid),
     .i_answered_run(answered_run),
     .o_run_valid(run_valid),
-    .o_run(run)
+    .o_run(run),
+    .o_run_idle(run_idle)
   );
 
   // knobs, in percent a cycle
@@ -186,6 +189,7 @@ module alp_mesh_if_tb;
     tgt_t tgt;
     string key;
     int run;
+    bit counts;
     bit drop;
     string reset_key;
     flit_t flits[LINE_DATA_FLITS+1];
@@ -270,6 +274,7 @@ module alp_mesh_if_tb;
       "request refused without a run",
       "line write refused without a run",
       "answer without a run dropped",
+      "answer at a zero count dropped",
       "run released when its count reaches zero",
       "run released in reset by an answer",
       "packet taken in reset, answered",
@@ -412,6 +417,7 @@ module alp_mesh_if_tb;
     m.kind = M_NONE;
     m.key = "";
     m.run = 0;
+    m.counts = 1'b0;
     m.drop = 1'b0;
     m.reset_key = "";
     return m;
@@ -525,6 +531,7 @@ module alp_mesh_if_tb;
     crsp_t r;
     m = no_meta();
     m.run = int'(d[102:101]);
+    m.counts = (int'(d[117:114]) == OWN);
     if (int'(d[124:122]) == K_ACK) begin
       m.kind = M_ACK;
       m.key = $sformatf("%0h_%0h_%0d", d[113:109], d[106:105], d[98]);
@@ -980,12 +987,14 @@ module alp_mesh_if_tb;
       M_ANSWER: bag_add(exp_answer, m.key);
       M_LINE: foreach (m.flits[i]) exp_be_rx.push_back(m.flits[i]);
       M_RSP, M_ACK: begin
-        if (m_valid && m.run == m_run) begin
+        if (m_valid && m.run == m_run && !(m.counts && m_owed[m.run] == 0)) begin
           if (m.kind == M_RSP) bag_add(exp_meg_rsp, m.key);
           else bag_add(exp_be_ack, m.key);
         end else begin
           exp_drops++;
-          count_case(m_valid ? "answer of another run dropped" : "answer without a run dropped");
+          if (!m_valid) count_case("answer without a run dropped");
+          else if (m.run != m_run) count_case("answer of another run dropped");
+          else count_case("answer at a zero count dropped");
         end
       end
       default: ;
