@@ -104,8 +104,9 @@ Proof                     Unit and size             Engine                 Depth
 ``router_credits_d4``     router, ``DEPTH`` 4       bitwuzla k-induction   unbounded  107 s
 ``router_order_d4``       router, ``DEPTH`` 4       bitwuzla k-induction   unbounded  146 s
 ``router_full_d4``        router, ``DEPTH`` 4       yices cover            step 11    73 s
-``mesh_if_answers``       mesh interface, reduced   ``dc2; bmc3``          9 cycles   39 s
-``mesh_if_egress``        mesh interface, reduced   ``dc2; bmc3``          12 cycles  31 s
+``mesh_if_answers``       mesh interface, reduced   ``dc2; bmc3``          9 cycles   15 s
+``mesh_if_resets``        mesh interface, reduced   ``dc2; bmc3``          11 cycles  126 s
+``mesh_if_egress``        mesh interface, reduced   ``dc2; bmc3``          12 cycles  11 s
 ``block_timeout``         block engine, reduced     bmc3                   20 cycles  26 s
 ``block_data``            block engine, reduced     bmc3                   20 cycles  88 s
 ``trace_order``           trace queues, 2 x 4       bmc3                   12 cycles  11 s
@@ -513,51 +514,68 @@ The mesh interface proof instantiates ``alp_mesh_if`` in the reduced build, with
 model that ejects on credits and takes injected flits into buffers that return credits at
 random, a cache switch whose egress requests are held until taken, home slices that hold
 every request they take and answer any of them at any later cycle, and a block engine that
-sends framed line writes and reports one done per head it was given. Three things are
-watched, each chosen by a free input held after reset: one set of return fields, which at
-most one request-network packet with good return parity carries, one local thread, whose
-egress requests carry a sequence number in their store data, and one remote thread with one
+sends framed line writes and reports one done per head it was given. The cluster reset is a
+free input, and the cache switch, the slices and the engine drop what they hold while it is
+asserted. The run and its valid bit are free inputs that change only in the cycle after a
+cluster reset or while there is no run, as the run register behaves, and the runs that owe
+nothing are free. Three things are watched, each chosen by a free input held after the mesh
+fabric's reset: one set of return fields, which at most one request-network packet with
+good return parity carries, one local thread, whose egress requests carry a sequence number
+in their store data that restarts at every cluster reset, and one remote thread with one
 address, whose requests carry a sequence number the same way and arrive on the VC of the
 thread. Payload bits that no property reads are tied to zero, and body flits are all zeros
 or all ones so that error tails occur.
 
-The proof runs as two tasks. ``mesh_if_answers`` sends only single-flit packets on the
+The proof runs as three tasks. ``mesh_if_answers`` sends only single-flit packets on the
 request network, with every fault of the packet table and every refused operation, and
 uses a table of four entries with two per slice (``TABLE_ENTRIES`` and ``SLICE_CAP``), so
-that the table fills and a slice reaches its cap within the bound. ``mesh_if_egress`` sends
-only local requests and outgoing line writes, with the build's queues.
+that the table fills and a slice reaches its cap within the bound. ``mesh_if_resets`` sends
+the same traffic into a table of two entries with one per slice, so that a request can be
+taken, answered by its slice and held for a credit when a cluster reset comes, within its
+bound. ``mesh_if_egress`` sends only local requests and outgoing line writes, with the
+build's queues.
 
 ===================== ===================================================================
 Property              Statement
 ===================== ===================================================================
 ``a_answer_once``     The watched packet is answered at most once, by a response or an
-                      acknowledgment, and no answer carries its return fields before it
-                      arrives
+                      acknowledgment, across any number of cluster resets, and no answer
+                      carries its return fields before it arrives
 ``a_table``           The slices never hold more than ``TABLE_ENTRIES`` requests, nor one
                       slice more than ``SLICE_CAP``
-``a_answer_room``     Every slice answer finds room
+``a_answer_room``     Every slice answer given outside a cluster reset finds room
 ``a_vc``              Every injected head leaves on the VC of its kind and thread (request
                       ``id[0]``, response ``2 + id[0]``, line write 0, acknowledgment 2),
                       and every body flit on VC 0
 ``a_egress_order``    Requests of the watched local thread leave in the order they were
                       taken
-``a_egress_phantom``  and never more of them than were taken
+``a_egress_phantom``  and never more of them than were taken since the last cluster reset
 ``a_remote_order``    Requests of the watched remote thread reach the slice in the order
                       they arrived, none twice
+``a_run``             Every request and line write leaves with the run that was valid,
+                      outside a cluster reset, when it was granted
+``a_reset_quiet``     While the cluster is in reset, no port toward the cache switch or
+                      the block engine is ready or valid
 ===================== ===================================================================
 
-Both tasks are bounded. In ``mesh_if_answers`` a request ejected in the first cycle after
+All tasks are bounded. In ``mesh_if_answers`` a request ejected in the first cycle after
 reset is shown to its slice in the third, answered in the fourth and injected in the sixth,
 and a second injection of that answer would show in the eighth. Nine cycles therefore cover
 a request's whole path through the interface, a repeated answer, and a slice filled past its
-cap of two. Each cycle of depth took four to six times as long as the one before, so a
-deeper bound was not run. ``mesh_if_egress`` is proved to 12 cycles, which covers both egress
-queues full with the VC credits spent and line writes interleaved with requests on VC 0.
-Longer runs are covered by the unit testbench and the random driver only.
+cap of two. ``mesh_if_resets`` needs two more cycles, for the reset and for the error answer
+that the reset would give as well, and a copy of the RTL that also fails an entry whose slice
+answer is queued breaks ``a_answer_once`` there at 11 cycles and not at 10. The answers task
+itself took 15 s at 9 cycles and 14.6 minutes at 11. ``mesh_if_egress`` is proved to 12
+cycles, which covers both egress queues full with the VC credits spent, line writes
+interleaved with requests on VC 0, and a reset that discards the queues. Longer runs are
+covered by the unit testbench and the random driver only. That every table entry is also
+answered at least once is checked by the unit testbench and by an assertion in the RTL,
+not by the proof.
 
 The sim folder holds a random driver for the same harness, with the build's table of eight
-entries and all traffic of both tasks at once. It repeats every property as a concurrent
-assertion with an implication, and counts the cycles in which each antecedent holds.
+entries, all traffic of both tasks at once, cluster resets of one to eight cycles and spells
+without a run. It repeats every property as a concurrent assertion with an implication, and
+counts the cycles in which each antecedent holds.
 
 Block engine
 ------------
@@ -707,7 +725,7 @@ Proof                         Faults   Result
 ``mem_remap``                 4        every proof fails on its property
 ``mem_switch``                12       every proof fails on its property
 ``barrier``                   3        every proof fails on its property
-``mesh_if``                   9        every proof fails on its property
+``mesh_if``                   12       every proof fails on its property
 ``block`` (both tasks)        7        every proof fails on its property
 ============================= ======== =========================================
 

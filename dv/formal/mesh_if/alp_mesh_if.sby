@@ -1,10 +1,12 @@
 [tasks]
 answers
+resets
 egress
 
 [options]
 mode bmc
 answers: depth 9
+resets: depth 11
 egress: depth 12
 
 [engines]
@@ -12,6 +14,7 @@ abc dc2; bmc3
 
 [script]
 answers: read_slang -G SCOPE=1 -G TABLE_ENTRIES=4 -G SLICE_CAP=2 --top alp_mesh_if_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_mesh_if_inject.sv alp_mesh_if_line.sv alp_mesh_if_rx_req.sv alp_mesh_if_rx_rsp.sv alp_mesh_if_table.sv alp_mesh_if.sv alp_mesh_if_formal.sv
+resets: read_slang -G SCOPE=1 -G TABLE_ENTRIES=2 -G SLICE_CAP=1 --top alp_mesh_if_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_mesh_if_inject.sv alp_mesh_if_line.sv alp_mesh_if_rx_req.sv alp_mesh_if_rx_rsp.sv alp_mesh_if_table.sv alp_mesh_if.sv alp_mesh_if_formal.sv
 egress: read_slang -G SCOPE=2 --top alp_mesh_if_formal alp_cfg_pkg.sv alp_pkg.sv alp_fifo.sv alp_rr_arb.sv alp_mesh_if_inject.sv alp_mesh_if_line.sv alp_mesh_if_rx_req.sv alp_mesh_if_rx_rsp.sv alp_mesh_if_table.sv alp_mesh_if.sv alp_mesh_if_formal.sv
 prep -top alp_mesh_if_formal
 

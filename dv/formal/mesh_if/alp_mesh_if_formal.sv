@@ -10,7 +10,9 @@ module alp_mesh_if_formal
   localparam int unsigned SLOT_IDX_W = $clog2(TABLE_ENTRIES)
 ) (
   input logic i_clk,
+  // mesh fabric reset, and the cluster reset, which may come at any cycle
   input logic i_rst_n,
+  input logic i_cluster_rst_n,
 
   input mem_size_t i_mem_size,
   input subst_t    i_slice_subst,
@@ -45,8 +47,10 @@ module alp_mesh_if_formal
   input logic [TID_W-1:0]         i_watch_remote,
   input logic [REMOTE_ADDR_W-1:0] i_watch_addr,
 
-  // run of the cluster, changed only in reset
-  input logic [RUN_W-1:0] i_run
+  // run of the cluster, changed only after a cluster reset or while there is none
+  input logic                   i_run_valid,
+  input logic [      RUN_W-1:0] i_run,
+  input logic [(1<<RUN_W)-1:0] i_run_idle
 );
 
   localparam int unsigned MESH_X = 1;
@@ -76,6 +80,10 @@ module alp_mesh_if_formal
   logic               be_rx_valid;
   flit_t              be_rx_flit;
   logic               err_drop;
+  logic               sent_valid;
+  logic [RUN_W-1:0]   sent_run;
+  logic               answered_valid;
+  logic [RUN_W-1:0]   answered_run;
 
   alp_mesh_if #(
     .MESH_X(MESH_X),
@@ -85,9 +93,16 @@ module alp_mesh_if_formal
   ) u_dut (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_cluster_rst_n(i_cluster_rst_n),
     .i_mem_size(i_mem_size),
     .i_slice_subst(i_slice_subst),
+    .i_run_valid(i_run_valid),
     .i_run(i_run),
+    .i_run_idle(i_run_idle),
+    .o_sent_valid(sent_valid),
+    .o_sent_run(sent_run),
+    .o_answered_valid(answered_valid),
+    .o_answered_run(answered_run),
     .o_inj_valid(inj_valid),
     .o_inj_flit(inj_flit),
     .i_inj_credit(i_inj_credit),
@@ -130,8 +145,18 @@ module alp_mesh_if_formal
   end
 
   logic checking;
+  logic in_reset;
+  // the cluster state of the last cycle, as the run register saw it
+  logic cluster_rst_n_r;
+  logic run_valid_r;
 
   assign checking = reset_seen_r && i_rst_n;
+  assign in_reset = !i_cluster_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    cluster_rst_n_r <= i_cluster_rst_n;
+    run_valid_r <= i_run_valid;
+  end
 
   // watch choice held from reset
   logic [PKT_RET_W-1:0] watch_ret_r;
@@ -228,7 +253,7 @@ module alp_mesh_if_formal
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || in_reset) begin
       held_r <= '0;
     end else begin
       if (min_rsp_valid && min_rsp_ready) begin
@@ -259,8 +284,9 @@ module alp_mesh_if_formal
 
   assign tx_head = i_be_tx_flit.data[FLIT_W-1-:PKT_HEAD_W];
 
+  // the switch and the engine are reset with the cluster
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || in_reset) begin
       tx_left_r <= '0;
       tx_wait_r <= 1'b0;
       meg_wait_r <= 1'b0;
@@ -309,12 +335,15 @@ module alp_mesh_if_formal
   logic [SEQ_W-1:0] egress_in_r;
   logic [SEQ_W-1:0] egress_out_r;
 
-  assign egress_in = i_meg_req_valid && meg_req_ready && (i_meg_req.src.id == watch_thread_r);
+  // a request refused for want of a run is answered at once and not numbered
+  assign egress_in = i_meg_req_valid && meg_req_ready && i_run_valid
+    && (i_meg_req.src.id == watch_thread_r);
   assign egress_out = inj_valid && inj_flit.head && (inj_head.kind == PKT_REQ)
     && (inj_head.id == watch_thread_r);
 
+  // a cluster reset discards the requests not yet sent, and the thread numbers from zero again
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || in_reset) begin
       egress_in_r <= '0;
       egress_out_r <= '0;
     end else begin
@@ -364,8 +393,8 @@ module alp_mesh_if_formal
         && (i_watch_addr == watch_addr_r) && (i_mem_size == mem_size_r)
         && (i_slice_subst == subst_r);
     end
-    if (reset_seen_r && i_rst_n) begin
-      inputs_ok = inputs_ok && (i_run == run_r);
+    if (reset_seen_r && i_rst_n && cluster_rst_n_r && run_valid_r) begin
+      inputs_ok = inputs_ok && (i_run == run_r) && i_run_valid;
     end
     if (reset_seen_r && i_rst_n) begin
       // router
@@ -433,6 +462,7 @@ module alp_mesh_if_formal
   logic egress_ok;
   logic remote_ok;
   logic run_ok;
+  logic quiet_ok;
 
   always_comb begin
     vc_ok = 1'b1;
@@ -456,7 +486,9 @@ module alp_mesh_if_formal
     remote_step = min_req.wdata[SEQ_W-1:0] - remote_last_r;
     remote_ok = !remote_out || !remote_seen_r || ((remote_step != '0) && !remote_step[SEQ_W-1]);
     run_ok = !(inj_valid && inj_flit.head && ((inj_head.kind == PKT_REQ) || (inj_head.kind == PKT_LINE)))
-      || (inj_head.run == run_r);
+      || ((inj_head.run == run_r) && run_valid_r && cluster_rst_n_r);
+    quiet_ok = i_cluster_rst_n || !(meg_req_ready || min_req_valid || min_rsp_ready || be_rx_valid
+      || be_tx_ready || meg_rsp_valid || be_ack_valid);
   end
 
   // Every packet on the request network with good return parity is answered at most once,
@@ -468,9 +500,9 @@ module alp_mesh_if_formal
   a_table :
   assert property (@(posedge i_clk) !checking || slices_ok);
 
-  // every slice answer finds room
+  // every slice answer out of reset finds room
   a_answer_room :
-  assert property (@(posedge i_clk) !checking || !min_rsp_valid || min_rsp_ready);
+  assert property (@(posedge i_clk) !checking || in_reset || !min_rsp_valid || min_rsp_ready);
 
   // every packet leaves on the VC of its kind and thread, and line data only on VC 0
   a_vc :
@@ -485,8 +517,13 @@ module alp_mesh_if_formal
   a_remote_order :
   assert property (@(posedge i_clk) !checking || remote_ok);
 
-  // every request and line write of this cluster carries its run
+  // every request and line write of this cluster is sent with a run, out of reset, and
+  // carries that run
   a_run :
   assert property (@(posedge i_clk) !checking || run_ok);
+
+  // nothing is offered to or taken from the cluster while it is in reset
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !checking || quiet_ok);
 
 endmodule

@@ -14,6 +14,9 @@ module alp_mesh_if_formal_sim
 
   logic                     clk;
   logic                     rst_n;
+  logic                     cluster_rst_n;
+  logic                     run_valid;
+  logic [(1<<RUN_W)-1:0]    run_idle;
   mem_size_t                mem_size;
   subst_t                   slice_subst;
   logic [NUM_VCS-1:0]       inj_credit;
@@ -45,6 +48,7 @@ module alp_mesh_if_formal_sim
   ) u_harness (
     .i_clk(clk),
     .i_rst_n(rst_n),
+    .i_cluster_rst_n(cluster_rst_n),
     .i_mem_size(mem_size),
     .i_slice_subst(slice_subst),
     .i_inj_credit(inj_credit),
@@ -67,7 +71,9 @@ module alp_mesh_if_formal_sim
     .i_watch_cluster(watch_cluster),
     .i_watch_remote(watch_remote),
     .i_watch_addr(watch_addr),
-    .i_run(run)
+    .i_run_valid(run_valid),
+    .i_run(run),
+    .i_run_idle(run_idle)
   );
 
   initial clk = 1'b0;
@@ -79,6 +85,8 @@ module alp_mesh_if_formal_sim
   int pct_credit;
   int watch_at;
   int ej_left[2];
+  int cluster_left;
+  bit last_rst_n;
   int stray_left[NUM_VCS];
 
   function automatic int pick(int lo, int hi);
@@ -249,7 +257,11 @@ module alp_mesh_if_formal_sim
 
   initial begin
     rst_n = 1'b0;
+    cluster_rst_n = 1'b0;
+    cluster_left = 0;
     run = RUN_W'(pick(0, 3));
+    run_valid = 1'b1;
+    run_idle = '0;
     mem_size = mem_size_t'((NUM_SLICES == 8) ? 32'h0018_0000 : 32'h0000_8000);
     for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'(pick(0, NUM_SLICES - 1));
     watch_ret = PKT_RET_W'($urandom);
@@ -287,11 +299,21 @@ module alp_mesh_if_formal_sim
       end
       rst_n = (pick(0, 2999) != 0);
       if (!rst_n) begin
-        run = run + 1'b1;
         ej_left = '{0, 0};
         foreach (stray_left[v]) stray_left[v] = 0;
         watch_at = pick(0, 7);
       end
+      // Cluster resets of one to eight cycles. The run may change in the cycle after one, or
+      // while there is none.
+      last_rst_n = cluster_rst_n;
+      if (cluster_left > 0) cluster_left--;
+      else if (pick(0, 299) == 0) cluster_left = pick(1, 8);
+      cluster_rst_n = rst_n && (cluster_left == 0);
+      if ((!last_rst_n || !run_valid) && chance(30)) begin
+        run = RUN_W'(pick(0, 3));
+        run_valid = chance(80);
+      end
+      run_idle = (1 << RUN_W)'(pick(0, 15));
       drive();
       @(negedge clk);
     end
@@ -307,7 +329,7 @@ module alp_mesh_if_formal_sim
     u_harness.min_take |-> !u_harness.held_full);
   s_answer_room :
   assert property (@(posedge clk) disable iff (!u_harness.checking)
-    u_harness.min_rsp_valid |-> u_harness.min_rsp_ready);
+    u_harness.min_rsp_valid && !u_harness.in_reset |-> u_harness.min_rsp_ready);
   s_vc :
   assert property (@(posedge clk) disable iff (!u_harness.checking)
     u_harness.inj_valid |-> u_harness.vc_ok);
@@ -324,6 +346,9 @@ module alp_mesh_if_formal_sim
 
   s_run :
   assert property (@(posedge clk) disable iff (!u_harness.checking) u_harness.run_ok);
+  s_reset_quiet :
+  assert property (@(posedge clk) disable iff (!u_harness.checking)
+    u_harness.in_reset |-> u_harness.quiet_ok);
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_cap
     s_slice_cap :
@@ -342,6 +367,8 @@ module alp_mesh_if_formal_sim
   int unsigned n_egress;
   int unsigned n_remote;
   int unsigned n_reset;
+  int unsigned n_cluster_reset;
+  int unsigned n_no_run;
 
   always @(posedge clk) begin
     if (u_harness.checking) begin
@@ -357,6 +384,8 @@ module alp_mesh_if_formal_sim
       if (u_harness.remote_out && u_harness.remote_seen_r) n_remote++;
     end
     if (!rst_n) n_reset++;
+    if (u_harness.checking && !cluster_rst_n) n_cluster_reset++;
+    if (u_harness.checking && !run_valid) n_no_run++;
   end
 
   task automatic need(string name, int unsigned count);
@@ -369,7 +398,9 @@ module alp_mesh_if_formal_sim
     $display("mesh_if scope %0d, watch %0d, %0d cycles", SCOPE, WATCH, CYCLES);
     need("a_vc (flits injected)", n_injected);
     need("a_reset (resets after start)", n_reset);
-    ok = (n_injected != 0) && (n_reset != 0);
+    need("a_reset_quiet (cycles of cluster reset)", n_cluster_reset);
+    need("a_run (cycles without a run)", n_no_run);
+    ok = (n_injected != 0) && (n_reset != 0) && (n_cluster_reset != 0) && (n_no_run != 0);
     if (SCOPE != 2) begin
       need("answers injected", n_answers);
       need("a_answer_once (watched answers)", n_watch_answers);
