@@ -519,6 +519,42 @@ Targets).
        round and no forbidden outcome, and ``result[0]`` to ``result[6]`` give the rounds with
        stale data, spins that saw the new data before the flag, spins that saw neither,
        both-old rounds, the two one-sided outcomes and both-new rounds.
+   * - ``top-run_thread-reduced``, ``top-run_thread``
+     - reduced, full
+     - ``TICK_PERIOD`` is 4096, and thread 5 runs ``run_reuse.c``. It loads the word at
+       offset ``0x600`` of the east neighbor and stores beside it, and the neighbor holds both
+       answers. Four cluster resets follow, three low for one to four cycles and high for 2 to
+       21, then one of four cycles. In the next run the thread loads the word at ``0x700``,
+       stores and executes a FENCE, whose answers are held too, and the neighbor sends the two
+       old answers 2,450 to 2,500 cycles after their requests. The stores after the FENCE must
+       come only after the new acknowledgment has been sent, 400 cycles later, and carry the new
+       word and ``msterr`` 0, and ``ERR_MESH`` must read 2. In this test and the three below,
+       the ``run`` field of every request and line write must name the run that the interface
+       chapter gives (section Mesh interface).
+   * - ``top-run_block-reduced``
+     - reduced
+     - A remote move to the east neighbor whose 16 acknowledgments are held, the same four
+       cluster resets, the block again and a second move whose acknowledgments are held too.
+       The old acknowledgments arrive 2,350 cycles after the first old line. The move must not
+       complete in the next 300 cycles, and ``ERR_MESH`` must read 16. On its own
+       acknowledgments it must then complete without an error and leave the block at the
+       neighbor.
+   * - ``top-run_none-reduced``
+     - reduced
+     - Four runs each leave a remote load and store whose answers the neighbor holds, and each
+       ends in a cluster reset, so that every run owes answers after the fourth. The thread's
+       load must then be answered with poison, which faults at its use with cause 5 and
+       ``mtval`` 0, and its store must set ``msterr`` at the FENCE, both within two tick periods.
+       A remote move must fail with ``ERR_MESH`` at 16, which is then cleared, and no request or
+       line write may leave the cluster. The neighbor then sends the answers of the second run,
+       and ``ERR_MESH`` must read 2. A load, a store with a FENCE and a move must then complete
+       as usual, and the answers of the other three runs must be dropped and counted.
+   * - ``top-run_keep-reduced``
+     - reduced
+     - A remote load and store whose answers are held, a cluster reset, and then ten cluster
+       resets, each after a run whose remote load, store and FENCE completed. Every run must
+       load its word with ``msterr`` 0 after the FENCE, and ``ERR_MESH`` must read 2 once the
+       held answers arrive.
    * - ``top-mesh_forward-reduced``
      - reduced
      - The neighbor models of the 2 x 2 top chapter (section Single-cluster mesh neighbors)
