@@ -13,6 +13,8 @@ constexpr unsigned kTagLsb = 21;
 constexpr uint64_t kLineBytes = 64;
 constexpr unsigned kTrafficIds = 4;
 
+bool answer_due(Expect e) { return e == Expect::kData || e == Expect::kError || e == Expect::kDataOrError; }
+
 uint64_t mask_of(unsigned width) { return width >= 64 ? ~0ull : (1ull << width) - 1; }
 
 const char *kind_name(unsigned kind) {
@@ -92,6 +94,12 @@ RetTag RetTag::of(const Flit &f) {
   t.epoch = (unsigned)f.get(kEpoch, kEpochW);
   t.run = (unsigned)f.get(kRun, kRunW);
   return t;
+}
+
+// a tail flit with both poison bits set and every data bit one
+bool ends_in_error_tail(const Packet &p) {
+  const Flit &last = p.back();
+  return p.size() > 1 && last.tail && last.poison == 3 && last.hi == ~0ull && last.lo == ~0ull;
 }
 
 unsigned cluster_x(unsigned id) { return id & 3; }
@@ -181,6 +189,7 @@ bool MeshWorld::xy_turn(unsigned in, unsigned out) const {
 }
 
 void MeshWorld::drive() {
+  watch_reset();
   while (!heap_.empty() && heap_.front().ready <= tb_.cycle) {
     std::pop_heap(heap_.begin(), heap_.end());
     Pending p = heap_.back();
@@ -437,8 +446,7 @@ void MeshWorld::perform(const Pending &p) {
 void MeshWorld::answer_line_write(unsigned dir, const Packet &p) {
   const Flit &h = p[0];
   unsigned dst = (unsigned)h.get(kDst, kClusterW);
-  const Flit &last = p.back();
-  bool error_tail = p.size() > 1 && last.poison == 3 && last.hi == ~0ull && last.lo == ~0ull;
+  bool error_tail = ends_in_error_tail(p);
   if (error_tail || p.size() != 1 + kLineDataFlits) {
     if (!error_tail) tb_.error("mesh %u: line write of %zu flits", dir, p.size());
     fault_count["line write ended by an error tail at its destination"]++;
@@ -479,7 +487,7 @@ void MeshWorld::answer_response(unsigned dir, const Flit &rsp) {
   bool ack = rsp.get(kAck, 1), poison = rsp.get(kPoison, 1), err = rsp.get(kErr, 1);
   uint64_t data = rsp.get(kRdata, 64);
   unsigned want_kind = o.kind == PKT_LINE ? PKT_LINE_ACK : PKT_RSP;
-  bool store_like = o.op == OP_STORE || o.kind == PKT_LINE;
+  bool store_like = o.op == OP_STORE || o.op > OP_AMO || o.kind == PKT_LINE;
   std::string what = describe(o.request);
   watch("answered with data", (unsigned)o.request.get(kDst, kClusterW), o.request, data);
   if (kind != want_kind) tb_.error("mesh: %s answered by a %s", what.c_str(), kind_name(kind));
@@ -505,6 +513,31 @@ void MeshWorld::answer_response(unsigned dir, const Flit &rsp) {
                   o.value & mask_of(8 * o.bytes));
       }
       break;
+    case Expect::kDataOrError: {
+      const ResetWindow &r = resets.at(o.reset - 1);
+      if (err) {
+        reset_errors++;
+        if (ack != store_like || poison != !store_like)
+          tb_.error("mesh: %s caught by a cluster reset answered ack %d poison %d err %d, expected its data or an "
+                    "error response",
+                    what.c_str(), ack, poison, err);
+        if (tb_.cycle <= r.start)
+          tb_.error("mesh: %s answered with an error in cycle %" PRIu64 ", before the cluster reset began in cycle %" PRIu64,
+                    what.c_str(), tb_.cycle, r.start);
+        break;
+      }
+      reset_data++;
+      bool late = o.before_reset && r.end && tb_.cycle >= r.end;
+      if (poison || ack != store_like) {
+        tb_.error("mesh: %s caught by a cluster reset answered ack %d poison %d err %d", what.c_str(), ack, poison, err);
+      } else if (late) {
+        reset_data_unchecked++;
+      } else if (o.check_value && !store_like && ((data ^ o.value) & mask_of(8 * o.bytes))) {
+        tb_.error("mesh: %s caught by a cluster reset returned %#" PRIx64 ", expected %#" PRIx64, what.c_str(),
+                  data & mask_of(8 * o.bytes), o.value & mask_of(8 * o.bytes));
+      }
+      break;
+    }
   }
   auto done = o.on_answer;
   c.outstanding.erase(it);
@@ -516,9 +549,11 @@ void MeshWorld::cut_toward_cluster(unsigned dir, const Packet &partial, bool clu
   unsigned dst = (unsigned)h.get(kDst, kClusterW);
   tb_.note("mesh %u: %s cut after %zu flits", dir, kind_name((unsigned)h.get(kKind, kKindW)), partial.size());
 
-  // a cluster reset loses the packet with everything else the cluster held
+  // the cluster's link-up falls only in a reset of both, which the scenarios apply with no
+  // packet in the mesh
   if (cluster_fell) {
-    fault_count["packet cut by a cluster reset"]++;
+    tb_.error("mesh %u: %s cut by the fall of the cluster's link-up: %s", dir, kind_name((unsigned)h.get(kKind, kKindW)),
+              describe(h).c_str());
     drop_transit(RetTag::of(h).key());
     return;
   }
@@ -610,6 +645,15 @@ uint32_t MeshWorld::issue(unsigned src, unsigned dir, Flit head, Outstanding o, 
   o.request = head;
   o.kind = kind;
   o.issue_cycle = tb_.cycle;
+  unsigned dst = (unsigned)head.get(kDst, kClusterW);
+  if (dst == own && o.expect == Expect::kData && in_reset_window()) {
+    o.expect = Expect::kDataOrError;
+    o.reset = (unsigned)resets.size();
+    o.before_reset = false;
+    auto t = traffic_.find(src);
+    if (t != traffic_.end() && o.op != OP_LOAD && o.op != OP_LR)
+      t->second.uncertain.insert((uint64_t)dst << 40 | (head.get(kAddr, kAddrW) & kOffsetMask & ~7ull));
+  }
   c.outstanding[tag.key()] = o;
   watch("issued, expecting", (unsigned)head.get(kDst, kClusterW), head, o.value);
   if ((unsigned)head.get(kDst, kClusterW) != own) {
@@ -652,7 +696,7 @@ bool MeshWorld::traffic_done() const {
 unsigned MeshWorld::open_requests() const {
   unsigned n = 0;
   for (auto &c : clusters_)
-    for (auto &o : c.outstanding) n += o.second.expect == Expect::kData || o.second.expect == Expect::kError;
+    for (auto &o : c.outstanding) n += answer_due(o.second.expect);
   return n;
 }
 
@@ -663,20 +707,33 @@ bool MeshWorld::quiet() const {
   return traffic_done();
 }
 
-// the cluster under test was reset: what it held is lost and its memory reads
-// zero, so words with a write in flight are no longer known
+bool MeshWorld::in_reset_window() const { return !resets.empty() && (!resets.back().end || tb_.cycle < resets.back().end); }
+
+// cluster resets follow the port's i_rst_n
+void MeshWorld::watch_reset() {
+  bool rst_n = tb_.rst_n;
+  if (port_rst_n_ && !rst_n) cluster_reset();
+  if (!port_rst_n_ && rst_n && !resets.empty() && !resets.back().end) resets.back().end = tb_.cycle + tb_.reset_latency;
+  port_rst_n_ = rst_n;
+}
+
+// The cluster under test enters a reset. Its memory reads zero afterwards, and every request to
+// it that is still open, or sent before the reset ends, gets its data or an error answer from
+// the cluster. The words that such a store may or may not have written are no longer known.
+// Packets through the cluster are not touched.
 void MeshWorld::cluster_reset() {
+  resets.push_back({tb_.cycle + tb_.reset_latency, 0});
   unsigned marked = 0;
-  reset_seen_ = true;
-  transit_order_.clear();
   for (auto &c : clusters_)
     for (auto &o : c.outstanding) {
-      if (o.second.expect != Expect::kData) continue;
-      o.second.expect = Expect::kDataOrNone;
+      const Flit &r = o.second.request;
+      if (o.second.expect != Expect::kData || r.get(kDst, kClusterW) != own) continue;
+      o.second.expect = Expect::kDataOrError;
+      o.second.reset = (unsigned)resets.size();
+      o.second.before_reset = true;
       marked++;
       auto t = traffic_.find(c.id);
       if (t == traffic_.end() || o.second.op == OP_LOAD) continue;
-      const Flit &r = o.second.request;
       uint64_t key = r.get(kDst, kClusterW) << 40 | (r.get(kAddr, kAddrW) & kOffsetMask & ~7ull);
       t->second.uncertain.insert(key);
     }
@@ -688,7 +745,8 @@ void MeshWorld::cluster_reset() {
     t.second.lr_open.clear();
   }
   expected_err_mesh = 0;
-  tb_.note("mesh: %u requests may go unanswered after the cluster reset", marked);
+  tb_.note("mesh: cluster reset from cycle %" PRIu64 " with %u requests to the cluster open", resets.back().start,
+           marked);
 }
 
 // random loads, stores, AMOs and LR/SC pairs of one requester cluster: into the
@@ -815,14 +873,11 @@ void MeshWorld::step_traffic(unsigned src) {
 void MeshWorld::finish() {
   for (auto &c : clusters_)
     for (auto &o : c.outstanding)
-      if (o.second.expect == Expect::kData || o.second.expect == Expect::kError)
+      if (answer_due(o.second.expect))
         tb_.error("mesh: %s never answered (issued at cycle %" PRIu64 ")", describe(o.second.request).c_str(),
                   o.second.issue_cycle);
-  if (reset_seen_)
-    lost_ok_ += in_transit_.size();
-  else
-    for (auto &p : in_transit_)
-      tb_.error("mesh: packet sent through the cluster never arrived: %s", describe(p[0]).c_str());
+  for (auto &p : in_transit_)
+    tb_.error("mesh: packet sent through the cluster never arrived: %s", describe(p[0]).c_str());
   if (!heap_.empty()) tb_.error("mesh: %zu requests still waiting in the harness", heap_.size());
   for (const HeldAnswer &a : held)
     if (!a.delivered)
@@ -831,8 +886,12 @@ void MeshWorld::finish() {
   for (auto &l : links_)
     if (!l->idle()) tb_.error("mesh %u: link not idle at the end", l->dir());
   printf("mesh: %" PRIu64 " packets received, %" PRIu64 " sent, %" PRIu64 " passed through the cluster, %" PRIu64
-         " LR/SC pairs (%" PRIu64 " SC failed), %" PRIu64 " forwarded packets lost to a reset\n",
-         packets_in, packets_out, forwarded, lrsc_pairs, sc_failed, lost_ok_);
+         " LR/SC pairs (%" PRIu64 " SC failed)\n",
+         packets_in, packets_out, forwarded, lrsc_pairs, sc_failed);
+  if (!resets.empty())
+    printf("mesh: %zu cluster resets, answers to the requests they caught: %" PRIu64 " errors, %" PRIu64
+           " data (%" PRIu64 " taken after the reset, not compared)\n",
+           resets.size(), reset_errors, reset_data, reset_data_unchecked);
   for (auto &l : links_)
     printf("mesh link %u: %" PRIu64 " flits in, %" PRIu64 " out, %" PRIu64 " cut, link-up falls %" PRIu64
            ", %" PRIu64 " flits after our link-up fell, %" PRIu64 " credits while down\n",

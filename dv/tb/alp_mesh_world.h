@@ -92,6 +92,7 @@ struct Flit {
   bool operator<(const Flit &o) const;
 };
 using Packet = std::vector<Flit>;
+bool ends_in_error_tail(const Packet &p);
 
 uint64_t parity(uint64_t v);
 unsigned ret_parity(const Flit &f);
@@ -172,8 +173,9 @@ class MeshLink {
   Packet open_[kMeshVcs];
 };
 
-// what a requester of the harness expects back for one request
-enum class Expect { kData, kError, kNone, kDataOrNone, kAnyOrNone };
+// what a requester of the harness expects back for one request. A request to the cluster
+// that a cluster reset may catch gets its data or an error answer from the cluster, exactly once.
+enum class Expect { kData, kError, kNone, kDataOrNone, kAnyOrNone, kDataOrError };
 
 struct Outstanding {
   Flit request;
@@ -185,6 +187,9 @@ struct Outstanding {
   uint64_t value = 0;
   bool check_value = true;
   uint64_t issue_cycle = 0;
+  // the cluster reset that caught the request, counted from 1, and whether it was sent before it
+  unsigned reset = 0;
+  bool before_reset = false;
   std::function<void(const Flit &)> on_answer;
 };
 
@@ -245,7 +250,6 @@ class MeshWorld {
   void start_traffic(unsigned src, const RandomTraffic &t);
   bool traffic_done() const;
   bool quiet() const;
-  void cluster_reset();
   void drop_transit(uint32_t key);
   unsigned open_requests() const;
   void finish();
@@ -282,6 +286,18 @@ class MeshWorld {
   uint64_t packets_in = 0, packets_out = 0, forwarded = 0;
   uint64_t lrsc_pairs = 0, sc_failed = 0;
   bool paused = false;
+
+  // Cluster resets as the units see them, from the port's i_rst_n: the first cycle in reset
+  // and the first cycle out of it (0 while the reset lasts).
+  struct ResetWindow {
+    uint64_t start = 0;
+    uint64_t end = 0;
+  };
+  std::vector<ResetWindow> resets;
+  bool in_reset_window() const;
+  // answers to requests that a cluster reset caught: error answers, and data answers, of which
+  // those taken after the reset are not compared with a value
+  uint64_t reset_errors = 0, reset_data = 0, reset_data_unchecked = 0;
   std::map<std::string, uint64_t> fault_count;
 
  private:
@@ -308,6 +324,8 @@ class MeshWorld {
   void perform(const Pending &p);
   void answer_thread_request(unsigned dir, const Flit &req);
   void answer_response(unsigned dir, const Flit &rsp);
+  void watch_reset();
+  void cluster_reset();
   void answer_line_write(unsigned dir, const Packet &p);
   void step_traffic(unsigned src);
   void check_route(unsigned dir, const Flit &f, const char *what);
@@ -327,8 +345,7 @@ class MeshWorld {
   std::map<uint32_t, std::deque<Flit>> transit_order_;
   uint32_t order_key(const Flit &head) const;
   std::map<unsigned, Traffic> traffic_;
-  uint64_t lost_ok_ = 0;
-  bool reset_seen_ = false;
+  bool port_rst_n_ = false;
 
   // one word of one cluster whose packets are traced, from +mesh_watch=<cluster << 32 | offset>
   bool watching_ = false;
@@ -342,6 +359,10 @@ bool check_err_mesh(Tb &tb, MeshWorld &w, const char *when);
 bool boot(Tb &tb, MeshWorld &w);
 void start_traffic(MeshWorld &w, unsigned requests, unsigned forward_percent);
 bool wait_quiet(Tb &tb, MeshWorld &w, const char *what);
+// a cluster reset in the cluster's own remote move to the east neighbor, whose VC 0 credits are
+// held after stall_flits flits when that is not 0; the line writes that end in an error tail are
+// added to error_tails
+void own_move_reset(Tb &tb, MeshWorld &w, unsigned reset_cycles, unsigned stall_flits, unsigned &error_tails);
 
 }  // namespace alp
 

@@ -11,6 +11,10 @@ namespace {
 // in the cycle of the fall or the next one
 constexpr unsigned kLateFlitCycles = 2;
 
+// a router lowers its link-up for recovery in the cycle after it sees the neighbor's fall,
+// or in the one after that
+constexpr unsigned kRecoveryCycles = 4;
+
 void set_wide(VlWide<17> &v, unsigned lsb, unsigned width, uint64_t value) {
   for (unsigned b = 0; b < width; b++) {
     unsigned bit = lsb + b;
@@ -86,23 +90,48 @@ void Neighbors::drive() {
 
 // synchronous resets take effect at the first edge, so the rules are checked
 // from the second cycle of a reset on, as the units see it after the reset
-// latency. In a fabric reset the master port's
+// latency. The mesh fabric is reset only by a reset of both, with its own
+// pipeline of the same latency, so the mesh links keep running through a
+// cluster reset alone. In a fabric reset the master port's
 // BREADY and RREADY are free, as AXI asks only for VALID low in reset. The
 // barrier tree is reset only while both resets are asserted, so its link-up
 // must fall in a reset of both and keep its value through either alone.
 void Neighbors::check() {
   Valp_cluster *d = tb_.dut;
-  if (!tb_.powered_up()) return;
+  neighbor_up_history_ = neighbor_up_history_ << 8 | d->i_mesh_link_up;
+  if (!tb_.powered_up()) {
+    mesh_link_up_ = d->o_mesh_link_up;
+    return;
+  }
   for (int dir = 0; dir < 4; dir++) {
     bool valid = (d->o_mesh_valid >> dir) & 1;
     if (!valid) continue;
     flits_seen++;
     if (mode[dir] == Mode::kDown) tb_.error("mesh: flit sent on direction %d whose link is down", dir);
   }
+  if (!tb_.mesh_rst_n && tb_.mesh_rst_cycles >= 2) {
+    if (d->o_mesh_valid) tb_.error("reset: mesh flit sent while the mesh fabric is in reset");
+    if (d->o_mesh_link_up) tb_.error("reset: mesh link up while the mesh fabric is in reset");
+    if (d->o_mesh_credit) tb_.error("reset: mesh credits returned while the mesh fabric is in reset");
+  }
+
+  // a link-up falls only in the fabric's own reset, or for the recovery that follows a fall
+  // of the neighbor's link-up, seen within the last cycles
+  for (unsigned dir = 0; dir < 4; dir++) {
+    bool was = (mesh_link_up_ >> dir) & 1, now = (d->o_mesh_link_up >> dir) & 1;
+    if (!was || now) continue;
+    link_up_falls++;
+    bool neighbor_fell = false;
+    for (unsigned back = 0; back < kRecoveryCycles; back++)
+      neighbor_fell |= !((neighbor_up_history_ >> (8 * back + dir)) & 1);
+    if (!tb_.unit_rst_n) link_up_falls_in_cluster_reset++;
+    if (tb_.mesh_rst_n && !neighbor_fell)
+      tb_.error("reset: mesh link-up toward %u fell outside a reset of both, with the neighbor's link-up high%s", dir,
+                tb_.unit_rst_n ? "" : ", in a cluster reset");
+  }
+  mesh_link_up_ = d->o_mesh_link_up;
+
   if (!tb_.unit_rst_n && tb_.unit_rst_cycles >= 2) {
-    if (d->o_mesh_valid) tb_.error("reset: mesh flit sent while the cluster is in reset");
-    if (d->o_mesh_link_up) tb_.error("reset: mesh link up while the cluster is in reset");
-    if (d->o_mesh_credit) tb_.error("reset: mesh credits returned while the cluster is in reset");
     if (d->o_irq) tb_.error("reset: interrupt raised while the cluster is in reset");
     if (d->o_lite_awready || d->o_lite_wready || d->o_lite_arready)
       tb_.error("reset: AXI4-Lite ready while the cluster is in reset");

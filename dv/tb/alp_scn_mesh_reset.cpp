@@ -11,6 +11,9 @@ constexpr unsigned kResetCycles = 16;
 constexpr unsigned kProbeSrc = 4;
 constexpr uint64_t kProbeOffset = 0x100;
 constexpr unsigned kLineCut = 0x10;
+// cycles for the flits that a neighbor has sent to reach the mesh interface
+constexpr unsigned kSettle = 8;
+constexpr uint64_t kProbeMark = 0x5EED5EED0000A11Cull;
 
 // a load of a word that the reset has cleared, presented as early as the link allows
 uint32_t probe(MeshWorld &w) {
@@ -32,17 +35,27 @@ int scenario_mesh_reset(Tb &tb, bool cluster) {
   const char *which = cluster ? "cluster reset" : "fabric reset";
   MeshWorld &w = mesh_world(tb);
   if (!boot(tb, w)) return 1;
+
+  // the probe's word holds a value that only the sweep after a cluster reset clears
+  Flit mark = w.request(kProbeSrc, w.own, OP_STORE, 0, 8, (uint64_t)kTagAll << 21 | (w.inject_base() + kProbeOffset),
+                        kProbeMark);
+  Outstanding stored;
+  stored.op = OP_STORE;
+  if (!wait_for(tb, w, kProbeSrc, w.issue(kProbeSrc, kDirS, mark, stored), "the probe word's store")) return 1;
+
   start_traffic(w, 400, 25);
   uint64_t start = tb.cycle;
   if (!tb.run_until([&] { return tb.cycle - start > 400 && w.open_requests() >= 8; }, 20000, "requests in flight"))
     return 1;
   uint64_t falls[kMeshDirs];
   for (unsigned d = 0; d < kMeshDirs; d++) falls[d] = w.link(d).falls;
+  uint64_t output_falls = tb.neighbors.link_up_falls;
   MeshLink &south = w.link(kDirS);
   unsigned in_flight = w.open_requests();
 
   if (cluster) {
-    // the west neighbor is in the middle of a line write when the reset comes
+    // the west neighbor holds a line write after two flits until the reset has begun, so the
+    // line write is open at the cluster when its reset begins
     w.paused = true;
     MeshLink &west = w.link(kDirW);
     if (!tb.run_until([&] { return west.idle(); }, 4000, "the west link to empty")) return 1;
@@ -50,29 +63,47 @@ int scenario_mesh_reset(Tb &tb, bool cluster) {
     Packet line = w.line_write(1, w.own, w.line_base() + kLineCut, words, 0);
     Outstanding o;
     o.op = OP_STORE;
-    o.expect = Expect::kDataOrNone;
+    int line_answers = 0;
+    bool line_error = false;
+    o.on_answer = [&](const Flit &answer) {
+      line_answers++;
+      line_error = answer.get(kErr, 1);
+    };
     uint64_t sent = west.flits_out;
     w.issue(1, kDirW, line[0], o, Packet(line.begin() + 1, line.end()));
     if (!tb.run_until([&] { return west.flits_out - sent >= 2; }, 4000, "the line write to start")) return 1;
+    west.gap_percent = 100;
+    for (unsigned i = 0; i < kSettle; i++) tb.step();
+    w.paused = false;
     in_flight = w.open_requests();
-    w.cluster_reset();
     tb.note("%s with %u requests in flight and a line write open on the west link", which, in_flight);
     tb.rst_n = false;
-    for (unsigned i = 0; i < kResetCycles; i++) tb.step();
+    for (unsigned i = 0; i < kResetCycles; i++) {
+      tb.step();
+      if (i == tb.reset_latency) west.gap_percent = 20;
+    }
+
+    // the probe is taken in the first cycle in which the units are out of reset
+    w.paused = true;
+    south.gap_percent = 0;
+    if (!tb.run_until([&] { return south.can_send(1); }, 400, "room for the probe")) return 1;
     tb.rst_n = true;
     uint64_t release = tb.cycle;
-    south.gap_percent = 0;
+    for (unsigned i = 0; i < tb.reset_latency; i++) tb.step();
+    if (!south.can_send(1)) tb.error("%s: the south link cannot present the probe in the first cycle", which);
     uint32_t key = probe(w);
-    if (!links_up(tb, w)) return 1;
-    for (unsigned d = 0; d < kMeshDirs; d++) {
-      if (w.link(d).falls == falls[d]) tb.error("%s: link-up toward %u never fell", which, d);
-      tb.note("%s: link %u live again %" PRIu64 " cycles after the release", which, d, w.link(d).went_live - release);
-    }
+    sent = south.flits_out;
+    tb.step();
+    if (south.flits_out != sent + 1) tb.error("%s: probe flit not presented in the first cycle after the reset", which);
+    w.paused = false;
     if (!wait_for(tb, w, kProbeSrc, key, "the first load after the reset")) return 1;
     tb.note("%s: first load answered %" PRIu64 " cycles after the release", which, tb.cycle - release);
     south.gap_percent = 20;
     if (!wait_memory(tb)) return 1;
-    w.paused = false;
+    if (!wait_quiet(tb, w, "the traffic after the reset")) return 1;
+    if (line_answers != 1 || !line_error)
+      tb.error("%s: the line write open at the reset got %d answers%s, expected one error acknowledgment", which,
+               line_answers, line_answers && !line_error ? " without an error" : "");
   } else {
     tb.note("%s with %u requests in flight", which, in_flight);
     tb.axi_rst_n = false;
@@ -83,6 +114,7 @@ int scenario_mesh_reset(Tb &tb, bool cluster) {
     if (!tb.run_until([&] { return south.can_send(1); }, 4000, "room for the probe")) return 1;
     south.gap_percent = 0;
     uint32_t key = probe(w);
+    w.cluster(kProbeSrc).outstanding[key].value = kProbeMark;
     uint64_t sent = south.flits_out;
     tb.axi_rst_n = true;
     tb.step();
@@ -90,14 +122,16 @@ int scenario_mesh_reset(Tb &tb, bool cluster) {
     south.gap_percent = 20;
     w.paused = false;
     if (!wait_for(tb, w, kProbeSrc, key, "the first load after the reset")) return 1;
-    for (unsigned d = 0; d < kMeshDirs; d++)
-      if (w.link(d).falls != falls[d]) tb.error("%s: link-up toward %u fell", which, d);
+    if (!wait_quiet(tb, w, "the traffic after the reset")) return 1;
   }
 
-  if (!wait_quiet(tb, w, "the traffic after the reset")) return 1;
+  // neither reset takes a link down
+  for (unsigned d = 0; d < kMeshDirs; d++)
+    if (w.link(d).falls != falls[d]) tb.error("%s: link-up toward %u fell", which, d);
+  if (tb.neighbors.link_up_falls != output_falls) tb.error("%s: a mesh link-up output fell", which);
   w.finish();
   check_err_mesh(tb, w, "end");
-  printf("%s: %u requests in flight at the reset, every link up again, first load answered\n", which, in_flight);
+  printf("%s: %u requests in flight at the reset, every link up throughout, first load answered\n", which, in_flight);
   return tb.errors ? 1 : 0;
 }
 

@@ -117,7 +117,8 @@ struct ResetBusy {
 };
 
 // A cluster reset while block moves and mesh traffic are in flight, then the same cluster
-// must move blocks, carry mesh traffic and run a program as after power-up.
+// must move blocks, carry mesh traffic and run a program as after power-up. The mesh links
+// stay up, and every request sent to the cluster is answered once.
 int scenario_reset_busy(Tb &tb) {
   MeshWorld &w = mesh_world(tb);
   ResetBusy r{tb, w};
@@ -142,18 +143,15 @@ int scenario_reset_busy(Tb &tb) {
     return 1;
   unsigned in_flight = w.open_requests();
   unsigned bursts = tb.axi.open_write_bursts();
-  w.cluster_reset();
+  uint64_t falls = tb.neighbors.link_up_falls;
   tb.note("reset busy: cluster reset with %u mesh requests open and %u write bursts open", in_flight, bursts);
   tb.rst_n = false;
   for (unsigned i = 0; i < kResetCycles; i++) tb.step();
   tb.rst_n = true;
-
-  // requests sent in the cycles of the reset latency reached the router before its reset
-  w.cluster_reset();
   tb.axi.ready_percent = 70;
   tb.axi.response_delay_max = 24;
 
-  if (!links_up(tb, w) || !wait_memory(tb)) return 1;
+  if (!wait_memory(tb)) return 1;
   r.expect_reg(REG_STOPPED, 0xFFFFFFFF, "STOPPED");
   r.expect_reg(REG_RUNNING, 0, "RUNNING");
   r.expect_reg(REG_BOOT_PC, (uint32_t)kLocalBase, "BOOT_PC");
@@ -187,6 +185,7 @@ int scenario_reset_busy(Tb &tb) {
   }
   start_traffic(w, 100, 25);
   if (!wait_quiet(tb, w, "the mesh traffic after the reset")) return 1;
+  if (tb.neighbors.link_up_falls != falls) tb.error("reset busy: a mesh link-up fell in the cluster reset");
   r.moves_after();
   w.finish();
   check_err_mesh(tb, w, "after the reset");

@@ -102,7 +102,6 @@ bool wait_delivered(Tb &tb, MeshWorld &w, size_t first, size_t last) {
 
 // the neighbors stay as they are, the cluster loses what it held
 bool cluster_reset(Tb &tb, MeshWorld &w) {
-  w.cluster_reset();
   tb.retire.cluster_reset();
   tb.rst_n = false;
   for (unsigned i = 0; i < kResetCycles; i++) tb.step();

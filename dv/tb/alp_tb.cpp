@@ -77,6 +77,13 @@ void Tb::note(const char *fmt, ...) {
 void Tb::step() {
   rst_history = rst_history << 1 | rst_n;
   unit_rst_n = (rst_history >> reset_latency) & 1;
+  both_history = both_history << 1 | (rst_n || axi_rst_n);
+  if (rst_n && axi_rst_n) both_released = true;
+  if (both_released && !rst_n && !axi_rst_n && !both_reported) {
+    both_reported = true;
+    error("reset: both resets low together after power-up, which only the reset of the whole mesh may do");
+  }
+  mesh_rst_n = (both_history >> reset_latency) & 1;
   ctx->assertOn(powered_up());
   dut->i_rst_n = rst_n;
   dut->i_axi_rst_n = axi_rst_n;
@@ -105,6 +112,7 @@ void Tb::step() {
   cycle++;
   rst_cycles = rst_n ? 0 : rst_cycles + 1;
   unit_rst_cycles = unit_rst_n ? 0 : unit_rst_cycles + 1;
+  mesh_rst_cycles = mesh_rst_n ? 0 : mesh_rst_cycles + 1;
   axi_rst_cycles = axi_rst_n ? 0 : axi_rst_cycles + 1;
   if (budget && cycle >= budget && !watchdog_fired) {
     watchdog_fired = true;

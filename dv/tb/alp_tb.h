@@ -226,11 +226,17 @@ class Neighbors {
   void check();
   Mode mode[4] = {Mode::kDown, Mode::kDown, Mode::kDown, Mode::kDown};
   uint64_t flits_seen = 0;
+  // falls of the cluster's mesh link-up outputs, and those of them in a cluster reset alone
+  uint64_t link_up_falls = 0;
+  uint64_t link_up_falls_in_cluster_reset = 0;
   std::shared_ptr<MeshWorld> world;
 
  private:
   Tb &tb_;
   unsigned bar_link_up_ = 0;
+  unsigned mesh_link_up_ = 0;
+  // the neighbors' link-up of the last cycles, one byte per cycle
+  uint64_t neighbor_up_history_ = 0;
 };
 
 // per-thread retire trace: commit logs and the invariants seen there
@@ -355,6 +361,14 @@ class Tb {
   bool unit_rst_n = true;
   unsigned unit_rst_cycles = 0;
   uint64_t rst_history = ~0ull;
+  // the mesh fabric's own reset, from a reset of both, seen with the same latency
+  bool mesh_rst_n = true;
+  unsigned mesh_rst_cycles = 0;
+  uint64_t both_history = ~0ull;
+  // both resets have been released once: a reset of both is then the reset of the whole mesh,
+  // which a scenario never applies again
+  bool both_released = false;
+  bool both_reported = false;
   // the units' flops and their reset are random until the first reset has reached them
   bool powered_up() const { return cycle > reset_latency; }
   LiteDriver lite;
