@@ -15,7 +15,8 @@ constexpr unsigned kLines = 16;
 constexpr uint64_t kMoveLimit = 20000;
 constexpr uint64_t kFailLimit = 40000;
 constexpr uint64_t kRunLimit = 400000;
-constexpr unsigned kLinkSettle = 64;
+// cycles for a cluster reset to reach every unit before traffic is sent to the cluster
+constexpr unsigned kResetSettle = 64;
 constexpr uint32_t kGuard = 0x5A5AA5A5;
 
 // instances 0 and 3 are clusters 0 and 5; the traffic program leaves 0x7400 up free
@@ -209,21 +210,22 @@ int scenario_block_remote(Tb &tb, const std::vector<uint32_t> &image) {
   printf("block_remote: 1 KB from cluster 5 to cluster 0 under traffic in %" PRIu64 " cycles, %s, 32 threads passed\n",
          back.cycles, same ? "every word as written" : "words differ");
 
-  // destination held in reset
+  // destination held in reset: its mesh interface answers every line write with an error
+  // acknowledgment, which only the sender counts, once for each failed line
   for (unsigned c = 0; c < kClusters; c++) base[c] = err_mesh(tb, c);
   tb.note("cluster 5 held in reset");
   tb.rst_n[kFar] = false;
-  tb.steps(kLinkSettle);
+  tb.steps(kResetSettle);
   Move held = remote_move(tb, kNear, kSourceBlock, kFar, kDestBlock, kFailLimit);
   if (held.done && !held.failed) tb.error("move to cluster 5 in reset completed without BLK_ERROR");
   uint32_t own = err_mesh(tb, kNear) - base[kNear];
   uint32_t live = 0;
   for (unsigned c = 0; c < kClusters; c++)
     if (c != kFar) live += err_mesh(tb, c) - base[c];
-  if (own != kLines || live != 2 * kLines)
+  if (own != kLines || live != kLines)
     tb.error("move to a cluster in reset: ERR_MESH moved by %u in cluster 0 and %u in the live clusters, expected %u "
              "and %u",
-             own, live, kLines, 2 * kLines);
+             own, live, kLines, kLines);
   tb.rst_n[kFar] = true;
   if (!wait_memory(tb, kFar)) return 1;
   printf("block_remote: move to cluster 5 in reset failed after %" PRIu64 " cycles, ERR_MESH +%u live, +%u in cluster 0\n",
@@ -231,9 +233,11 @@ int scenario_block_remote(Tb &tb, const std::vector<uint32_t> &image) {
   return tb.errors ? 1 : 0;
 }
 
-// The receiving cluster resets while a line write of a remote move is on its input link, cut
-// after a head and before its tail. The move must end, failed, and the next move to the same
-// banks must arrive whole. Cluster 1 is a neighbor of cluster 0, and cluster 5 is reached
+// The receiving cluster resets while a line write of a remote move is on its input link, after
+// a head and before its tail. The receiver's mesh interface answers that line write, and every
+// later one that reaches it in reset, with an error acknowledgment, which only the sender counts,
+// once for each failed line. The move must end, failed, and the next move to the same banks must
+// arrive whole. Cluster 1 is a neighbor of cluster 0, and cluster 5 is reached
 // through cluster 1.
 bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsigned reset_cycles, unsigned round) {
   constexpr unsigned kLineFlits = 5;
@@ -260,9 +264,12 @@ bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsign
   if (!cut.done) return false;
   if (!cut.failed) tb.error("move cut by the reset of cluster %u completed without BLK_ERROR", cluster_id(to));
   uint32_t counted = err_mesh(tb, kNear) - base[kNear];
-  if (counted < 1 || counted > 2 * kLines)
+  if (counted < 1 || counted > kLines)
     tb.error("move cut by the reset of cluster %u: ERR_MESH of cluster 0 moved by %u, expected 1 to %u",
-             cluster_id(to), counted, 2 * kLines);
+             cluster_id(to), counted, kLines);
+  for (unsigned c = 0; c < kClusters; c++)
+    if (c != kNear && c != to && err_mesh(tb, c) != base[c])
+      tb.error("move cut by the reset of cluster %u: cluster %u counted a drop", cluster_id(to), cluster_id(c));
   if (!wait_memory(tb, to)) return false;
   if (!tb.run_until([&] { return !(checked_read(tb, kNear, ALP_REG_BLK_STATUS, "BLK_STATUS") >> 8 & 1); },
                     kFailLimit, "the block engine of cluster 0 to go idle"))

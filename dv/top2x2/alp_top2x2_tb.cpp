@@ -28,6 +28,9 @@ constexpr unsigned kClusterReset = 16;
 constexpr int kLinkUpDelay = 16;
 constexpr unsigned kPhaseMailbox = 31;
 constexpr unsigned kArrivalSettle = 10;
+// the last cycles of a cluster's reset-of-both history, in which a neighbor's fabric reset lowers
+// the link-up toward it: the reset latency and the router's own cycles
+constexpr uint64_t kRecentMask = (1ull << (kResetLatency + 6)) - 1;
 
 // cluster c of the wrapper sits at x = c % 2, y = c / 2
 unsigned x_of(unsigned c) { return c % kMeshW; }
@@ -43,6 +46,21 @@ bool has_neighbor(unsigned c, unsigned d) {
       return y_of(c) < kMeshH - 1;
     default:
       return x_of(c) > 0;
+  }
+}
+
+// the cluster beyond link d, or kClusters at an edge
+unsigned neighbor_of(unsigned c, unsigned d) {
+  if (!has_neighbor(c, d)) return kClusters;
+  switch (d) {
+    case 0:
+      return c - kMeshW;
+    case 1:
+      return c + 1;
+    case 2:
+      return c + kMeshW;
+    default:
+      return c - 1;
   }
 }
 
@@ -94,24 +112,41 @@ void Tb::note(const char *fmt, ...) {
   fflush(stdout);
 }
 
-// port rules at the wrapper: a cluster in reset sends no flit, credit or
-// link-up, the masters are idle in a fabric reset, no interrupt, and tree
-// link-up live from its refill after a reset of both on, through either reset alone
+// port rules at the wrapper: a cluster whose mesh fabric is in reset sends no flit, credit or
+// link-up, and a mesh link-up falls only in the reset of the fabric on either side of the link,
+// so never in a cluster reset alone. The masters are idle in a fabric reset, no interrupt, and
+// tree link-up live from its refill after a reset of both on, through either reset alone.
 void port_checks(Tb &tb) {
   Valp_top2x2 *d = tb.dut;
-  if (!tb.checking || tb.cycle <= kResetLatency) return;
+  if (!tb.checking || tb.cycle <= kResetLatency) {
+    tb.mesh_link_up = (uint32_t)get_bits(d->o_mesh_link_up, 0, kClusters * kDirs);
+    return;
+  }
   for (unsigned c = 0; c < kClusters; c++) {
     if (get_bits(d->o_irq, c, 1)) tb.error("cluster %u: o_irq raised with no interrupt enabled", c);
     if (!tb.axi_rst_n && tb.axi_rst_cycles >= 2 && get_bits(d->o_axi_request, c, 1))
       tb.error("cluster %u: AXI4 master request during the fabric reset", c);
-    if (tb.unit_rst_n[c] || tb.rst_cycles[c] < 2) continue;
+    if (tb.mesh_rst_n[c] || tb.mesh_rst_cycles[c] < 2) continue;
     unsigned mesh_valid = (unsigned)get_bits(d->o_mesh_valid, c * kDirs, kDirs);
     unsigned mesh_up = (unsigned)get_bits(d->o_mesh_link_up, c * kDirs, kDirs);
     unsigned credit = (unsigned)get_bits(d->o_mesh_credit, c * kDirs, kDirs);
-    if (mesh_valid) tb.error("cluster %u: flit sent (valid %#x) in reset", c, mesh_valid);
-    if (mesh_up) tb.error("cluster %u: mesh link-up %#x in reset", c, mesh_up);
-    if (credit) tb.error("cluster %u: mesh credit returned (%#x) in reset", c, credit);
+    if (mesh_valid) tb.error("cluster %u: flit sent (valid %#x) in a reset of both", c, mesh_valid);
+    if (mesh_up) tb.error("cluster %u: mesh link-up %#x in a reset of both", c, mesh_up);
+    if (credit) tb.error("cluster %u: mesh credit returned (%#x) in a reset of both", c, credit);
   }
+  uint32_t link_up = (uint32_t)get_bits(d->o_mesh_link_up, 0, kClusters * kDirs);
+  for (unsigned c = 0; c < kClusters; c++)
+    for (unsigned dir = 0; dir < kDirs; dir++) {
+      unsigned bit = c * kDirs + dir;
+      if (!((tb.mesh_link_up >> bit) & 1) || ((link_up >> bit) & 1)) continue;
+      unsigned other = neighbor_of(c, dir);
+      if (other >= kClusters) continue;
+      bool fabric_reset = !tb.mesh_rst_n[c] || (tb.both_history[other] & kRecentMask) != kRecentMask;
+      if (!fabric_reset)
+        tb.error("cluster %u: mesh link-up toward %u fell outside a reset of both (cluster resets %d%d%d%d)", c, dir,
+                 tb.rst_n[0], tb.rst_n[1], tb.rst_n[2], tb.rst_n[3]);
+    }
+  tb.mesh_link_up = link_up;
 
   // the tree resets only while both resets are asserted, and refills from the release of either
   bool both = false;
@@ -155,8 +190,16 @@ void Tb::step() {
     resets |= (uint8_t)(rst_n[c] << c);
     rst_history[c] = rst_history[c] << 1 | rst_n[c];
     unit_rst_n[c] = (rst_history[c] >> kResetLatency) & 1;
+    both_history[c] = both_history[c] << 1 | (rst_n[c] || axi_rst_n);
+    mesh_rst_n[c] = (both_history[c] >> kResetLatency) & 1;
   }
   dut->i_rst_n = resets;
+  if (axi_rst_n && resets == (1u << kClusters) - 1) all_released = true;
+  if (all_released && !axi_rst_n && resets != (1u << kClusters) - 1 && !both_reported) {
+    both_reported = true;
+    error("reset: the fabric reset and a cluster reset low together after power-up, which only the reset of the "
+          "whole mesh may do");
+  }
 
   // the units' flops and their reset are random until the first reset has reached them
   ctx->assertOn(cycle > kResetLatency);
@@ -178,7 +221,10 @@ void Tb::step() {
   for (auto &fn : committers) fn();
 
   cycle++;
-  for (unsigned c = 0; c < kClusters; c++) rst_cycles[c] = unit_rst_n[c] ? 0 : rst_cycles[c] + 1;
+  for (unsigned c = 0; c < kClusters; c++) {
+    rst_cycles[c] = unit_rst_n[c] ? 0 : rst_cycles[c] + 1;
+    mesh_rst_cycles[c] = mesh_rst_n[c] ? 0 : mesh_rst_cycles[c] + 1;
+  }
   axi_rst_cycles = axi_rst_n ? 0 : axi_rst_cycles + 1;
   if (budget && cycle >= budget && !watchdog_fired) {
     watchdog_fired = true;

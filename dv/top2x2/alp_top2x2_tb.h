@@ -204,6 +204,15 @@ class Tb {
   bool unit_rst_n[kClusters] = {true, true, true, true};
   uint64_t rst_history[kClusters] = {~0ull, ~0ull, ~0ull, ~0ull};
   unsigned rst_cycles[kClusters] = {};
+  // a cluster's mesh fabric reset, from a reset of both, seen with the same latency
+  bool mesh_rst_n[kClusters] = {true, true, true, true};
+  uint64_t both_history[kClusters] = {~0ull, ~0ull, ~0ull, ~0ull};
+  unsigned mesh_rst_cycles[kClusters] = {};
+  uint32_t mesh_link_up = 0;
+  // every reset has been released once: a reset of both is then the reset of the whole mesh,
+  // which a scenario never applies again
+  bool all_released = false;
+  bool both_reported = false;
   unsigned axi_rst_cycles = 0;
   uint64_t fabric_release_cycle = 0;
   uint32_t bar_link_seen = 0;
