@@ -56,8 +56,12 @@ assertions on. Flops and RAMs start from random values (``--x-initial unique`` a
        80% of the time. Up to four transfers of one direction are outstanding. Responses must
        come only for accepted transfers and stay stable until taken.
    * - port checks
-     - Every cycle from the second cycle of the first reset. A cluster in reset from its second
-       cycle sends no flit, no credit and no mesh link-up. No cluster raises an AXI4 master
+     - Every cycle from the second cycle of the first reset. A cluster whose mesh fabric is in
+       reset, from the second cycle of a reset of both, sends no flit, no credit and no mesh
+       link-up. A mesh link-up toward a neighbor falls only in the mesh fabric reset of the
+       cluster or of that neighbor, so never in a cluster reset alone. After the boot the
+       fabric reset is never low together with a cluster reset, because a reset of both is
+       the reset of the whole mesh. No cluster raises an AXI4 master
        request from the second cycle of a fabric reset, and none raises an interrupt. Barrier
        link-up is low from the second cycle of a reset of both and rises on every inner link 16
        or 17 cycles after it (specified 16), and from then on may never fall, in particular not
@@ -141,10 +145,10 @@ each cluster, above the image and the stacks.
    * - ``alp_mesh_fault.c``
      - The host names a mode and a victim cluster in ``MAILBOX[24]`` and ``[25]``. In phase A
        (``MAILBOX[26]`` = 1) the threads of the other clusters store to and load from their
-       words in every other cluster, four times. A load or store whose request or answer
-       crosses the victim has its result stored to a local sink word and its store error read
-       after a FENCE, and when the victim is held in reset that error must be set. Every other
-       access must return its data and leave no store error. In phase B (``MAILBOX[26]`` = 2)
+       words in every other cluster, four times. A load or store to the victim has its result
+       stored to a local sink word and its store error read after a FENCE, and when the victim
+       is held in reset that error must be set. Every other access, also one whose request or
+       answer crosses the victim, must return its data and leave no store error. In phase B (``MAILBOX[26]`` = 2)
        all four clusters, the victim included, run checked word traffic as in
        ``alp_mesh_traffic.c`` on fresh words.
    * - ``alp_mesh_restart.c``
@@ -225,16 +229,16 @@ Tests
      - Cluster (1,0) is held in reset from the end of the boot. The other three run phase A of
        ``alp_mesh_fault`` with ``TICK_PERIOD`` 256, so they send to (1,0) and through it. Then
        (1,0) is released, swept, loaded and started, and all four run phase B.
-     - Every access that crosses (1,0) fails: a store sets the store error, a load leaves poison
-       in its sink word (``SLVERR`` on a window read). The ``ERR_MESH`` counts of the three live
-       clusters add up to exactly one per such access. Phase B passes in all four clusters.
+     - Every access to (1,0) fails: a store sets the store error, a load leaves poison in its
+       sink word (``SLVERR`` on a window read). Every access through (1,0) returns its data.
+       ``ERR_MESH`` of the three live clusters stays 0. Phase B passes in all four clusters.
    * - ``top2x2-reset_forwarding``
      - The same program with (1,0) as the victim. In phase A, in a cycle in which (1,0) sends a
        flit and a neighbor sends one toward it, (1,0) is reset for 16 cycles. It then rejoins
        for phase B.
-     - Nothing hangs: every access of phase A ends with data, an error answer or a timeout, and
-       every access that does not cross (1,0) returns its data. Phase B passes in all four
-       clusters, so no virtual channel stays held.
+     - Nothing hangs: every access to (1,0) ends with data or an error answer, and every other
+       access, through (1,0) or not, returns its data. ``ERR_MESH`` of the live clusters stays 0.
+       Phase B passes in all four clusters, so no virtual channel stays held.
    * - ``top2x2-reset_receiving``
      - The same with (1,1) as the victim, the target of most of the traffic that crosses it.
      - As ``top2x2-reset_forwarding``.
@@ -247,7 +251,8 @@ Tests
        leave ``BLK_ERROR`` clear and ``ERR_MESH`` unchanged, and every word of the destination
        reads as written while the words next to it keep their values. The move beyond
        ``MEM_SIZE`` fails and adds 16 to ``ERR_MESH`` of (0,0) and nothing elsewhere. The move to
-       the cluster in reset fails and adds 16 in (0,0) and 32 over the live clusters. The
+       the cluster in reset, whose mesh interface answers each line write with an error
+       acknowledgment, fails and adds 16 in (0,0) and nothing in the other live clusters. The
        program passes its own checks.
    * - ``top2x2-block_reset_receiver``
      - ``alp_mesh_traffic`` is loaded but not started, and ``TICK_PERIOD`` of (0,0) is 256.
@@ -257,8 +262,9 @@ Tests
        (1,1), reached through (1,0), and then both again with a reset of 16 cycles. After each
        reset the receiver's sweep is awaited, the words next to the block are written, and
        (0,0) moves a new block to the same offset.
-     - The cut move completes within 40,000 cycles with ``BLK_ERROR`` set and adds 1 to 32 to
-       ``ERR_MESH`` of (0,0). ``BLK_STATUS[8]`` clears in both clusters. The next move
+     - The cut move completes within 40,000 cycles with ``BLK_ERROR`` set and adds 1 to 16 to
+       ``ERR_MESH`` of (0,0), one for each line answered with an error, and nothing in the
+       other live cluster. ``BLK_STATUS[8]`` clears in both clusters. The next move
        completes without ``BLK_ERROR`` and without a count in any cluster, and every word of
        the block reads as written while the words next to it keep their values.
 
@@ -329,7 +335,19 @@ per VC, returns credits after 1 to 4 cycles, and leaves 20% of the cycles withou
 neighbor restarts from four credits per VC only after it has seen the cluster's link-up fall and
 rise again. When the cluster's link-up falls, the neighbor ends what was open, holds its own
 link-up low for 2 to 7 cycles and raises it again. A flit from the cluster is an error while the
-neighbor's link-up is low, except in the first two cycles (see Limits).
+neighbor's link-up is low, except in the first two cycles (see Limits). The cluster's link-up
+falls only in a reset of both, which is the reset of the whole mesh at power-up, so a packet
+cut by such a fall is an error.
+
+The testbench follows every cluster reset at the port. A request or line write sent to the
+cluster that is open when the units' reset begins, or that is sent before they leave it, must
+get exactly one answer: its data, or an error answer from the cluster (``err`` set, ``poison``
+for a load, LR, SC or AMO, ``ack`` for a store, cbo or line write), and an error answer never
+before the units' reset began. A data answer taken before the units leave reset is compared with
+the value from before the reset, and one taken later, which the cluster may have formed either
+before the reset or after the sweep, is counted and not compared. The words that a store caught
+by the reset may or may not have written are no longer known to the requester. Packets through
+the cluster are not touched by its reset and must arrive as always.
 
 Behind the links the testbench holds the other 15 clusters of a 4 x 4 mesh, with the cluster
 under test at (0,0). Each has a memory that answers the remote requests it receives, from the
@@ -375,16 +393,61 @@ from its issue to its answer.
        traffic again.
      - Each fault ends as the table below gives, and ``ERR_MESH`` is read after each one.
    * - ``top-mesh_reset_cluster``
-     - Random traffic, and a line write of the west neighbor open after two data flits when the
-       cluster is reset for 16 cycles. A load of a word that the reset cleared waits on the
-       south link.
-     - Link-up falls on all four links and rises again, the load goes out in the first cycle
-       that the link allows and reads zero, requests caught by the reset may go unanswered
-       but every answer is right, and traffic then completes. ``ERR_MESH`` reads 0 at the end.
+     - Random traffic into and through the cluster, and a line write of the west neighbor held
+       after two flits until the cluster's reset of 16 cycles has begun. A word written before
+       the reset is loaded from the south link in the first cycle in which the units are out of
+       reset.
+     - No link-up falls. Every request caught by the reset gets exactly one answer, the line
+       write one error acknowledgment, the load is taken in that first cycle and reads the zero
+       of the sweep, and traffic then completes. ``ERR_MESH`` reads 0 at the end.
    * - ``top-mesh_reset_fabric``
      - Random traffic and a fabric reset of 16 cycles, with a load presented on the south link
        in the first cycle after it.
      - No link-up falls, every request is answered correctly, and ``ERR_MESH`` stays 0.
+   * - ``top-mesh_reset_requests-reduced``
+     - While the cluster is in reset for 300 cycles, the four neighbors send it on both VCs a
+       load, store, LR, SC and AMO of every size and kind, each cbo, and a line write each, and
+       one load with a bad ``ret_par``.
+     - Each request and line write gets exactly one error answer from the cluster before the
+       reset ends, with ``poison`` for a load, LR, SC or AMO and ``ack`` for the others. The load
+       with a bad ``ret_par`` gets none. No link-up falls, and ``ERR_MESH`` reads 0 after it.
+   * - ``top-mesh_reset_slices-reduced``
+     - Six rounds of 16 loads, stores and AMOs from the four neighbors to lines that miss in
+       their slices, and a cluster reset of 1, 1, 2, 4, 16 and 1 cycles once the slices hold 1
+       to 3 of them (the scoreboard's open requests).
+     - Each request gets exactly one answer, and there are at least as many error answers as
+       requests open at the slices in the last cycle before the units' reset. A data answer
+       carries zero, the value of the never-written word before and after the sweep. Some
+       request is open at a slice at some reset. No link-up falls.
+   * - ``top-mesh_reset_line_in-reduced``
+     - A line write of the west and of the south neighbor, held after 1 to 4 flits for eight
+       cycles and until the cluster's reset of 1 or 16 cycles has begun, then sent on.
+     - Each gets exactly one acknowledgment, with the error bit. The neighbor's next line write
+       reads back whole. No link-up falls, and ``ERR_MESH`` reads 0.
+   * - ``top-mesh_reset_line_out-reduced``
+     - The cluster's remote move of 1 KB to the east neighbor, which holds every acknowledgment
+       and holds back its VC 0 credits after 1 to 5 flits, then a cluster reset of 16 or of 1
+       cycle once no flit has come for 40 cycles. The credits and then the acknowledgments are
+       sent after the reset, and a second move follows.
+     - Every line write at the neighbor is whole with the block's words or ends in an error
+       tail, at most one per reset and at least one over the ten resets. ``ERR_MESH`` counts
+       each held acknowledgment, dropped for its old run. The second move arrives whole, no
+       link-up falls, and every credit is back.
+   * - ``top-mesh_reset_transit-reduced``
+     - The west neighbor sends 600 requests to clusters east of the cluster, whose answers turn
+       from east to south in it, and three line writes to the east neighbor, while the cluster
+       is in reset for 300 cycles.
+     - Every packet arrives unchanged on its XY link, in order, and every answer carries its
+       data. Packets cross during the reset. No link-up falls, and ``ERR_MESH`` reads 0.
+   * - ``top-mesh_reset_first-reduced``
+     - Two words written from the south and the east link, a cluster reset of 16 and then of
+       1 cycle, and a load of one word and a store to the other, taken from the two links in
+       the first cycle in which the units are out of reset, then a load of the stored word.
+     - The first load reads the zero of the sweep, the store is acknowledged without an error,
+       and the last load reads the stored value. No link-up falls.
+   * - ``top-mesh_reset_answers``
+     - The six scenarios above, one after the other, on the full build.
+     - As each of them.
    * - ``top-mesh_hol``
      - ``mesh_hol.c`` on threads 0 to 27 with ``TICK_PERIOD`` 0x10000, every neighbor sending
        without gaps and answering after 10 cycles. The host steers the phases through
@@ -431,7 +494,10 @@ from its issue to its answer.
 Results
 -------
 
-Measured on the reduced build with seed 11, by the ``top2x2-*`` targets.
+Measured on the reduced build with seed 11, by the ``top2x2-*`` targets. The rows of
+``top2x2-held``, ``top2x2-reset_forwarding``, ``top2x2-reset_receiving``, ``top2x2-block_remote``
+and ``top2x2-block_reset_receiver`` were measured under the earlier reset rule, in which a
+cluster in reset was a down link to its neighbors, and with the checks of that rule.
 
 .. list-table:: Results
    :header-rows: 1
@@ -510,7 +576,8 @@ in (1,1) and in (0,0), once for the command and once for its line writes.
 
 The single-cluster mesh tests ran on the full build with seed 7. Apart from ``top-mesh_hol``,
 the figures below were taken before the reference-model scoreboard was attached to every run,
-and they were not repeated for this release.
+and they were not repeated for this release. The row of ``top-mesh_reset_cluster`` was
+measured under the earlier reset rule, in which the cluster's links went down in its reset.
 
 .. list-table:: Single-cluster mesh results
    :header-rows: 1

@@ -42,8 +42,13 @@ and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
        tree inputs and link-up low. A flit sent on a down link is an error.
    * - port rules in reset
      - From the second cycle of a cluster reset as the units see it, the reset
-       latency after ``i_rst_n``: no flit, mesh link-up low,
-       no credit, no interrupt, AXI4-Lite READY low. From the second cycle of
+       latency after ``i_rst_n``: no interrupt and AXI4-Lite READY low. From the
+       second cycle of the mesh fabric's reset, the reset latency after the first
+       cycle in which both resets are low: no flit, mesh link-up low and no credit.
+       A mesh link-up may fall only in the mesh fabric's reset or within four
+       cycles of a fall of the neighbor's link-up, so never in a cluster reset
+       alone. After power-up both resets may never be low in the same cycle, because a reset
+       of both is the reset of the whole mesh. From the second cycle of
        a fabric reset: every VALID that the cluster drives on either AXI port
        low, AXI4-Lite READY low and barrier link-up low. The barrier tree runs
        on the fabric reset, so its link-up may stay high through a cluster
@@ -300,11 +305,17 @@ Targets).
        neighbors must be written, each cut line must hold its words or its old zeros,
        ``ERR_MESH`` must count exactly the error answers that the neighbor receives, its next
        line write must arrive whole, and every link must hold four credits of every VC at
-       the end. Then the cluster resets for 1 and for 16 cycles in an incoming line write
-       from the west, and in its own remote move to the east neighbor, which keeps its
-       link-up low for 2 to 7 or for 60 cycles after the fall. The next line write from the
-       west and the next remote move must arrive whole, and every link must hold all its
-       credits again.
+       the end. Then the cluster resets for 1 and for 16 cycles while the west neighbor's
+       two line writes into it are on their way, the neighbor stopping after 1 to 9 flits
+       until the reset has begun. Each line write must get exactly one acknowledgment, the
+       one that was open with the error bit, and a line acknowledged without an error after
+       the reset must hold its words, any other line zeros. Then the cluster resets for 1
+       and for 16 cycles in its own remote move to the east neighbor, which holds every
+       acknowledgment. Each line write at the neighbor must be whole with the block's words
+       or end in an error tail, at most one of them so. The held acknowledgments are sent
+       after the reset, and ``ERR_MESH`` must count each one. No mesh link-up may fall in the
+       cluster's resets, the next line write from the west and the next remote move must
+       arrive whole, and every link must hold all its credits again.
    * - ``top-bar_fabric-reduced``
      - reduced
      - The cluster is the tree root with its east and south links up. Barrier 1 is scoped
@@ -536,8 +547,10 @@ Targets).
    * - ``top-reset_busy``
      - full
      - A cluster reset while four block moves wait on a slow AXI4 memory and the mesh
-       neighbors have requests in flight. Afterwards the links must come up, the status
-       registers must read their reset values, the block engine must go idle with the
+       neighbors keep sending requests into and through the cluster. No mesh link-up may
+       fall, every request sent to the cluster must get exactly one answer, its data or an
+       error answer from the cluster, and every request through it its data. Afterwards the
+       status registers must read their reset values, the block engine must go idle with the
        blocks holding the zeros of the sweep, new mesh traffic and two moves must complete,
        and ``e2e`` must pass on the same cluster.
    * - ``top-stale_epoch-reduced``
@@ -604,9 +617,12 @@ scoreboard and the 2 x 2 testbench delay their view in the same way. At power-up
 flop, including those of the reset pipeline, starts random, so the units are in an unknown
 state until the first reset has reached them. The testbenches therefore turn the RTL
 assertions on, and begin their port checks, only from the cycle after the reset latency.
-``top-reset_line`` does not check ``ERR_MESH`` after the cluster's own resets, because
-acknowledgments of line writes sent before such a reset still arrive after it, and the
-specification does not say whether they are counted.
+The mesh scenarios of the single-cluster testbench follow every cluster reset at the port
+(section Single-cluster mesh neighbors of the 2 x 2 top chapter). A request to the cluster
+that is open at a cluster reset, or sent before the units leave it, must get exactly one
+answer: its data, or an error answer from the cluster in the form the specification gives,
+never before the units' reset began. A request or line write through the cluster is never
+touched by the reset.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -781,6 +797,12 @@ Cover points
        router
      - ``top-reset_pulse``, ``top-reset_fabric_block``, ``top-reset_orphan``,
        ``top-reset_line``
+   * - requests of every kind and line writes sent to a cluster in reset, requests held by
+       its slices at a reset of 1 to 16 cycles, line writes into and out of the cluster cut
+       by its reset, packets through a cluster in reset, and requests taken in the first
+       cycle after the reset
+     - ``top-mesh_reset_requests-reduced`` and the other ``top-mesh_reset_*-reduced``
+       scenarios, ``top-mesh_reset_answers``
    * - a remote miss and a local access to one line in consecutive cycles
      - ``top-corner-hitmiss``
    * - repartition with dirty lines and open misses, scratchpad through both
@@ -832,15 +854,14 @@ The plan named these cases for the mesh and the block engine before their RTL ex
      - covered by
    * - a cluster forwarding a block line write is reset after it has sent the head and one
        data flit to the next cluster
-     - the next router ends the packet with an error tail, the mesh interface drops and
-       counts it and answers the requester with an error, the VC is free for the next
-       packet, and the reset cluster's link-up stays low until its input buffers are empty
-     - No directed test. ``make test-router`` cuts packets by link-down events on every
-       port, and ``top2x2-reset_forwarding`` resets a forwarding cluster in the middle of
-       remote loads and stores, but no test cuts a line write.
+     - the router of the reset cluster keeps forwarding, so the line write arrives whole
+     - ``top-mesh_reset_transit-reduced`` (line writes and requests from the west to the
+       east neighbor through a cluster in reset), ``top2x2-reset_forwarding``
    * - a request to a cluster that is in reset
-     - the packet is ejected as undeliverable and the requester gets an error response
-     - ``top2x2-held`` (loads and stores) and ``top2x2-block_remote`` (a remote block move)
+     - the cluster's own mesh interface answers it with an error response, which no cluster
+       counts in ``ERR_MESH``
+     - ``top-mesh_reset_requests-reduced`` (every kind of request and line writes),
+       ``top2x2-held`` (loads and stores) and ``top2x2-block_remote`` (a remote block move)
    * - a block move from a bank to AXI4 right after a slice FLUSH and a FENCE
      - the block engine reads the data written back by the flush
      - No test. The top-level block scenarios move data that the window or the engine
