@@ -215,7 +215,6 @@ bool cluster_resets(Tb &tb, MeshWorld &w, RunBook &book, unsigned short_resets) 
     bool last = i == short_resets;
     unsigned low = last ? kLastResetCycles : 1 + tb.rnd(4);
     unsigned high = last ? tb.reset_latency + 2 : 2 + tb.rnd(20);
-    w.cluster_reset();
     tb.retire.cluster_reset();
     book.reset();
     tb.rst_n = false;
