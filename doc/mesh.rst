@@ -8,19 +8,27 @@ router ejects to it. At the target cluster it passes good requests to their home
 sends each slice answer back as a response packet. Packet formats, VC assignment and the
 outcome of each faulty packet are given in the interface specification (section Mesh links).
 
+The interface, the router and the run register form the mesh fabric, which a reset of both
+cluster ports resets. A cluster reset alone leaves the fabric running: the interface answers
+what the cluster can no longer answer, and the run register counts the answers the cluster is
+still owed, so that a run is used again only once none of its answers can arrive.
+
 =========================== ======================================================================
 Module                      Contents
 =========================== ======================================================================
 ``alp_mesh_if``             Ejection buffers and credit return, egress request queues, slice
-                            response queue, drop pulse
+                            response queue, drop pulse, error tail of a cut line write, line
+                            writes refused without a run
 ``alp_mesh_if_inject``      Injection credits, round robin over the packet sources, output register
 ``alp_mesh_if_rx_req``      Checks of the request network, answers given without an access
-``alp_mesh_if_table``       Remote request table, slice queues, the port to the cache switch
+``alp_mesh_if_table``       Remote request table, slice queues, the port to the cache switch,
+                            error answers of the entries a cluster reset leaves open
 ``alp_mesh_if_line``        Two buffers of incoming line writes, handover to the block engine,
                             line write acknowledgments
 ``alp_mesh_if_rx_rsp``      Checks of the response network, delivery to the threads and the block
-                            engine
-``alp_mesh_run``            Run register of the cluster, outside the interface (section Run)
+                            engine, answer counting, error answers without a run
+``alp_mesh_run``            Run register of the cluster and the count of answers owed per run,
+                            outside the interface (section Run)
 =========================== ======================================================================
 
 Ports
@@ -30,10 +38,18 @@ Ports
 Port                   Dir   Width Description
 ====================== ===== ===== ===============================================================
 ``i_clk``              in    1     Clock
-``i_rst_n``            in    1     Reset, synchronous, active low
+``i_rst_n``            in    1     Mesh fabric reset, synchronous, active low
+``i_cluster_rst_n``    in    1     The cluster is in reset, from the interface's leaf of the
+                                   cluster reset pipeline, active low
 ``i_mem_size``         in    22    ``MEM_SIZE`` of the control block, bound of a remote offset
 ``i_slice_subst``      in    8 × 3 ``SLICE_SUBST`` of the control block
-``i_run``              in    2     Run of the cluster (section Run)
+``i_run_valid``        in    1     The cluster has a run (section Run)
+``i_run``              in    2     Run of the cluster
+``i_run_idle[r]``      in    4     Run ``r`` owes no answer
+``o_sent_valid``       out   1     The head of a request or line write enters the router
+``o_sent_run``         out   2     Its run
+``o_answered_valid``   out   1     An answer to this cluster has been taken on the response network
+``o_answered_run``     out   2     Its run
 ``o_inj_valid``        out   1     Flit valid toward the router's local port
 ``o_inj_flit``         out   134   ``flit_t`` toward the router
 ``i_inj_credit[v]``    in    4     Credit return for VC ``v`` from the router
@@ -58,6 +74,7 @@ Port                   Dir   Width Description
 ``o_be_tx_ready``      out   1     The flit is injected
 ``o_be_ack_valid``     out   1     A line write acknowledgment has arrived, always accepted
 ``o_be_ack_id``        out   5     Line slot of the acknowledged line write
+``o_be_ack_gen``       out   2     Generation of that line slot
 ``o_be_ack_err``       out   1     The line write failed at its destination
 ``o_be_rx_valid``      out   1     Flit of a line write from another cluster
 ``o_be_rx_flit``       out   134   The flit (``flit_t``)
@@ -66,6 +83,10 @@ Port                   Dir   Width Description
 ``i_be_rx_done_err``   in    1     That line write failed
 ``o_err_drop``         out   1     One pulse per dropped packet, counted in ``ERR_MESH``
 ====================== ===== ===== ===============================================================
+
+``alp_cluster`` connects ``i_rst_n`` to the mesh fabric's own reset pipeline and
+``i_cluster_rst_n`` to the interface's leaf of the cluster pipeline. Both have a latency of
+two cycles (interface specification, section Reset).
 
 The parameters are ``MESH_X`` and ``MESH_Y``, the position of the cluster, ``TABLE_ENTRIES``
 (8), the entries of the remote request table, and ``SLICE_CAP`` (4), the entries that one home
@@ -100,7 +121,16 @@ every flit of the packet. ``o_be_tx_ready`` is the injection grant and is raised
 cycle as ``i_be_tx_valid``. While a line write is open on VC 0, no request from the VC 0
 egress queue is injected, so the flits of two packets never interleave on one VC.
 
-Six sources share the injection port:
+While ``i_run_valid`` is low the interface sends nothing of its own cluster. A request from
+the switch is taken when the response register toward the switch is empty and is answered
+there in the next cycle with an error response (``err`` set, ``ack`` for a store or cbo and
+``poison`` otherwise, ``slot``, ``gen`` and ``epoch`` copied). The engine's line writes are
+taken one flit a cycle, and the tail is answered two cycles later with an error
+acknowledgment that carries the head's ``id`` and ``gen``. A line write taken this way is
+finished this way even if a run comes back before its tail. Neither answer passes the router,
+changes a count or is counted in ``ERR_MESH``.
+
+Seven sources share the injection port:
 
 ===================== ===================================================
 Source                VC
@@ -111,6 +141,7 @@ Line writes           0
 Slice responses       ``2 + id[0]``
 Answers               ``2 + id[0]``, or 2 for a line write acknowledgment
 Line acknowledgments  2
+Owed error answers    ``2 + id[0]``
 ===================== ===================================================
 
 A source may send when the interface holds a credit for its VC. A round robin over those
@@ -156,7 +187,8 @@ Packet                                                           Outcome
 Response with a good head, one flit                              Delivered on ``o_meg_rsp``
 Line write acknowledgment with a good head, one flit             Delivered on ``o_be_ack_*``
 Bad parity, wrong ``dst``, ``undeliv`` set, another kind, a      Dropped and counted
-``run`` other than ``i_run``, or more than one flit
+``run`` other than ``i_run`` or no run, a ``run`` that owes no
+answer with ``src`` the own id, or more than one flit
 ================================================================ =====================================================
 
 A request with bad return parity is dropped, because an answer could reach the wrong thread.
@@ -188,8 +220,19 @@ Remote request table
 
 A good request takes one of eight table entries when it leaves its ejection buffer. The entry
 holds the request until the cache switch takes it, and the requester's ``slot``, ``gen`` and
-``run`` until the slice's answer is injected, when the entry is freed. The home slice of a
+``run`` until its answer is injected, when the entry is freed. The home slice of a
 request is looked up through ``i_slice_subst`` as the flit enters its ejection buffer.
+
+An entry is marked answered when its slice answer enters the response queue. In every cycle
+of a cluster reset, each entry in use that is not marked answered is marked owed, the slice
+queues are emptied and nothing is shown to the switch. The slices are reset with the cluster,
+so no slice answers an owed entry later. The lowest owed entry is loaded into a register, from
+which its error answer is injected like the answers in the table of section Receiving, with
+``ack`` for a store and ``poison`` otherwise. The entry is freed when that answer is injected.
+A slice answer taken in the last cycle before a reset is therefore sent as it is, an entry
+whose answer the slice offers in the first cycle of the reset gets the error answer, and no
+entry is answered twice. Owed entries keep their room until they are freed, so new requests
+after the reset wait for it as for any busy entry.
 
 One slice may hold at most four entries (``SLICE_CAP``). A request finds no room when its
 slice holds four entries or all eight are in use. It then stays at the head of its ejection
@@ -240,9 +283,20 @@ An incoming line write is held in one of two five-flit buffers until its tail ha
 checked, so the block engine never sees a packet that ends in an error tail. The buffer then
 hands the head and the four data flits over in order while the other buffer takes the next
 line write, so line writes arrive back to back at one flit a cycle. With the head, the return
-fields enter a four-entry queue, and the head is held back while that queue is full. Each
-``i_be_rx_done_valid`` pairs with the oldest entry and sends one ``PKT_LINE_ACK`` whose
-``err`` is ``i_be_rx_done_err``.
+fields enter a four-entry ring, and the head is held back while the ring is full. Each
+``i_be_rx_done_valid`` pairs with the oldest entry that waits for the engine and gives it
+``i_be_rx_done_err``. The oldest entry is acknowledged with one ``PKT_LINE_ACK`` once it has
+its result.
+
+A cluster reset fails every line write that the interface still holds for the engine. In
+every cycle of the reset, each ring entry that waits for the engine gets an error result, and
+each full buffer is marked failed. A failed buffer is dropped whole in one cycle when it
+reaches the read side, in or after the reset. If its head had not been handed over, its return
+fields enter the ring with an error result, which needs room in the ring. If the engine had
+its head already, the ring entry that the reset failed answers it, and the rest of its flits
+are dropped, so the engine never sees data flits without their head. A line write still
+arriving when the reset begins is ended at once, and is answered with an error acknowledgment
+when its tail arrives. None of these is counted in ``ERR_MESH``.
 
 A line write whose head has been taken stays open until its tail arrives, and the interface sets
 no time limit on it. A sender finishes every packet it has started for as long as its link stays
@@ -289,26 +343,53 @@ A good ``PKT_RSP`` becomes a ``crsp_t`` on ``o_meg_rsp`` with ``dst`` set to ``m
 0 and the packet's ``id``, and ``ack``, ``slot``, ``gen``, ``epoch``, ``data``, ``poison``, ``err`` and
 ``missed`` copied. The thread drops and counts a load answer whose slot or generation no longer
 matches, and an acknowledgment of a remote store whose epoch is not its current one. A good
-``PKT_LINE_ACK`` raises ``o_be_ack_valid`` for one cycle with its ``id`` and ``err``. The
+``PKT_LINE_ACK`` raises ``o_be_ack_valid`` for one cycle with its ``id``, ``gen`` and ``err``. The
 response checker waits only for ``i_meg_rsp_ready``, never for the request network.
 
 Run
 ---
 
-``alp_mesh_run`` holds the run of the cluster, a two-bit count (``RUN_W``) on its own leaf of the
-reset pipeline. It advances by one in the first cycle of every cluster reset and is cleared only
-in a cycle in which both the fabric reset and its cluster reset leaf are asserted, as at
-power-up. A fabric reset alone leaves it unchanged. The interface writes the run into every
-request and line write it sends, and the target echoes it in the answer. The response checker
-drops a response or line write acknowledgment whose ``run`` differs from ``i_run`` and counts it,
-so an answer to a request sent before a cluster reset never completes a load, a ``FENCE`` or a
-block move of the new run, although the threads' and the engine's own return fields restart at
-the same values after every reset. The run changes only in reset, when the ejection buffers are
-empty, so the compare is a two-bit comparison with the head of the response buffer and adds no
-register to the path.
+``alp_mesh_run`` holds the run of the cluster (``RUN_W``, two bits), a valid bit, and for each
+of the four runs a count of the answers the cluster is owed. It sits on its own leaf of the
+mesh fabric's reset pipeline and sees the cluster reset on the mesh interface's leaf. The
+interface writes the run into every request and line write it sends, and the target echoes
+it in the answer.
 
-An answer that arrives after three or more later cluster resets, or after a reset of both
-domains, can carry the current run again and is then taken as an answer of the current run.
+================= ===== ===========================================================================
+Register          Width Meaning
+================= ===== ===========================================================================
+``run_r``         2     Current run, or the run last used while there is none
+``valid_r``       1     The cluster has a run
+``count_r[r]``    16    Requests and line writes sent with run ``r`` whose answers have not arrived
+``zero_r[r]``     1     ``count_r[r]`` is zero
+``one_r[r]``      1     ``count_r[r]`` is one
+``in_reset_r``    1     The cluster was in reset in the last cycle
+================= ===== ===========================================================================
+
+A count rises by one when the head of a request or line write leaves the interface's output
+register for the router (``o_sent_valid``), and falls by one when the response checker takes a
+head flit on VC 2 or 3 with a good ``ret_par`` and ``src`` equal to the own id
+(``o_answered_valid``), whatever else the answer carries. An answer that finds its count at zero
+leaves it at zero, and the checker drops it and counts it in ``ERR_MESH``. The counts have 16
+bits, which holds the 32,400 answers that 32 threads (four load slots and 16 store epochs of
+63 remote stores each) and the block engine's 16 line slots can owe at most.
+
+In the first cycle of a cluster reset, and in every cycle while there is no run, the register
+searches the runs from ``run_r`` upward, wrapping, for one whose count is zero after the
+answers and requests of that cycle, and makes it current. ``run_r`` itself comes first, so a
+run that owes nothing is kept. If no run is free, ``valid_r`` falls and stays low until a count
+reaches zero. The search reads the zero flags and the cycle's two events rather than the
+counts, which keeps the adders off the choice. A head that leaves for the router in the first
+cycle of the reset was granted before it, and the choice sees it. A reset of both clears the
+counts and makes run 0 current.
+
+The response checker drops an answer whose ``run`` differs from ``i_run``, every answer while
+``i_run_valid`` is low, and an answer of this cluster whose run owes nothing. The run changes
+in the first cycle of a cluster reset, when every answer is dropped anyway, or when a run with
+a count of zero becomes current, whose answers the zero-count rule drops. An answer at the head
+of the response buffer is therefore never judged against a run it was not sent with, and the
+compare is a two-bit comparison and a 4:1 select of the zero flags, with no register added to
+the path.
 
 Drop pulse
 ----------
@@ -316,15 +397,44 @@ Drop pulse
 ``o_err_drop`` is high for one cycle for each dropped packet, one cycle after the drop. When
 both checkers drop in the same cycle, one pulse is held for the next cycle, and the request
 checker drops nothing while a pulse is held. Requests answered with an error response without
-a fault in the packet are not counted.
+a fault in the packet are not counted, and neither is any packet dropped while the cluster is
+in reset. The pulse of a drop just before a cluster reset can still appear in the first two
+cycles of the reset.
 
 Reset
 -----
 
-While ``i_rst_n`` is low, the ready outputs are low. From the second cycle of reset every valid
-output, ``o_ej_credit`` and ``o_err_drop`` are low and every buffer is empty. After
-reset the interface holds ``MESH_VC_DEPTH`` injection credits per VC. Packets that were inside
-the interface are lost, and their requesters' timeouts cover them.
+The interface has two resets. ``i_rst_n`` is the mesh fabric's reset, which only a reset of both
+cluster ports asserts. While it is low the ready outputs are low, and from its second cycle
+every valid output, ``o_ej_credit`` and ``o_err_drop`` are low and every buffer, queue and the
+table are empty. After it the interface holds ``MESH_VC_DEPTH`` injection credits per VC. Only
+a reset of the whole mesh asserts it, so no packet is lost by it.
+
+``i_cluster_rst_n`` is low while the cluster is in reset. The router port keeps running, and
+the interface keeps taking flits, returning credits and injecting answers. Toward the cache
+switch and the block engine every ready and valid output is low from the first cycle of the
+reset, and no input of theirs is taken, so a unit in reset never sees a handshake.
+
+============================================ ========================================================
+State when the cluster reset begins          Outcome
+============================================ ========================================================
+Request taken from the mesh during the reset Error answer when ``ret_par`` is good, none otherwise
+Line write taken from the mesh during the    Error acknowledgment at its tail when ``ret_par`` is
+reset, or still arriving                     good
+Table entry without a slice answer           Error answer (section Remote request table)
+Table entry whose slice answer is queued     The slice answer, as it is
+Line write buffered, handed to the engine in Error acknowledgment (section Line writes)
+whole or in part, and not done
+Response or acknowledgment taken             Taken off its run's count, dropped
+Answer held for the switch or the engine     Dropped
+Request in an egress queue                   Discarded, not counted in any run
+Line write of the engine being injected      Ended with an error tail, then the engine may send again
+============================================ ========================================================
+
+No packet dropped during the reset is counted in ``ERR_MESH``. From the first cycle after the
+reset, requests go to their home slices and line writes to the engine again. A reset of one
+cycle takes every step above in that cycle, and the error answers and the error tail are sent
+afterwards.
 
 Latency
 -------
@@ -345,19 +455,25 @@ Synthesis
 ---------
 
 ``make synth-unit UNIT=alp_mesh_if`` synthesizes the interface on its own with the full
-configuration and meets the 2.5 ns clock. The figures below were recorded with commit efd0e8b.
-The latest path runs from the head of a request ejection buffer through the checks to the
-table's choice of the next shown entry (``u_table.entry_sel_r``):
+configuration and meets the 2.5 ns clock. The figures below were recorded with commit 57bb6b1,
+which holds the reset handling and the run accounting. The latest path is still the one from
+the head of a request ejection buffer through the checks to the table's choice of the next
+shown entry (``u_table.entry_sel_r``). The owed answers leave the table from a register, so
+the reset handling adds no logic to that path.
 
 ==================================== ==========
 Result                               Value
 ==================================== ==========
-Cells                                24,218
-Registers                            6,335
-Area                                 3,532.0 um²
-Worst slack, unbuffered wide nets    -12 ps
-Spare time by the layout estimate    68 ps
+Cells                                24,806
+Registers                            6,390
+Area                                 3,599.6 um²
+Worst slack                          53 ps
+Spare time by the layout estimate    51 ps
 ==================================== ==========
+
+The run register was not synthesized on its own. Its latest path runs from the head of a
+response ejection buffer through the return parity, the source compare and the checker's
+grant to the choice of the next run, and crosses the interface's ports inside the cluster.
 
 The copy of ``i_mem_size`` is registered inside the interface to keep the offset check off the
 port's input budget. It follows a change one cycle late, which is harmless because
@@ -371,9 +487,20 @@ is injected without a credit and no credit exceeds ``MESH_VC_DEPTH``, that only 
 source sends on VC 0 while its packet is open, that a request enters the table only with room
 for its slice, that no slice holds more than ``SLICE_CAP`` entries, that the request shown to
 the switch is the head of its slice queue, that no entry is freed or shown unless it is in
-use, that every slice answer finds room, that held outputs stay stable, and that the block
-engine never reports more dones than heads it was given. Each checker has a cover point for
-every drop reason, for refused requests, for a full table and for a slice at its cap.
+use, that every slice answer out of reset finds room, that held outputs stay stable, and that
+the block engine never reports more dones than heads it was given.
+
+For the resets and the run they check that a slice answers only an entry in use that is
+neither answered nor owed, that an entry is freed once, either by its slice answer or by its
+error answer, that an owed entry has no queued answer, that the acknowledgment ring keeps its
+pointers in order and takes a failed line only when nothing waits for the engine, that nothing
+is committed, pushed to the table or counted as a drop during a cluster reset, that no port
+toward the cache switch or the block engine is active then, that no request leaves and a line
+write leaves only its error tail during it, and that every head counted as sent carries the
+current, valid run. ``alp_mesh_run`` checks its zero and one flags against the counts, that no
+count exceeds the most answers that can be owed, that a run it chooses owes nothing, and that
+the run changes only when it chooses. Each checker has a cover point for every drop reason, for
+refused requests, for a full table and for a slice at its cap.
 
 Verification
 ------------
@@ -387,6 +514,17 @@ from the bit positions of the packet format, not from the RTL's structs, and the
 slice from the placement table. Slice answers and incoming responses carry a random ``missed``
 bit, and each value must be seen in both directions. Drops are compared with the count of ``o_err_drop`` pulses at
 the end of every phase.
+
+The testbench builds the run register with the interface and models the run rule of the
+interface specification. The outcome of every ejected packet is fixed when the interface takes
+it, which the model learns from the credit returned in the next cycle: it then knows whether
+the cluster was in reset, which run was current and which counts were zero. It steps its own
+counts one cycle late from the heads it sees enter the router and the answers taken, and
+compares its run and valid bit with the run register's in every cycle. Requests from the
+switch and flits from the engine are expected, with the run or as refusals, when they are
+taken. At a cluster reset the models of the switch, the slices and the engine drop what they
+hold and turn every request the interface had passed on and not had answered into an expected
+error answer.
 
 =================== =========================================================================
 Phase               Checks
@@ -411,12 +549,38 @@ Line rate           12 line writes ejected back to back into an always-ready eng
 Open line           A line write stops after its head and two data flits. Meanwhile 16 VC 1
                     requests, four responses and two acknowledgments are delivered. An error
                     tail then drops the line, and the next line write is delivered
+Runs                Cluster resets, one of them of one cycle: the run is kept with
+                    nothing owed and skipped while owed. With every run owed a reset leaves
+                    no run: requests are refused on the response port, line writes with an
+                    error acknowledgment, nothing is injected, and answers are dropped and
+                    counted. An answer that drains a run makes it current, and the next
+                    request carries it
+Traffic in reset    Every run owed when the reset begins, so it leaves no run. During the
+                    reset an answer frees a run without reaching a thread, and requests,
+                    a refused and a faulty request and a line write get error answers
+                    without a drop being counted
+Table reset         A one-cycle reset with table entries at busy and free slices: a slice
+                    answer in the last cycle before it is sent as it is, and, in a second
+                    run, one offered in the reset's only cycle is replaced by an error
+                    answer. Every other entry gets one error answer
+Line resets         A line write cut after its head and two data flits by a reset, whose
+                    rest arrives after it, gets one error acknowledgment and never reaches
+                    the engine. A one-cycle reset fails one line in the engine and two
+                    held for it. An outgoing line write stopped after two data flits ends
+                    in an error tail, and the next one leaves whole
+Discard             Two requests wait in the egress queue when the cluster resets: they
+                    never leave, and once the four that left are answered, the first run is
+                    free again three resets later. A reset of both clears the counts
 Backpressure        Slow ready on every port and slow credit return
-Reset in traffic    Three resets in the middle of random traffic, the reset outputs, then
+Whole-mesh reset    Three resets of both in the middle of random traffic, with the router,
+                    switch, slice and engine models reset along, the reset outputs, then
                     full credits again
-Old run             After a reset, which advances ``i_run``, responses and acknowledgments
-                    of the run before it arrive among those of the new run: only the new
-                    ones are delivered, and every old one is dropped and counted
+Old run             After a cluster reset with an answer owed, responses and
+                    acknowledgments of the run before it arrive among those of the new run:
+                    only the new ones are delivered, and every old one is dropped and counted
+Cluster resets in   Ten cluster resets of 1 to 8 cycles in random traffic, four of them with
+traffic             slow ports. Every packet that the interface takes gets the outcome
+                    the model gives it, including runs lost and regained
 =================== =========================================================================
 
 The directed phases run with every slice serving itself, so that tags 8 to 15 name the home
@@ -430,10 +594,10 @@ Case                                    Result
 ======================================= ============================================
 VC 1 request with two VC 0 requests     Injected 4 cycles after the model offered
 waiting for a credit                    it, the idle path plus the model's register
-Request for a free slice behind one     Taken by its slice 8 and 6 cycles after both
+Request for a free slice behind one     Taken by its slice 6 and 7 cycles after both
 for a busy slice                        were ejected (busy slice 0, then 7), at the
                                         model's ejection rate
-Requests for other slices while slice   32 performed in 232 cycles, with slice 0
+Requests for other slices while slice   32 performed in 260 cycles, with slice 0
 0 holds its answers                     holding four entries
 Back-to-back line writes                12 in 66 cycles (60 flits), 5.5 cycles a line
 ======================================= ============================================
@@ -448,6 +612,12 @@ Known limitations
   can still hold back one request VC, within the bounds of the section Head-of-line bounds.
 - The table entry number replaces the requester's ``slot`` and ``gen`` on the way to the
   slice, so a probe at the switch port sees entry numbers in those fields.
+- An answer lost for good, to a bad ``ret_par`` on the way, keeps its run's count above zero
+  until a reset of both. Four such losses in four runs leave the cluster without a run.
+- The random phases with cluster resets send no faulty packet longer than one flit, because
+  whether such a packet's drop is counted depends on where the reset falls inside it, which the
+  specification leaves open. The interface counts it when its tail arrives outside a reset,
+  unless its head arrived in one or a reset cut it as a line write.
 
 Protocol model
 --------------

@@ -28,7 +28,7 @@ Ports
 Port                         Dir   Width   Description
 ============================ ===== ======= =========================================================
 ``i_clk``                    in    1       Clock
-``i_rst_n``                  in    1       Reset, synchronous, active low
+``i_rst_n``                  in    1       Mesh fabric reset, synchronous, active low
 ``o_link_valid[d]``          out   4 × 1   Flit valid toward neighbor ``d``
 ``o_link_flit[d]``           out   4 × 134 ``flit_t`` toward neighbor ``d``
 ``i_link_credit[d][v]``      in    4 × 4   Credit return for VC ``v`` from neighbor ``d``
@@ -143,8 +143,8 @@ VC, so body flits follow their head without looking at the data.
 Link down
 ---------
 
-A link is down while ``i_link_up[d]`` is low, which means that the neighbor is in reset or
-absent. A neighbor must hold its link-up low for two cycles at least, which every router
+A link is down while ``i_link_up[d]`` is low, which means that the neighbor's mesh fabric is
+in reset or that the neighbor is absent. A neighbor must hold its link-up low for two cycles at least, which every router
 does, because its ``o_link_up`` is low during reset and in the first cycle after it.
 
 Output side:
@@ -177,14 +177,20 @@ Input side, when ``i_link_up[d]`` falls:
   tail. The mesh interface at the destination drops a packet that ends in an error tail and
   counts it in ``ERR_MESH``.
 
-A neighbor cluster in reset is a down link, because the router's ``o_link_up`` is low while
-its own reset leaf is low, from two cycles after the cluster's ``i_rst_n`` falls.
+A neighbor is a down link only while its mesh fabric is in reset, which takes a reset of both
+of the neighbor's ports. A cluster reset alone leaves its router running.
 
 A router only sees a falling link-up when its neighbor has been reset, so the recovery of
 one router cannot start a recovery in the other.
 
 Reset
 -----
+
+The router's reset is the mesh fabric's, which ``alp_cluster`` drives from a reset pipeline of
+its own: it is asserted from two cycles after both cluster ports are low together until two
+cycles after either rises, and only then. A cluster reset alone leaves the router forwarding
+packets, including those to and from its own mesh interface, which keeps running as well (mesh
+interface chapter, section Reset).
 
 While ``i_rst_n`` is low every valid, credit and link-up output is low in the same cycle, and
 no input is accepted. The buffers are empty after reset. The local port accepts a flit from
