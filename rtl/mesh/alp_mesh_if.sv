@@ -404,7 +404,9 @@ module alp_mesh_if
 
   assign src_flit[SRC_OWED] = response_flit(owed, owed_run);
 
-  // Egress requests, one queue per VC. A cluster reset discards the requests not yet sent.
+  // Egress requests, one queue per VC. A cluster reset discards the requests not yet sent,
+  // and the queues count as read while it lasts, so that a one-cycle reset never leaves a
+  // valid entry waiting in its cycle.
   assign egress_vc = i_meg_req.src.id[0];
   assign egress_rst_n = i_rst_n && i_cluster_rst_n;
 
@@ -420,7 +422,7 @@ module alp_mesh_if
       .o_ready(egress_room[v]),
       .i_data(request_flit(i_meg_req, i_run)),
       .o_valid(egress_valid[v]),
-      .i_ready(src_take[SRC_REQ+v]),
+      .i_ready(src_take[SRC_REQ+v] || in_reset),
       .o_data(src_flit[SRC_REQ+v]),
       .o_count()
     );

@@ -212,10 +212,12 @@ module alp_mesh_if_table
   end
 
   // one owed entry at a time, registered ahead of injection
-  assign owed_left = owed_r & ~((TABLE_ENTRIES'(owed_valid_r)) << owed_entry_r);
   assign owed_load = (!owed_valid_r || i_owed_take) && (owed_left != '0);
 
   always_comb begin
+    for (int e = 0; e < TABLE_ENTRIES; e++) begin
+      owed_left[e] = owed_r[e] && !(owed_valid_r && (owed_entry_r == ENTRY_W'(e)));
+    end
     owed_pick = '0;
     for (int e = TABLE_ENTRIES - 1; e >= 0; e--) begin
       if (owed_left[e]) begin
