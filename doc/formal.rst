@@ -725,7 +725,7 @@ Proof                         Faults   Result
 ``mem_remap``                 4        every proof fails on its property
 ``mem_switch``                12       every proof fails on its property
 ``barrier``                   3        every proof fails on its property
-``mesh_if``                   12       every proof fails on its property
+``mesh_if``                   13       every proof fails on its property
 ``block`` (both tasks)        7        every proof fails on its property
 ============================= ======== =========================================
 
