@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through the plan and reported only faults that they could show. A second
 review of the plan added cases R1 to R6, and reviews of later changes to the architecture
-added R7 to R9 and 16 to 30. The table keeps each case, its severity, the fix or the reason
+added R7 to R9 and 16 to 48. The table keeps each case, its severity, the fix or the reason
 for none, and the test or run that covers it. Where no test exists yet, the table
 says so.
 
@@ -316,8 +316,8 @@ same way before their RTL was final.
    * - 31
      - 31 threads run ``amoadd`` on one counter. Every AMO must wait for the new value of the one ahead, which is written at the end of its S3, so the slice takes one every two cycles and the 32nd thread's hit waits about 2 x 54 cycles. An AMO followed by a store to the same row costs three cycles for the pair.
      - high
-     - A load, LR or AMO to another set enters S0 behind an AMO at once, and a store or SC to another set follows at once and writes at the end of its own S3. Requests to the AMO's set still wait a cycle, so AMOs to one word or one set remain at one every two cycles. That mix misses the fairness target and is listed among the known issues.
-     - ``make test-top``: ``top-fairness_atomic`` and its targets ``target-fairness_amo``, ``target-fairness_amo_store``, ``target-fairness_amo_lrsc`` and ``target-fairness_amo_word`` (a known failure). ``make test-slice-directed``: ``amo_followers``, AMOs to other sets and AMOs alternating with stores accepted one a cycle.
+     - A load, LR, AMO, store or SC enters S0 right behind a late write, to any set. The AMO's new value is found in S2 and registered, and the request behind takes the word that S3 writes, with its poison, like a third history entry. A store or SC behind a late write writes late itself (cases 46 to 48).
+     - ``make test-top``: ``top-fairness_atomic`` and its targets ``target-fairness_amo``, ``target-fairness_amo_store``, ``target-fairness_amo_lrsc``, ``target-fairness_amo_word``, ``target-fairness_amo_word_dense`` and ``target-fairness_amo_set``. ``make test-slice-directed``: ``amo_followers``.
    * - 32
      - A request of the own quad that arrives while an AMO is in S1 waits in the hold register, and its PMP kill comes while it is in S0, so nothing kills it in S1 and a denied store writes memory. Its acknowledgment then meets a count that was already taken back.
      - high
@@ -346,10 +346,79 @@ same way before their RTL was final.
    * - 37
      - An answer lost for good, because its target cluster reset with the request inside it, keeps its store epoch or line generation out of use until the requester's own cluster resets. Fifteen such losses make a thread's remote stores fault, and 64 make every remote move fail.
      - medium
-     - None in hardware. The mesh sets no bound on answer time, so an owed tag cannot be freed by a timer. The limit is stated in the thread and block engine chapters and among the known issues, and a cluster reset frees every owed tag.
+     - A target cluster in reset answers every request that it holds (case 39), so only a packet dropped for a bad return parity loses an answer for good. The limit is stated in the thread and block engine chapters and among the known issues, and a cluster reset frees every owed tag.
      - ``make test-thread``: ``store_epoch_owed``, fifteen owed epochs, the fault and the recovery. ``make test-block``: every slot out of use.
    * - 38
      - Both reset ports are low together for one or two cycles. The fabric reset acts at once and the cluster reset two cycles later, so the two never overlap at the tree and the run register, which are then never cleared, and from an unknown state the tree's link-up stays unknown.
      - medium
      - A reset of both must hold both ports low together for at least three cycles (interface specification, section Reset). A cluster reset alone freezes a contribution only after the cluster has run.
      - ``make test-barrier``: the reset of both that clears the tree and refills it. ``make gls``: both resets held together for 16 cycles from an unknown state.
+
+Mesh fabric reset and runs
+--------------------------
+
+The run rule, which uses a run again only when it owes no answer, the mesh fabric's own reset,
+and the slice's acceptance of every request behind a late write were reviewed in the same way
+before their RTL was written. A protocol model of the run rule (mesh interface chapter,
+section Protocol model) and the slice's pipeline model (slice chapter) were checked at the
+same time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 39
+     - A slice answers a remote store and its answer waits in the target's response queue for a credit, with the table entry still open, when the target's cluster reset begins. The reset answers the entry with an error and the queued answer is sent as well, so the requester gets two acknowledgments, its store count empties with a store still out, and its run's count falls twice.
+     - high
+     - An entry is marked answered when its slice answer enters the response queue. The reset answers only entries that are not, and the queued answer is sent as it is.
+     - ``make test-meshif``: table entries busy at a reset, with answers queued and withheld credits. ``make test-top``: ``top-mesh_reset_slices-reduced``, requests held by the slices at resets of 1 to 16 cycles, one answer each. The entry's assertions ``a_answer_once`` and ``a_owed_unanswered``.
+   * - 40
+     - The host holds ``i_rst_n`` low for 100 cycles while the chip fabric applies its own reset for three cycles. Both ports are low together, so the mesh fabric resets with packets in flight, clears every run count, and a late answer of run 0 is taken by the new run 0.
+     - medium
+     - None in hardware, because only the overlap of the two ports tells the cluster of a reset of the whole mesh. The interface specification (section Reset) makes a reset of both the reset of the whole mesh and forbids the two ports low together at any other time.
+     - The harness's port rules fail a scenario that lowers both ports together after power-up, so no test relies on it.
+   * - 41
+     - A cluster on the path of another cluster's packets gets a reset of both while nothing is sent to or from it. The packets in its router are lost and the sender's run count never drains.
+     - medium
+     - As for case 40: a reset of both must be applied to every cluster of the mesh together, with no packet in the mesh.
+     - No test, because the rule forbids the input.
+   * - 42
+     - Four runs each lose an answer for good, for example to a corrupted ``ret_par``. At the next cluster reset no run owes nothing, and only a reset of the whole mesh gives the cluster a run again.
+     - medium
+     - None in hardware. Without a run every remote request and line write is answered at once with an error, so nothing waits. The limit is stated in the interface specification and among the known issues.
+     - ``make test-top``: ``top-run_none-reduced``, the cluster without a run and its return when a run drains. ``make test-meshif``: the no-run state.
+   * - 43
+     - The count's width and its rule at zero are not stated. A narrow count wraps, and a count held at zero hides a second answer to one request.
+     - low
+     - Each count has 16 bits, for the 32,400 answers that the cluster can owe at most. An answer that finds its run's count at zero is dropped and counted in ``ERR_MESH``.
+     - ``make test-meshif``: answers of a run that owes nothing. The run register's assertion on the bound of every count.
+   * - 44
+     - The head and first data flit of an incoming line write have been handed to the block engine when the cluster reset begins. The engine after the reset receives the remaining data flits without their head.
+     - low
+     - A line write handed to the engine in part gets one error acknowledgment, and its remaining flits are dropped.
+     - ``make test-meshif``: resets in the middle of an incoming line write. ``make test-top``: ``top-mesh_reset_line_in-reduced``.
+   * - 45
+     - A request granted in the last cycle before a cluster reset enters the router in the first cycle of the reset. A run choice that reads the registered count sees zero and keeps the run while it owes that answer.
+     - low
+     - The choice reads the counts after the requests and answers of its own cycle.
+     - ``make test-meshif``: a request into the router in the first cycle of a reset. The protocol model takes injection and counting as one step and leaves this case to the testbench.
+   * - 46
+     - An AMO, then a store of a poisoned register to the same word, then a load of it. The store's word is passed to the load with a syndrome of zero, so the load returns the poison pattern as good data, and a partial store behind it writes the word back as good.
+     - high
+     - The word passed on from S3 carries its poison bit and takes the poison syndrome. A late write that writes nothing (an AMO on a poisoned word, a failed SC, a killed request) passes nothing on.
+     - ``make test-slice-directed``: ``amo_series_ecc``.
+   * - 47
+     - With AMOs taken one a cycle, a late write is in S1 in every cycle, and fills, evictions, walker steps and replays, which wait a cycle behind a late write, never enter S0.
+     - high
+     - None needed. An internal operation that is ready holds ``o_req_ready`` low, so the request port yields and the operation enters S0 within two cycles.
+     - ``make test-slice-directed``: ``late_stream_internal``, a miss, a replay, a miss that evicts and a partition walk within stated bounds while AMOs to one word arrive every cycle.
+   * - 48
+     - The AMO's new value, found in S3 and passed to the request behind in the same cycle, puts the 64-bit AMO unit in series with the answer path, the slice's latest path.
+     - medium
+     - The AMO unit works in S2 on the corrected word and ends in a register, and S3 only encodes and writes. The request behind takes the encoded word from a register.
+     - ``make synth-unit UNIT=alp_slice`` and ``make pnr PNR_UNIT=alp_slice`` (implementation chapter).
