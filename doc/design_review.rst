@@ -406,7 +406,7 @@ same time.
      - A request granted in the last cycle before a cluster reset enters the router in the first cycle of the reset. A run choice that reads the registered count sees zero and keeps the run while it owes that answer.
      - low
      - The choice reads the counts after the requests and answers of its own cycle.
-     - ``make test-meshif``: a request into the router in the first cycle of a reset. The protocol model takes injection and counting as one step and leaves this case to the testbench.
+     - The run register's assertion ``a_new_run_free`` (a chosen run owes nothing) in ``make test-meshif``, whose random traffic with cluster resets counts each head in the cycle it enters the router. No directed case forces a grant into the last cycle before a reset, and the protocol model takes injection and counting as one step.
    * - 46
      - An AMO, then a store of a poisoned register to the same word, then a load of it. The store's word is passed to the load with a syndrome of zero, so the load returns the poison pattern as good data, and a partial store behind it writes the word back as good.
      - high
