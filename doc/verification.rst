@@ -47,8 +47,10 @@ and ``--x-initial unique`` and every run passes a fixed ``+verilator+seed``.
        cycle in which both resets are low: no flit, mesh link-up low and no credit.
        A mesh link-up may fall only in the mesh fabric's reset or within four
        cycles of a fall of the neighbor's link-up, so never in a cluster reset
-       alone. After power-up both resets may never be low in the same cycle, because a reset
-       of both is the reset of the whole mesh. From the second cycle of
+       alone. After power-up both resets may never be low in the same cycle while the mesh
+       neighbors are live, because a reset of both is the reset of the whole mesh. With every
+       link down the cluster is a mesh of its own, and the trace scenarios reset it again in
+       this way. From the second cycle of
        a fabric reset: every VALID that the cluster drives on either AXI port
        low, AXI4-Lite READY low and barrier link-up low. The barrier tree runs
        on the fabric reset, so its link-up may stay high through a cluster

@@ -79,9 +79,10 @@ void Tb::step() {
   unit_rst_n = (rst_history >> reset_latency) & 1;
   both_history = both_history << 1 | (rst_n || axi_rst_n);
   if (rst_n && axi_rst_n) both_released = true;
-  if (both_released && !rst_n && !axi_rst_n && !both_reported) {
+  if (both_released && !rst_n && !axi_rst_n && neighbors.world && !both_reported) {
     both_reported = true;
-    error("reset: both resets low together after power-up, which only the reset of the whole mesh may do");
+    error("reset: both resets low together after power-up with live mesh neighbors, which only the reset of the "
+          "whole mesh may do");
   }
   mesh_rst_n = (both_history >> reset_latency) & 1;
   ctx->assertOn(powered_up());

@@ -366,7 +366,8 @@ class Tb {
   unsigned mesh_rst_cycles = 0;
   uint64_t both_history = ~0ull;
   // both resets have been released once: a reset of both is then the reset of the whole mesh,
-  // which a scenario never applies again
+  // which a scenario with live mesh neighbors never applies again. With every link down the
+  // cluster is a mesh of its own, which it may reset again.
   bool both_released = false;
   bool both_reported = false;
   // the units' flops and their reset are random until the first reset has reached them
