@@ -244,6 +244,7 @@ void MeshWorld::release(size_t index, uint64_t delay, const std::function<void(F
 
 // the cluster took the last flit of a packet; a released answer is delivered by the first match
 void MeshWorld::packet_taken(unsigned dir, const Packet &p) {
+  watch("taken by the cluster on link", (unsigned)p[0].get(kDst, kClusterW), p[0], dir);
   for (size_t i = 0; i < held.size(); i++) {
     HeldAnswer &a = held[i];
     if (a.released && !a.delivered && a.dir == dir && a.answer == p) {
