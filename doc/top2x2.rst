@@ -35,7 +35,7 @@ All clusters share ``i_clk`` and the fabric reset ``i_axi_rst_n``. Each has its 
 its contents through the fabric reset and returns zero for bytes never written. It asserts
 that bursts are INCR of full 16-byte beats, that WLAST marks the last beat and that AWVALID and
 ARVALID hold their address until taken. The wrapper exports, per cluster and direction, the
-mesh valid, credit and link-up outputs, ``o_bar_link_up`` and the OR of the master's request
+mesh valid, flit, credit and link-up outputs, ``o_bar_link_up`` and the OR of the master's request
 valids, and asserts that no cluster sends a flit toward a neighbor whose link-up has been low
 for more than two cycles.
 
@@ -66,6 +66,11 @@ assertions on. Flops and RAMs start from random values (``--x-initial unique`` a
        link-up is low from the second cycle of a reset of both and rises on every inner link 16
        or 17 cycles after it (specified 16), and from then on may never fall, in particular not
        during a cluster reset or a fabric reset alone.
+   * - answer count
+     - Every head flit on an inner link that enters the cluster it is addressed to. A request or
+       line write there owes one answer, and a response or acknowledgment there pays one, matched
+       by the requester and the return fields. An answer that finds nothing owed is an error, and
+       so is a request or line write still owed at the end of the run.
    * - retire monitor
      - Finds the 32 threads through their public trace signals, assigns each to its cluster by
        the instance name and names it by its first ``mhartid`` read. It follows every ``mbar``
@@ -233,9 +238,10 @@ Tests
        sink word (``SLVERR`` on a window read). Every access through (1,0) returns its data.
        ``ERR_MESH`` of the three live clusters stays 0. Phase B passes in all four clusters.
    * - ``top2x2-reset_forwarding``
-     - The same program with (1,0) as the victim. In phase A, in a cycle in which (1,0) sends a
-       flit and a neighbor sends one toward it, (1,0) is reset for 16 cycles. It then rejoins
-       for phase B.
+     - The same program with (1,0) as the victim and ``TICK_PERIOD`` 4096, so that no access
+       times out while the victim sweeps its memory after the reset. In phase A, in a cycle in
+       which (1,0) sends a flit and a neighbor sends one toward it, (1,0) is reset for 16 cycles.
+       It then rejoins for phase B.
      - Nothing hangs: every access to (1,0) ends with data or an error answer, and every other
        access, through (1,0) or not, returns its data. ``ERR_MESH`` of the live clusters stays 0.
        Phase B passes in all four clusters, so no virtual channel stays held.

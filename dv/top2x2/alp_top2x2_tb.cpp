@@ -184,6 +184,44 @@ void port_checks(Tb &tb) {
   }
 }
 
+// Head flits on the inner links, taken where they enter the cluster that they are addressed
+// to: a request or line write there owes one answer, and a response or acknowledgment there
+// pays one, matched by the requester and the return fields that every target echoes. Stores of
+// one epoch share their return fields, so the answers are counted per field value.
+constexpr unsigned kFlitBits = 134;
+constexpr unsigned kFlitHeadBit = 133;
+
+uint64_t answer_key(unsigned kind, uint64_t ret_fields) { return (uint64_t)(kind >= 2) << 20 | ret_fields; }
+
+void answer_checks(Tb &tb) {
+  Valp_top2x2 *d = tb.dut;
+  if (!tb.checking) return;
+  for (unsigned c = 0; c < kClusters; c++)
+    for (unsigned dir = 0; dir < kDirs; dir++) {
+      unsigned link = c * kDirs + dir;
+      if (!get_bits(d->o_mesh_valid, link, 1)) continue;
+      unsigned lsb = link * kFlitBits;
+      if (!get_bits(d->o_mesh_flit, lsb + kFlitHeadBit, 1)) continue;
+      unsigned other = neighbor_of(c, dir);
+      if (other >= kClusters) continue;
+      unsigned kind = (unsigned)get_bits(d->o_mesh_flit, lsb + 122, 3);
+      unsigned dst = (unsigned)get_bits(d->o_mesh_flit, lsb + 118, 4);
+      uint64_t ret = get_bits(d->o_mesh_flit, lsb + 101, 17);
+      if (dst != (other / kMeshW) * 4 + other % kMeshW || kind > 3) continue;
+      uint64_t key = answer_key(kind, ret);
+      if (kind == 0 || kind == 2) {
+        tb.requests_seen++;
+        tb.answers_owed[key]++;
+        continue;
+      }
+      tb.answers_seen++;
+      if (--tb.answers_owed[key] < 0)
+        tb.error("mesh: %s to cluster %u (id %u slot %u gen %u epoch %u run %u) with no request left to answer",
+                 kind == 1 ? "response" : "line write acknowledgment", (unsigned)(ret >> 13), (unsigned)(ret >> 8) & 31,
+                 (unsigned)(ret >> 6) & 3, (unsigned)(ret >> 4) & 3, (unsigned)(ret >> 2) & 3, (unsigned)ret & 3);
+    }
+}
+
 void Tb::step() {
   uint8_t resets = 0;
   for (unsigned c = 0; c < kClusters; c++) {
@@ -210,6 +248,7 @@ void Tb::step() {
 
   for (auto &l : lite) l->sample();
   port_checks(*this);
+  answer_checks(*this);
   monitor.sample();
   for (auto &fn : samplers) fn();
 
@@ -715,6 +754,15 @@ ScenarioEntry reset_forwarder_entry("reset_forwarder", scenario_reset_forwarder)
 
 }  // namespace
 
+void answers_finish(Tb &tb) {
+  unsigned open = 0;
+  for (auto &k : tb.answers_owed)
+    if (k.second > 0) open += (unsigned)k.second;
+  if (open) tb.error("mesh: %u requests and line writes that entered their destination were never answered", open);
+  printf("answers: %" PRIu64 " requests and line writes entered their destination, %" PRIu64 " answers\n",
+         tb.requests_seen, tb.answers_seen);
+}
+
 }  // namespace mesh
 
 int main(int argc, char **argv) {
@@ -743,6 +791,7 @@ int main(int argc, char **argv) {
   else
     tb.error("unknown scenario %s", scenario.c_str());
   scoreboard_finish(tb);
+  answers_finish(tb);
   if (tb.errors) rc = 1;
   printf("%s top2x2-%s after %" PRIu64 " cycles (%d errors)\n", rc ? "FAIL" : "PASS", scenario.c_str(), tb.cycle,
          tb.errors);

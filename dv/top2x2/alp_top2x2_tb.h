@@ -218,6 +218,10 @@ class Tb {
   uint32_t bar_link_seen = 0;
   std::vector<std::unique_ptr<Lite>> lite;
   Monitor monitor;
+  // answers owed to the requests and line writes that have entered their destination cluster,
+  // by requester cluster and return fields
+  std::map<uint64_t, int> answers_owed;
+  uint64_t requests_seen = 0, answers_seen = 0;
   // drivers of a scenario: sample after the falling edge, commit after the rising edge
   std::vector<std::function<void()>> samplers, committers;
 };
@@ -241,6 +245,9 @@ void start(Tb &tb, uint32_t clusters);
 bool wait_pass(Tb &tb, uint32_t clusters, uint64_t limit);
 void stop(Tb &tb, uint32_t clusters);
 void reset_cluster(Tb &tb, unsigned c, unsigned cycles);
+
+// every request and line write that enters its destination cluster gets exactly one answer
+void answers_finish(Tb &tb);
 
 // the reference model at the slices and the control block of every cluster
 void scoreboard_attach(Tb &tb);

@@ -14,6 +14,10 @@ constexpr uint32_t kFailMask = 0xFFFF0000;
 constexpr uint32_t kFail = ALP_MAILBOX_FAIL(0);
 constexpr uint32_t kRespSlverr = 2;
 constexpr uint32_t kTick = 256;
+// After a short reset the victim serves requests once its sweep is done, which can take longer
+// than a requester's timeout at kTick, and a late answer is then dropped and counted. The short
+// resets run with this tick, so that every answer is in time and no drop is due.
+constexpr uint32_t kShortTick = 4096;
 constexpr uint64_t kRunLimit = 400000;
 constexpr unsigned kResetCycles = 16;
 
@@ -135,7 +139,7 @@ bool phase_done(Tb &tb, uint32_t clusters) {
 }
 
 void set_program(Tb &tb, uint32_t clusters, unsigned mode, unsigned victim, unsigned gate) {
-  each_write(tb, clusters, ALP_REG_TICK_PERIOD, kTick);
+  each_write(tb, clusters, ALP_REG_TICK_PERIOD, mode == kModeShort ? kShortTick : kTick);
   each_write(tb, clusters, REG_MAILBOX + 4 * kModeMailbox, mode);
   each_write(tb, clusters, REG_MAILBOX + 4 * kVictimMailbox, victim);
   each_write(tb, clusters, REG_MAILBOX + 4 * kGateMailbox, gate);
@@ -220,8 +224,13 @@ int scenario_short(Tb &tb, const std::vector<uint32_t> &image, unsigned victim, 
   if (!tb.run_until(busy, 40000, "flits through the victim")) return 1;
   reset_cluster(tb, victim, kResetCycles);
   if (!phase_done(tb, live)) return 1;
-  uint64_t dropped = err_mesh_sum(tb, live);
-  if (dropped) tb.error("%s: the live clusters counted %" PRIu64 " drops, expected none", name, dropped);
+  uint64_t dropped = 0;
+  for (unsigned c = 0; c < kClusters; c++) {
+    if (!((live >> c) & 1)) continue;
+    uint32_t n = err_mesh(tb, c);
+    dropped += n;
+    if (n) tb.error("%s: cluster (%u,%u) counted %u drops, expected none", name, xpos(c), ypos(c), n);
+  }
   if (!rejoin(tb, image, victim, kModeShort)) return 1;
   printf("%s: no drop counted, nothing hung, every path works after the reset\n", name);
   return tb.errors ? 1 : 0;
