@@ -502,8 +502,8 @@ Results
 
 Measured on the reduced build with seed 11, by the ``top2x2-*`` targets. The rows of
 ``top2x2-held``, ``top2x2-reset_forwarding``, ``top2x2-reset_receiving``, ``top2x2-block_remote``
-and ``top2x2-block_reset_receiver`` were measured under the earlier reset rule, in which a
-cluster in reset was a down link to its neighbors, and with the checks of that rule.
+and ``top2x2-block_reset_receiver`` were measured on the RTL of commit f6eb4d6, which keeps the
+mesh fabric out of the cluster reset, and the other rows on the RTL before it.
 
 .. list-table:: Results
    :header-rows: 1
@@ -541,30 +541,30 @@ cluster in reset was a down link to its neighbors, and with the checks of that r
      - 18,922
      - Pass. Remote load-to-use 28.0 cycles over one hop and 32.0 over two.
    * - ``top2x2-held``
-     - 54,426
-     - Pass. 320 accesses crossed (1,0), the live clusters' ``ERR_MESH`` added up to exactly
-       320, all 40 sink words of the failed loads held poison, and phase B passed in all four
-       clusters.
+     - 7,884
+     - Pass. All 24 sink words of the loads from (1,0) held poison, the 64 accesses through it
+       returned their data, the live clusters' ``ERR_MESH`` stayed 0, every one of 2,898
+       requests and line writes got one answer, and phase B passed in all four clusters.
    * - ``top2x2-reset_forwarding``
-     - 46,911
-     - Pass. The reset cost one counted drop, nothing hung, and phase B passed in all four
-       clusters.
+     - 7,404
+     - Pass. No drop counted, nothing hung, 2,906 requests and line writes got one answer each,
+       and phase B passed in all four clusters. Seeds 3 and 5 also passed.
    * - ``top2x2-reset_receiving``
-     - 46,812
-     - Pass. The reset cost two counted drops, nothing hung, and phase B passed in all four
-       clusters.
+     - 7,280
+     - Pass. No drop counted, nothing hung, 2,896 requests and line writes got one answer each,
+       and phase B passed in all four clusters.
    * - ``top2x2-block_remote``
-     - 48,432
-     - Pass. The move from (0,0) to (1,1) took 223 cycles from the command write to the poll
-       that saw it done, and the move back under traffic 269, every word as written. The move
-       beyond ``MEM_SIZE`` failed after 213 cycles with 16 counts in (0,0) only, and the move to
-       (1,1) in reset failed after 135 cycles with 16 counts in (0,0) and 32 over the live
+     - 28,158
+     - Pass. The move from (0,0) to (1,1) took 153 cycles from the command write to the poll
+       that saw it done, and the move back under traffic 243, every word as written. The move
+       beyond ``MEM_SIZE`` failed after 132 cycles with 16 counts in (0,0) only, and the move to
+       (1,1) in reset failed after 133 cycles with 16 counts in (0,0) and none in the other live
        clusters.
    * - ``top2x2-block_reset_receiver``
-     - 61,054
-     - Pass. The receiver was reset in line 2 or 5 of the move to (1,0) and in line 5 or 3 of
-       the move to (1,1). Each cut move failed 665 to 738 cycles after its command, with 9 to 16
-       counts in ``ERR_MESH`` of (0,0), and each next move took 137 to 139 cycles with every
+     - 60,728
+     - Pass. The receiver was reset in line 2 or 6 of the move to (1,0) and in line 5 or 1 of
+       the move to (1,1). Each cut move failed 628 to 643 cycles after its command, with 3 to 7
+       counts in ``ERR_MESH`` of (0,0), and each next move took 130 to 137 cycles with every
        word as written.
    * - ``top2x2-restart``
      - 98,052
@@ -582,8 +582,8 @@ in (1,1) and in (0,0), once for the command and once for its line writes.
 
 The single-cluster mesh tests ran on the full build with seed 7. Apart from ``top-mesh_hol``,
 the figures below were taken before the reference-model scoreboard was attached to every run,
-and they were not repeated for this release. The row of ``top-mesh_reset_cluster`` was
-measured under the earlier reset rule, in which the cluster's links went down in its reset.
+and they were not repeated for this release. The rows of ``top-mesh_reset_cluster`` and of the
+``top-mesh_reset_*`` scenarios after it were measured on the RTL of commit f6eb4d6.
 
 .. list-table:: Single-cluster mesh results
    :header-rows: 1
@@ -607,10 +607,39 @@ measured under the earlier reset rule, in which the cluster's links went down in
      - 10,939
      - Pass. Every fault of the table ended as specified, nine drops counted in ``ERR_MESH``.
    * - ``top-mesh_reset_cluster``
-     - 7,655
-     - Pass. 24 requests were in flight at the reset. Every answer that came was right, the
-       open line write was lost, link-up fell once on each link and came back, and the first
-       load after the reset read zero.
+     - 7,626
+     - Fails on the RTL of commit f6eb4d6 (``dv/known_failures.txt``). 20 requests to the
+       cluster were open at the reset and got 18 error answers and 11 data answers between
+       them and the requests sent during the reset, the line write one error acknowledgment,
+       no link-up fell, and the first load after the reset read zero 2,097 cycles after the
+       release, once the sweep was done. The scoreboard then saw lines of tag 1 at slice 0 and
+       at their home slice, after a request that entered the cluster as the reset began was
+       passed to slice 0 after it.
+   * - ``top-mesh_reset_requests-reduced``
+     - 3,440
+     - Pass on the reduced build. 37 requests and line writes got one error answer each, the
+       last 238 cycles before the reset ended.
+   * - ``top-mesh_reset_slices-reduced``
+     - 4,075
+     - Pass on the reduced build. Of 96 requests, 16 were open at the slices when their resets
+       began, and 54 were answered with an error.
+   * - ``top-mesh_reset_line_in-reduced``
+     - 3,958
+     - Pass on the reduced build. Four cut line writes, one error acknowledgment each.
+   * - ``top-mesh_reset_line_out-reduced``
+     - 113,645
+     - Pass on the reduced build. Nine of the ten resets ended a line write with an error
+       tail, and two or three old acknowledgments were counted after each.
+   * - ``top-mesh_reset_transit-reduced``
+     - 2,311
+     - Pass on the reduced build. 534 packets passed the cluster, 111 of them during its reset.
+   * - ``top-mesh_reset_first-reduced``
+     - 1,783
+     - Pass on the reduced build.
+   * - ``top-mesh_reset_answers``
+     - 163,756
+     - Pass. 66 of 96 requests at the slices were answered with an error, eight of ten resets
+       ended a line write with an error tail, and 114 of 528 packets passed during the reset.
    * - ``top-mesh_reset_fabric``
      - 5,430
      - Pass. 24 requests in flight were answered, no link-up fell, and the load presented in
