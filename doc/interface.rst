@@ -449,7 +449,8 @@ A cluster reset alone never takes a mesh link down. Packets between other cluste
 through the router during the reset, and the mesh interface takes "cluster in reset" from its
 own leaf of the pipeline. While the cluster is in reset the interface:
 
-* answers every request that reaches it with an error response (``err`` set, and ``poison``
+* answers every request that reaches it, and every request that it holds and has not passed
+  to a home slice when the reset begins, with an error response (``err`` set, and ``poison``
   for a load, LR, SC or AMO) when its ``ret_par`` is good, and every line write with an error
   acknowledgment,
 * answers in the same way every request that it had passed to a home slice and whose answer
@@ -461,8 +462,9 @@ own leaf of the pipeline. While the cluster is in reset the interface:
 * discards the cluster's requests that it has not yet sent, and ends a line write of the block
   engine that it was sending with an error tail.
 
-None of these is counted in ``ERR_MESH``. From the first cycle after the reset the interface
-passes requests to their home slices and line writes to the block engine again.
+None of these is counted in ``ERR_MESH``. No request taken before or during the reset reaches a
+slice after it. From the first cycle after the reset the interface passes requests to their
+home slices and line writes to the block engine again.
 
 ``i_axi_rst_n`` resets only the isolation stages. The barrier tree registers and the mesh
 fabric are reset only by a reset of both, in which both ports are low in the same cycle. The
