@@ -75,6 +75,7 @@ module alp_mesh_if
   localparam int unsigned LINE_ACKS = 4;
   localparam int unsigned REQ_VCS = 2;
   localparam int unsigned SLICE_SPAN = 1 << SLICE_W;
+  localparam int unsigned EJ_COUNT_W = $clog2(MESH_VC_DEPTH + 1);
 
   // injection sources, in arbitration order, with one request source per VC
   localparam int unsigned SRC_REQ = 0;
@@ -95,11 +96,14 @@ module alp_mesh_if
 
   logic [NUM_VCS-1:0] ej_valid;
   flit_t [NUM_VCS-1:0] ej_flit;
-  slice_id_t [REQ_VCS-1:0] ej_slice;
+  slice_id_t [REQ_VCS-1:0] ej_home;
   logic [NUM_VCS-1:0] ej_pop;
   logic [NUM_VCS-1:0] ej_room;
   logic [NUM_VCS-1:0] ej_credit_r;
-  slice_id_t arriving_slice;
+  logic [REQ_VCS-1:0][EJ_COUNT_W-1:0] ej_count;
+  logic [REQ_VCS-1:0][EJ_COUNT_W-1:0] caught_r;
+  logic [REQ_VCS-1:0] caught;
+  slice_id_t arriving_home;
 
   logic [SOURCES-1:0] src_valid;
   flit_t [SOURCES-1:0] src_flit;
@@ -220,19 +224,19 @@ module alp_mesh_if
 
   // Only a request reads its home slice, and then only its tag and line.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic slice_id_t request_slice(flit_t f, subst_t subst);
+  function automatic slice_id_t request_home(flit_t f);
     pkt_req_t p;
     p = f.data;
-    return subst[home_slice(p.addr[OFFSET_W+:PTAG_W], p.addr[OFFSET_W-1-:LINE_W], '0)];
+    return home_slice(p.addr[OFFSET_W+:PTAG_W], p.addr[OFFSET_W-1-:LINE_W], '0);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   assign in_reset = !i_cluster_rst_n;
 
-  // The home slice is looked up as a request enters its buffer, to keep the substitution
-  // table off the path from the buffer head to the table. SLICE_SUBST changes only with a
-  // defect map, which moves every offset anyway.
-  assign arriving_slice = request_slice(i_ej_flit, i_slice_subst);
+  // The hash is taken as a request enters its buffer, which keeps it off the path from the
+  // buffer head to the table. SLICE_SUBST is applied only at the head, because the control
+  // block holds it at zero through a cluster reset and the cycle after it.
+  assign arriving_home = request_home(i_ej_flit);
 
   // ejection buffers, one credit back per flit that leaves
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_eject
@@ -242,13 +246,17 @@ module alp_mesh_if
     logic [SIDE_W+$bits(flit_t)-1:0] entry_out;
 
     if (v < REQ_VCS) begin : g_request
-      assign entry_in = {arriving_slice, i_ej_flit};
-      assign ej_slice[v] = entry_out[$bits(flit_t)+:SLICE_W];
+      assign entry_in = {arriving_home, i_ej_flit};
+      assign ej_home[v] = entry_out[$bits(flit_t)+:SLICE_W];
     end else begin : g_response
       assign entry_in = i_ej_flit;
     end
 
-    // verilator lint_off PINCONNECTEMPTY
+    // only the request buffers' counts are read
+    // verilator lint_off UNUSEDSIGNAL
+    logic [EJ_COUNT_W-1:0] count;
+    // verilator lint_on UNUSEDSIGNAL
+
     alp_fifo #(
       .WIDTH(SIDE_W + $bits(flit_t)),
       .DEPTH(MESH_VC_DEPTH)
@@ -261,9 +269,12 @@ module alp_mesh_if
       .o_valid(ej_valid[v]),
       .i_ready(ej_pop[v]),
       .o_data(entry_out),
-      .o_count()
+      .o_count(count)
     );
-    // verilator lint_on PINCONNECTEMPTY
+
+    if (v < REQ_VCS) begin : g_count
+      assign ej_count[v] = count;
+    end
 
     assign ej_flit[v] = entry_out[$bits(flit_t)-1:0];
   end
@@ -278,6 +289,27 @@ module alp_mesh_if
 
   assign o_ej_credit = ej_credit_r;
 
+  // Flits that a cluster reset finds in a request buffer, or that arrive during it, are
+  // judged as in the reset even when they reach the head after it. They form the front of
+  // the buffer, so a count per VC marks them.
+  for (genvar v = 0; v < REQ_VCS; v++) begin : g_caught
+    logic push;
+
+    assign push = i_ej_valid && (i_ej_flit.vc == VC_W'(v));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        caught_r[v] <= '0;
+      end else if (in_reset) begin
+        caught_r[v] <= ej_count[v] + EJ_COUNT_W'(push) - EJ_COUNT_W'(ej_pop[v]);
+      end else if (ej_pop[v] && caught[v]) begin
+        caught_r[v] <= caught_r[v] - 1'b1;
+      end
+    end
+
+    assign caught[v] = (caught_r[v] != '0);
+  end
+
   // request network: requests to this cluster and incoming line writes
   alp_mesh_if_rx_req #(
     .CLUSTER_ID(CLUSTER_ID)
@@ -286,9 +318,11 @@ module alp_mesh_if
     .i_rst_n(i_rst_n),
     .i_cluster_rst_n(i_cluster_rst_n),
     .i_mem_size(i_mem_size),
+    .i_slice_subst(i_slice_subst),
     .i_valid(ej_valid[1:0]),
     .i_flit(ej_flit[1:0]),
-    .i_slice(ej_slice),
+    .i_home(ej_home),
+    .i_caught(caught),
     .o_pop(ej_pop[1:0]),
     .i_room(table_room),
     .o_push(table_push),
@@ -518,6 +552,10 @@ module alp_mesh_if
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ej_valid |-> ej_room[i_ej_flit.vc]);
   a_ej_credit_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (ej_pop & ~ej_valid) == '0);
+  for (genvar v = 0; v < REQ_VCS; v++) begin : g_caught_checks
+    a_caught_in_buffer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) caught_r[v] <= ej_count[v]);
+  end
   a_min_rsp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_min_rsp_valid && !in_reset |-> o_min_rsp_ready);

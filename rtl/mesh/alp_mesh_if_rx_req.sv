@@ -10,11 +10,14 @@ module alp_mesh_if_rx_req
   input logic i_cluster_rst_n,
 
   input mem_size_t i_mem_size,
+  input subst_t    i_slice_subst,
 
-  // heads of the request VC buffers, with the home slice of a request
+  // heads of the request VC buffers, with the home slice of a request before substitution,
+  // and whether a cluster reset caught the head in its buffer
   input  logic      [REQ_VCS-1:0] i_valid,
   input  flit_t     [REQ_VCS-1:0] i_flit,
-  input  slice_id_t [REQ_VCS-1:0] i_slice,
+  input  slice_id_t [REQ_VCS-1:0] i_home,
+  input  logic      [REQ_VCS-1:0] i_caught,
   output logic      [REQ_VCS-1:0] o_pop,
 
   // remote request table
@@ -60,9 +63,14 @@ module alp_mesh_if_rx_req
   saved_t [REQ_VCS-1:0] saved_r;
   logic [REQ_VCS-1:0][DATA_W-1:0] data_r;
   mem_size_t mem_size_r;
+  logic [1:0] settle_r;
 
   logic in_reset;
+  logic settling;
   logic ans_room;
+  logic [REQ_VCS-1:0] reset_rule;
+  logic [SLICE_SPAN-1:0] home_room;
+  slice_id_t [REQ_VCS-1:0] slice;
 
   logic [REQ_VCS-1:0] go;
   logic [REQ_VCS-1:0] act_ing;
@@ -140,6 +148,25 @@ module alp_mesh_if_rx_req
 
   assign in_reset = !i_cluster_rst_n;
 
+  // The control block's MEM_SIZE and SLICE_SUBST read zero through a cluster reset and the
+  // cycle after it, and the copy of MEM_SIZE is one cycle later. New heads wait for both.
+  assign settling = (settle_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '1;
+    end else begin
+      settle_r <= {settle_r[0], in_reset};
+    end
+  end
+
+  // room per home slice, from registers only, so that the head selects it directly
+  always_comb begin
+    for (int h = 0; h < SLICE_SPAN; h++) begin
+      home_room[h] = i_room[i_slice_subst[h]];
+    end
+  end
+
   // decision per VC
   for (genvar v = 0; v < REQ_VCS; v++) begin : g_vc
     // the VC is known from the buffer the flit came from
@@ -185,7 +212,9 @@ module alp_mesh_if_rx_req
                       ({1'b0, offset} < mem_size_r);
     assign answer = !ret_bad[v];
     assign last_data = (data_r[v] == DATA_W'(LINE_DATA_FLITS - 1));
-    assign counted = !in_reset && ((state_r[v] == RX_IDLE) || !saved_r[v].quiet);
+    assign reset_rule[v] = in_reset || i_caught[v];
+    assign counted = !reset_rule[v] && ((state_r[v] == RX_IDLE) || !saved_r[v].quiet);
+    assign slice[v] = i_slice_subst[i_home[v]];
 
     // a line write still arriving when the cluster reset begins is ended at once
     assign cut[v] = in_reset && (state_r[v] == RX_LINE) && !gnt[v];
@@ -212,7 +241,7 @@ module alp_mesh_if_rx_req
               head: head,
               answer: answer,
               store: is_req && store_op,
-              quiet: in_reset
+              quiet: reset_rule[v]
           };
           if (!flit.head) begin
             // a body flit outside a packet is dropped with its packet, without an answer
@@ -220,8 +249,8 @@ module alp_mesh_if_rx_req
             go[v] = !flit.tail || !counted || i_drop_ok;
             act_drop[v] = flit.tail && counted;
             state_nxt[v] = flit.tail ? RX_IDLE : RX_DROP;
-          end else if (in_reset) begin
-            // the cluster is in reset: every packet gets an error answer at its tail
+          end else if (reset_rule[v]) begin
+            // taken in a cluster reset: every packet gets an error answer at its tail
             if (flit.tail) begin
               go[v] = !answer || ans_room;
               act_ans[v] = answer;
@@ -229,9 +258,11 @@ module alp_mesh_if_rx_req
               go[v] = 1'b1;
               state_nxt[v] = RX_DROP;
             end
+          end else if (settling) begin
+            go[v] = 1'b0;
           end else if (head_ok && shape_ok && is_req) begin
             if (op_ok && place_ok) begin
-              go[v] = i_room[i_slice[v]];
+              go[v] = home_room[i_home[v]];
               act_ing[v] = 1'b1;
             end else begin
               go[v] = ans_room;
@@ -330,7 +361,7 @@ module alp_mesh_if_rx_req
   assign o_push = |(gnt & act_ing);
   assign o_push_req = ing_req[gnt_idx];
   assign o_push_run = ing_run[gnt_idx];
-  assign o_push_slice = i_slice[gnt_idx];
+  assign o_push_slice = slice[gnt_idx];
   assign o_drop = |(gnt & act_drop);
   assign o_line_store = |(gnt & act_store);
   assign o_line_commit = |(gnt & act_commit);
@@ -380,6 +411,11 @@ module alp_mesh_if_rx_req
   a_nothing_kept_in_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     in_reset |-> !o_push && !o_line_commit && !o_drop);
+  a_caught_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (gnt & i_caught) != '0 |-> !o_push && !o_line_store && !o_drop);
+  a_settled_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push |-> !settling);
 
   // drop reasons, each on a head that starts a packet
   for (genvar v = 0; v < REQ_VCS; v++) begin : g_cover
@@ -409,7 +445,10 @@ module alp_mesh_if_rx_req
       i_valid[v] && (i_room == '0) && (state_r[v] == RX_IDLE));
     c_slice_full :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid[v] && !i_room[i_slice[v]] && (i_room != '0) && (state_r[v] == RX_IDLE));
+      i_valid[v] && !i_room[slice[v]] && (i_room != '0) && (state_r[v] == RX_IDLE));
+    c_caught_after_reset :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && i_caught[v] && !in_reset && i_flit[v].tail);
   end
 
 endmodule
