@@ -27,8 +27,11 @@ module alp_mesh_if_tb;
 
   always #5 clk = ~clk;
 
+  // MEM_SIZE and SLICE_SUBST as configured, and as the control block's registers drive them
   mem_size_t mem_size;
   subst_t slice_subst;
+  mem_size_t ctrl_mem_size;
+  subst_t ctrl_slice_subst;
   logic run_valid;
   logic [RUN_W-1:0] run;
   logic [(1<<RUN_W)-1:0] run_idle;
@@ -81,8 +84,8 @@ module alp_mesh_if_tb;
     .i_clk(clk),
     .i_rst_n(rst_n),
     .i_cluster_rst_n(crst_n),
-    .i_mem_size(mem_size),
-    .i_slice_subst(slice_subst),
+    .i_mem_size(ctrl_mem_size),
+    .i_slice_subst(ctrl_slice_subst),
     .i_run_valid(run_valid),
     .i_run(run),
     .i_run_idle(run_idle),
@@ -123,6 +126,18 @@ module alp_mesh_if_tb;
     .i_be_rx_done_err(be_rx_done_err),
     .o_err_drop(err_drop)
   );
+
+  // The control block is reset with the cluster, so both registers read zero through a
+  // cluster reset and the cycle after it.
+  always @(posedge clk) begin
+    if (!crst_n) begin
+      ctrl_mem_size <= '0;
+      ctrl_slice_subst <= '0;
+    end else begin
+      ctrl_mem_size <= mem_size;
+      ctrl_slice_subst <= slice_subst;
+    end
+  end
 
   alp_mesh_run u_run (
     .i_clk(clk),
@@ -173,7 +188,9 @@ module alp_mesh_if_tb;
 
   // What the specification makes of a packet, fixed when the interface takes its head (or its
   // tail, for a drop of a longer packet). The model learns of the take from the credit it
-  // returns, one cycle later, so it knows whether the cluster was in reset then.
+  // returns, one cycle later, so it knows whether the cluster was in reset then. A flit on
+  // the request network that is in its buffer in any cycle of a reset is caught by it, and
+  // is taken as in the reset even after it.
   typedef enum int {
     M_NONE,
     M_MIN,
@@ -192,6 +209,7 @@ module alp_mesh_if_tb;
     bit counts;
     bit drop;
     string reset_key;
+    bit caught;
     flit_t flits[LINE_DATA_FLITS+1];
   } meta_t;
 
@@ -283,6 +301,8 @@ module alp_mesh_if_tb;
       "one-cycle reset after a slice answer",
       "one-cycle reset with a slice answer in it",
       "slice answer in reset refused, error answer",
+      "request caught in its buffer, error answer",
+      "request after the reset by the new table",
       "incoming line write cut by reset",
       "line writes in the engine answered by reset",
       "line writes held for the engine answered by reset",
@@ -420,6 +440,7 @@ module alp_mesh_if_tb;
     m.counts = 1'b0;
     m.drop = 1'b0;
     m.reset_key = "";
+    m.caught = 1'b0;
     return m;
   endfunction
 
@@ -1041,7 +1062,9 @@ module alp_mesh_if_tb;
           meta_t m;
           f = ej_buf[v].pop_front();
           m = ej_buf_meta[v].pop_front();
-          take_meta(v, m, !p_crst);
+          take_meta(v, m, !p_crst || m.caught);
+          if (m.caught && p_crst && m.kind == M_MIN)
+            count_case("request caught in its buffer, error answer");
           if (v >= 2 && f.head && f.data[B_RET] == ^f.data[117:101] &&
               int'(f.data[117:114]) == OWN)
             answered = int'(f.data[102:101]);
@@ -1056,6 +1079,11 @@ module alp_mesh_if_tb;
       model_live = 1'b1;
     end
     model_step(p_rst, p_crst, p_sent, answered);
+    if (!crst_n) begin
+      for (int v = 0; v < 2; v++) begin
+        foreach (ej_buf_meta[v][i]) ej_buf_meta[v][i].caught = 1'b1;
+      end
+    end
 
     if (model_live && rst_n && p_rst) begin
       if (run_valid !== m_valid || run !== 2'(m_run))
@@ -1868,6 +1896,74 @@ module alp_mesh_if_tb;
                       "one-cycle reset after a slice answer");
   endtask
 
+  // The table is full and no answer can leave, so requests that enter their buffers three,
+  // two and one cycles before a four-cycle reset and in its first three cycles are still
+  // there when it ends. Each gets an error answer and none reaches a slice. The substitution
+  // table before the reset is not the identity, and the one after it is, as when the reset
+  // clears the defect maps. A request that enters in the first cycle after the reset, while
+  // the control block still drives zeros, goes to its slice by the new table.
+  task automatic check_caught_requests();
+    int waited;
+    for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'((s + 1) % NUM_SLICES);
+    repeat (2) @(posedge clk);
+    slice_hold = 1'b1;
+    for (int i = 0; i < TABLE; i++) send_slice_request(i % 2, i % NUM_SLICES);
+    waited = 0;
+    while ((slice_pend.size() < TABLE || arriving(0) != 0) && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (slice_pend.size() != TABLE) fail($sformatf("%0d requests at the slices", slice_pend.size()));
+
+    // error answers use up the credits of both response VCs, and two more fill the queue
+    while (inj_fill[2] != 0 || inj_fill[3] != 0) @(posedge clk);
+    hold_inject_vc[2] = 1'b1;
+    hold_inject_vc[3] = 1'b1;
+    for (int i = 0; i < 2 * MESH_VC_DEPTH; i++) send_refused_request(i % 2);
+    while (arriving(0) != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    send_refused_request(0);
+    send_refused_request(1);
+    while (arriving(0) != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+
+    ej_rate = 100;
+    for (int k = -4; k < 4; k++) begin
+      @(posedge clk);
+      if (k == 0) crst_n <= 1'b0;
+      @(negedge clk);
+      if (k <= 1) send_slice_request((k + 4) % 2, 1 + (k + 4) % (NUM_SLICES - 1));
+      if (k == 3) begin
+        for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'(s);
+        send_slice_request(0, NUM_SLICES - 1);
+        count_case("request after the reset by the new table");
+      end
+    end
+    @(posedge clk);
+    crst_n <= 1'b1;
+    @(negedge clk);
+    send_slice_request(1, NUM_SLICES - 1);
+    repeat (10) @(posedge clk);
+    hold_inject_vc[2] = 1'b0;
+    hold_inject_vc[3] = 1'b0;
+    slice_hold = 1'b0;
+    ej_rate = 60;
+    drain("requests caught by a reset");
+
+    // a request that reaches the head of an empty buffer in the first cycle after a reset
+    ej_rate = 100;
+    crst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    send_slice_request(0, NUM_SLICES - 1);
+    @(posedge clk);
+    crst_n <= 1'b1;
+    @(negedge clk);
+    send_slice_request(1, NUM_SLICES - 1);
+    ej_rate = 60;
+    drain("first requests after a reset");
+  endtask
+
   // line writes cut or held when the cluster resets
   task automatic check_line_resets();
     flit_t flits[$];
@@ -1994,6 +2090,7 @@ module alp_mesh_if_tb;
     check_reset_traffic();
     check_table_reset(1'b0);
     check_table_reset(1'b1);
+    check_caught_requests();
     check_line_resets();
     check_discard();
     for (int s = 0; s < MAX_SLICES; s++) slice_subst[s] = SLICE_W'(rnd(0, NUM_SLICES - 1));
