@@ -220,8 +220,11 @@ Remote request table
 
 A good request takes one of eight table entries when it leaves its ejection buffer. The entry
 holds the request until the cache switch takes it, and the requester's ``slot``, ``gen`` and
-``run`` until its answer is injected, when the entry is freed. The home slice of a
-request is looked up through ``i_slice_subst`` as the flit enters its ejection buffer.
+``run`` until its answer is injected, when the entry is freed. The hash of ``home_slice()``
+is taken as the flit enters its ejection buffer, and ``i_slice_subst`` is applied to it at the
+head of the buffer, when the request is judged. The room of every home slice is selected
+through ``i_slice_subst`` from the table's registers in parallel, so the head selects its room
+directly and the substitution stays off the path from the buffer head to the table.
 
 An entry is marked answered when its slice answer enters the response queue. In every cycle
 of a cluster reset, each entry in use that is not marked answered is marked owed, the slice
@@ -415,12 +418,27 @@ the interface keeps taking flits, returning credits and injecting answers. Towar
 switch and the block engine every ready and valid output is low from the first cycle of the
 reset, and no input of theirs is taken, so a unit in reset never sees a handshake.
 
+A flit that is in a request ejection buffer in any cycle of the reset is caught by it: it is
+judged as a flit arriving in the reset, whenever it reaches the head of its buffer. Caught
+flits are always the oldest in their buffer, so a count per request VC marks them. It is set
+to the buffer's fill in every cycle of the reset and falls by one for each flit that leaves
+after it. A request that waits at the head for a table entry, or for room in the answer queue,
+therefore still gets its error answer after the reset and never reaches a slice.
+
+The control block is reset with the cluster, and ``i_mem_size`` and ``i_slice_subst`` read
+zero through the reset and the first cycle after it. The interface applies the substitution
+only at the head of a buffer, and its copy of ``i_mem_size`` is one cycle later still, so the
+request checker judges no new head in the first two cycles after the reset. Caught flits are
+not held, because their outcome does not depend on either value.
+
 ============================================ ========================================================
 State when the cluster reset begins          Outcome
 ============================================ ========================================================
-Request taken from the mesh during the reset Error answer when ``ret_par`` is good, none otherwise
+Request in an ejection buffer, or taken     Error answer when ``ret_par`` is good, none otherwise,
+from the mesh during the reset               also when it reaches the head after the reset
 Line write taken from the mesh during the    Error acknowledgment at its tail when ``ret_par`` is
-reset, or still arriving                     good
+reset, still arriving, or with its head in   good
+an ejection buffer
 Table entry without a slice answer           Error answer (section Remote request table)
 Table entry whose slice answer is queued     The slice answer, as it is
 Line write buffered, handed to the engine in Error acknowledgment (section Line writes)
@@ -431,10 +449,11 @@ Request in an egress queue                   Discarded, not counted in any run
 Line write of the engine being injected      Ended with an error tail, then the engine may send again
 ============================================ ========================================================
 
-No packet dropped during the reset is counted in ``ERR_MESH``. From the first cycle after the
-reset, requests go to their home slices and line writes to the engine again. A reset of one
-cycle takes every step above in that cycle, and the error answers and the error tail are sent
-afterwards.
+No packet dropped during the reset, or caught by it, is counted in ``ERR_MESH``. No request
+taken before or during the reset reaches a slice after it. Packets that arrive after the reset
+are judged from the third cycle after it, and requests then go to their home slices and line
+writes to the engine again. A reset of one cycle takes every step above in that cycle, and the
+error answers and the error tail are sent afterwards.
 
 Latency
 -------
@@ -455,20 +474,23 @@ Synthesis
 ---------
 
 ``make synth-unit UNIT=alp_mesh_if`` synthesizes the interface on its own with the full
-configuration and meets the 2.5 ns clock. The figures below were recorded with commit 57bb6b1,
-which holds the reset handling and the run accounting. The latest path is still the one from
-the head of a request ejection buffer through the checks to the table's choice of the next
-shown entry (``u_table.entry_sel_r``). The owed answers leave the table from a register, so
-the reset handling adds no logic to that path.
+configuration and meets the 2.5 ns clock. The figures below were recorded with commit 39d1fdf,
+which applies the slice substitution at the buffer head and holds the caught flits of a
+cluster reset. The latest path is still the one from the head of a request ejection buffer
+through the checks to the table's choice of the next shown entry (``u_table.entry_sel_r``).
+The room per home slice is selected beside the checks, the caught flag and the settling flag
+come from registers, and the owed answers leave the table from a register. By the layout
+estimate the latest path runs from the head of a response ejection buffer to
+``o_answered_valid``, the port that the run register reads.
 
 ==================================== ==========
 Result                               Value
 ==================================== ==========
-Cells                                24,806
-Registers                            6,390
-Area                                 3,599.6 um²
-Worst slack                          53 ps
-Spare time by the layout estimate    51 ps
+Cells                                25,055
+Registers                            6,398
+Area                                 3,634.7 um²
+Worst slack                          64 ps
+Spare time by the layout estimate    54 ps
 ==================================== ==========
 
 The run register was not synthesized on its own. Its latest path runs from the head of a
@@ -477,7 +499,8 @@ grant to the choice of the next run, and crosses the interface's ports inside th
 
 The copy of ``i_mem_size`` is registered inside the interface to keep the offset check off the
 port's input budget. It follows a change one cycle late, which is harmless because
-``MEM_SIZE`` changes only with a defect map, and a new map moves every offset anyway.
+``MEM_SIZE`` changes only with a defect map, and a new map moves every offset anyway. After a
+cluster reset the request checker waits two cycles before it judges a new head (section Reset).
 
 Assertions
 ----------
@@ -494,13 +517,16 @@ For the resets and the run they check that a slice answers only an entry in use 
 neither answered nor owed, that an entry is freed once, either by its slice answer or by its
 error answer, that an owed entry has no queued answer, that the acknowledgment ring keeps its
 pointers in order and takes a failed line only when nothing waits for the engine, that nothing
-is committed, pushed to the table or counted as a drop during a cluster reset, that no port
-toward the cache switch or the block engine is active then, that no request leaves and a line
-write leaves only its error tail during it, and that every head counted as sent carries the
-current, valid run. ``alp_mesh_run`` checks its zero and one flags against the counts, that no
-count exceeds the most answers that can be owed, that a run it chooses owes nothing, and that
-the run changes only when it chooses. Each checker has a cover point for every drop reason, for
-refused requests, for a full table and for a slice at its cap.
+is committed, pushed to the table or counted as a drop during a cluster reset, that no caught
+flit is pushed to the table, stored as a line or counted as a drop, that no request is pushed
+to the table in the two cycles after a reset, that no port toward the cache switch or the
+block engine is active during a reset, that no request leaves and a line write leaves only
+its error tail during it, and that every head counted as sent carries the current, valid run.
+``alp_mesh_run`` checks its zero and one flags against the counts, that no count exceeds the
+most answers that can be owed, that a run it chooses owes nothing, and that the run changes
+only when it chooses. Each checker has a cover point for every drop reason, for refused
+requests, for a full table and for a slice at its cap, and the request checker one for a
+caught request answered after the reset.
 
 Verification
 ------------
@@ -563,6 +589,14 @@ Table reset         A one-cycle reset with table entries at busy and free slices
                     answer in the last cycle before it is sent as it is, and, in a second
                     run, one offered in the reset's only cycle is replaced by an error
                     answer. Every other entry gets one error answer
+Caught requests     The table is full and no answer can leave. Requests enter their
+                    buffers three, two and one cycles before a four-cycle reset and in
+                    its first three cycles, with a substitution table that is not the
+                    identity. Each gets one error answer after the reset and none
+                    reaches a slice. Requests that enter in the first and second cycles
+                    after it go to their slices by the identity table that follows the
+                    reset, as does a request that reaches the head of an empty buffer
+                    in the second cycle after a reset
 Line resets         A line write cut after its head and two data flits by a reset, whose
                     rest arrives after it, gets one error acknowledgment and never reaches
                     the engine. A one-cycle reset fails one line in the engine and two
@@ -583,9 +617,11 @@ traffic             slow ports. Every packet that the interface takes gets the o
                     the model gives it, including runs lost and regained
 =================== =========================================================================
 
-The directed phases run with every slice serving itself, so that tags 8 to 15 name the home
-slice. Each checks its outcome, and planting the old single-queue behavior in a copy (one
-egress queue, one ingress queue, no cap, one line buffer, no turns at the port) fails it.
+The testbench drives ``i_mem_size`` and ``i_slice_subst`` from registers that read zero
+through every cluster reset and the cycle after it, as the control block's do. The directed
+phases run with every slice serving itself, so that tags 8 to 15 name the home slice. Each
+checks its outcome, and planting the old single-queue behavior in a copy (one egress queue,
+one ingress queue, no cap, one line buffer, no turns at the port) fails it.
 
 Measured by ``make test-meshif`` on the full build, seed 3:
 
