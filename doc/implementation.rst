@@ -331,6 +331,46 @@ level misses its aim by 63 ps on the answer of a slice to its own quad (``g_slic
 ``o_rsp`` to ``g_quad[5]`` ``i_lrsp_valid``), as on the earlier runs. The path from the
 cluster's ``i_rst_n`` port, now timed, is not among the latest endpoints of any run.
 
+The mesh fabric's own reset, the run rule and the slice's acceptance of every request behind a
+late write were signed off on commit 2230f8e. The mesh interface was laid out on that commit and
+the slice on commit 3bc7eb3, whose slice RTL is the same, and both routed netlists were proved
+(``make equiv-unit EQ_FROM=routed``). The router's RTL is unchanged, only its reset now comes
+from the mesh fabric's pipeline at the top level, so its layout of commit efd0e8b stands. ``make
+synth-reduced-hier`` and ``make equiv-reduced-units`` proved every unit and the top level, and
+``make gls-cluster`` passed with 8 threads and 31 words checked, every control output known for
+28,301 cycles. The control block is unchanged, so ``make gls-ctrl`` and ``make
+gls-ctrl-noreset`` were not repeated.
+
+.. list-table:: Synthesis on commit 2230f8e (slack against 2,500 ps)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Slack (ps)
+     - Latest path
+   * - ``make synth``
+     - 3,719,537
+     - -126
+     - ``g_quad[7]`` ``u_fpu.u_pipe.carry_3_r`` to ``u_fpu.u_pipe.low_4_r``, the low part of
+       the FPU's stage A add, which the quad's own build meets
+   * - ``make synth-reduced``
+     - 979,285
+     - +77
+     - a thread's fetch pc into an I-cache tag read
+       (``u_fetch.pc_r`` to ``g_icache[0]`` ``u_tag.o_rdata``)
+   * - ``make synth-unit UNIT=alp_slice``
+     - 99,513
+     - +75
+     - ``s2_op_r`` to ``s3_new_r``, the AMO's new value found in S2
+   * - ``make synth-unit UNIT=alp_mesh_if``
+     - 25,055
+     - +104
+     - an ejection buffer's read pointer to ``o_answered_valid``, the answer taken off its
+       run's count
+
+On this commit the top level of ``make synth`` misses its aim by 60 ps on the answer of a slice
+to its own quad (``g_slice[3]`` ``o_rsp`` to ``g_quad[3]`` ``i_lrsp_valid``).
+
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 3c78a3f)
    :header-rows: 1
@@ -1365,7 +1405,9 @@ commit 3c78a3f with the tools of commit f0877ce. On commit 3c78a3f each layout s
 a netlist of ``make synth-reduced-unit`` that is identical to the one proved above, stages
 included. The units laid out again on commit 4686a89 were proved in the same way on that
 commit, and those laid out again on commit b2bb84d on that commit, each in one run with a
-budget of 1,200 s and 4 GB. The routed quad was proved
+budget of 1,200 s and 4 GB. The mesh interface of commit 2230f8e and the slice of commit
+3bc7eb3 were proved in the same way, with a budget of 4 GB, and their logs kept neither the
+cell count of the routed netlist nor the run time. The routed quad was proved
 against its flat synthesized netlist (``make equiv-routed-synth EQ_UNIT=alp_quad``), which
 carries the proof in parts on to the layout, because a proof from the RTL would again find
 no stages that it can read.
@@ -1428,11 +1470,11 @@ no stages that it can read.
      - equivalent
      - 33 s
    * - ``alp_mesh_if``
-     - 4686a89
-     - 31,787
+     - 2230f8e
+     - not recorded
      - don't care
      - equivalent
-     - 18 s
+     - not recorded
    * - ``alp_block_engine``
      - 3c78a3f
      - 28,379
@@ -1452,11 +1494,11 @@ no stages that it can read.
      - equivalent
      - 12 s
    * - ``alp_slice``
-     - b2bb84d
-     - 155,749
+     - 3bc7eb3
+     - not recorded
      - don't care
      - equivalent
-     - 73 s
+     - not recorded
    * - ``alp_cache_switch``
      - 4686a89
      - 40,509
@@ -1752,16 +1794,16 @@ its own.
      - 3.0
      - pass
    * - ``alp_mesh_if``
-     - efd0e8b
-     - 23,349
-     - 100.8
-     - 49.7
-     - +507.7
-     - +6.1
-     - +16.3, +684.7
-     - 32,427 of 32,427
+     - 2230f8e
+     - 24,186
+     - 102.0
+     - 49.5
+     - +357.7
+     - +7.3
+     - +24.6, +605.0
+     - 33,384 of 33,384
      - 0, 0
-     - 2.1
+     - 1.1
      - pass
    * - ``alp_block_engine``
      - efd0e8b
@@ -1800,16 +1842,16 @@ its own.
      - 5.3
      - pass
    * - ``alp_slice``
-     - efd0e8b
-     - 99,444
-     - 338.8 by 208.6
-     - 47.1
-     - +93.0
-     - +2.0
-     - +33.6, +634.2
-     - 162,082 of 162,082
+     - 3bc7eb3
+     - 99,513
+     - 339.2 by 208.6
+     - 46.6
+     - +96.4
+     - +11.1
+     - +37.5, +656.8
+     - 159,149 of 159,149
      - 0, 0
-     - 7.3
+     - 4.4
      - pass
    * - ``alp_cache_switch``
      - 4686a89
@@ -1842,8 +1884,8 @@ the governing checks (setup at ``WC``, hold at ``BC``) come first. Violations ar
 by the router and those found by the design-rule check of the final layout. The run time is
 the wall time of ``make pnr`` with three cores (``PNR_CORES=3``), two layouts at a time on a
 shared machine, and synthesis added between 1 s and 93 s per unit. For the rows of commits
-4686a89 and b2bb84d it is the sum of the wall times of the flow steps, without synthesis,
-and the quad ran alone. Every routed netlist of the table was proved equal to its RTL, the
+4686a89, b2bb84d, 3bc7eb3 and 2230f8e it is the sum of the wall times of the flow steps,
+without synthesis, and the quad ran alone. Every routed netlist of the table was proved equal to its RTL, the
 quad's through its synthesized netlist (section Equivalence and gate-level simulation).
 
 The first run of the bank missed hold at ``BC`` by 2.9 ps on the write data of its first
@@ -1963,6 +2005,13 @@ missed bit, its synthesis has 25,924 cells, and it passes with +8.7 ps.
      - +107.6, +38.7
      - +665.0, +12.6
      - 3.7 min of flow steps, 1.5 of them in detailed routing, on three cores
+   * - Seventh (RTL of commit 3bc7eb3), hold margin of 20 ps
+     - 339.2 by 208.6, 46.6%
+     - the same
+     - 9,893 after the first pass, none at the end, and none on the final layout
+     - +96.4, +37.5
+     - +656.8, +11.1
+     - 4.4 min of flow steps, 1.1 of them in detailed routing, on three cores
 
 The first two runs had four cores each.
 
