@@ -36,8 +36,8 @@ its contents through the fabric reset and returns zero for bytes never written. 
 that bursts are INCR of full 16-byte beats, that WLAST marks the last beat and that AWVALID and
 ARVALID hold their address until taken. The wrapper exports, per cluster and direction, the
 mesh valid, credit and link-up outputs, ``o_bar_link_up`` and the OR of the master's request
-valids, and asserts that no cluster sends a flit toward a neighbor whose link-up has been low
-for more than two cycles.
+valids, the flits of every link (``o_mesh_flit``), and asserts that no cluster sends a flit
+toward a neighbor whose link-up has been low for more than two cycles.
 
 Testbench
 ---------
@@ -56,12 +56,24 @@ assertions on. Flops and RAMs start from random values (``--x-initial unique`` a
        80% of the time. Up to four transfers of one direction are outstanding. Responses must
        come only for accepted transfers and stay stable until taken.
    * - port checks
-     - Every cycle from the second cycle of the first reset. A cluster in reset from its second
-       cycle sends no flit, no credit and no mesh link-up. No cluster raises an AXI4 master
-       request from the second cycle of a fabric reset, and none raises an interrupt. Barrier
-       link-up is low from the second cycle of a reset of both and rises on every inner link 16
-       or 17 cycles after it (specified 16), and from then on may never fall, in particular not
-       during a cluster reset or a fabric reset alone.
+     - Every cycle from the second cycle of the first reset. From the fourth cycle in which both
+       of its reset ports are low, a cluster sends no flit, no credit and no mesh link-up. Mesh
+       link-up rises no earlier than 16 cycles after the fabric reset, and once it is high on
+       every inner link it may never fall until the next reset of both, in particular not
+       during a cluster reset or a fabric reset alone. No cluster raises an AXI4 master request
+       from the second cycle of a fabric reset, and none raises an interrupt. Barrier link-up is
+       low from the second cycle of a reset of both and rises on every inner link 16 or 17
+       cycles after it (specified 16), and from then on may never fall.
+   * - packet monitor
+     - Follows every head flit on the inner links. A head that leaves a cluster without having
+       arrived there in transit was sent by that cluster, and a request or line write must carry
+       the sender's id in ``src``. Each one must reach its destination, where it is open until
+       that cluster sends an answer with the same return fields and network class, exactly
+       once, and every answer must reach its requester. After each run the monitor allows 2,000
+       cycles for what is still on its way, then reports every packet that is lost, unanswered
+       or answered twice, and prints the counts. Scenarios judge each answer (its target,
+       requester, operation, ``err``, ``poison`` and ``ack``, and the cycles of the request's
+       arrival and of the answer).
    * - retire monitor
      - Finds the 32 threads through their public trace signals, assigns each to its cluster by
        the instance name and names it by its first ``mhartid`` read. It follows every ``mbar``
@@ -141,12 +153,19 @@ each cluster, above the image and the stacks.
    * - ``alp_mesh_fault.c``
      - The host names a mode and a victim cluster in ``MAILBOX[24]`` and ``[25]``. In phase A
        (``MAILBOX[26]`` = 1) the threads of the other clusters store to and load from their
-       words in every other cluster, four times. A load or store whose request or answer
-       crosses the victim has its result stored to a local sink word and its store error read
-       after a FENCE, and when the victim is held in reset that error must be set. Every other
-       access must return its data and leave no store error. In phase B (``MAILBOX[26]`` = 2)
-       all four clusters, the victim included, run checked word traffic as in
-       ``alp_mesh_traffic.c`` on fresh words.
+       words in every other cluster, four times. A load or store to the victim has its result
+       stored to a local sink word and its store error read after a FENCE, and when the victim
+       is held in reset that error must be set. Every other access, also one whose request or
+       answer passes the victim, must return its data and leave no store error. In phase B
+       (``MAILBOX[26]`` = 2) all four clusters, the victim included, run checked word traffic
+       as in ``alp_mesh_traffic.c`` on fresh words.
+   * - ``alp_mesh_cross.c``
+     - Only (0,0) runs it. Until the host writes ``MAILBOX[24]``, each thread runs turns of
+       the checked word traffic of ``alp_mesh_traffic.c`` on its own 64 bytes of (1,1) and an
+       ``amoadd.d`` on a counter there, then a FENCE with no store error allowed, and then a
+       store, a load and an ``amoadd.d`` on its words of (1,0), whose results go to a local
+       sink word, and a FENCE. At the end the counter must equal the turns of all eight
+       threads.
    * - ``alp_mesh_restart.c``
      - 16 rounds of barrier 0 with the delays of ``alp_mesh_global.c`` but no late cluster. Before
        each arrival a thread stores a stamp, the run number from ``MAILBOX[30]`` above the round
@@ -225,16 +244,21 @@ Tests
      - Cluster (1,0) is held in reset from the end of the boot. The other three run phase A of
        ``alp_mesh_fault`` with ``TICK_PERIOD`` 256, so they send to (1,0) and through it. Then
        (1,0) is released, swept, loaded and started, and all four run phase B.
-     - Every access that crosses (1,0) fails: a store sets the store error, a load leaves poison
-       in its sink word (``SLVERR`` on a window read). The ``ERR_MESH`` counts of the three live
-       clusters add up to exactly one per such access. Phase B passes in all four clusters.
+     - Every access to (1,0) fails by an error answer from (1,0): a store sets the store error,
+       a load leaves poison in its sink word (``SLVERR`` on a window read), and the monitor sees
+       exactly one error answer from (1,0) for each of the 192 accesses and no answer from it
+       without an error. Every access that only passes (1,0) returns its data, and no other
+       answer carries an error. ``ERR_MESH`` stays 0 in the live clusters, and reads 0 in all
+       four after phase B, which passes in all four clusters.
    * - ``top2x2-reset_forwarding``
      - The same program with (1,0) as the victim. In phase A, in a cycle in which (1,0) sends a
        flit and a neighbor sends one toward it, (1,0) is reset for 16 cycles. It then rejoins
        for phase B.
-     - Nothing hangs: every access of phase A ends with data, an error answer or a timeout, and
-       every access that does not cross (1,0) returns its data. Phase B passes in all four
-       clusters, so no virtual channel stays held.
+     - Nothing hangs or is lost: every access to (1,0) ends with data or an error answer, and
+       every other access, also one that passes (1,0), returns its data. Only (1,0) answers with
+       an error, and only to a request that arrived by 8 cycles after its reset and was answered
+       after the reset began. ``ERR_MESH`` of the live clusters stays 0 through phase A and reads
+       0 in all four after phase B, which passes in all four clusters.
    * - ``top2x2-reset_receiving``
      - The same with (1,1) as the victim, the target of most of the traffic that crosses it.
      - As ``top2x2-reset_forwarding``.
@@ -247,8 +271,9 @@ Tests
        leave ``BLK_ERROR`` clear and ``ERR_MESH`` unchanged, and every word of the destination
        reads as written while the words next to it keep their values. The move beyond
        ``MEM_SIZE`` fails and adds 16 to ``ERR_MESH`` of (0,0) and nothing elsewhere. The move to
-       the cluster in reset fails and adds 16 in (0,0) and 32 over the live clusters. The
-       program passes its own checks.
+       the cluster in reset fails within the limit of a good move, with 16 error
+       acknowledgments from (1,1), and adds 16 in (0,0) and nothing in the other live clusters.
+       The program passes its own checks.
    * - ``top2x2-block_reset_receiver``
      - ``alp_mesh_traffic`` is loaded but not started, and ``TICK_PERIOD`` of (0,0) is 256.
        (0,0) moves a 1 KB block at 0x7400 to 0x7800 of (1,0), its neighbor, and the receiver
@@ -257,10 +282,27 @@ Tests
        (1,1), reached through (1,0), and then both again with a reset of 16 cycles. After each
        reset the receiver's sweep is awaited, the words next to the block are written, and
        (0,0) moves a new block to the same offset.
-     - The cut move completes within 40,000 cycles with ``BLK_ERROR`` set and adds 1 to 32 to
-       ``ERR_MESH`` of (0,0). ``BLK_STATUS[8]`` clears in both clusters. The next move
+     - The cut move completes within 20,000 cycles with ``BLK_ERROR`` set. The receiver answers
+       the open line and the lines that reach it in its reset with error acknowledgments, so
+       ``ERR_MESH`` of (0,0) moves by exactly the number of error acknowledgments seen, which is
+       1 to 3 + r / 5 for a reset of r cycles. ``ERR_MESH`` of the receiver reads 0 and that of
+       the other clusters is unchanged. ``BLK_STATUS[8]`` clears in both clusters. The next move
        completes without ``BLK_ERROR`` and without a count in any cluster, and every word of
        the block reads as written while the words next to it keep their values.
+   * - ``top2x2-reset_crossed``
+     - ``alp_mesh_cross`` in (0,0) only. Its requests to (1,1) cross (1,0), and the answers
+       return through (0,1). Eight times, 200 to 999 cycles apart and while a flit leaves (0,0)
+       toward (1,0), (1,0) is reset for 1 to 50 cycles drawn from the seed. The host then stops
+       the traffic and awaits the sweep of (1,0).
+     - Every request to (1,1) gets exactly one answer, without ``err`` or ``poison``, and the
+       scoreboard checks every one against the reference model of (1,1). An answer of (1,0) with
+       an error must belong to a request that arrived by 8 cycles after a reset and was answered
+       after its start, with ``poison`` for a load or AMO and ``ack`` for a store. A request that
+       arrived in a reset more than 8 cycles before its end, or that was open at its start and
+       answered more than 16 cycles after it, later than an answer given before the reset
+       takes to reach the link, must get an error answer. Requests for (1,1) must
+       have crossed (1,0) in its resets, and (1,0) must have given error answers. ``ERR_MESH``
+       reads 0 in every cluster. The program's checks pass.
 
 The reset tests check the behavior that the Barrier chapter (section Mesh tree) and the
 Interface chapter (section Barrier tree) specify. The tree's registers are reset only while the
@@ -280,19 +322,16 @@ as not arrived. ``top2x2-reset_arrived`` therefore resets (1,1) ten cycles after
 arrival. Software that rejoins a cluster must know which of the two cases it is in, and the
 specification names no register that shows the global phase.
 
-``top2x2-block_reset_receiver`` checks the outcomes that the interface chapter (section
-Reset) and the block engine chapter (section Line writes and their acknowledgments) give for
-a destination that resets. The engine does not retry a line. The open line and every line
-sent while the receiver is down fail, by an error acknowledgment or at the third tick, and fail
-the command. A line ejected in front of the down link counts twice in ``ERR_MESH`` and an
-unacknowledged one once, so the test bounds the count rather than fixing it.
-
-A request crosses a cluster when that cluster is its target, the corner at which its XY route
-turns, or the corner at which the XY route of its answer turns. With the victim held in reset,
-each such request is dropped exactly once: by the requester's own router when the next link is
-down, by the router in front of the victim, or as an undeliverable answer, after which the
-requester times out. The live clusters' ``ERR_MESH`` therefore add up to the number of such
-requests.
+The scenarios that reset a cluster inside running traffic (``top2x2-held``,
+``top2x2-reset_forwarding``, ``top2x2-reset_receiving``, ``top2x2-block_remote``,
+``top2x2-block_reset_receiver`` and ``top2x2-reset_crossed``) check the Interface chapter's
+section Reset. A cluster reset alone leaves the mesh fabric of the cluster running, so its
+links stay up, every packet between other clusters passes it, and its mesh interface answers
+every request and line write that it receives in its reset, or that it had passed on and not
+answered when the reset began, with an error answer. No cluster counts these answers in
+``ERR_MESH``, apart from the block engine, which counts each failed line write. Nothing is lost,
+so no access and no line write times out, and the packet monitor finds every request answered
+exactly once.
 
 Release time
 ------------
@@ -555,13 +594,13 @@ Limits
 The router may send a flit that it had granted before it saw a neighbor's link-up fall, in the
 cycle of the fall or the next one (interface chapter, section Mesh links). The single-cluster
 neighbors drop such a flit as a neighbor in reset would and count it, and report an error only
-from the third cycle, and the assertion of the 2 x 2 wrapper allows the same two cycles. With a strict assertion,
-``top2x2-reset_forwarding`` and ``top2x2-reset_receiving`` failed in the first cycle of the
-victim's reset, when a neighbor's flit granted in the cycle before met the falling link-up.
+from the third cycle, and the assertion of the 2 x 2 wrapper allows the same two cycles. In the
+2 x 2 top a link goes down only in a reset of both, which only the boot applies.
 
 From (0,0) a flit that enters from the north or the south may not turn east or west, so the
 north and west neighbors of the single-cluster testbench send only to the cluster itself and,
 from the west, through it to the east.
 
-Not covered here: a reset of the root cluster, AXI4-Lite traffic cut by a cluster reset inside
-the mesh, the full build in the 2 x 2 top, and barriers 2 and 3.
+Not covered here: a reset of the root cluster, a reset of both inside a running mesh, AXI4-Lite
+traffic cut by a cluster reset inside the mesh, the full build in the 2 x 2 top, and barriers 2
+and 3.

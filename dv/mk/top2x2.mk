@@ -22,7 +22,7 @@ top2x2-model: $(MESH_TB)
 
 # scenario and the program it runs
 MESH_SCENARIOS := global local reset_waiting reset_arrived reset_forwarder traffic fabric latency held \
-  reset_forwarding reset_receiving block_remote restart block_reset_receiver
+  reset_forwarding reset_receiving block_remote restart block_reset_receiver reset_crossed
 mesh_prog_global := alp_mesh_global
 mesh_prog_local := alp_mesh_local
 mesh_prog_reset_waiting := alp_mesh_reset
@@ -37,6 +37,7 @@ mesh_prog_reset_receiving := alp_mesh_fault
 mesh_prog_block_remote := alp_mesh_traffic
 mesh_prog_block_reset_receiver := alp_mesh_traffic
 mesh_prog_restart := alp_mesh_restart
+mesh_prog_reset_crossed := alp_mesh_cross
 MESH_PROGS := $(sort $(foreach s,$(MESH_SCENARIOS),$(mesh_prog_$(s))))
 
 # the model is built as a library, so that a change of the harness recompiles
@@ -71,7 +72,7 @@ $(addprefix top2x2-,$(MESH_SCENARIOS)): top2x2-%: $(MESH_TB) \
 	@rc=0; $(MESH_TB) +scenario=$* +image=$(MESH_BUILD)/prog/$(mesh_prog_$*).bin +seed=$(MESH_SEED) \
 	  +verilator+seed+$(MESH_SEED) +verilator+rand+reset+2 +max_cycles=600000 \
 	  >$(MESH_BUILD)/run/$*.log 2>&1 || rc=$$?; \
-	  grep -E '^(ERROR|release|latency|traffic|fabric|held|reset_|block_|restart|\[)' $(MESH_BUILD)/run/$*.log | head -40 || true; \
+	  grep -E '^(ERROR|release|latency|traffic|fabric|held|reset_|block_|restart|packets|\[)' $(MESH_BUILD)/run/$*.log | head -40 || true; \
 	  tail -1 $(MESH_BUILD)/run/$*.log; exit $$rc
 
 test-top2x2: $(MESH_TB)

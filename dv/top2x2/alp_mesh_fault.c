@@ -14,19 +14,13 @@
 #define B_OFF 0x6800
 #define SINK_OFF 0x7800
 
-// a request passes (x_to, y_from) on its way and its answer (x_from, y_to)
-static int involves(unsigned victim, unsigned from, unsigned to) {
-  unsigned req_mid = (from / MESH_W) * MESH_W + to % MESH_W;
-  unsigned rsp_mid = (to / MESH_W) * MESH_W + from % MESH_W;
-  return victim == to || victim == req_mid || victim == rsp_mid;
-}
-
 static void wait_gate(unsigned phase) {
   while (alp_ctrl_read(ALP_REG_MAILBOX(GATE_MAILBOX)) < phase) mesh_wait(50);
 }
 
-// stores and loads to every other cluster while the victim is down; what
-// crosses it may fail, and with the victim held it must
+// Stores and loads to every other cluster while the victim is down. Its mesh fabric keeps
+// running, so every access that only passes it returns its data. An access to the victim
+// may get an error answer, and with the victim held in reset it must.
 static int disturbed(unsigned c, unsigned tid, unsigned mode, unsigned victim) {
   unsigned me = c * ALP_THREADS + tid;
   volatile uint64_t *sink = alp_tag((void *)((uintptr_t)ALP_LOCAL_BASE + SINK_OFF + 32 * tid), ALP_PTAG_ALL);
@@ -36,7 +30,7 @@ static int disturbed(unsigned c, unsigned tid, unsigned mode, unsigned victim) {
       if (k == c) continue;
       volatile uint64_t *w = mesh_remote(k, A_OFF + 64 * me);
       uint64_t v = mesh_mix((uint64_t)me << 8 | i << 4 | k);
-      if (involves(victim, c, k)) {
+      if (k == victim) {
         *w = v;
         alp_fence();
         unsigned failed = mesh_take_store_error();

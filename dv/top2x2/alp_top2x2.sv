@@ -31,6 +31,7 @@ module alp_top2x2
   // observed only
   output logic [NUM_CLUSTERS-1:0]               o_axi_request,
   output logic [NUM_CLUSTERS-1:0][NUM_DIRS-1:0] o_mesh_valid,
+  output flit_t [NUM_CLUSTERS-1:0][NUM_DIRS-1:0] o_mesh_flit,
   output logic [NUM_CLUSTERS-1:0][NUM_DIRS-1:0] o_mesh_link_up,
   output logic [NUM_CLUSTERS-1:0][NUM_DIRS-1:0] o_mesh_credit,
   output logic [NUM_CLUSTERS-1:0][NUM_DIRS-1:0] o_bar_link_up,
@@ -247,6 +248,7 @@ module alp_top2x2
 
   assign o_axi_request  = axi_awvalid | axi_wvalid | axi_arvalid;
   assign o_mesh_valid   = mesh_valid_out;
+  assign o_mesh_flit    = mesh_flit_out;
   assign o_mesh_link_up = mesh_link_up_out;
   assign o_bar_link_up  = bar_link_up_out;
 

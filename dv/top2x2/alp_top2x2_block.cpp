@@ -209,25 +209,29 @@ int scenario_block_remote(Tb &tb, const std::vector<uint32_t> &image) {
   printf("block_remote: 1 KB from cluster 5 to cluster 0 under traffic in %" PRIu64 " cycles, %s, 32 threads passed\n",
          back.cycles, same ? "every word as written" : "words differ");
 
-  // destination held in reset
+  // destination held in reset: its mesh fabric answers every line write with an error
+  // acknowledgment, which only the sender counts
   for (unsigned c = 0; c < kClusters; c++) base[c] = err_mesh(tb, c);
+  unsigned acks_before = tb.packets.errors[kFar];
   tb.note("cluster 5 held in reset");
   tb.rst_n[kFar] = false;
   tb.steps(kLinkSettle);
-  Move held = remote_move(tb, kNear, kSourceBlock, kFar, kDestBlock, kFailLimit);
+  Move held = remote_move(tb, kNear, kSourceBlock, kFar, kDestBlock, kMoveLimit);
   if (held.done && !held.failed) tb.error("move to cluster 5 in reset completed without BLK_ERROR");
   uint32_t own = err_mesh(tb, kNear) - base[kNear];
   uint32_t live = 0;
   for (unsigned c = 0; c < kClusters; c++)
     if (c != kFar) live += err_mesh(tb, c) - base[c];
-  if (own != kLines || live != 2 * kLines)
-    tb.error("move to a cluster in reset: ERR_MESH moved by %u in cluster 0 and %u in the live clusters, expected %u "
-             "and %u",
-             own, live, kLines, 2 * kLines);
+  unsigned acks = tb.packets.errors[kFar] - acks_before;
+  if (own != kLines || live != kLines || acks != kLines)
+    tb.error("move to a cluster in reset: ERR_MESH moved by %u in cluster 0 and %u in the live clusters, %u error "
+             "acknowledgments from cluster 5, expected %u each",
+             own, live, acks, kLines);
   tb.rst_n[kFar] = true;
   if (!wait_memory(tb, kFar)) return 1;
-  printf("block_remote: move to cluster 5 in reset failed after %" PRIu64 " cycles, ERR_MESH +%u live, +%u in cluster 0\n",
-         held.cycles, live, own);
+  printf("block_remote: move to cluster 5 in reset failed after %" PRIu64
+         " cycles, %u error acknowledgments, ERR_MESH +%u live, +%u in cluster 0\n",
+         held.cycles, acks, live, own);
   return tb.errors ? 1 : 0;
 }
 
@@ -253,16 +257,28 @@ bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsign
   if (!started) return false;
   tb.note("cluster %u reset after %" PRIu64 " flits of the move, in line %" PRIu64, cluster_id(to), flits,
           flits / kLineFlits);
+  unsigned acks_before = tb.packets.errors[to];
   reset_cluster(tb, to, reset_cycles);
 
-  // the cut move ends with its error, and nothing stays busy
-  wait_move(tb, kNear, cut, kFailLimit);
+  // The cut move ends with its error, and nothing stays busy. The receiver's mesh fabric
+  // keeps running and answers the open line and every line that reaches it in its reset with
+  // an error acknowledgment, so no line times out and only the sender counts the failures.
+  wait_move(tb, kNear, cut, kMoveLimit);
   if (!cut.done) return false;
   if (!cut.failed) tb.error("move cut by the reset of cluster %u completed without BLK_ERROR", cluster_id(to));
   uint32_t counted = err_mesh(tb, kNear) - base[kNear];
-  if (counted < 1 || counted > 2 * kLines)
-    tb.error("move cut by the reset of cluster %u: ERR_MESH of cluster 0 moved by %u, expected 1 to %u",
-             cluster_id(to), counted, 2 * kLines);
+  unsigned acks = tb.packets.errors[to] - acks_before;
+  unsigned most = 3 + reset_cycles / kLineFlits;
+  if (counted < 1 || counted > most || counted != acks)
+    tb.error("move cut by the reset of cluster %u: ERR_MESH of cluster 0 moved by %u with %u error acknowledgments, "
+             "expected as many, 1 to %u",
+             cluster_id(to), counted, acks, most);
+  for (unsigned c = 0; c < kClusters; c++) {
+    if (c == kNear) continue;
+    uint32_t now = err_mesh(tb, c);
+    if (c == to ? now != 0 : now != base[c])
+      tb.error("move cut by the reset of cluster %u: ERR_MESH of cluster %u reads %u", cluster_id(to), cluster_id(c), now);
+  }
   if (!wait_memory(tb, to)) return false;
   if (!tb.run_until([&] { return !(checked_read(tb, kNear, ALP_REG_BLK_STATUS, "BLK_STATUS") >> 8 & 1); },
                     kFailLimit, "the block engine of cluster 0 to go idle"))
@@ -270,8 +286,8 @@ bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsign
   if (checked_read(tb, to, ALP_REG_BLK_STATUS, "BLK_STATUS") >> 8 & 1)
     tb.error("cluster %u: BLK_STATUS busy after its reset and sweep", cluster_id(to));
   printf("block_reset_receiver: cluster %u reset for %u cycles in line %" PRIu64 ", move failed after %" PRIu64
-         " cycles, ERR_MESH +%u\n",
-         cluster_id(to), reset_cycles, flits / kLineFlits, cut.cycles, counted);
+         " cycles, %u error acknowledgments, ERR_MESH +%u\n",
+         cluster_id(to), reset_cycles, flits / kLineFlits, cut.cycles, acks, counted);
 
   // a new move to the same banks once the receiver is back
   if (!fill_block(tb, kNear, kSourceBlock, 3 + 2 * round) || !write_guards(tb, to, kDestBlock, size)) return false;

@@ -28,7 +28,7 @@ int scenario_restart(Tb &tb, const std::vector<uint32_t> &image) {
   for (unsigned c = 0; c < kClusters; c++) tb.monitor.participate(0, c, kAllThreads, true);
   each_write(tb, kAllClusters, REG_MAILBOX + 4 * kRunMailbox, 1);
 
-  // stores toward the reset cluster time out soon, so that the stop drains quickly
+  // a remote access that lost its answer would time out soon, so that a stop never waits long
   each_write(tb, kAllClusters, ALP_REG_TICK_PERIOD, kTickPeriod);
   start(tb, kAllClusters);
 

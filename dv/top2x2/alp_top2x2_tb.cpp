@@ -94,9 +94,10 @@ void Tb::note(const char *fmt, ...) {
   fflush(stdout);
 }
 
-// port rules at the wrapper: a cluster in reset sends no flit, credit or
-// link-up, the masters are idle in a fabric reset, no interrupt, and tree
-// link-up live from its refill after a reset of both on, through either reset alone
+// port rules at the wrapper: the masters are idle in a fabric reset, no interrupt, a mesh
+// fabric in reset sends no flit, credit or link-up, mesh link-up live from its rise after a
+// reset of both on, and tree link-up live from its refill after a reset of both on, both
+// through either reset alone
 void port_checks(Tb &tb) {
   Valp_top2x2 *d = tb.dut;
   if (!tb.checking || tb.cycle <= kResetLatency) return;
@@ -104,14 +105,44 @@ void port_checks(Tb &tb) {
     if (get_bits(d->o_irq, c, 1)) tb.error("cluster %u: o_irq raised with no interrupt enabled", c);
     if (!tb.axi_rst_n && tb.axi_rst_cycles >= 2 && get_bits(d->o_axi_request, c, 1))
       tb.error("cluster %u: AXI4 master request during the fabric reset", c);
-    if (tb.unit_rst_n[c] || tb.rst_cycles[c] < 2) continue;
+    if (tb.both_rst_cycles[c] < kResetLatency + 2) continue;
     unsigned mesh_valid = (unsigned)get_bits(d->o_mesh_valid, c * kDirs, kDirs);
     unsigned mesh_up = (unsigned)get_bits(d->o_mesh_link_up, c * kDirs, kDirs);
     unsigned credit = (unsigned)get_bits(d->o_mesh_credit, c * kDirs, kDirs);
-    if (mesh_valid) tb.error("cluster %u: flit sent (valid %#x) in reset", c, mesh_valid);
-    if (mesh_up) tb.error("cluster %u: mesh link-up %#x in reset", c, mesh_up);
-    if (credit) tb.error("cluster %u: mesh credit returned (%#x) in reset", c, credit);
+    if (mesh_valid) tb.error("cluster %u: flit sent (valid %#x) in a reset of both", c, mesh_valid);
+    if (mesh_up) tb.error("cluster %u: mesh link-up %#x in a reset of both", c, mesh_up);
+    if (credit) tb.error("cluster %u: mesh credit returned (%#x) in a reset of both", c, credit);
   }
+
+  // a cluster reset or a fabric reset alone never takes a mesh link down
+  uint32_t mesh_inner = 0, mesh_seen = 0;
+  bool mesh_reset = false;
+  for (unsigned c = 0; c < kClusters; c++) {
+    mesh_reset |= tb.both_rst_cycles[c] > 0;
+    for (unsigned dir = 0; dir < kDirs; dir++) {
+      if (!has_neighbor(c, dir)) continue;
+      mesh_inner |= 1u << (c * kDirs + dir);
+      mesh_seen |= (uint32_t)get_bits(d->o_mesh_link_up, c * kDirs + dir, 1) << (c * kDirs + dir);
+    }
+  }
+  // a reset of both is the reset of the whole mesh, so the testbench applies it to every
+  // cluster at once
+  unsigned both_low = 0;
+  for (unsigned c = 0; c < kClusters; c++) both_low += !tb.rst_n[c] && !tb.axi_rst_n;
+  if (both_low && both_low != kClusters) tb.error("stimulus: both reset ports low in %u clusters only", both_low);
+  if (mesh_reset) {
+    tb.mesh_links_up = false;
+  } else if (!tb.mesh_links_up && mesh_seen == mesh_inner) {
+    tb.mesh_links_up = true;
+    tb.note("mesh link-up on every inner link %d cycles after the fabric reset",
+            (int)(tb.cycle - tb.fabric_release_cycle));
+  } else if (!tb.mesh_links_up && mesh_seen && (int)(tb.cycle - tb.fabric_release_cycle) < kLinkUpDelay) {
+    tb.error("mesh: link-up %#x only %d cycles after the fabric reset", mesh_seen, (int)(tb.cycle - tb.fabric_release_cycle));
+  } else if (tb.mesh_links_up && mesh_seen != mesh_inner && mesh_seen != tb.mesh_links_seen) {
+    tb.error("mesh: inner link-up %#x of %#x (cluster resets %d%d%d%d, fabric reset %d)", mesh_seen, mesh_inner,
+             tb.rst_n[0], tb.rst_n[1], tb.rst_n[2], tb.rst_n[3], tb.axi_rst_n);
+  }
+  tb.mesh_links_seen = mesh_seen;
 
   // the tree resets only while both resets are asserted, and refills from the release of either
   bool both = false;
@@ -167,6 +198,7 @@ void Tb::step() {
 
   for (auto &l : lite) l->sample();
   port_checks(*this);
+  packets.sample();
   monitor.sample();
   for (auto &fn : samplers) fn();
 
@@ -178,7 +210,10 @@ void Tb::step() {
   for (auto &fn : committers) fn();
 
   cycle++;
-  for (unsigned c = 0; c < kClusters; c++) rst_cycles[c] = unit_rst_n[c] ? 0 : rst_cycles[c] + 1;
+  for (unsigned c = 0; c < kClusters; c++) {
+    rst_cycles[c] = unit_rst_n[c] ? 0 : rst_cycles[c] + 1;
+    both_rst_cycles[c] = rst_n[c] || axi_rst_n ? 0 : both_rst_cycles[c] + 1;
+  }
   axi_rst_cycles = axi_rst_n ? 0 : axi_rst_cycles + 1;
   if (budget && cycle >= budget && !watchdog_fired) {
     watchdog_fired = true;
@@ -696,6 +731,7 @@ int main(int argc, char **argv) {
     rc = scenarios()[scenario](tb, image);
   else
     tb.error("unknown scenario %s", scenario.c_str());
+  tb.packets.finish();
   scoreboard_finish(tb);
   if (tb.errors) rc = 1;
   printf("%s top2x2-%s after %" PRIu64 " cycles (%d errors)\n", rc ? "FAIL" : "PASS", scenario.c_str(), tb.cycle,

@@ -7,7 +7,9 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "../../sw/alp_regs.h"
@@ -173,6 +175,54 @@ class Monitor {
   unsigned released_[kBarriers] = {};
 };
 
+// Every packet on the inner links, followed from the cluster that sends it to the one it is
+// for. A head that leaves a cluster and did not arrive there in transit was sent by that
+// cluster. A request or line write is open from its arrival at its target until the target
+// sends an answer with the same return fields, which must come exactly once.
+class Packets {
+ public:
+  struct Answer {
+    unsigned target = 0;
+    unsigned requester = 0;
+    unsigned kind = 0;
+    unsigned op = 0;
+    bool ack = false;
+    bool poison = false;
+    bool err = false;
+    uint64_t arrived = 0;
+    uint64_t answered = 0;
+  };
+  explicit Packets(Tb &tb) : tb_(tb) {}
+  void sample();
+  void finish();
+  // cycles in which a request or line write crossed cluster c on its way to another one
+  const std::vector<uint64_t> &crossings(unsigned c) const { return crossings_[c]; }
+  std::function<void(const Answer &)> on_answer;
+  unsigned answers[kClusters] = {};
+  unsigned errors[kClusters] = {};
+
+ private:
+  struct Open {
+    unsigned requester = 0;
+    unsigned op = 0;
+    uint64_t cycle = 0;
+  };
+  using Content = std::tuple<uint64_t, uint64_t, unsigned>;
+  Tb &tb_;
+  std::multiset<Content> transit_[kClusters];
+  std::multimap<uint64_t, Open> flying_, open_[kClusters], returning_;
+  std::vector<uint64_t> crossings_[kClusters];
+  uint64_t sent_ = 0, answered_ = 0, forwarded_ = 0, dropped_ = 0;
+  bool finished_ = false;
+};
+
+// a scenario's hooks into the packet monitor and the samplers, taken off when it returns
+struct Hooks {
+  explicit Hooks(Tb &tb) : tb(tb) {}
+  ~Hooks();
+  Tb &tb;
+};
+
 class Tb {
  public:
   Tb(VerilatedContext *ctx, uint64_t seed);
@@ -204,11 +254,16 @@ class Tb {
   bool unit_rst_n[kClusters] = {true, true, true, true};
   uint64_t rst_history[kClusters] = {~0ull, ~0ull, ~0ull, ~0ull};
   unsigned rst_cycles[kClusters] = {};
+  // cycles with both reset ports low, which puts the cluster's mesh fabric in reset
+  unsigned both_rst_cycles[kClusters] = {};
+  bool mesh_links_up = false;
+  uint32_t mesh_links_seen = 0;
   unsigned axi_rst_cycles = 0;
   uint64_t fabric_release_cycle = 0;
   uint32_t bar_link_seen = 0;
   std::vector<std::unique_ptr<Lite>> lite;
   Monitor monitor;
+  Packets packets{*this};
   // drivers of a scenario: sample after the falling edge, commit after the rising edge
   std::vector<std::function<void()>> samplers, committers;
 };

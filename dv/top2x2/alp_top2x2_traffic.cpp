@@ -43,13 +43,6 @@ uint64_t err_mesh_sum(Tb &tb, uint32_t clusters) {
   return sum;
 }
 
-// XY routing: the request turns at (x_to, y_from), the answer at (x_from, y_to)
-bool crosses(unsigned victim, unsigned from, unsigned to) {
-  unsigned request_turn = ypos(from) * kMeshW + xpos(to);
-  unsigned answer_turn = ypos(to) * kMeshW + xpos(from);
-  return victim == to || victim == request_turn || victim == answer_turn;
-}
-
 bool run_all(Tb &tb, const std::vector<uint32_t> &image, uint32_t clusters) {
   const uint32_t scope[kClusters] = {1, 1, 1, 1};
   if (!boot(tb, image, scope)) return false;
@@ -154,12 +147,33 @@ bool rejoin(Tb &tb, const std::vector<uint32_t> &image, unsigned victim, unsigne
   return true;
 }
 
+// every answer of the victim in its reset is an error answer of the right form, and every
+// other answer carries no error
+void watch_answers(Tb &tb, unsigned victim, const bool &down, unsigned &victim_errors) {
+  tb.packets.on_answer = [&tb, victim, &down, &victim_errors](const Packets::Answer &a) {
+    bool loads = a.kind == 0 && a.op != 1 && a.op < 5;
+    if (a.target == victim && down && a.err) {
+      victim_errors++;
+      if (a.poison != loads) tb.error("cluster %u: error answer to op %u with poison %d", victim, a.op, a.poison);
+    } else if (a.target == victim && down) {
+      tb.error("cluster %u answered op %u of cluster %u without an error while held in reset", victim, a.op, a.requester);
+    } else if (a.err || a.poison) {
+      tb.error("cluster %u answered op %u of cluster %u with err %d poison %d", a.target, a.op, a.requester, a.err,
+               a.poison);
+    }
+  };
+}
+
 // cluster (1,0) is held in reset while the others send to it and through it
 int scenario_held(Tb &tb, const std::vector<uint32_t> &image) {
   const unsigned victim = 1;
   const uint32_t live = kAllClusters & ~(1u << victim);
   const uint32_t scope[kClusters] = {1, 1, 1, 1};
   if (!boot(tb, image, scope)) return 1;
+  Hooks hooks(tb);
+  bool down = true;
+  unsigned victim_errors = 0;
+  watch_answers(tb, victim, down, victim_errors);
   tb.note("cluster (1,0) held in reset");
   tb.rst_n[victim] = false;
   tb.steps(100);
@@ -168,32 +182,33 @@ int scenario_held(Tb &tb, const std::vector<uint32_t> &image) {
   each_write(tb, live, REG_MAILBOX + 4 * kGateMailbox, 1);
   if (!phase_done(tb, live)) return 1;
 
-  // every request whose path or answer crosses the victim is dropped exactly once on the way
-  uint64_t expected = 0;
-  for (unsigned c = 0; c < kClusters; c++)
-    for (unsigned k = 0; k < kClusters; k++)
-      if (((live >> c) & 1) && k != c && crosses(victim, c, k)) expected += 2ull * kThreads * kIterations;
+  // the fabric of the victim forwards everything and answers every request for it with an
+  // error, which no cluster counts
+  const unsigned expected = 2 * 3 * kThreads * kIterations;
+  if (victim_errors != expected)
+    tb.error("held: %u error answers from (1,0), expected one for each of %u accesses", victim_errors, expected);
   uint64_t dropped = err_mesh_sum(tb, live);
-  if (dropped != expected) tb.error("held: ERR_MESH of the live clusters adds up to %" PRIu64 ", expected %" PRIu64, dropped, expected);
+  if (dropped) tb.error("held: ERR_MESH of the live clusters adds up to %" PRIu64 ", expected 0", dropped);
   unsigned poisoned = 0;
   for (unsigned c = 0; c < kClusters; c++) {
     if (!((live >> c) & 1)) continue;
-    for (unsigned t = 0; t < kThreads; t++)
-      for (unsigned k = 0; k < kClusters; k++) {
-        if (k == c || !crosses(victim, c, k)) continue;
-        uint32_t resp;
-        tb.reg_read(c, kWindowBit | (kSinkOffset + 32 * t + 8 * k), &resp);
-        if (resp == kRespSlverr)
-          poisoned++;
-        else
-          tb.error("held: cluster %u thread %u load from cluster %u not poisoned (resp %u)", c, t, k, resp);
-      }
+    for (unsigned t = 0; t < kThreads; t++) {
+      uint32_t resp;
+      tb.reg_read(c, kWindowBit | (kSinkOffset + 32 * t + 8 * victim), &resp);
+      if (resp == kRespSlverr)
+        poisoned++;
+      else
+        tb.error("held: cluster %u thread %u load from (1,0) not poisoned (resp %u)", c, t, resp);
+    }
   }
-  tb.note("held: %" PRIu64 " requests dropped and counted, %u loads poisoned", dropped, poisoned);
+  tb.note("held: %u error answers, %u loads poisoned", victim_errors, poisoned);
   tb.rst_n[victim] = true;
+  down = false;
   if (!rejoin(tb, image, victim, kModeHeld)) return 1;
-  printf("held: %" PRIu64 " drops counted as expected, %u poisoned loads, every path works after the release\n",
-         dropped, poisoned);
+  for (unsigned c = 0; c < kClusters; c++)
+    if (uint32_t n = err_mesh(tb, c)) tb.error("held: cluster %u ERR_MESH %u after phase B", c, n);
+  printf("held: %u error answers from (1,0), no drop counted, %u poisoned loads, every path works after the release\n",
+         victim_errors, poisoned);
   return tb.errors ? 1 : 0;
 }
 
@@ -202,6 +217,28 @@ int scenario_short(Tb &tb, const std::vector<uint32_t> &image, unsigned victim, 
   const uint32_t live = kAllClusters & ~(1u << victim);
   const uint32_t scope[kClusters] = {1, 1, 1, 1};
   if (!boot(tb, image, scope)) return 1;
+  Hooks hooks(tb);
+
+  // error answers only from the victim, and only around its reset
+  uint64_t first = 0, last = 0;
+  bool down = false;
+  unsigned victim_errors = 0;
+  tb.samplers.push_back([&] {
+    if (!tb.unit_rst_n[victim] && !down) first = tb.cycle;
+    if (!tb.unit_rst_n[victim]) last = tb.cycle;
+    down |= !tb.unit_rst_n[victim];
+  });
+  tb.packets.on_answer = [&](const Packets::Answer &a) {
+    constexpr uint64_t kEdge = 8;
+    bool around = down && a.arrived <= last + kEdge && a.answered >= first;
+    if (!a.err && !a.poison) return;
+    if (a.target != victim || !around)
+      tb.error("%s: cluster %u answered op %u of cluster %u with err %d poison %d (arrived at cycle %" PRIu64 ")", name,
+               a.target, a.op, a.requester, a.err, a.poison, a.arrived);
+    else
+      victim_errors++;
+  };
+
   set_program(tb, kAllClusters, kModeShort, victim, 0);
   start(tb, live);
   each_write(tb, live, REG_MAILBOX + 4 * kGateMailbox, 1);
@@ -221,9 +258,12 @@ int scenario_short(Tb &tb, const std::vector<uint32_t> &image, unsigned victim, 
   reset_cluster(tb, victim, kResetCycles);
   if (!phase_done(tb, live)) return 1;
   uint64_t dropped = err_mesh_sum(tb, live);
-  tb.note("%s: %" PRIu64 " packets dropped and counted by the live clusters", name, dropped);
+  if (dropped) tb.error("%s: ERR_MESH of the live clusters adds up to %" PRIu64 ", expected 0", name, dropped);
   if (!rejoin(tb, image, victim, kModeShort)) return 1;
-  printf("%s: the reset cost %" PRIu64 " counted drops, nothing hung, every path works after it\n", name, dropped);
+  for (unsigned c = 0; c < kClusters; c++)
+    if (uint32_t n = err_mesh(tb, c)) tb.error("%s: cluster %u ERR_MESH %u after phase B", name, c, n);
+  printf("%s: %u error answers from the victim in its reset, no drop counted, every path works after it\n", name,
+         victim_errors);
   return tb.errors ? 1 : 0;
 }
 
