@@ -58,14 +58,14 @@ S2
    the row write. A store merges its bytes into the row read by its own lookup and writes the
    row at the end of S2.
 S3
-   Only late writes use it. An AMO answers the old value in S2, and its new value is computed,
-   encoded and written in S3. A store or SC that enters S0 directly behind an AMO or another
-   late write merges its row in S2 as usual and writes it at the end of S3.
+   Only late writes use it. An AMO answers the old value in S2 and registers its new value
+   there, and S3 encodes and writes it. A request that enters S0 directly behind an AMO or
+   another late write merges its row in S2 as usual and writes it at the end of S3.
 
 A load handshaken in cycle t is answered in cycle t + 2, which gives the own thread a
 load-to-use of 4 cycles. Hits, stores and AMOs included, are accepted one a cycle, because a
-store writes through the write port and takes no lookup cycle. The exceptions are the requests
-that must wait behind a late write, described below.
+store writes through the write port and takes no lookup cycle. The exception is a cbo
+operation behind a late write, described below.
 
 Hazards inside the pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -82,27 +82,39 @@ register keeps the ways that the operation ahead invalidated in its set, and S2 
 from the hit vector. A fill cannot make a line appear behind the compare, because every request
 for a line that is being filled finds its MSHR and is queued.
 
-A late write reaches the RAM at the end of S3, while the operation behind it is in S2. That
-operation could neither receive the new words nor use the write port in the same cycle. While
-a late write is in S1, only a request from the port may enter S0, and only if it is a load,
-LR, AMO, store or SC to another set. A store or SC that enters this way becomes a late write
-itself. Every other operation waits one cycle: fills, evictions, walker steps, MSHR replays,
-replay-queue retries, cbo operations, and every request to the set of the late write.
+A late write reaches the RAM at the end of S3, while the operation behind it is in S2 and
+neither its read nor the history registers hold the new word. That operation takes it from S3,
+like a third history entry: the encoded word that S3 writes replaces the word read, and its
+syndrome is taken as zero, or as the poison pattern for a poisoned word. A late write that
+writes nothing (an AMO on a poisoned word, a failed SC, a load with nothing to write back)
+forwards nothing. Whether the operation is in the way and row of the late write is decided in
+S1, by comparing its selected way and row with those of the operation then in S2, and is
+registered, so S2 only selects.
+
+The write port belongs to the late write in that cycle. While a late write is in S1, only a
+request from the port may enter S0, and only a load, LR, AMO, store or SC. Such a request is
+marked late. A store or SC then writes at the end of its S3, and so does the write-back of a
+corrected or newly found uncorrectable word that a load or LR finds, so writes stay one a
+cycle and in pipeline order. Every other operation waits one cycle: fills, evictions, walker
+steps, MSHR replays, replay-queue retries and cbo operations. An internal operation that is
+ready holds ``o_req_ready`` low, so it enters S0 within two cycles however long a stream of
+AMOs lasts (``late_stream_internal``).
 
 ``o_req_ready`` cannot depend on the request offered, so it stays high while a late write is
-in S1. A request accepted in that cycle that may not enter S0 is placed in the hold register,
-which enters S0 in the next cycle ahead of every other operation, and ``o_req_ready`` is low
-while the register is full. No later request can pass a held one, so the ordering rules below
-hold unchanged. A held request is killed in the cycle it spends in S0, and the kill is
-registered and applied in S1.
+in S1. A cbo accepted in that cycle is placed in the hold register, which enters S0 in the
+next cycle ahead of every other operation, and ``o_req_ready`` is low while the register is
+full. No later request can pass a held one, so the ordering rules below hold unchanged. A held
+request is killed in the cycle it spends in S0, and the kill is registered and applied in S1.
 
-A request that follows a late write to its own set therefore costs two cycles, and so does
-each AMO of a series to one line. AMOs to other sets, and AMOs alternating with stores to other
-sets, are accepted one a cycle (``make test-slice-directed``, ``amo_followers``).
+Loads, LRs, AMOs, stores and SCs are therefore accepted one a cycle whatever they address,
+including a series of AMOs to one word, to one line or to lines of one set, mixed with loads,
+LRs, stores and SCs of those words (``make test-slice-directed``, ``amo_followers``). The AMO
+unit works on the corrected word in S2 and ends in a register, off the answer path, which
+gains one multiplexer level with a registered select.
 
-A load or LR in S2 beside a late write finds the write port taken. It answers with the
-corrected word, but writes back and counts neither a corrected nor a newly found uncorrectable
-word. The next read of the word does both, so every bad word is still counted once.
+A late write writes back the other words of its row as they were read or forwarded, so it
+neither corrects nor spoils them, and a bad word among them is handled by the next operation
+that reads it (see Errors).
 
 Misses
 ------
@@ -338,10 +350,13 @@ checks that a line is in at most one way and never both cached and in the victim
 load returns the last stored value, that memory is current when the slice holds no copy, the
 per-source order of performed requests, and deadlock freedom.
 
-The pipeline model (``alp_slice_pipe.m``) steps the S0 to S2 pipeline cycle by cycle with two
+The pipeline model (``alp_slice_pipe.m``) steps the S0 to S3 pipeline cycle by cycle with two
 ways, one MSHR with back-to-back replays and their generation number, one victim-buffer entry,
 the replay queue retried on events, the RAM read in S0 with the two history registers, the tag
-compare in S1 and the invalidation register. It runs with MSHR queues of two and of three
+compare in S1 and the invalidation register. Its AMO reads in S0, answers in S2 and writes in
+S3. The model has the late writes of AMOs and of the stores behind them, the forward from S3
+selected by the registered way compare of S1, the hold register for a cbo, and the closed
+request port while an internal operation waits. It runs with MSHR queues of two and of three
 entries.
 
 ============================= ========================================================= ==========================================
@@ -360,14 +375,22 @@ Replay queue before MSHR      A request joins the MSHR queue ahead of an older r
 (pipeline model)              of its line in the replay queue
 Drop stale replays            A replay behind a failed one fetches the line a second    ``replay_refetch``
                               time (queue of three)
+Forward late writes           A load behind an AMO of its line returns the old value    ``model_late_forward``
+Followers write late          A store behind an AMO writes in the AMO's S3 cycle, two   ``model_late_follower``
+                              writes on one write port
 ============================= ========================================================= ==========================================
 
 The replay-queue rule was found by the first version of the pipeline model, which had checked
 the MSHR before the replay queue and issued one replay at a time. With back-to-back replays the
 model no longer reaches that case at its size, because replays and retries keep new requests out
 of S0 until the queue has drained. The rule stays, because a replay held for a resource lets new
-requests of its line reach S2 while an older one waits in the replay queue. The models leave out AMOs, LR/SC, the walker, tag parity, ECC, kills,
-response backpressure, and more than one row per line. Each completes in well under a minute.
+requests of its line reach S2 while an older one waits in the replay queue.
+
+The models leave out LR/SC, the walker, tag parity, ECC and poison, kills, response
+backpressure, more than one set, and more than one row per line. The words of a row, the other
+half of a line and the late write-back of a bad word found by a load are therefore not
+modelled, and the AMO of the pipeline model is an increment, so the operations of the AMO unit
+are left to the testbenches. Each run completes in under a minute.
 
 Parameters and budgets
 ----------------------

@@ -13,6 +13,12 @@ module alp_slice_word
   input logic [1:0] i_hist_valid,
   input wr_t  [1:0] i_hist,
 
+  // word of the late write in S3 to this way and row, selected from registers
+  input logic       i_late_valid,
+  input logic [1:0] i_late_word,
+  input cw_t        i_late_cw,
+  input logic       i_late_poison,
+
   input size_e        i_size,
   input logic  [ 2:0] i_offset,
   input logic  [63:0] i_wdata,
@@ -51,6 +57,11 @@ module alp_slice_word
           end
         end
       end
+    end
+    if (i_late_valid) begin
+      o_row[i_late_word*CW_W+:CW_W] = i_late_cw;
+      fwd[i_late_word] = 1'b1;
+      fwd_poison[i_late_word] = i_late_poison;
     end
   end
 
