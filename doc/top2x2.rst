@@ -251,9 +251,10 @@ Tests
        answer carries an error. ``ERR_MESH`` stays 0 in the live clusters, and reads 0 in all
        four after phase B, which passes in all four clusters.
    * - ``top2x2-reset_forwarding``
-     - The same program with (1,0) as the victim. In phase A, in a cycle in which (1,0) sends a
-       flit and a neighbor sends one toward it, (1,0) is reset for 16 cycles. It then rejoins
-       for phase B.
+     - The same program with (1,0) as the victim and ``TICK_PERIOD`` at its reset value
+       (0x1000), so that an access that waits for the victim's bank sweep after its reset is
+       answered before its timeout. In phase A, in a cycle in which (1,0) sends a flit and a
+       neighbor sends one toward it, (1,0) is reset for 16 cycles. It then rejoins for phase B.
      - Nothing hangs or is lost: every access to (1,0) ends with data or an error answer, and
        every other access, also one that passes (1,0), returns its data. Only (1,0) answers with
        an error, and only to a request that arrived by 8 cycles after its reset and was answered
@@ -275,18 +276,18 @@ Tests
        acknowledgments from (1,1), and adds 16 in (0,0) and nothing in the other live clusters.
        The program passes its own checks.
    * - ``top2x2-block_reset_receiver``
-     - ``alp_mesh_traffic`` is loaded but not started, and ``TICK_PERIOD`` of (0,0) is 256.
-       (0,0) moves a 1 KB block at 0x7400 to 0x7800 of (1,0), its neighbor, and the receiver
+     - ``alp_mesh_traffic`` is loaded but not started, and ``TICK_PERIOD`` of (0,0) is at its
+       reset value (0x1000). (0,0) moves a 1 KB block at 0x7400 to 0x7800 of (1,0), its neighbor, and the receiver
        is reset for 1 cycle after 6 to 45 flits of the move have crossed its input link, while
        a line write is open (the flit count not a multiple of five). The same follows with
        (1,1), reached through (1,0), and then both again with a reset of 16 cycles. After each
        reset the receiver's sweep is awaited, the words next to the block are written, and
        (0,0) moves a new block to the same offset.
-     - The cut move completes within 20,000 cycles with ``BLK_ERROR`` set. The receiver answers
-       the open line and the lines that reach it in its reset with error acknowledgments, so
-       ``ERR_MESH`` of (0,0) moves by exactly the number of error acknowledgments seen, which is
-       1 to 3 + r / 5 for a reset of r cycles. ``ERR_MESH`` of the receiver reads 0 and that of
-       the other clusters is unchanged. ``BLK_STATUS[8]`` clears in both clusters. The next move
+     - The cut move completes with ``BLK_ERROR`` set within two tick periods of its command,
+       before any line write can time out. The receiver answers the lines that it holds or
+       receives in its reset with error acknowledgments, 1 to 16 of them, and ``ERR_MESH`` of
+       (0,0) moves by exactly their number. ``ERR_MESH`` of the receiver reads 0 and that of the
+       other clusters is unchanged. ``BLK_STATUS[8]`` clears in both clusters. The next move
        completes without ``BLK_ERROR`` and without a count in any cluster, and every word of
        the block reads as written while the words next to it keep their values.
    * - ``top2x2-reset_crossed``

@@ -17,6 +17,8 @@ constexpr uint64_t kFailLimit = 40000;
 constexpr uint64_t kRunLimit = 400000;
 constexpr unsigned kLinkSettle = 64;
 constexpr uint32_t kGuard = 0x5A5AA5A5;
+// the reset value of TICK_PERIOD, two periods of which pass before a line write can time out
+constexpr uint32_t kTickPeriod = 0x1000;
 
 // instances 0 and 3 are clusters 0 and 5; the traffic program leaves 0x7400 up free
 constexpr unsigned kNear = 0, kFar = 3;
@@ -261,18 +263,18 @@ bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsign
   reset_cluster(tb, to, reset_cycles);
 
   // The cut move ends with its error, and nothing stays busy. The receiver's mesh fabric
-  // keeps running and answers the open line and every line that reaches it in its reset with
-  // an error acknowledgment, so no line times out and only the sender counts the failures.
-  wait_move(tb, kNear, cut, kMoveLimit);
+  // keeps running and answers with an error acknowledgment every line that it holds or
+  // receives in its reset, and the others after its sweep, so the move ends before any line
+  // can time out and only the sender counts, once for each error acknowledgment.
+  wait_move(tb, kNear, cut, 2 * kTickPeriod);
   if (!cut.done) return false;
   if (!cut.failed) tb.error("move cut by the reset of cluster %u completed without BLK_ERROR", cluster_id(to));
   uint32_t counted = err_mesh(tb, kNear) - base[kNear];
   unsigned acks = tb.packets.errors[to] - acks_before;
-  unsigned most = 3 + reset_cycles / kLineFlits;
-  if (counted < 1 || counted > most || counted != acks)
+  if (acks < 1 || acks > kLines || counted != acks)
     tb.error("move cut by the reset of cluster %u: ERR_MESH of cluster 0 moved by %u with %u error acknowledgments, "
              "expected as many, 1 to %u",
-             cluster_id(to), counted, acks, most);
+             cluster_id(to), counted, acks, kLines);
   for (unsigned c = 0; c < kClusters; c++) {
     if (c == kNear) continue;
     uint32_t now = err_mesh(tb, c);
@@ -306,10 +308,9 @@ bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsign
 
 int scenario_block_reset_receiver(Tb &tb, const std::vector<uint32_t> &image) {
   constexpr unsigned kEastOfNear = 1;
-  constexpr unsigned kTickPeriod = 256;
   const uint32_t scope[kClusters] = {1, 1, 1, 1};
   if (!boot(tb, image, scope)) return 1;
-  each_write(tb, 1u << kNear, ALP_REG_TICK_PERIOD, kTickPeriod);
+  if (tb.reg_read(kNear, ALP_REG_TICK_PERIOD) != kTickPeriod) tb.error("cluster 0: TICK_PERIOD not at its reset value");
   unsigned round = 0;
   for (unsigned cycles : {1u, 16u}) {
     if (!cut_move(tb, kEastOfNear, kNear, kDirE, cycles, round++)) return 1;

@@ -14,6 +14,10 @@ constexpr uint32_t kFailMask = 0xFFFF0000;
 constexpr uint32_t kFail = ALP_MAILBOX_FAIL(0);
 constexpr uint32_t kRespSlverr = 2;
 constexpr uint32_t kTick = 256;
+// An access that reaches the victim just after its reset waits for the bank sweep, which takes
+// longer than two periods of 256 cycles. The short resets use the reset value of TICK_PERIOD, so
+// that such an access is answered before its timeout and no late answer is counted.
+constexpr uint32_t kShortTick = 0x1000;
 constexpr uint64_t kRunLimit = 400000;
 constexpr unsigned kResetCycles = 16;
 
@@ -128,7 +132,7 @@ bool phase_done(Tb &tb, uint32_t clusters) {
 }
 
 void set_program(Tb &tb, uint32_t clusters, unsigned mode, unsigned victim, unsigned gate) {
-  each_write(tb, clusters, ALP_REG_TICK_PERIOD, kTick);
+  each_write(tb, clusters, ALP_REG_TICK_PERIOD, mode == kModeHeld ? kTick : kShortTick);
   each_write(tb, clusters, REG_MAILBOX + 4 * kModeMailbox, mode);
   each_write(tb, clusters, REG_MAILBOX + 4 * kVictimMailbox, victim);
   each_write(tb, clusters, REG_MAILBOX + 4 * kGateMailbox, gate);
