@@ -480,71 +480,79 @@ Measured on the reduced build with seed 11, by the ``top2x2-*`` targets.
      - cycles
      - result
    * - ``top2x2-global``
-     - 29,387
-     - Pass. Global release at most 14 cycles (no less than 8) over 16 episodes, target 24, met.
+     - 29,828
+     - Pass. Global release at most 11 cycles (no less than 8) over 16 episodes, target 24, met.
    * - ``top2x2-local``
      - 8,561
      - Pass. Local release at most 5 cycles (no less than 2) over 27 episodes, printed without a
        verdict. The cluster target of 6 is not resolved by this program's polling and is
        measured by the cluster's own barrier test.
    * - ``top2x2-reset_waiting``
-     - 50,187
+     - 19,548
      - Pass. No release before (1,1) arrived. Release after the rejoin at most 12 cycles (no
        less than 8).
    * - ``top2x2-reset_arrived``
-     - 50,148
+     - 19,399
      - Pass. 24 threads passed phase 1 without (1,1), and phase 2 waited for it. Release at
        most 12 cycles (no less than 8) over 11 episodes.
    * - ``top2x2-reset_forwarder``
-     - 30,833
+     - 15,640
      - Pass. 48 thread reads saw a release during the long reset of (0,1) and 24 during the
        short one. Release at most 10 cycles (no less than 6).
    * - ``top2x2-traffic``
-     - 29,045
-     - Pass. ``ERR_MESH`` 0 in every cluster.
+     - 9,295
+     - Pass. ``ERR_MESH`` 0 in every cluster, 6,346 requests sent over the links and every one
+       answered once.
    * - ``top2x2-fabric``
-     - 28,924
+     - 9,308
      - Pass. ``ERR_MESH`` 0 in every cluster, tree link-up back 16 cycles after the reset.
    * - ``top2x2-latency``
-     - 18,922
+     - 3,887
      - Pass. Remote load-to-use 28.0 cycles over one hop and 32.0 over two.
    * - ``top2x2-held``
-     - 54,426
-     - Pass. 320 accesses crossed (1,0), the live clusters' ``ERR_MESH`` added up to exactly
-       320, all 40 sink words of the failed loads held poison, and phase B passed in all four
-       clusters.
+     - 7,782
+     - Pass. (1,0) gave 192 error answers, one for each access to it, the live clusters counted
+       nothing in ``ERR_MESH``, all 24 sink words of the loads from (1,0) held poison, and phase B
+       passed in all four clusters.
    * - ``top2x2-reset_forwarding``
-     - 46,911
-     - Pass. The reset cost one counted drop, nothing hung, and phase B passed in all four
-       clusters.
+     - 7,427
+     - Pass. (1,0) gave 3 error answers around its reset, no cluster counted anything, and
+       phase B passed in all four clusters.
    * - ``top2x2-reset_receiving``
-     - 46,812
-     - Pass. The reset cost two counted drops, nothing hung, and phase B passed in all four
-       clusters.
+     - 7,288
+     - Pass. No request for (1,1) met its reset on this seed, no cluster counted anything, and
+       phase B passed in all four clusters.
    * - ``top2x2-block_remote``
-     - 48,432
-     - Pass. The move from (0,0) to (1,1) took 223 cycles from the command write to the poll
-       that saw it done, and the move back under traffic 269, every word as written. The move
-       beyond ``MEM_SIZE`` failed after 213 cycles with 16 counts in (0,0) only, and the move to
-       (1,1) in reset failed after 135 cycles with 16 counts in (0,0) and 32 over the live
-       clusters.
+     - 28,142
+     - Pass. The move from (0,0) to (1,1) took 153 cycles from the command write to the poll
+       that saw it done, and the move back under traffic 200, every word as written. The move
+       beyond ``MEM_SIZE`` failed after 132 cycles with 16 counts in (0,0) only, and the move to
+       (1,1) in reset failed after 138 cycles with 16 error acknowledgments from (1,1) and 16
+       counts, all in (0,0).
    * - ``top2x2-block_reset_receiver``
-     - 61,054
-     - Pass. The receiver was reset in line 2 or 5 of the move to (1,0) and in line 5 or 3 of
-       the move to (1,1). Each cut move failed 665 to 738 cycles after its command, with 9 to 16
-       counts in ``ERR_MESH`` of (0,0), and each next move took 137 to 139 cycles with every
-       word as written.
+     - 60,824
+     - Pass. The receiver was reset in line 2 or 4 of the move to (1,0) and in line 7 or 1 of
+       the move to (1,1). Each cut move failed 640 to 648 cycles after its command with 3 to 6
+       error acknowledgments and as many counts in ``ERR_MESH`` of (0,0), and each next move
+       took 132 to 139 cycles with every word as written.
    * - ``top2x2-restart``
-     - 98,052
+     - 66,926
      - Pass. (1,0) was reset after 96 thread releases. After the restart all 16 rounds completed
        in every cluster with every stamp in place, and the release took at most 12 cycles (no
-       less than 8) in the CI run of commit 857cf1d. A copy of the program that stamps after its arrival instead of before
+       less than 8). A copy of the program that stamps after its arrival instead of before
        failed its stamp check, so the check can see a thread pass before another arrived.
+   * - ``top2x2-reset_crossed``
+     - 7,393
+     - Pass. Eight resets of (1,0) of 20 to 42 cycles. (1,1) gave 726 answers, all right, and 35
+       of their requests crossed (1,0) in its resets. (1,0) gave 58 error answers and 107 with
+       data. All 891 requests sent over the links were answered once, and ``ERR_MESH`` read 0
+       in every cluster.
 
-Barrier link-up rose on every inner link 16 cycles after the power-up reset in every run.
+Barrier link-up rose on every inner link 16 cycles after the power-up reset in every run, and
+mesh link-up 19 cycles after it.
 
-With the scoreboard attached, ``top2x2-traffic`` applied and checked between 3,152 and 3,705
-slice requests per cluster, 1,438 to 1,891 of them from the mesh, with every request answered.
+With the scoreboard attached, ``top2x2-traffic`` applied and checked between 3,208 and 3,812
+slice requests per cluster, 1,434 to 1,927 of them from the mesh, with every request answered.
 In ``top2x2-block_remote`` the scoreboard let go of the destination block of every remote move,
 in (1,1) and in (0,0), once for the command and once for its line writes.
 

@@ -832,15 +832,17 @@ The plan named these cases for the mesh and the block engine before their RTL ex
      - covered by
    * - a cluster forwarding a block line write is reset after it has sent the head and one
        data flit to the next cluster
-     - the next router ends the packet with an error tail, the mesh interface drops and
-       counts it and answers the requester with an error, the VC is free for the next
-       packet, and the reset cluster's link-up stays low until its input buffers are empty
-     - No directed test. ``make test-router`` cuts packets by link-down events on every
-       port, and ``top2x2-reset_forwarding`` resets a forwarding cluster in the middle of
-       remote loads and stores, but no test cuts a line write.
+     - the cluster's router keeps running, so the line write arrives whole and no link goes
+       down
+     - No directed test. ``top2x2-reset_forwarding`` and ``top2x2-reset_crossed`` reset a
+       forwarding cluster in the middle of remote loads, stores and AMOs, and the 2 x 2 packet
+       monitor requires every packet to arrive, but no test resets a cluster under a line
+       write that passes it.
    * - a request to a cluster that is in reset
-     - the packet is ejected as undeliverable and the requester gets an error response
-     - ``top2x2-held`` (loads and stores) and ``top2x2-block_remote`` (a remote block move)
+     - the cluster's mesh interface answers it with an error response or acknowledgment,
+       which no cluster counts in ``ERR_MESH``
+     - ``top2x2-held`` (loads and stores), ``top2x2-reset_crossed`` (loads, stores and AMOs
+       around resets of 1 to 50 cycles) and ``top2x2-block_remote`` (a remote block move)
    * - a block move from a bank to AXI4 right after a slice FLUSH and a FENCE
      - the block engine reads the data written back by the flush
      - No test. The top-level block scenarios move data that the window or the engine
