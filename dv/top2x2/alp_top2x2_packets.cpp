@@ -22,6 +22,7 @@ constexpr unsigned kOp = 100, kOpW = 4;
 constexpr unsigned kAck = 100, kPoison = 99, kErr = 98;
 
 enum Kind : unsigned { KIND_REQUEST = 0, KIND_RESPONSE = 1, KIND_LINE = 2, KIND_LINE_ACK = 3 };
+enum Op : unsigned { OP_STORE = 1, OP_CBO_CLEAN = 5 };
 
 constexpr uint64_t kDrainCycles = 2000;
 constexpr unsigned kPrinted = 8;
@@ -72,13 +73,24 @@ int neighbor(unsigned c, unsigned dir) {
 
 bool is_answer(unsigned kind) { return kind == KIND_RESPONSE || kind == KIND_LINE_ACK; }
 
-// a request and its answer share the return fields and the network class
-uint64_t match_key(const Flit &f) {
+// A request and its answer share the return fields, and a store's acknowledgment can carry the
+// same fields as a load's response, so the key also holds the class of the answer: a line
+// write acknowledgment, an acknowledgment (store or cbo) or a response with data.
+constexpr unsigned kClassW = 2;
+
+unsigned answer_class(const Flit &f) {
   unsigned kind = (unsigned)f.field(kKind, kKindW);
-  return (uint64_t)(kind == KIND_LINE || kind == KIND_LINE_ACK) << kRetW | f.field(kRetLsb + kRetW - 1, kRetW);
+  if (kind == KIND_LINE || kind == KIND_LINE_ACK) return 2;
+  if (kind == KIND_RESPONSE) return (unsigned)f.field(kAck, 1);
+  unsigned op = (unsigned)f.field(kOp, kOpW);
+  return op == OP_STORE || op >= OP_CBO_CLEAN ? 1 : 0;
 }
 
-uint64_t routed_key(const Flit &f) { return f.field(kDst, kClusterW) << (kRetW + 1) | match_key(f); }
+uint64_t match_key(const Flit &f) {
+  return (uint64_t)answer_class(f) << kRetW | f.field(kRetLsb + kRetW - 1, kRetW);
+}
+
+uint64_t routed_key(const Flit &f) { return f.field(kDst, kClusterW) << (kRetW + kClassW) | match_key(f); }
 
 std::string describe(const Flit &f) {
   static const char *kinds[] = {"request", "response", "line write", "line write ack"};
