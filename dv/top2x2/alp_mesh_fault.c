@@ -18,9 +18,9 @@ static void wait_gate(unsigned phase) {
   while (alp_ctrl_read(ALP_REG_MAILBOX(GATE_MAILBOX)) < phase) mesh_wait(50);
 }
 
-// stores and loads to every other cluster while the victim is in reset. The routers keep
-// forwarding, so only an access to the victim itself may fail, and with the victim held in
-// reset it must: its mesh interface answers with an error.
+// Stores and loads to every other cluster while the victim is in reset. Its mesh fabric keeps
+// running, so every access that only passes it returns its data. An access to the victim
+// may get an error answer from its mesh interface, and with the victim held in reset it must.
 static int disturbed(unsigned c, unsigned tid, unsigned mode, unsigned victim) {
   unsigned me = c * ALP_THREADS + tid;
   volatile uint64_t *sink = alp_tag((void *)((uintptr_t)ALP_LOCAL_BASE + SINK_OFF + 32 * tid), ALP_PTAG_ALL);

@@ -113,9 +113,10 @@ void Tb::note(const char *fmt, ...) {
 }
 
 // port rules at the wrapper: a cluster whose mesh fabric is in reset sends no flit, credit or
-// link-up, and a mesh link-up falls only in the reset of the fabric on either side of the link,
-// so never in a cluster reset alone. The masters are idle in a fabric reset, no interrupt, and
-// tree link-up live from its refill after a reset of both on, through either reset alone.
+// link-up, mesh link-up rises no earlier than its delay after the fabric reset and falls only
+// in the reset of the fabric on either side of the link, so never in a cluster reset alone.
+// The masters are idle in a fabric reset, no interrupt, and tree link-up live from its refill
+// after a reset of both on, through either reset alone.
 void port_checks(Tb &tb) {
   Valp_top2x2 *d = tb.dut;
   if (!tb.checking || tb.cycle <= kResetLatency) {
@@ -147,6 +148,25 @@ void port_checks(Tb &tb) {
                  tb.rst_n[0], tb.rst_n[1], tb.rst_n[2], tb.rst_n[3]);
     }
   tb.mesh_link_up = link_up;
+
+  // the first rise after a reset of both, on every inner link
+  uint32_t mesh_inner = 0;
+  bool mesh_reset = false;
+  for (unsigned c = 0; c < kClusters; c++) {
+    mesh_reset |= !tb.mesh_rst_n[c];
+    for (unsigned dir = 0; dir < kDirs; dir++)
+      if (has_neighbor(c, dir)) mesh_inner |= 1u << (c * kDirs + dir);
+  }
+  uint32_t inner_up = link_up & mesh_inner;
+  int since_release = (int)(tb.cycle - tb.fabric_release_cycle);
+  if (mesh_reset) {
+    tb.mesh_links_up = false;
+  } else if (!tb.mesh_links_up && inner_up == mesh_inner) {
+    tb.mesh_links_up = true;
+    tb.note("mesh link-up on every inner link %d cycles after the fabric reset", since_release);
+  } else if (!tb.mesh_links_up && inner_up && since_release < kLinkUpDelay) {
+    tb.error("mesh: link-up %#x only %d cycles after the fabric reset", inner_up, since_release);
+  }
 
   // the tree resets only while both resets are asserted, and refills from the release of either
   bool both = false;
@@ -184,44 +204,6 @@ void port_checks(Tb &tb) {
   }
 }
 
-// Head flits on the inner links, taken where they enter the cluster that they are addressed
-// to: a request or line write there owes one answer, and a response or acknowledgment there
-// pays one, matched by the requester and the return fields that every target echoes. Stores of
-// one epoch share their return fields, so the answers are counted per field value.
-constexpr unsigned kFlitBits = 134;
-constexpr unsigned kFlitHeadBit = 133;
-
-uint64_t answer_key(unsigned kind, uint64_t ret_fields) { return (uint64_t)(kind >= 2) << 20 | ret_fields; }
-
-void answer_checks(Tb &tb) {
-  Valp_top2x2 *d = tb.dut;
-  if (!tb.checking) return;
-  for (unsigned c = 0; c < kClusters; c++)
-    for (unsigned dir = 0; dir < kDirs; dir++) {
-      unsigned link = c * kDirs + dir;
-      if (!get_bits(d->o_mesh_valid, link, 1)) continue;
-      unsigned lsb = link * kFlitBits;
-      if (!get_bits(d->o_mesh_flit, lsb + kFlitHeadBit, 1)) continue;
-      unsigned other = neighbor_of(c, dir);
-      if (other >= kClusters) continue;
-      unsigned kind = (unsigned)get_bits(d->o_mesh_flit, lsb + 122, 3);
-      unsigned dst = (unsigned)get_bits(d->o_mesh_flit, lsb + 118, 4);
-      uint64_t ret = get_bits(d->o_mesh_flit, lsb + 101, 17);
-      if (dst != (other / kMeshW) * 4 + other % kMeshW || kind > 3) continue;
-      uint64_t key = answer_key(kind, ret);
-      if (kind == 0 || kind == 2) {
-        tb.requests_seen++;
-        tb.answers_owed[key]++;
-        continue;
-      }
-      tb.answers_seen++;
-      if (--tb.answers_owed[key] < 0)
-        tb.error("mesh: %s to cluster %u (id %u slot %u gen %u epoch %u run %u) with no request left to answer",
-                 kind == 1 ? "response" : "line write acknowledgment", (unsigned)(ret >> 13), (unsigned)(ret >> 8) & 31,
-                 (unsigned)(ret >> 6) & 3, (unsigned)(ret >> 4) & 3, (unsigned)(ret >> 2) & 3, (unsigned)ret & 3);
-    }
-}
-
 void Tb::step() {
   uint8_t resets = 0;
   for (unsigned c = 0; c < kClusters; c++) {
@@ -232,11 +214,16 @@ void Tb::step() {
     mesh_rst_n[c] = (both_history[c] >> kResetLatency) & 1;
   }
   dut->i_rst_n = resets;
+
+  // a reset of both is the reset of the whole mesh, which only the boot applies, to every
+  // cluster at once
+  unsigned both_low = 0;
+  for (unsigned c = 0; c < kClusters; c++) both_low += !rst_n[c] && !axi_rst_n;
   if (axi_rst_n && resets == (1u << kClusters) - 1) all_released = true;
-  if (all_released && !axi_rst_n && resets != (1u << kClusters) - 1 && !both_reported) {
+  if (both_low && (both_low != kClusters || all_released) && !both_reported) {
     both_reported = true;
-    error("reset: the fabric reset and a cluster reset low together after power-up, which only the reset of the "
-          "whole mesh may do");
+    error("stimulus: both reset ports low in %u clusters%s", both_low,
+          all_released ? " after the boot" : ", not in all four");
   }
 
   // the units' flops and their reset are random until the first reset has reached them
@@ -248,7 +235,7 @@ void Tb::step() {
 
   for (auto &l : lite) l->sample();
   port_checks(*this);
-  answer_checks(*this);
+  packets.sample();
   monitor.sample();
   for (auto &fn : samplers) fn();
 
@@ -754,15 +741,6 @@ ScenarioEntry reset_forwarder_entry("reset_forwarder", scenario_reset_forwarder)
 
 }  // namespace
 
-void answers_finish(Tb &tb) {
-  unsigned open = 0;
-  for (auto &k : tb.answers_owed)
-    if (k.second > 0) open += (unsigned)k.second;
-  if (open) tb.error("mesh: %u requests and line writes that entered their destination were never answered", open);
-  printf("answers: %" PRIu64 " requests and line writes entered their destination, %" PRIu64 " answers\n",
-         tb.requests_seen, tb.answers_seen);
-}
-
 }  // namespace mesh
 
 int main(int argc, char **argv) {
@@ -790,8 +768,8 @@ int main(int argc, char **argv) {
     rc = scenarios()[scenario](tb, image);
   else
     tb.error("unknown scenario %s", scenario.c_str());
+  tb.packets.finish();
   scoreboard_finish(tb);
-  answers_finish(tb);
   if (tb.errors) rc = 1;
   printf("%s top2x2-%s after %" PRIu64 " cycles (%d errors)\n", rc ? "FAIL" : "PASS", scenario.c_str(), tb.cycle,
          tb.errors);
