@@ -628,8 +628,10 @@ in (1,1) and in (0,0), once for the command and once for its line writes.
 
 The single-cluster mesh tests ran on the full build with seed 7. Apart from ``top-mesh_hol``,
 the figures below were taken before the reference-model scoreboard was attached to every run,
-and they were not repeated for this release. The rows of ``top-mesh_reset_cluster`` and of the
-``top-mesh_reset_*`` scenarios after it were measured on the RTL of commit f6eb4d6.
+and they were not repeated for this release. The row of ``top-mesh_reset_cluster`` was measured
+on the RTL of this release, and the rows of the ``top-mesh_reset_*`` scenarios after it on an
+earlier RTL, before the mesh interface answered every request that a cluster reset catches in
+an ejection buffer and before the slice took AMOs to one word, line or set one a cycle.
 
 .. list-table:: Single-cluster mesh results
    :header-rows: 1
@@ -653,14 +655,11 @@ and they were not repeated for this release. The rows of ``top-mesh_reset_cluste
      - 10,939
      - Pass. Every fault of the table ended as specified, nine drops counted in ``ERR_MESH``.
    * - ``top-mesh_reset_cluster``
-     - 7,626
-     - Fails on the RTL of commit f6eb4d6 (``dv/known_failures.txt``). 20 requests to the
-       cluster were open at the reset and got 18 error answers and 11 data answers between
-       them and the requests sent during the reset, the line write one error acknowledgment,
-       no link-up fell, and the first load after the reset read zero 2,097 cycles after the
-       release, once the sweep was done. The scoreboard then saw lines of tag 1 at slice 0 and
-       at their home slice, after a request that entered the cluster as the reset began was
-       passed to slice 0 after it.
+     - 7,606
+     - Pass. 20 requests to the cluster were open at the reset, and the requests that it caught
+       got 22 error answers and 7 data answers between them. No link-up fell, the first load
+       after the reset was answered 2,068 cycles after the release, once the sweep was done, and
+       ``ERR_MESH`` read 0 at the end.
    * - ``top-mesh_reset_requests-reduced``
      - 3,440
      - Pass on the reduced build. 37 requests and line writes got one error answer each, the
