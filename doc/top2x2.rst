@@ -35,9 +35,9 @@ All clusters share ``i_clk`` and the fabric reset ``i_axi_rst_n``. Each has its 
 its contents through the fabric reset and returns zero for bytes never written. It asserts
 that bursts are INCR of full 16-byte beats, that WLAST marks the last beat and that AWVALID and
 ARVALID hold their address until taken. The wrapper exports, per cluster and direction, the
-mesh valid, flit, credit and link-up outputs, ``o_bar_link_up`` and the OR of the master's request
-valids, and asserts that no cluster sends a flit toward a neighbor whose link-up has been low
-for more than two cycles.
+mesh valid, flit (``o_mesh_flit``), credit and link-up outputs, ``o_bar_link_up`` and the OR of
+the master's request valids, and asserts that no cluster sends a flit toward a neighbor whose
+link-up has been low for more than two cycles.
 
 Testbench
 ---------
@@ -58,19 +58,27 @@ assertions on. Flops and RAMs start from random values (``--x-initial unique`` a
    * - port checks
      - Every cycle from the second cycle of the first reset. A cluster whose mesh fabric is in
        reset, from the second cycle of a reset of both, sends no flit, no credit and no mesh
-       link-up. A mesh link-up toward a neighbor falls only in the mesh fabric reset of the
-       cluster or of that neighbor, so never in a cluster reset alone. After the boot the
-       fabric reset is never low together with a cluster reset, because a reset of both is
-       the reset of the whole mesh. No cluster raises an AXI4 master
-       request from the second cycle of a fabric reset, and none raises an interrupt. Barrier
-       link-up is low from the second cycle of a reset of both and rises on every inner link 16
-       or 17 cycles after it (specified 16), and from then on may never fall, in particular not
-       during a cluster reset or a fabric reset alone.
-   * - answer count
-     - Every head flit on an inner link that enters the cluster it is addressed to. A request or
-       line write there owes one answer, and a response or acknowledgment there pays one, matched
-       by the requester and the return fields. An answer that finds nothing owed is an error, and
-       so is a request or line write still owed at the end of the run.
+       link-up. Mesh link-up rises no earlier than 16 cycles after the fabric reset, and a mesh
+       link-up toward a neighbor falls only in the mesh fabric reset of the cluster or of that
+       neighbor, so never in a cluster reset or a fabric reset alone. A reset of both is the
+       reset of the whole mesh, so the testbench applies it only at the boot and to all four
+       clusters at once, and reports any other. No cluster raises an AXI4 master request from
+       the second cycle of a fabric reset, and none raises an interrupt. Barrier link-up is low
+       from the second cycle of a reset of both and rises on every inner link 16 or 17 cycles
+       after it (specified 16), and from then on may never fall, in particular not during a
+       cluster reset or a fabric reset alone.
+   * - packet monitor
+     - Follows every head flit on the inner links. A head that leaves a cluster without having
+       arrived there in transit was sent by that cluster, and a request or line write must carry
+       the sender's id in ``src``. Each one must reach its destination, where it is open until
+       that cluster sends an answer with the same return fields and of the matching class (data,
+       acknowledgment or line write acknowledgment), exactly once, and every answer must reach
+       its requester. After each run the monitor allows 2,000 cycles for what is still on its
+       way, then reports every packet that is lost, unanswered or answered twice, requires as
+       many answers to have entered their requesters as requests and line writes entered their
+       destinations, and prints the counts. Scenarios judge each answer (its target, requester,
+       operation, ``err``, ``poison`` and ``ack``, and the cycles of the request's arrival and
+       of the answer).
    * - retire monitor
      - Finds the 32 threads through their public trace signals, assigns each to its cluster by
        the instance name and names it by its first ``mhartid`` read. It follows every ``mbar``
@@ -153,9 +161,16 @@ each cluster, above the image and the stacks.
        words in every other cluster, four times. A load or store to the victim has its result
        stored to a local sink word and its store error read after a FENCE, and when the victim
        is held in reset that error must be set. Every other access, also one whose request or
-       answer crosses the victim, must return its data and leave no store error. In phase B (``MAILBOX[26]`` = 2)
-       all four clusters, the victim included, run checked word traffic as in
-       ``alp_mesh_traffic.c`` on fresh words.
+       answer passes the victim, must return its data and leave no store error. In phase B
+       (``MAILBOX[26]`` = 2) all four clusters, the victim included, run checked word traffic
+       as in ``alp_mesh_traffic.c`` on fresh words.
+   * - ``alp_mesh_cross.c``
+     - Only (0,0) runs it. Until the host writes ``MAILBOX[24]``, each thread runs turns of
+       the checked word traffic of ``alp_mesh_traffic.c`` on its own 64 bytes of (1,1) and an
+       ``amoadd.d`` on a counter there, then a FENCE with no store error allowed, and then a
+       store, a load and an ``amoadd.d`` on its words of (1,0), whose results go to a local
+       sink word, and a FENCE. At the end the counter must equal the turns of all eight
+       threads.
    * - ``alp_mesh_restart.c``
      - 16 rounds of barrier 0 with the delays of ``alp_mesh_global.c`` but no late cluster. Before
        each arrival a thread stores a stamp, the run number from ``MAILBOX[30]`` above the round
@@ -234,17 +249,22 @@ Tests
      - Cluster (1,0) is held in reset from the end of the boot. The other three run phase A of
        ``alp_mesh_fault`` with ``TICK_PERIOD`` 256, so they send to (1,0) and through it. Then
        (1,0) is released, swept, loaded and started, and all four run phase B.
-     - Every access to (1,0) fails: a store sets the store error, a load leaves poison in its
-       sink word (``SLVERR`` on a window read). Every access through (1,0) returns its data.
-       ``ERR_MESH`` of the three live clusters stays 0. Phase B passes in all four clusters.
+     - Every access to (1,0) fails by an error answer from (1,0): a store sets the store error,
+       a load leaves poison in its sink word (``SLVERR`` on a window read), and the monitor sees
+       exactly one error answer from (1,0) for each of the 192 accesses and no answer from it
+       without an error. Every access that only passes (1,0) returns its data, and no other
+       answer carries an error. ``ERR_MESH`` stays 0 in the live clusters, and reads 0 in all
+       four after phase B, which passes in all four clusters.
    * - ``top2x2-reset_forwarding``
-     - The same program with (1,0) as the victim and ``TICK_PERIOD`` 4096, so that no access
-       times out while the victim sweeps its memory after the reset. In phase A, in a cycle in
-       which (1,0) sends a flit and a neighbor sends one toward it, (1,0) is reset for 16 cycles.
-       It then rejoins for phase B.
-     - Nothing hangs: every access to (1,0) ends with data or an error answer, and every other
-       access, through (1,0) or not, returns its data. ``ERR_MESH`` of the live clusters stays 0.
-       Phase B passes in all four clusters, so no virtual channel stays held.
+     - The same program with (1,0) as the victim and ``TICK_PERIOD`` at its reset value
+       (0x1000), so that an access that waits for the victim's bank sweep after its reset is
+       answered before its timeout. In phase A, in a cycle in which (1,0) sends a flit and a
+       neighbor sends one toward it, (1,0) is reset for 16 cycles. It then rejoins for phase B.
+     - Nothing hangs or is lost: every access to (1,0) ends with data or an error answer, and
+       every other access, also one that passes (1,0), returns its data. Only (1,0) answers with
+       an error, and only to a request that arrived by 8 cycles after its reset and was answered
+       after the reset began. ``ERR_MESH`` of the live clusters stays 0 through phase A and reads
+       0 in all four after phase B, which passes in all four clusters.
    * - ``top2x2-reset_receiving``
      - The same with (1,1) as the victim, the target of most of the traffic that crosses it.
      - As ``top2x2-reset_forwarding``.
@@ -257,22 +277,38 @@ Tests
        leave ``BLK_ERROR`` clear and ``ERR_MESH`` unchanged, and every word of the destination
        reads as written while the words next to it keep their values. The move beyond
        ``MEM_SIZE`` fails and adds 16 to ``ERR_MESH`` of (0,0) and nothing elsewhere. The move to
-       the cluster in reset, whose mesh interface answers each line write with an error
-       acknowledgment, fails and adds 16 in (0,0) and nothing in the other live clusters. The
-       program passes its own checks.
+       the cluster in reset fails within the limit of a good move, with 16 error
+       acknowledgments from (1,1), and adds 16 in (0,0) and nothing in the other live clusters.
+       The program passes its own checks.
    * - ``top2x2-block_reset_receiver``
-     - ``alp_mesh_traffic`` is loaded but not started, and ``TICK_PERIOD`` of (0,0) is 256.
-       (0,0) moves a 1 KB block at 0x7400 to 0x7800 of (1,0), its neighbor, and the receiver
-       is reset for 1 cycle after 6 to 45 flits of the move have crossed its input link, while
-       a line write is open (the flit count not a multiple of five). The same follows with
+     - ``alp_mesh_traffic`` is loaded but not started, and ``TICK_PERIOD`` of (0,0) is at its
+       reset value (0x1000). (0,0) moves a 1 KB block at 0x7400 to 0x7800 of (1,0), its neighbor,
+       and the receiver is reset for 1 cycle after 6 to 45 flits of the move have crossed its
+       input link, while a line write is open (the flit count not a multiple of five). The same follows with
        (1,1), reached through (1,0), and then both again with a reset of 16 cycles. After each
        reset the receiver's sweep is awaited, the words next to the block are written, and
        (0,0) moves a new block to the same offset.
-     - The cut move completes within 40,000 cycles with ``BLK_ERROR`` set and adds 1 to 16 to
-       ``ERR_MESH`` of (0,0), one for each line answered with an error, and nothing in the
-       other live cluster. ``BLK_STATUS[8]`` clears in both clusters. The next move
+     - The cut move completes with ``BLK_ERROR`` set within two tick periods of its command,
+       before any line write can time out. The receiver answers the lines that it holds or
+       receives in its reset with error acknowledgments, 1 to 16 of them, and ``ERR_MESH`` of
+       (0,0) moves by exactly their number. ``ERR_MESH`` of the receiver reads 0 and that of the
+       other clusters is unchanged. ``BLK_STATUS[8]`` clears in both clusters. The next move
        completes without ``BLK_ERROR`` and without a count in any cluster, and every word of
        the block reads as written while the words next to it keep their values.
+   * - ``top2x2-reset_crossed``
+     - ``alp_mesh_cross`` in (0,0) only. Its requests to (1,1) cross (1,0), and the answers
+       return through (0,1). Eight times, 200 to 999 cycles apart and while a flit leaves (0,0)
+       toward (1,0), (1,0) is reset for 1 to 50 cycles drawn from the seed. The host then stops
+       the traffic and awaits the sweep of (1,0).
+     - Every request to (1,1) gets exactly one answer, without ``err`` or ``poison``, and the
+       scoreboard checks every one against the reference model of (1,1). An answer of (1,0) with
+       an error must belong to a request that arrived by 8 cycles after a reset and was answered
+       after its start, with ``poison`` for a load or AMO and ``ack`` for a store. A request that
+       arrived in a reset more than 8 cycles before its end, or that was open at its start and
+       answered more than 16 cycles after it, later than an answer given before the reset
+       takes to reach the link, must get an error answer. Requests for (1,1) must
+       have crossed (1,0) in its resets, and (1,0) must have given error answers. ``ERR_MESH``
+       reads 0 in every cluster. The program's checks pass.
 
 The reset tests check the behavior that the Barrier chapter (section Mesh tree) and the
 Interface chapter (section Barrier tree) specify. The tree's registers are reset only while the
@@ -292,19 +328,16 @@ as not arrived. ``top2x2-reset_arrived`` therefore resets (1,1) ten cycles after
 arrival. Software that rejoins a cluster must know which of the two cases it is in, and the
 specification names no register that shows the global phase.
 
-``top2x2-block_reset_receiver`` checks the outcomes that the interface chapter (section
-Reset) and the block engine chapter (section Line writes and their acknowledgments) give for
-a destination that resets. The engine does not retry a line. The open line and every line
-sent while the receiver is down fail, by an error acknowledgment or at the third tick, and fail
-the command. A line ejected in front of the down link counts twice in ``ERR_MESH`` and an
-unacknowledged one once, so the test bounds the count rather than fixing it.
-
-A request crosses a cluster when that cluster is its target, the corner at which its XY route
-turns, or the corner at which the XY route of its answer turns. With the victim held in reset,
-each such request is dropped exactly once: by the requester's own router when the next link is
-down, by the router in front of the victim, or as an undeliverable answer, after which the
-requester times out. The live clusters' ``ERR_MESH`` therefore add up to the number of such
-requests.
+The scenarios that reset a cluster inside running traffic (``top2x2-held``,
+``top2x2-reset_forwarding``, ``top2x2-reset_receiving``, ``top2x2-block_remote``,
+``top2x2-block_reset_receiver`` and ``top2x2-reset_crossed``) check the Interface chapter's
+section Reset. A cluster reset alone leaves the mesh fabric of the cluster running, so its
+links stay up, every packet between other clusters passes it, and its mesh interface answers
+every request and line write that it receives in its reset, or that it had passed on and not
+answered when the reset began, with an error answer. No cluster counts these answers in
+``ERR_MESH``, apart from the block engine, which counts each failed line write. Nothing is lost,
+so no access and no line write times out, and the packet monitor finds every request answered
+exactly once.
 
 Release time
 ------------
@@ -500,10 +533,8 @@ from its issue to its answer.
 Results
 -------
 
-Measured on the reduced build with seed 11, by the ``top2x2-*`` targets. The rows of
-``top2x2-held``, ``top2x2-reset_forwarding``, ``top2x2-reset_receiving``, ``top2x2-block_remote``
-and ``top2x2-block_reset_receiver`` were measured on the RTL of commit f6eb4d6, which keeps the
-mesh fabric out of the cluster reset, and the other rows on the RTL before it.
+Measured on the reduced build with seed 11 by ``make test-top2x2``, which passed all 15
+scenarios and the five release targets.
 
 .. list-table:: Results
    :header-rows: 1
@@ -512,78 +543,95 @@ mesh fabric out of the cluster reset, and the other rows on the RTL before it.
      - cycles
      - result
    * - ``top2x2-global``
-     - 29,387
-     - Pass. Global release at most 14 cycles (no less than 8) over 16 episodes, target 24, met.
+     - 29,828
+     - Pass. Global release at most 11 cycles (no less than 8) over 16 episodes, target 24, met.
    * - ``top2x2-local``
      - 8,561
      - Pass. Local release at most 5 cycles (no less than 2) over 27 episodes, printed without a
        verdict. The cluster target of 6 is not resolved by this program's polling and is
        measured by the cluster's own barrier test.
    * - ``top2x2-reset_waiting``
-     - 50,187
+     - 19,548
      - Pass. No release before (1,1) arrived. Release after the rejoin at most 12 cycles (no
        less than 8).
    * - ``top2x2-reset_arrived``
-     - 50,148
+     - 19,399
      - Pass. 24 threads passed phase 1 without (1,1), and phase 2 waited for it. Release at
        most 12 cycles (no less than 8) over 11 episodes.
    * - ``top2x2-reset_forwarder``
-     - 30,833
+     - 15,640
      - Pass. 48 thread reads saw a release during the long reset of (0,1) and 24 during the
        short one. Release at most 10 cycles (no less than 6).
    * - ``top2x2-traffic``
-     - 29,045
-     - Pass. ``ERR_MESH`` 0 in every cluster.
+     - 9,295
+     - Pass. ``ERR_MESH`` 0 in every cluster, 6,346 requests sent over the links and every one
+       answered once.
    * - ``top2x2-fabric``
-     - 28,924
-     - Pass. ``ERR_MESH`` 0 in every cluster, tree link-up back 16 cycles after the reset.
+     - 9,308
+     - Pass. ``ERR_MESH`` 0 in every cluster, barrier and mesh link-up high through the fabric
+       reset, and 6,346 requests sent over the links and every one answered once.
    * - ``top2x2-latency``
-     - 18,922
+     - 3,887
      - Pass. Remote load-to-use 28.0 cycles over one hop and 32.0 over two.
    * - ``top2x2-held``
-     - 7,884
-     - Pass. All 24 sink words of the loads from (1,0) held poison, the 64 accesses through it
-       returned their data, the live clusters' ``ERR_MESH`` stayed 0, every one of 2,898
-       requests and line writes got one answer, and phase B passed in all four clusters.
+     - 7,782
+     - Pass. (1,0) gave 192 error answers, one for each access to it, and all 24 sink words of
+       the loads from it held poison. The 64 accesses through it returned their data, the live
+       clusters counted nothing in ``ERR_MESH``, every one of 2,904 requests and line writes got
+       one answer, and phase B passed in all four clusters.
    * - ``top2x2-reset_forwarding``
-     - 7,404
-     - Pass. No drop counted, nothing hung, 2,906 requests and line writes got one answer each,
-       and phase B passed in all four clusters. Seeds 3 and 5 also passed.
-   * - ``top2x2-reset_receiving``
-     - 7,280
-     - Pass. No drop counted, nothing hung, 2,896 requests and line writes got one answer each,
-       and phase B passed in all four clusters.
-   * - ``top2x2-block_remote``
-     - 28,158
-     - Pass. The move from (0,0) to (1,1) took 153 cycles from the command write to the poll
-       that saw it done, and the move back under traffic 243, every word as written. The move
-       beyond ``MEM_SIZE`` failed after 132 cycles with 16 counts in (0,0) only, and the move to
-       (1,1) in reset failed after 133 cycles with 16 counts in (0,0) and none in the other live
+     - 7,427
+     - Pass. (1,0) gave 3 error answers around its reset, no cluster counted anything, every one
+       of 2,906 requests and line writes got one answer, and phase B passed in all four
        clusters.
+   * - ``top2x2-reset_receiving``
+     - 7,288
+     - Pass. No request for (1,1) met its reset on this seed, no cluster counted anything, every
+       one of 2,896 requests and line writes got one answer, and phase B passed in all four
+       clusters.
+   * - ``top2x2-block_remote``
+     - 28,142
+     - Pass. The move from (0,0) to (1,1) took 153 cycles from the command write to the poll
+       that saw it done, and the move back under traffic 200, every word as written. The move
+       beyond ``MEM_SIZE`` failed after 132 cycles with 16 counts in (0,0) only, and the move to
+       (1,1) in reset failed after 138 cycles with 16 error acknowledgments from (1,1) and 16
+       counts, all in (0,0).
    * - ``top2x2-block_reset_receiver``
-     - 60,728
-     - Pass. The receiver was reset in line 2 or 6 of the move to (1,0) and in line 5 or 1 of
-       the move to (1,1). Each cut move failed 628 to 643 cycles after its command, with 3 to 7
-       counts in ``ERR_MESH`` of (0,0), and each next move took 130 to 137 cycles with every
-       word as written.
+     - 60,824
+     - Pass. The receiver was reset in line 2 or 4 of the move to (1,0) and in line 7 or 1 of
+       the move to (1,1). Each cut move failed 640 to 648 cycles after its command with 3 to 6
+       error acknowledgments and as many counts in ``ERR_MESH`` of (0,0), and each next move
+       took 132 to 139 cycles with every word as written.
    * - ``top2x2-restart``
-     - 98,052
+     - 66,926
      - Pass. (1,0) was reset after 96 thread releases. After the restart all 16 rounds completed
        in every cluster with every stamp in place, and the release took at most 12 cycles (no
-       less than 8) in the CI run of commit 857cf1d. A copy of the program that stamps after its arrival instead of before
+       less than 8). A copy of the program that stamps after its arrival instead of before
        failed its stamp check, so the check can see a thread pass before another arrived.
+   * - ``top2x2-reset_crossed``
+     - 7,317
+     - Pass. Eight resets of (1,0) of 1 to 41 cycles. (1,1) gave 657 answers, all right, and 47
+       of their requests crossed (1,0) in its resets. (1,0) gave 48 error answers and 102 with
+       data. All 807 requests sent over the links were answered once, and ``ERR_MESH`` read 0
+       in every cluster.
 
-Barrier link-up rose on every inner link 16 cycles after the power-up reset in every run.
+Seeds 3, 5 and 23 of ``top2x2-held``, ``top2x2-reset_forwarding``, ``top2x2-reset_receiving``,
+``top2x2-block_reset_receiver`` and ``top2x2-reset_crossed`` passed as well.
 
-With the scoreboard attached, ``top2x2-traffic`` applied and checked between 3,152 and 3,705
-slice requests per cluster, 1,438 to 1,891 of them from the mesh, with every request answered.
+Barrier link-up rose on every inner link 16 cycles after the power-up reset in every run, and
+mesh link-up 19 cycles after it.
+
+With the scoreboard attached, ``top2x2-traffic`` applied and checked between 3,208 and 3,812
+slice requests per cluster, with every request answered.
 In ``top2x2-block_remote`` the scoreboard let go of the destination block of every remote move,
 in (1,1) and in (0,0), once for the command and once for its line writes.
 
 The single-cluster mesh tests ran on the full build with seed 7. Apart from ``top-mesh_hol``,
 the figures below were taken before the reference-model scoreboard was attached to every run,
-and they were not repeated for this release. The rows of ``top-mesh_reset_cluster`` and of the
-``top-mesh_reset_*`` scenarios after it were measured on the RTL of commit f6eb4d6.
+and they were not repeated for this release. The row of ``top-mesh_reset_cluster`` was measured
+on the RTL of this release, and the rows of the ``top-mesh_reset_*`` scenarios after it on an
+earlier RTL, before the mesh interface answered every request that a cluster reset catches in
+an ejection buffer and before the slice took AMOs to one word, line or set one a cycle.
 
 .. list-table:: Single-cluster mesh results
    :header-rows: 1
@@ -607,14 +655,11 @@ and they were not repeated for this release. The rows of ``top-mesh_reset_cluste
      - 10,939
      - Pass. Every fault of the table ended as specified, nine drops counted in ``ERR_MESH``.
    * - ``top-mesh_reset_cluster``
-     - 7,626
-     - Fails on the RTL of commit f6eb4d6 (``dv/known_failures.txt``). 20 requests to the
-       cluster were open at the reset and got 18 error answers and 11 data answers between
-       them and the requests sent during the reset, the line write one error acknowledgment,
-       no link-up fell, and the first load after the reset read zero 2,097 cycles after the
-       release, once the sweep was done. The scoreboard then saw lines of tag 1 at slice 0 and
-       at their home slice, after a request that entered the cluster as the reset began was
-       passed to slice 0 after it.
+     - 7,606
+     - Pass. 20 requests to the cluster were open at the reset, and the requests that it caught
+       got 22 error answers and 7 data answers between them. No link-up fell, the first load
+       after the reset was answered 2,068 cycles after the release, once the sweep was done, and
+       ``ERR_MESH`` read 0 at the end.
    * - ``top-mesh_reset_requests-reduced``
      - 3,440
      - Pass on the reduced build. 37 requests and line writes got one error answer each, the
@@ -657,13 +702,13 @@ Limits
 The router may send a flit that it had granted before it saw a neighbor's link-up fall, in the
 cycle of the fall or the next one (interface chapter, section Mesh links). The single-cluster
 neighbors drop such a flit as a neighbor in reset would and count it, and report an error only
-from the third cycle, and the assertion of the 2 x 2 wrapper allows the same two cycles. With a strict assertion,
-``top2x2-reset_forwarding`` and ``top2x2-reset_receiving`` failed in the first cycle of the
-victim's reset, when a neighbor's flit granted in the cycle before met the falling link-up.
+from the third cycle, and the assertion of the 2 x 2 wrapper allows the same two cycles. In the
+2 x 2 top a link goes down only in a reset of both, which only the boot applies.
 
 From (0,0) a flit that enters from the north or the south may not turn east or west, so the
 north and west neighbors of the single-cluster testbench send only to the cluster itself and,
 from the west, through it to the east.
 
-Not covered here: a reset of the root cluster, AXI4-Lite traffic cut by a cluster reset inside
-the mesh, the full build in the 2 x 2 top, and barriers 2 and 3.
+Not covered here: a reset of the root cluster, a reset of both inside a running mesh, AXI4-Lite
+traffic cut by a cluster reset inside the mesh, the full build in the 2 x 2 top, and barriers 2
+and 3.

@@ -892,14 +892,19 @@ The plan named these cases for the mesh and the block engine before their RTL ex
      - covered by
    * - a cluster forwarding a block line write is reset after it has sent the head and one
        data flit to the next cluster
-     - the router of the reset cluster keeps forwarding, so the line write arrives whole
-     - ``top-mesh_reset_transit-reduced`` (line writes and requests from the west to the
-       east neighbor through a cluster in reset), ``top2x2-reset_forwarding``
+     - the router of the reset cluster keeps forwarding, so the line write arrives whole and
+       no link goes down
+     - ``top-mesh_reset_transit-reduced`` (line writes and requests from the west to the east
+       neighbor through a cluster in reset), ``top2x2-reset_forwarding`` and
+       ``top2x2-reset_crossed`` (a forwarding cluster reset in the middle of remote loads,
+       stores and AMOs, with the 2 x 2 packet monitor requiring every packet to arrive). No
+       test starts the reset while a line write is partway through the cluster.
    * - a request to a cluster that is in reset
-     - the cluster's own mesh interface answers it with an error response, which no cluster
-       counts in ``ERR_MESH``
+     - the cluster's own mesh interface answers it with an error response or acknowledgment,
+       which no cluster counts in ``ERR_MESH``
      - ``top-mesh_reset_requests-reduced`` (every kind of request and line writes),
-       ``top2x2-held`` (loads and stores) and ``top2x2-block_remote`` (a remote block move)
+       ``top2x2-held`` (loads and stores), ``top2x2-reset_crossed`` (loads, stores and AMOs
+       around resets of 1 to 50 cycles) and ``top2x2-block_remote`` (a remote block move)
    * - a block move from a bank to AXI4 right after a slice FLUSH and a FENCE
      - the block engine reads the data written back by the flush
      - No test. The top-level block scenarios move data that the window or the engine

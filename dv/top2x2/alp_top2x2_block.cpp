@@ -18,6 +18,8 @@ constexpr uint64_t kRunLimit = 400000;
 // cycles for a cluster reset to reach every unit before traffic is sent to the cluster
 constexpr unsigned kResetSettle = 64;
 constexpr uint32_t kGuard = 0x5A5AA5A5;
+// the reset value of TICK_PERIOD, two periods of which pass before a line write can time out
+constexpr uint32_t kTickPeriod = 0x1000;
 
 // instances 0 and 3 are clusters 0 and 5; the traffic program leaves 0x7400 up free
 constexpr unsigned kNear = 0, kFar = 3;
@@ -213,32 +215,34 @@ int scenario_block_remote(Tb &tb, const std::vector<uint32_t> &image) {
   // destination held in reset: its mesh interface answers every line write with an error
   // acknowledgment, which only the sender counts, once for each failed line
   for (unsigned c = 0; c < kClusters; c++) base[c] = err_mesh(tb, c);
+  unsigned acks_before = tb.packets.errors[kFar];
   tb.note("cluster 5 held in reset");
   tb.rst_n[kFar] = false;
   tb.steps(kResetSettle);
-  Move held = remote_move(tb, kNear, kSourceBlock, kFar, kDestBlock, kFailLimit);
+  Move held = remote_move(tb, kNear, kSourceBlock, kFar, kDestBlock, kMoveLimit);
   if (held.done && !held.failed) tb.error("move to cluster 5 in reset completed without BLK_ERROR");
   uint32_t own = err_mesh(tb, kNear) - base[kNear];
   uint32_t live = 0;
   for (unsigned c = 0; c < kClusters; c++)
     if (c != kFar) live += err_mesh(tb, c) - base[c];
-  if (own != kLines || live != kLines)
-    tb.error("move to a cluster in reset: ERR_MESH moved by %u in cluster 0 and %u in the live clusters, expected %u "
-             "and %u",
-             own, live, kLines, kLines);
+  unsigned acks = tb.packets.errors[kFar] - acks_before;
+  if (own != kLines || live != kLines || acks != kLines)
+    tb.error("move to a cluster in reset: ERR_MESH moved by %u in cluster 0 and %u in the live clusters, %u error "
+             "acknowledgments from cluster 5, expected %u each",
+             own, live, acks, kLines);
   tb.rst_n[kFar] = true;
   if (!wait_memory(tb, kFar)) return 1;
-  printf("block_remote: move to cluster 5 in reset failed after %" PRIu64 " cycles, ERR_MESH +%u live, +%u in cluster 0\n",
-         held.cycles, live, own);
+  printf("block_remote: move to cluster 5 in reset failed after %" PRIu64
+         " cycles, %u error acknowledgments, ERR_MESH +%u live, +%u in cluster 0\n",
+         held.cycles, acks, live, own);
   return tb.errors ? 1 : 0;
 }
 
 // The receiving cluster resets while a line write of a remote move is on its input link, after
-// a head and before its tail. The receiver's mesh interface answers that line write, and every
-// later one that reaches it in reset, with an error acknowledgment, which only the sender counts,
-// once for each failed line. The move must end, failed, and the next move to the same banks must
-// arrive whole. Cluster 1 is a neighbor of cluster 0, and cluster 5 is reached
-// through cluster 1.
+// a head and before its tail. The receiver's mesh interface answers every line that it holds or
+// receives in its reset with an error acknowledgment, which only the sender counts, once for
+// each failed line. The move must end, failed, and the next move to the same banks must arrive
+// whole. Cluster 1 is a neighbor of cluster 0, and cluster 5 is reached through cluster 1.
 bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsigned reset_cycles, unsigned round) {
   constexpr unsigned kLineFlits = 5;
   uint32_t size = checked_read(tb, to, ALP_REG_MEM_SIZE, "MEM_SIZE");
@@ -257,19 +261,26 @@ bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsign
   if (!started) return false;
   tb.note("cluster %u reset after %" PRIu64 " flits of the move, in line %" PRIu64, cluster_id(to), flits,
           flits / kLineFlits);
+  unsigned acks_before = tb.packets.errors[to];
   reset_cluster(tb, to, reset_cycles);
 
-  // the cut move ends with its error, and nothing stays busy
-  wait_move(tb, kNear, cut, kFailLimit);
+  // The cut move ends with its error, and nothing stays busy. The lines after the reset are
+  // answered after the sweep, so the move ends before any line can time out.
+  wait_move(tb, kNear, cut, 2 * kTickPeriod);
   if (!cut.done) return false;
   if (!cut.failed) tb.error("move cut by the reset of cluster %u completed without BLK_ERROR", cluster_id(to));
   uint32_t counted = err_mesh(tb, kNear) - base[kNear];
-  if (counted < 1 || counted > kLines)
-    tb.error("move cut by the reset of cluster %u: ERR_MESH of cluster 0 moved by %u, expected 1 to %u",
-             cluster_id(to), counted, kLines);
-  for (unsigned c = 0; c < kClusters; c++)
-    if (c != kNear && c != to && err_mesh(tb, c) != base[c])
-      tb.error("move cut by the reset of cluster %u: cluster %u counted a drop", cluster_id(to), cluster_id(c));
+  unsigned acks = tb.packets.errors[to] - acks_before;
+  if (acks < 1 || acks > kLines || counted != acks)
+    tb.error("move cut by the reset of cluster %u: ERR_MESH of cluster 0 moved by %u with %u error acknowledgments, "
+             "expected as many, 1 to %u",
+             cluster_id(to), counted, acks, kLines);
+  for (unsigned c = 0; c < kClusters; c++) {
+    if (c == kNear) continue;
+    uint32_t now = err_mesh(tb, c);
+    if (c == to ? now != 0 : now != base[c])
+      tb.error("move cut by the reset of cluster %u: ERR_MESH of cluster %u reads %u", cluster_id(to), cluster_id(c), now);
+  }
   if (!wait_memory(tb, to)) return false;
   if (!tb.run_until([&] { return !(checked_read(tb, kNear, ALP_REG_BLK_STATUS, "BLK_STATUS") >> 8 & 1); },
                     kFailLimit, "the block engine of cluster 0 to go idle"))
@@ -277,8 +288,8 @@ bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsign
   if (checked_read(tb, to, ALP_REG_BLK_STATUS, "BLK_STATUS") >> 8 & 1)
     tb.error("cluster %u: BLK_STATUS busy after its reset and sweep", cluster_id(to));
   printf("block_reset_receiver: cluster %u reset for %u cycles in line %" PRIu64 ", move failed after %" PRIu64
-         " cycles, ERR_MESH +%u\n",
-         cluster_id(to), reset_cycles, flits / kLineFlits, cut.cycles, counted);
+         " cycles, %u error acknowledgments, ERR_MESH +%u\n",
+         cluster_id(to), reset_cycles, flits / kLineFlits, cut.cycles, acks, counted);
 
   // a new move to the same banks once the receiver is back
   if (!fill_block(tb, kNear, kSourceBlock, 3 + 2 * round) || !write_guards(tb, to, kDestBlock, size)) return false;
@@ -297,10 +308,9 @@ bool cut_move(Tb &tb, unsigned to, unsigned link_from, unsigned link_dir, unsign
 
 int scenario_block_reset_receiver(Tb &tb, const std::vector<uint32_t> &image) {
   constexpr unsigned kEastOfNear = 1;
-  constexpr unsigned kTickPeriod = 256;
   const uint32_t scope[kClusters] = {1, 1, 1, 1};
   if (!boot(tb, image, scope)) return 1;
-  each_write(tb, 1u << kNear, ALP_REG_TICK_PERIOD, kTickPeriod);
+  if (tb.reg_read(kNear, ALP_REG_TICK_PERIOD) != kTickPeriod) tb.error("cluster 0: TICK_PERIOD not at its reset value");
   unsigned round = 0;
   for (unsigned cycles : {1u, 16u}) {
     if (!cut_move(tb, kEastOfNear, kNear, kDirE, cycles, round++)) return 1;

@@ -7,7 +7,9 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "../../sw/alp_regs.h"
@@ -173,6 +175,56 @@ class Monitor {
   unsigned released_[kBarriers] = {};
 };
 
+// Every packet on the inner links, followed from the cluster that sends it to the one it is
+// for. A head that leaves a cluster and did not arrive there in transit was sent by that
+// cluster. A request or line write is open from its arrival at its target until the target
+// sends an answer with the same return fields, which must come exactly once and reach the
+// requester, so that the requests that entered their target and the answers that entered
+// their requester end equal in number.
+class Packets {
+ public:
+  struct Answer {
+    unsigned target = 0;
+    unsigned requester = 0;
+    unsigned kind = 0;
+    unsigned op = 0;
+    bool ack = false;
+    bool poison = false;
+    bool err = false;
+    uint64_t arrived = 0;
+    uint64_t answered = 0;
+  };
+  explicit Packets(Tb &tb) : tb_(tb) {}
+  void sample();
+  void finish();
+  // cycles in which a request or line write crossed cluster c on its way to another one
+  const std::vector<uint64_t> &crossings(unsigned c) const { return crossings_[c]; }
+  std::function<void(const Answer &)> on_answer;
+  unsigned answers[kClusters] = {};
+  unsigned errors[kClusters] = {};
+
+ private:
+  struct Open {
+    unsigned requester = 0;
+    unsigned op = 0;
+    uint64_t cycle = 0;
+  };
+  using Content = std::tuple<uint64_t, uint64_t, unsigned>;
+  Tb &tb_;
+  std::multiset<Content> transit_[kClusters];
+  std::multimap<uint64_t, Open> flying_, open_[kClusters], returning_;
+  std::vector<uint64_t> crossings_[kClusters];
+  uint64_t sent_ = 0, arrived_ = 0, answered_ = 0, delivered_ = 0, forwarded_ = 0, dropped_ = 0;
+  bool finished_ = false;
+};
+
+// a scenario's hooks into the packet monitor and the samplers, taken off when it returns
+struct Hooks {
+  explicit Hooks(Tb &tb) : tb(tb) {}
+  ~Hooks();
+  Tb &tb;
+};
+
 class Tb {
  public:
   Tb(VerilatedContext *ctx, uint64_t seed);
@@ -209,6 +261,7 @@ class Tb {
   uint64_t both_history[kClusters] = {~0ull, ~0ull, ~0ull, ~0ull};
   unsigned mesh_rst_cycles[kClusters] = {};
   uint32_t mesh_link_up = 0;
+  bool mesh_links_up = false;
   // every reset has been released once: a reset of both is then the reset of the whole mesh,
   // which a scenario never applies again
   bool all_released = false;
@@ -218,10 +271,7 @@ class Tb {
   uint32_t bar_link_seen = 0;
   std::vector<std::unique_ptr<Lite>> lite;
   Monitor monitor;
-  // answers owed to the requests and line writes that have entered their destination cluster,
-  // by requester cluster and return fields
-  std::map<uint64_t, int> answers_owed;
-  uint64_t requests_seen = 0, answers_seen = 0;
+  Packets packets{*this};
   // drivers of a scenario: sample after the falling edge, commit after the rising edge
   std::vector<std::function<void()>> samplers, committers;
 };
@@ -245,9 +295,6 @@ void start(Tb &tb, uint32_t clusters);
 bool wait_pass(Tb &tb, uint32_t clusters, uint64_t limit);
 void stop(Tb &tb, uint32_t clusters);
 void reset_cluster(Tb &tb, unsigned c, unsigned cycles);
-
-// every request and line write that enters its destination cluster gets exactly one answer
-void answers_finish(Tb &tb);
 
 // the reference model at the slices and the control block of every cluster
 void scoreboard_attach(Tb &tb);

@@ -14,10 +14,10 @@ constexpr uint32_t kFailMask = 0xFFFF0000;
 constexpr uint32_t kFail = ALP_MAILBOX_FAIL(0);
 constexpr uint32_t kRespSlverr = 2;
 constexpr uint32_t kTick = 256;
-// After a short reset the victim serves requests once its sweep is done, which can take longer
-// than a requester's timeout at kTick, and a late answer is then dropped and counted. The short
-// resets run with this tick, so that every answer is in time and no drop is due.
-constexpr uint32_t kShortTick = 4096;
+// An access that reaches the victim just after its reset waits for the bank sweep, which takes
+// longer than two periods of 256 cycles. The short resets use the reset value of TICK_PERIOD, so
+// that such an access is answered before its timeout and no late answer is counted.
+constexpr uint32_t kShortTick = 0x1000;
 constexpr uint64_t kRunLimit = 400000;
 constexpr unsigned kResetCycles = 16;
 
@@ -139,7 +139,7 @@ bool phase_done(Tb &tb, uint32_t clusters) {
 }
 
 void set_program(Tb &tb, uint32_t clusters, unsigned mode, unsigned victim, unsigned gate) {
-  each_write(tb, clusters, ALP_REG_TICK_PERIOD, mode == kModeShort ? kShortTick : kTick);
+  each_write(tb, clusters, ALP_REG_TICK_PERIOD, mode == kModeHeld ? kTick : kShortTick);
   each_write(tb, clusters, REG_MAILBOX + 4 * kModeMailbox, mode);
   each_write(tb, clusters, REG_MAILBOX + 4 * kVictimMailbox, victim);
   each_write(tb, clusters, REG_MAILBOX + 4 * kGateMailbox, gate);
@@ -158,6 +158,23 @@ bool rejoin(Tb &tb, const std::vector<uint32_t> &image, unsigned victim, unsigne
   return true;
 }
 
+// every answer of the victim in its reset is an error answer of the right form, and every
+// other answer carries no error
+void watch_answers(Tb &tb, unsigned victim, const bool &down, unsigned &victim_errors) {
+  tb.packets.on_answer = [&tb, victim, &down, &victim_errors](const Packets::Answer &a) {
+    bool loads = a.kind == 0 && a.op != 1 && a.op < 5;
+    if (a.target == victim && down && a.err) {
+      victim_errors++;
+      if (a.poison != loads) tb.error("cluster %u: error answer to op %u with poison %d", victim, a.op, a.poison);
+    } else if (a.target == victim && down) {
+      tb.error("cluster %u answered op %u of cluster %u without an error while held in reset", victim, a.op, a.requester);
+    } else if (a.err || a.poison) {
+      tb.error("cluster %u answered op %u of cluster %u with err %d poison %d", a.target, a.op, a.requester, a.err,
+               a.poison);
+    }
+  };
+}
+
 // Cluster (1,0) is held in reset while the others send to it and through it. Its router keeps
 // forwarding, so every access through it returns its data, and its mesh interface answers every
 // access to it with an error, which no cluster counts as a drop.
@@ -166,6 +183,10 @@ int scenario_held(Tb &tb, const std::vector<uint32_t> &image) {
   const uint32_t live = kAllClusters & ~(1u << victim);
   const uint32_t scope[kClusters] = {1, 1, 1, 1};
   if (!boot(tb, image, scope)) return 1;
+  Hooks hooks(tb);
+  bool down = true;
+  unsigned victim_errors = 0;
+  watch_answers(tb, victim, down, victim_errors);
   tb.note("cluster (1,0) held in reset");
   tb.rst_n[victim] = false;
   tb.steps(100);
@@ -174,6 +195,10 @@ int scenario_held(Tb &tb, const std::vector<uint32_t> &image) {
   each_write(tb, live, REG_MAILBOX + 4 * kGateMailbox, 1);
   if (!phase_done(tb, live)) return 1;
 
+  // one error answer for each access to the victim
+  const unsigned expected = 2 * 3 * kThreads * kIterations;
+  if (victim_errors != expected)
+    tb.error("held: %u error answers from (1,0), expected one for each of %u accesses", victim_errors, expected);
   uint64_t dropped = err_mesh_sum(tb, live);
   if (dropped) tb.error("held: ERR_MESH of the live clusters adds up to %" PRIu64 ", expected 0", dropped);
   unsigned poisoned = 0, through = 0;
@@ -187,16 +212,18 @@ int scenario_held(Tb &tb, const std::vector<uint32_t> &image) {
       if (resp == kRespSlverr)
         poisoned++;
       else
-        tb.error("held: cluster %u thread %u load from cluster %u in reset not poisoned (resp %u)", c, t, victim, resp);
+        tb.error("held: cluster %u thread %u load from (1,0) in reset not poisoned (resp %u)", c, t, resp);
     }
   }
-  tb.note("held: %u loads from the cluster in reset poisoned, %u accesses through it returned their data", poisoned,
-          through);
+  tb.note("held: %u error answers, %u loads poisoned, %u accesses through (1,0)", victim_errors, poisoned, through);
   tb.rst_n[victim] = true;
+  down = false;
   if (!rejoin(tb, image, victim, kModeHeld)) return 1;
-  printf("held: %u poisoned loads from the cluster in reset, %u accesses through it, no drop counted, every path "
-         "works after the release\n",
-         poisoned, through);
+  for (unsigned c = 0; c < kClusters; c++)
+    if (uint32_t n = err_mesh(tb, c)) tb.error("held: cluster %u ERR_MESH %u after phase B", c, n);
+  printf("held: %u error answers from (1,0), no drop counted, %u poisoned loads, %u accesses through (1,0), every "
+         "path works after the release\n",
+         victim_errors, poisoned, through);
   return tb.errors ? 1 : 0;
 }
 
@@ -206,6 +233,28 @@ int scenario_short(Tb &tb, const std::vector<uint32_t> &image, unsigned victim, 
   const uint32_t live = kAllClusters & ~(1u << victim);
   const uint32_t scope[kClusters] = {1, 1, 1, 1};
   if (!boot(tb, image, scope)) return 1;
+  Hooks hooks(tb);
+
+  // error answers only from the victim, and only around its reset
+  uint64_t first = 0, last = 0;
+  bool down = false;
+  unsigned victim_errors = 0;
+  tb.samplers.push_back([&] {
+    if (!tb.unit_rst_n[victim] && !down) first = tb.cycle;
+    if (!tb.unit_rst_n[victim]) last = tb.cycle;
+    down |= !tb.unit_rst_n[victim];
+  });
+  tb.packets.on_answer = [&](const Packets::Answer &a) {
+    constexpr uint64_t kEdge = 8;
+    bool around = down && a.arrived <= last + kEdge && a.answered >= first;
+    if (!a.err && !a.poison) return;
+    if (a.target != victim || !around)
+      tb.error("%s: cluster %u answered op %u of cluster %u with err %d poison %d (arrived at cycle %" PRIu64 ")", name,
+               a.target, a.op, a.requester, a.err, a.poison, a.arrived);
+    else
+      victim_errors++;
+  };
+
   set_program(tb, kAllClusters, kModeShort, victim, 0);
   start(tb, live);
   each_write(tb, live, REG_MAILBOX + 4 * kGateMailbox, 1);
@@ -224,15 +273,13 @@ int scenario_short(Tb &tb, const std::vector<uint32_t> &image, unsigned victim, 
   if (!tb.run_until(busy, 40000, "flits through the victim")) return 1;
   reset_cluster(tb, victim, kResetCycles);
   if (!phase_done(tb, live)) return 1;
-  uint64_t dropped = 0;
-  for (unsigned c = 0; c < kClusters; c++) {
-    if (!((live >> c) & 1)) continue;
-    uint32_t n = err_mesh(tb, c);
-    dropped += n;
-    if (n) tb.error("%s: cluster (%u,%u) counted %u drops, expected none", name, xpos(c), ypos(c), n);
-  }
+  uint64_t dropped = err_mesh_sum(tb, live);
+  if (dropped) tb.error("%s: ERR_MESH of the live clusters adds up to %" PRIu64 ", expected 0", name, dropped);
   if (!rejoin(tb, image, victim, kModeShort)) return 1;
-  printf("%s: no drop counted, nothing hung, every path works after the reset\n", name);
+  for (unsigned c = 0; c < kClusters; c++)
+    if (uint32_t n = err_mesh(tb, c)) tb.error("%s: cluster %u ERR_MESH %u after phase B", name, c, n);
+  printf("%s: %u error answers from the victim in its reset, no drop counted, every path works after it\n", name,
+         victim_errors);
   return tb.errors ? 1 : 0;
 }
 
