@@ -1947,13 +1947,14 @@ again.
        stream. Stream 11 fails in the same way with ``TOP_SEED`` 7, so the failure follows
        the stream. The passing streams ended with 950 to 1,015 records.
    * - ``top-trace_atomics-complete``
-     - 5, 11, 23, 31
-     - the whole run of thread 28 in the buffer, opening with a ``SYNC`` of count 1 at the
+     - 5, 23
+     - the whole run of thread 1 in the buffer, opening with a ``SYNC`` of count 1 at the
        boot pc
-     - The thread wrote more than 1,024 records, and the wrap-mode buffer overwrote the
-       first of them (``STATUS`` 0xC). The run reports that thread 28 does not start with a
-       ``SYNC`` count 1 at 0x80000000. Seeds 3 and 43 ended with 823 and 912 records, and
-       CI's seed 7 with 1,002.
+     - The thread wrote more than 1,024 records (1,021 and 1,023 were left), and the
+       wrap-mode buffer overwrote the first of them (``STATUS`` 0xC). Seeds 3, 11, 31 and 43
+       ended with 844, 818, 937 and 795 records, and CI's seed 7 with 802. The test traced
+       thread 28 until the slice took AMOs to one word one a cycle, after which that thread
+       wrote more than 1,024 records on seed 7 as well, and 21 of the 32 threads do.
 
 Both are limits of the tests, whose whole runs only just fit the 1,024 records of the buffer,
 and no record was lost or wrong in any of them. CI runs both on the seeds that pass (stream 1,

@@ -18,14 +18,14 @@ $(eval $(call top_run_dump,trace_bfs,full,bfs,$(TOP_TRACE_RUN) +trace_ctrl=0x6,)
 $(eval $(call top_run,trace_atomics,full,atomics,$(TOP_TRACE_RUN) +trace_ctrl=0x6,))
 
 # One thread whose whole run fits in the buffer, so that its minstret is checked: thread 31
-# of the FFT emits about 540 records and thread 28 of the atomics about 760, where most
+# of the FFT emits about 540 records and thread 1 of the atomics about 800, where most
 # threads emit more than 1,024. Every BFS thread emits more than 1,024.
 # Stop mode counts the buffer full at record 494 on the full build, so these run in wrap
 # mode, where a run of fewer than 1,024 records is held whole.
 $(eval $(call top_run,trace_fft-complete,full,fft,$(TOP_TRACE_RUN) +trace_ctrl=0x2 \
   +trace_mask=0x80000000 +trace_full_runs=1,))
 $(eval $(call top_run,trace_atomics-complete,full,atomics,$(TOP_TRACE_RUN) +trace_ctrl=0x2 \
-  +trace_mask=0x10000000 +trace_full_runs=1,))
+  +trace_mask=0x00000002 +trace_full_runs=1,))
 # one thread of each quad on the full build, about 50 records each
 $(eval $(call top_run,trace_traps,full,trace_traps,$(TOP_TRACE_RUN) +trace_ctrl=0x6 +trace_mask=0x11111111 \
   +trace_full_runs=1,))
