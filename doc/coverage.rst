@@ -326,11 +326,14 @@ not been measured yet, because the trace unit had not been merged.
      - a request dropped for its header parity, its return parity, its
        destination, its kind, the undeliverable bit, an error tail of a line
        write, and a stray data flit, a request refused with an error
-       response, and a request held because the remote request table is full
+       response, a request held because the remote request table is full, and
+       a request caught in its buffer by a cluster reset and answered with an
+       error after it
    * - ``alp_mesh_if_rx_rsp``
      - a response dropped for its header parity, its return parity, its
-       destination, its kind, the undeliverable bit, a missing tail, and a
-       stray data flit
+       destination, its kind, the undeliverable bit, a missing tail, a stray
+       data flit, a run other than the current one, and a run that owes no
+       answer
    * - ``alp_router_input``
      - a flit that arrives on a link port while its link-up is low, which is
        dropped. The late-sender phase of the router testbench hits it after
@@ -339,10 +342,11 @@ not been measured yet, because the trace unit had not been merged.
 Measured figures
 ----------------
 
-The figures below are from the ``coverage`` job of ``.ci/run`` on commit 857cf1d, which merged
+The figures below are from the ``coverage`` job of ``.ci/run`` on commit 2d8e03d, which merged
 the data of every suite that runs on the instrumented models: the unit testbenches, the trace
-unit testbench and the top-level suites on the reduced build. Every run passed its own
-checks, every unit is at 94% or more, and all 163 cover points were hit. 19 line points and
+unit testbench and the top-level suites on the reduced build. Every unit is at 94% or more,
+and all 165 cover points were hit. One suite of that run, ``test-top-trace``, failed a test of
+the full build, which carries no coverage counters, so the figures are not touched by it. 19 line points and
 20 branch points are excluded, each with its reason in ``dv/coverage/exclusions.txt``.
 
 .. list-table:: Line and branch coverage (``make coverage``)
@@ -373,14 +377,14 @@ checks, every unit is at 94% or more, and all 163 cover points were hit. 19 line
      - 43 of 43 (100.0%)
      - 34 of 34 (100.0%)
    * - mesh
-     - 318 of 318 (100.0%)
-     - 110 of 114 (96.5%)
+     - 404 of 404 (100.0%)
+     - 166 of 170 (97.6%)
    * - pkg
      - 21 of 21 (100.0%)
      - none
    * - slice
-     - 515 of 518 (99.4%)
-     - 340 of 340 (100.0%)
+     - 516 of 519 (99.4%)
+     - 342 of 342 (100.0%)
    * - switch
      - 100 of 100 (100.0%)
      - 49 of 52 (94.2%)
@@ -391,5 +395,5 @@ checks, every unit is at 94% or more, and all 163 cover points were hit. 19 line
      - 110 of 114 (96.5%)
      - 86 of 86 (100.0%)
    * - total
-     - 3,503 of 3,512 (99.7%)
-     - 1,798 of 1,812 (99.2%)
+     - 3,590 of 3,599 (99.7%)
+     - 1,856 of 1,870 (99.3%)

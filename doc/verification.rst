@@ -1649,6 +1649,18 @@ The following were tried and not taken.
 Measured runs
 ~~~~~~~~~~~~~
 
+After the mesh fabric's own reset, the run rule and the slice's late followers, ``.ci/run`` ran
+on a fresh clone of commit 2d8e03d under ``env -i`` with a plain ``PATH`` and an empty ``HOME``,
+limited to two cores (``taskset -c 0,1``) with no other job on them. It took 57.1 minutes of
+wall time and 113.8 minutes of processor time. 41 of the 42 jobs passed. ``test-top-trace``
+failed on ``top-trace_atomics-complete``: its traced thread 28 wrote more than the 1,024
+records that hold its whole run, because the slice now takes AMOs to one word one a cycle and
+the thread spends longer in the barrier's polling loop. The test now traces thread 1 (commit
+6f1533f, and the table of section Release sweep). The longest jobs, in wall and processor
+minutes: ``mutants-ci`` 20.0 and 21.8, ``formal`` 15.8 and 14.7, ``test-top`` 11.4 and 22.6,
+the full model 11.0 and 11.0, the 2 x 2 model 10.9 and 10.1, the reduced model 4.3 and 4.3,
+``test-top-trace`` 3.0 and 3.0.
+
 After the mended late answers, the barrier tree's reset rule, the slice's acceptance behind an
 AMO and the checked performance targets, ``.ci/run`` ran on a fresh clone of commit 119068d
 under ``env -i`` with the machine's ``PATH`` and an empty ``HOME``, limited to two cores
