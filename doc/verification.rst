@@ -1659,7 +1659,9 @@ the thread spends longer in the barrier's polling loop. The test now traces thre
 6f1533f, and the table of section Release sweep). The longest jobs, in wall and processor
 minutes: ``mutants-ci`` 20.0 and 21.8, ``formal`` 15.8 and 14.7, ``test-top`` 11.4 and 22.6,
 the full model 11.0 and 11.0, the 2 x 2 model 10.9 and 10.1, the reduced model 4.3 and 4.3,
-``test-top-trace`` 3.0 and 3.0.
+``test-top-trace`` 3.0 and 3.0. A run of commit 80d84d5, with the mended trace test, on a fresh
+clone with all eight cores passed every job in 20.8 minutes of wall time and 123.8 minutes of
+processor time.
 
 After the mended late answers, the barrier tree's reset rule, the slice's acceptance behind an
 AMO and the checked performance targets, ``.ci/run`` ran on a fresh clone of commit 119068d
