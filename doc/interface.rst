@@ -462,9 +462,11 @@ own leaf of the pipeline. While the cluster is in reset the interface:
 * discards the cluster's requests that it has not yet sent, and ends a line write of the block
   engine that it was sending with an error tail.
 
-None of these is counted in ``ERR_MESH``. No request taken before or during the reset reaches a
-slice after it. From the first cycle after the reset the interface passes requests to their
-home slices and line writes to the block engine again.
+None of these is counted in ``ERR_MESH``. No request that the interface takes before or during
+the reset reaches a slice after it. From the first cycle after the reset the interface passes
+requests to their home slices and line writes to the block engine again. A packet that the
+router still holds when the reset ends, because the interface could not take it in time,
+reaches the interface after the reset and is served like any packet that arrives then.
 
 ``i_axi_rst_n`` resets only the isolation stages. The barrier tree registers and the mesh
 fabric are reset only by a reset of both, in which both ports are low in the same cycle. The

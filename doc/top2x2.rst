@@ -436,9 +436,11 @@ from its issue to its answer.
        after two flits until the cluster's reset of 16 cycles has begun. A word written before
        the reset is loaded from the south link in the first cycle in which the units are out of
        reset.
-     - No link-up falls. Every request caught by the reset gets exactly one answer, the line
-       write one error acknowledgment, the load is taken in that first cycle and reads the zero
-       of the sweep, and traffic then completes. ``ERR_MESH`` reads 0 at the end.
+     - No link-up falls. Every request caught by the reset gets exactly one answer, and so
+       does the line write: an error acknowledgment, or, when the router still holds it at the
+       end of the reset, a good one, after which its eight words are loaded and compared. The
+       load is taken in that first cycle and reads the zero of the sweep, and traffic then
+       completes. ``ERR_MESH`` reads 0 at the end.
    * - ``top-mesh_reset_fabric``
      - Random traffic and a fabric reset of 16 cycles, with a load presented on the south link
        in the first cycle after it.

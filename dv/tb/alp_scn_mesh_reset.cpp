@@ -101,9 +101,22 @@ int scenario_mesh_reset(Tb &tb, bool cluster) {
     south.gap_percent = 20;
     if (!wait_memory(tb)) return 1;
     if (!wait_quiet(tb, w, "the traffic after the reset")) return 1;
-    if (line_answers != 1 || !line_error)
-      tb.error("%s: the line write open at the reset got %d answers%s, expected one error acknowledgment", which,
-               line_answers, line_answers && !line_error ? " without an error" : "");
+    // A line write that the router still holds when the reset ends reaches the mesh interface
+    // after it and is written as usual, so a good acknowledgment must come with the line in memory.
+    if (line_answers != 1)
+      tb.error("%s: the line write open at the reset got %d answers, expected exactly one", which, line_answers);
+    if (line_answers == 1 && !line_error) {
+      tb.note("%s: the line write reached the mesh interface after the reset and was acknowledged", which);
+      uint64_t base = (w.line_base() + kLineCut) * 64;
+      for (unsigned k = 0; k < 8; k++) {
+        Flit f = w.request(kProbeSrc, w.own, OP_LOAD, 0, 8, (uint64_t)kTagAll << 21 | (base + 8 * k), 0);
+        f.set(kId, kIdW, 9);
+        Outstanding o;
+        o.op = OP_LOAD;
+        o.value = words[k];
+        if (!wait_for(tb, w, kProbeSrc, w.issue(kProbeSrc, kDirS, f, o), "a load of the acknowledged line")) return 1;
+      }
+    }
   } else {
     tb.note("%s with %u requests in flight", which, in_flight);
     tb.axi_rst_n = false;
