@@ -116,6 +116,7 @@ int scenario_mesh_reset(Tb &tb, bool cluster) {
         o.value = words[k];
         if (!wait_for(tb, w, kProbeSrc, w.issue(kProbeSrc, kDirS, f, o), "a load of the acknowledged line")) return 1;
       }
+      if (!wait_quiet(tb, w, "the loads of the acknowledged line")) return 1;
     }
   } else {
     tb.note("%s with %u requests in flight", which, in_flight);

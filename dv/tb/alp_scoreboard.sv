@@ -33,7 +33,9 @@ module alp_scoreboard_mon
     input logic [            1:0] i_lite_rresp,
 
     input logic  [NUM_DIRS-1:0] i_mesh_valid,
-    input flit_t [NUM_DIRS-1:0] i_mesh_flit
+    input flit_t [NUM_DIRS-1:0] i_mesh_flit,
+    input logic  [NUM_DIRS-1:0] i_mesh_out_valid,
+    input flit_t [NUM_DIRS-1:0] i_mesh_out_flit
 );
   import "DPI-C" function int alp_sb_attach(
     input string path,
@@ -100,6 +102,12 @@ module alp_scoreboard_mon
   localparam int LITE_R = 4;
 
   pkt_line_t line_head[NUM_DIRS];
+  pkt_rsp_t line_ack[NUM_DIRS];
+
+  // The line of each incoming line write, by the return fields that its acknowledgment echoes.
+  // The router can hold a line write over a cluster reset and the interface then writes it
+  // after the sweep, so a good acknowledgment lets the line go once more.
+  int open_line[int];
 
   int handle;
 
@@ -140,6 +148,20 @@ module alp_scoreboard_mon
       if (i_rst_n && i_mesh_valid[d] && i_mesh_flit[d].head && line_head[d].head.kind == PKT_LINE &&
           int'(line_head[d].head.dst) == CLUSTER_ID) begin
         alp_sb_line_write(handle, int'(line_head[d].line));
+        open_line[{line_head[d].head.src, line_head[d].head.id, line_head[d].head.gen}] =
+            int'(line_head[d].line);
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    for (int d = 0; d < NUM_DIRS; d++) begin
+      line_ack[d] = pkt_rsp_t'(i_mesh_out_flit[d].data);
+      if (i_mesh_out_valid[d] && i_mesh_out_flit[d].head && line_ack[d].head.kind == PKT_LINE_ACK &&
+          !line_ack[d].err && open_line.exists({line_ack[d].head.dst, line_ack[d].head.id,
+                                                line_ack[d].head.gen})) begin
+        alp_sb_line_write(handle, open_line[{line_ack[d].head.dst, line_ack[d].head.id,
+                                             line_ack[d].head.gen}]);
       end
     end
   end
@@ -228,7 +250,9 @@ bind alp_cluster alp_scoreboard_mon #(
     .i_lite_rdata(o_lite_rdata),
     .i_lite_rresp(o_lite_rresp),
     .i_mesh_valid(i_mesh_valid),
-    .i_mesh_flit(i_mesh_flit)
+    .i_mesh_flit(i_mesh_flit),
+    .i_mesh_out_valid(o_mesh_valid),
+    .i_mesh_out_flit(o_mesh_flit)
 );
 
 bind alp_cache_switch alp_scoreboard_ctrl_mon u_ctrl_monitor (
