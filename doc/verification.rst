@@ -1859,6 +1859,20 @@ by a request.
 Release sweep
 ~~~~~~~~~~~~~
 
+After the mesh fabric's own reset and the slice's late followers, ``make top-sweep TOP_JOBS=7``
+ran 38 targets that a cluster reset, the mesh or AMOs to one word concern on the 16 default
+seeds, 608 runs, on the RTL of commit 2230f8e (the ``top-run_*``, ``top-mesh_reset_*``,
+``top-stale_*``, ``top-reset_*`` and single-cluster mesh scenarios, ``top-fairness_atomic`` and
+eight 2 x 2 scenarios with resets). 607 passed. ``top-mesh_reset_cluster`` failed on seed 43,
+because the router still held the neighbor's open line write when the 16-cycle reset ended, and
+the interface then wrote and acknowledged it, which the interface specification allows and the
+test did not. The test now takes either answer and, for a good acknowledgment, loads and
+compares the line, and the scoreboard lets the line go again at the acknowledgment. A sweep of
+``top-mesh_reset_cluster``, its reduced build, ``top-reset_busy``,
+``top-mesh_reset_line_in-reduced``, ``top-mesh_reset_answers`` and ``top-reset_line`` on 20
+seeds (the 16 and 7, 61, 67, 71) then passed all 120 runs, seeds 43 and 71 on the acknowledged
+path. The earlier sweep below was not repeated.
+
 ``make top-sweep TOP_JOBS=3`` ran the 78 targets of the default ``TOP_SWEEP_TESTS`` on the 16
 default seeds (3, 5, 9, 11, 13, 17, 19, 23, 29, 31, 37, 41, 43, 47, 53 and 59), 1,248 runs, on
 the RTL of commit 80d3b4e. It ran at low priority on a shared machine with
