@@ -1661,7 +1661,9 @@ minutes: ``mutants-ci`` 20.0 and 21.8, ``formal`` 15.8 and 14.7, ``test-top`` 11
 the full model 11.0 and 11.0, the 2 x 2 model 10.9 and 10.1, the reduced model 4.3 and 4.3,
 ``test-top-trace`` 3.0 and 3.0. A run of commit 80d84d5, with the mended trace test, on a fresh
 clone with all eight cores passed every job in 20.8 minutes of wall time and 123.8 minutes of
-processor time.
+processor time, and a run of commit 8230fcb, with the mended line write check of
+``top-mesh_reset_cluster`` and the scoreboard's second release of an acknowledged line, in
+16.7 minutes of wall time and 99.0 minutes of processor time.
 
 After the mended late answers, the barrier tree's reset rule, the slice's acceptance behind an
 AMO and the checked performance targets, ``.ci/run`` ran on a fresh clone of commit 119068d
