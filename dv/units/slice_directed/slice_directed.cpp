@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
@@ -881,6 +882,109 @@ void t_amo_followers(SliceTb &tb) {
   tb.drain();
 }
 
+// Requests of more sources than an MSHR queue holds, offered every cycle to one line that is
+// absent when they start, so that the late ones wait in the replay queue behind a full MSHR
+// queue. From 100 cycles after the first answer on, at most 4 cycles of every 200 may close
+// the port to a waiting request. The model checks every answer and the final word.
+void replay_queue_stream(SliceTb &tb, bool mixed) {
+  const uint64_t kSettle = 100, kWindow = 200, kLowMax = 4, kAfterFill = 1500;
+  tb.mem_delay_min = tb.mem_delay_max = 20;
+  uint32_t a = line_addr(2700 + (mixed ? 1 : 0), 57);
+  uint32_t w = a + 8;
+  tb.preload_line(a);
+
+  std::vector<uint64_t> accepted;
+  int first = -1;
+  for (int n = 0;; n++) {
+    int src = 1 + n % 31;
+    Req r = amo_req(src, w, uint64_t(n) * 0x10001, (n / 4) % 2 ? SWAP : ADD);
+    if (mixed) {
+      switch (n % 8) {
+        case 1: r = mk(LOAD, src, w); break;
+        case 2: r = mk(STORE, src, a + 16 + 8 * uint32_t(n % 3), uint64_t(n)); break;
+        case 3: r = amo_req(src, w + 4, uint64_t(n), (n % 3) ? XOR : MAXU); r.size = 2; break;
+        case 5: r = mk(LOAD, src, a + 40); break;
+        case 6: r = mk(STORE, n % 16 ? src : MESH, w, uint64_t(n) << 8); break;
+        case 7: r = mk(LOAD, src, w + 2, 0, 1); break;
+        default: break;
+      }
+    }
+    int id = tb.issue(r);
+    if (first < 0) first = id;
+    accepted.push_back(tb.result(id).accept_cycle);
+    if (tb.result(first).done && tb.cycle > tb.result(first).rsp_cycle + kAfterFill) break;
+    if (n > 40000) {
+      tb.fail("first request of the stream never answered");
+      break;
+    }
+  }
+
+  // cycles with the port closed to a waiting request, by window after the settle time
+  uint64_t settle = tb.result(first).rsp_cycle + kSettle;
+  std::vector<uint64_t> low;
+  for (size_t i = 1; i < accepted.size(); i++) {
+    if (accepted[i - 1] < settle) continue;
+    size_t window = size_t((accepted[i] - settle) / kWindow);
+    if (low.size() <= window) low.resize(window + 1, 0);
+    low[window] += accepted[i] - accepted[i - 1] - 1;
+  }
+  uint64_t worst = 0;
+  for (size_t i = 0; i + 1 < low.size(); i++) worst = std::max(worst, low[i]);
+  std::string name = std::string("replay-queue stream") + (mixed ? " mixed" : "");
+  tb.stats[name + ", requests"] = accepted.size();
+  tb.stats[name + ", worst closed cycles in 200"] = worst;
+  char buf[160];
+  std::snprintf(buf, sizeof buf, "stream to one line not taken one a cycle after its fill: %lu of %lu cycles closed",
+                (unsigned long)worst, (unsigned long)kWindow);
+  tb.expect_true(low.size() > 5 && worst <= kLowMax, buf);
+
+  tb.issue(mk(LOAD, OWN, w));
+  tb.issue(mk(LOAD, REMOTE, a + 16));
+  tb.issue(mk(CBO_FLUSH, OWN, a));
+  tb.drain();
+  tb.expect_true(tb.bank_matches(a), "line written back after the stream differs from the model");
+  tb.mem_delay_min = 2;
+  tb.mem_delay_max = 6;
+}
+
+void t_replay_queue_amo_stream(SliceTb &tb) { replay_queue_stream(tb, false); }
+
+void t_replay_queue_mixed_stream(SliceTb &tb) { replay_queue_stream(tb, true); }
+
+// The replay queue holds a request of a line that is valid again, a miss that finds all eight
+// MSHRs busy, and two more requests of the first line. The miss fails behind the first
+// entry, and the entries behind it must wait for its next retry, in their order.
+void t_replay_queue_failed_retry(SliceTb &tb) {
+  uint32_t hit = line_addr(2720, 20);
+  uint32_t miss = line_addr(2721, 21);
+  tb.preload_line(hit);
+  tb.preload_line(miss);
+
+  // seven MSHRs wait long, in banks of their own
+  tb.mem_delay_min = tb.mem_delay_max = 200;
+  const int sets[7] = {8, 9, 10, 11, 14, 15, 16};
+  for (int i = 0; i < 7; i++) {
+    uint32_t l = line_addr(2730 + i, sets[i]);
+    tb.preload_line(l);
+    tb.issue(mk(LOAD, 2, l));
+  }
+
+  // the eighth fills a full queue of loads of the first line
+  tb.mem_delay_min = tb.mem_delay_max = 40;
+  for (int i = 0; i < 8; i++) tb.issue(mk(LOAD, 1 + i, hit + 8 * uint32_t(i)));
+  tb.issue(mk(LOAD, REMOTE, hit + 8));
+  tb.issue(mk(LOAD, OWN, miss));
+  tb.issue(amo_req(REMOTE, hit + 8, 5, ADD));
+  tb.issue(mk(STORE, OWN, hit + 8, 0x7777));
+  for (int i = 0; i < 6; i++) {
+    tb.issue(mk(LOAD, MESH, hit + 8));
+    tb.issue(amo_req(1 + i, hit + 8, uint64_t(i), i & 1 ? SWAP : ADD));
+  }
+  tb.drain();
+  tb.mem_delay_min = 2;
+  tb.mem_delay_max = 6;
+}
+
 void t_scrub_beside_amo(SliceTb &tb) {
   // a load behind an AMO writes a corrected word back late and counts it at once
   uint32_t a = line_addr(2300, 40);
@@ -1197,6 +1301,9 @@ int main(int argc, char **argv) {
       {"victim_buffer_hits", t_victim_hits},
       {"amo_all", t_amo_all},
       {"amo_followers", t_amo_followers},
+      {"replay_queue_amo_stream", t_replay_queue_amo_stream},
+      {"replay_queue_mixed_stream", t_replay_queue_mixed_stream},
+      {"replay_queue_failed_retry", t_replay_queue_failed_retry},
       {"scrub_beside_amo", t_scrub_beside_amo},
       {"amo_series_ecc", t_amo_series_ecc},
       {"late_stream_internal", t_late_stream_internal},
