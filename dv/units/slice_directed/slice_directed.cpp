@@ -894,6 +894,7 @@ void replay_queue_stream(SliceTb &tb, bool mixed) {
   tb.preload_line(a);
 
   std::vector<uint64_t> accepted;
+  std::vector<int> ids;
   int first = -1;
   for (int n = 0;; n++) {
     int src = 1 + n % 31;
@@ -912,6 +913,7 @@ void replay_queue_stream(SliceTb &tb, bool mixed) {
     int id = tb.issue(r);
     if (first < 0) first = id;
     accepted.push_back(tb.result(id).accept_cycle);
+    ids.push_back(id);
     if (tb.result(first).done && tb.cycle > tb.result(first).rsp_cycle + kAfterFill) break;
     if (n > 40000) {
       tb.fail("first request of the stream never answered");
@@ -937,6 +939,12 @@ void replay_queue_stream(SliceTb &tb, bool mixed) {
   std::snprintf(buf, sizeof buf, "stream to one line not taken one a cycle after its fill: %lu of %lu cycles closed",
                 (unsigned long)worst, (unsigned long)kWindow);
   tb.expect_true(low.size() > 5 && worst <= kLowMax, buf);
+  tb.expect_true(tb.top->rootp->alp_slice__DOT__u_mshr__DOT__valid_r == 0, "MSHR of the line kept by the stream");
+  tb.drain();
+  int missed = 0;
+  for (int id : ids)
+    if (tb.result(id).accept_cycle >= settle && tb.result(id).missed_seen) missed++;
+  tb.expect_true(missed == 0, "answers after the fill and the drain marked missed");
 
   tb.issue(mk(LOAD, OWN, w));
   tb.issue(mk(LOAD, REMOTE, a + 16));
@@ -951,35 +959,108 @@ void t_replay_queue_amo_stream(SliceTb &tb) { replay_queue_stream(tb, false); }
 
 void t_replay_queue_mixed_stream(SliceTb &tb) { replay_queue_stream(tb, true); }
 
-// The replay queue holds a request of a line that is valid again, a miss that finds all eight
-// MSHRs busy, and two more requests of the first line. The miss fails behind the first
-// entry, and the entries behind it must wait for its next retry, in their order.
+// Loads or AMOs of 31 sources, one a cycle, to a line that is absent when they start and comes
+// back within a few cycles, so that they queue behind its MSHR and few reach the replay queue.
+// Once the queue has replayed, the MSHR is released and the stream hits one a cycle.
+void mshr_stream(SliceTb &tb, bool amo, uint32_t a) {
+  const int kCount = 600, kLate = 300;
+  tb.mem_delay_min = tb.mem_delay_max = 4;
+  tb.preload_line(a);
+  std::vector<int> ids;
+  for (int n = 0; n < kCount; n++) {
+    int src = 1 + n % 31;
+    ids.push_back(tb.issue(amo ? amo_req(src, a + 8, uint64_t(n), n % 2 ? SWAP : ADD) : mk(LOAD, src, a + 8 * uint32_t(n % 8))));
+  }
+  uint64_t span = tb.result(ids.back()).accept_cycle - tb.result(ids[kCount - kLate]).accept_cycle + 1;
+  bool released = tb.top->rootp->alp_slice__DOT__u_mshr__DOT__valid_r == 0;
+  tb.drain();
+  int missed = 0;
+  for (int i = kCount - kLate; i < kCount; i++) missed += tb.result(ids[i]).missed_seen ? 1 : 0;
+  tb.stats[std::string("last 300 of 600 ") + (amo ? "AMOs" : "loads") + " to a new line, cycles"] = span;
+  tb.expect_true(span <= kLate + 4, "stream behind an MSHR not taken one a cycle after its replays");
+  tb.expect_true(released, "MSHR kept by the stream of its line");
+  tb.expect_true(missed == 0, "answers after the replays marked missed");
+  tb.mem_delay_min = 2;
+  tb.mem_delay_max = 6;
+}
+
+void t_mshr_stream_release(SliceTb &tb) {
+  mshr_stream(tb, true, line_addr(2760, 59));
+  mshr_stream(tb, false, line_addr(2761, 59));
+}
+
+// A PARTITION write that takes way 7 waits until no MSHR is bound to it. The line in way 7 is
+// fetched under a stream of loads, which must not keep its MSHR, so the walk ends beside the
+// stream within the bound of late_stream_internal.
+void t_partition_beside_stream(SliceTb &tb) {
+  const int set = 58;
+  fill_set(tb, set, 2740, 7, false);
+  uint32_t hot = line_addr(2750, set);
+  tb.preload_line(hot);
+  tb.mem_delay_min = tb.mem_delay_max = 4;
+  int write = -1;
+  int after = 0;
+  for (int n = 0; n < 4000 && after < 300; n++) {
+    if (n == 40) {
+      write = tb.issue(reg_write(0x000, 1));
+      continue;
+    }
+    tb.issue(mk(LOAD, 1 + n % 31, hot + 8 * uint32_t(n % 8)));
+    if (write >= 0 && tb.result(write).done) after++;
+  }
+  tb.drain();
+  tb.k_scratch = 1;
+  const Expect &e = tb.result(write);
+  uint64_t span = e.done ? e.rsp_cycle - e.accept_cycle : ~uint64_t(0);
+  tb.stats["partition walk beside a stream to a new line, cycles"] = span;
+  tb.expect_true(e.done && span <= uint64_t(64 * (6 + 2 * 2)), "partition walk held by the stream");
+  tb.mem_delay_min = 2;
+  tb.mem_delay_max = 6;
+  partition(tb, 0);
+}
+
+// The replay queue holds a cbo.clean of a dirty line that waits for a held acknowledgment,
+// a miss, and two requests of the first line. When the acknowledgments come, the cbo.clean
+// succeeds and the miss behind it fails, because all eight MSHRs wait for slow reads. The
+// requests of the first line behind the miss must wait for its next retry and keep their order.
 void t_replay_queue_failed_retry(SliceTb &tb) {
   uint32_t hit = line_addr(2720, 20);
   uint32_t miss = line_addr(2721, 21);
-  tb.preload_line(hit);
-  tb.preload_line(miss);
+  uint32_t held[2] = {line_addr(2722, 22), line_addr(2723, 23)};
+  for (uint32_t a : {hit, miss, held[0], held[1]}) tb.preload_line(a);
+  for (uint32_t a : {hit, held[0], held[1]}) tb.issue(mk(STORE, OWN, a + 8, a));
+  tb.drain();
 
-  // seven MSHRs wait long, in banks of their own
-  tb.mem_delay_min = tb.mem_delay_max = 200;
-  const int sets[7] = {8, 9, 10, 11, 14, 15, 16};
-  for (int i = 0; i < 7; i++) {
-    uint32_t l = line_addr(2730 + i, sets[i]);
+  // both held-acknowledgment entries wait for write-backs in banks 6 and 7
+  tb.hold_writes = true;
+  int cleans[2];
+  for (int i = 0; i < 2; i++) cleans[i] = tb.issue(mk(CBO_CLEAN, REMOTE, held[i]));
+  tb.idle(10);
+
+  // eight MSHRs wait for reads in banks 0 to 3, whose data comes late
+  tb.mem_delay_min = tb.mem_delay_max = 300;
+  for (int i = 0; i < 8; i++) {
+    uint32_t l = line_addr(2730 + i, i < 4 ? i : i + 4);
     tb.preload_line(l);
     tb.issue(mk(LOAD, 2, l));
   }
+  tb.idle(10);
 
-  // the eighth fills a full queue of loads of the first line
-  tb.mem_delay_min = tb.mem_delay_max = 40;
-  for (int i = 0; i < 8; i++) tb.issue(mk(LOAD, 1 + i, hit + 8 * uint32_t(i)));
-  tb.issue(mk(LOAD, REMOTE, hit + 8));
-  tb.issue(mk(LOAD, OWN, miss));
+  int clean = tb.issue(mk(CBO_CLEAN, OWN, hit));
+  int load = tb.issue(mk(LOAD, OWN, miss));
+  tb.issue(mk(LOAD, MESH, hit + 8));
   tb.issue(amo_req(REMOTE, hit + 8, 5, ADD));
-  tb.issue(mk(STORE, OWN, hit + 8, 0x7777));
-  for (int i = 0; i < 6; i++) {
-    tb.issue(mk(LOAD, MESH, hit + 8));
-    tb.issue(amo_req(1 + i, hit + 8, uint64_t(i), i & 1 ? SWAP : ADD));
-  }
+  tb.idle(30);
+  tb.expect_true(!tb.result(clean).done && !tb.result(cleans[0]).done, "cbo.clean answered before the bank");
+  uint64_t dropped = tb.stats["replay-queue retries dropped"];
+  tb.hold_writes = false;
+  tb.idle(60);
+  tb.expect_true(!tb.result(load).done, "miss answered before its fill");
+  tb.expect_true(tb.stats["replay-queue retries dropped"] > dropped,
+                 "no retry dropped behind the miss that failed after the cbo.clean");
+  tb.drain();
+  tb.expect_true(tb.result(clean).done, "cbo.clean never answered");
+  tb.issue(mk(LOAD, OWN, hit + 8));
   tb.drain();
   tb.mem_delay_min = 2;
   tb.mem_delay_max = 6;
@@ -1304,6 +1385,8 @@ int main(int argc, char **argv) {
       {"replay_queue_amo_stream", t_replay_queue_amo_stream},
       {"replay_queue_mixed_stream", t_replay_queue_mixed_stream},
       {"replay_queue_failed_retry", t_replay_queue_failed_retry},
+      {"mshr_stream_release", t_mshr_stream_release},
+      {"partition_beside_stream", t_partition_beside_stream},
       {"scrub_beside_amo", t_scrub_beside_amo},
       {"amo_series_ecc", t_amo_series_ecc},
       {"late_stream_internal", t_late_stream_internal},

@@ -497,6 +497,7 @@ void SliceTb::on_response(const Rsp &r) {
       presence.closed((e->req.addr & 0x1FFFFF) >> 6, e->settled_hit, removes_line(e->req), e->accept_cycle, cycle);
     if (e->walks) presence.walk_closed((e->req.addr & 0xFFF) == 0x008, e->accept_cycle, cycle);
     e->rsp_cycle = cycle;
+    e->missed_seen = r.missed;
     e->done = true;
     outstanding_.erase(outstanding_.begin() + i);
     return;

@@ -47,6 +47,7 @@ struct Expect {
   // expected missed bit, open where the line's presence is unknown
   SlicePresence::Outcome missed = SlicePresence::kHit;
   bool settled_hit = false;
+  bool missed_seen = false;
   bool walks = false;
   uint64_t accept_cycle = 0;
   uint64_t rsp_cycle = 0;
