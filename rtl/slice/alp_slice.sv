@@ -73,9 +73,10 @@ module alp_slice
   logic [SLICE_WAYS-1:0] xr_inval_r;
   logic [SET_W-1:0] xr_set_r;
 
-  // replay queue retry and the one replay in flight
+  // replay queue: a retry is due, retries in flight, generation of the current pass
   logic rq_kick_r;
-  logic inflight_r;
+  logic [RQ_W:0] rq_inflight_r;
+  logic [REPLAY_GEN_W-1:0] rq_gen_r;
 
   // evict queue and the second half of an issued evict
   evict_t [EVQ_DEPTH-1:0] evq_r;
@@ -139,6 +140,8 @@ module alp_slice
   logic mshr_kick;
   logic [REPLAY_GEN_W-1:0] mshr_replay_gen;
   logic [REPLAY_GEN_W-1:0] mshr_check_gen;
+  logic s2_replay_stale;
+  logic s2_rq_stale;
   logic s2_stale;
   logic s2_live;
   logic mshr_released;
@@ -204,9 +207,12 @@ module alp_slice
   logic replay_go;
   logic rq_go;
   logic rq_valid;
-  creq_t rq_head;
-  logic rq_head_missed;
+  logic [RQ_W-1:0] rq_head_idx;
+  creq_t rq_next;
+  logic rq_next_missed;
+  logic [RQ_W-1:0] rq_next_idx;
   logic [RQ_W:0] rq_count;
+  logic rq_head_due;
   logic evq_go;
   logic s0_valid;
   op_t s0_op;
@@ -224,7 +230,11 @@ module alp_slice
 
   assign evq_go = (evq_count_r != '0);
   assign replay_go = mshr_replay_valid && rsp_room;
-  assign rq_go = rq_valid && rq_kick_r && !inflight_r && rsp_room;
+  // The head is retried after a kick. While its retry is in flight, the entries behind it
+  // follow one a cycle without a kick, so that a pass empties the queue unless one fails.
+  assign rq_head_due = rq_valid && rq_kick_r && (rq_inflight_r == '0);
+  assign rq_go = (rq_head_due || ((rq_inflight_r != '0) && (rq_inflight_r != rq_count))) &&
+                 rsp_room;
 
   assign o_req_ready = i_rst_n && running_r && !req_hold_valid_r && !evict_second_r &&
                        !fillq_valid && !evq_go && !walk_op && !replay_go && !rq_go && rq_room &&
@@ -311,8 +321,10 @@ module alp_slice
     end else if (rq_go) begin
       s0_valid = 1'b1;
       s0_rq = 1'b1;
-      s0_op = op_from_req(rq_head, OP_RQ, '0);
-      s0_op.missed = rq_head_missed;
+      // the queue slot rides in the MSHR field, for the assertion that S2 retries the head
+      s0_op = op_from_req(rq_next, OP_RQ, MSHR_W'(rq_next_idx));
+      s0_op.missed = rq_next_missed;
+      s0_op.gen = rq_gen_r;
     end else if (req_fire) begin
       s0_valid = 1'b1;
       s0_op = op_from_req(i_req, OP_REQ, '0);
@@ -414,8 +426,10 @@ module alp_slice
   assign s2_key = req_key(s2_q.space, s2_q.addr[OFFSET_W-1:6]);
   assign s2_row_addr = {s2_op_r.set, s2_op_r.half};
 
-  // replays issued behind a replay of their MSHR that failed are dropped
-  assign s2_stale = (s2_op_r.kind == OP_REPLAY) && (s2_op_r.gen != mshr_check_gen);
+  // replays and retries issued behind a failed one of their MSHR or of the replay queue
+  assign s2_replay_stale = (s2_op_r.kind == OP_REPLAY) && (s2_op_r.gen != mshr_check_gen);
+  assign s2_rq_stale = (s2_op_r.kind == OP_RQ) && (s2_op_r.gen != rq_gen_r);
+  assign s2_stale = s2_replay_stale || s2_rq_stale;
   assign s2_live = s2_valid_r && !s2_stale;
 
   // the op ahead may have invalidated a way since the S1 compare
@@ -593,6 +607,7 @@ module alp_slice
 
   logic act_to_rq;
   logic act_rq_pop;
+  logic act_rq_fail;
 
   // outcomes by kind
   logic s2_is_replay;
@@ -613,6 +628,7 @@ module alp_slice
                      rsp_released || (s2_valid_r && (s2_op_r.kind == OP_EVICT) && s2_op_r.half);
   assign act_to_rq = s2_valid_r && (s2_op_r.kind == OP_REQ) && act.retry;
   assign act_rq_pop = s2_is_rq && act.done;
+  assign act_rq_fail = s2_is_rq && !act.done;
 
   alp_slice_rq #(
     .DEPTH(RQ_DEPTH),
@@ -625,12 +641,15 @@ module alp_slice
     .i_push_key(s2_key),
     .i_push_missed(s2_lookup_miss),
     .i_pop(act_rq_pop),
-    .i_head_missed(s2_is_rq && !act.done && s2_lookup_miss),
+    .i_head_missed(act_rq_fail && s2_lookup_miss),
+    .i_ahead(rq_inflight_r),
     .i_key(s2_key),
     .o_match(rq_match),
     .o_valid(rq_valid),
-    .o_head(rq_head),
-    .o_head_missed(rq_head_missed),
+    .o_head_idx(rq_head_idx),
+    .o_next(rq_next),
+    .o_next_missed(rq_next_missed),
+    .o_next_idx(rq_next_idx),
     .o_count(rq_count)
   );
   assign walk_cmd = act.walk;
@@ -948,7 +967,8 @@ module alp_slice
       h_valid_r <= '0;
       xr_inval_r <= '0;
       rq_kick_r <= 1'b0;
-      inflight_r <= 1'b0;
+      rq_inflight_r <= '0;
+      rq_gen_r <= '0;
       evq_head_r <= 1'b0;
       evq_count_r <= '0;
       evict_second_r <= 1'b0;
@@ -983,18 +1003,20 @@ module alp_slice
       xr_inval_r <= act.inval;
       xr_set_r   <= s2_op_r.set;
 
-      if (s0_rq) begin
+      if (s0_rq && rq_head_due) begin
         rq_kick_r <= 1'b0;
       end
       if (act_to_rq || act_rq_pop || mshr_kick) begin
         rq_kick_r <= 1'b1;
       end
 
-      // one replay-queue retry at a time
-      if (s0_rq) begin
-        inflight_r <= 1'b1;
-      end else if (s2_is_rq) begin
-        inflight_r <= 1'b0;
+      // a failed retry leaves the head in place and makes every retry behind it stale,
+      // including one issued in this cycle
+      if (act_rq_fail) begin
+        rq_inflight_r <= '0;
+        rq_gen_r <= rq_gen_r + 1'b1;
+      end else begin
+        rq_inflight_r <= rq_inflight_r + (RQ_W + 1)'(s0_rq) - (RQ_W + 1)'(act_rq_pop);
       end
 
       // evict queue
@@ -1147,6 +1169,15 @@ module alp_slice
   a_kill_external :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_kill |-> (s1_valid_r && (s1_op_r.kind == OP_REQ)) || s0_hold);
+  a_rq_live_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_is_rq |-> (s2_op_r.mshr == MSHR_W'(rq_head_idx)) && (rq_inflight_r != '0));
+  a_rq_inflight_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_inflight_r <= rq_count);
+  a_rq_issue_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_rq |-> rq_inflight_r < rq_count);
+  a_rq_ready_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_go |-> !o_req_ready);
   a_mreq_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_mreq_valid && !i_mreq_ready |=> o_mreq_valid);

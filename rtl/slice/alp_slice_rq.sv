@@ -18,13 +18,18 @@ module alp_slice_rq
   // the head's retry missed again
   input logic i_head_missed,
 
+  // entries from the head whose retries are in flight
+  input logic [CNT_W-1:0] i_ahead,
+
   // an older request of this line is waiting
   input  logic [KEY_W-1:0] i_key,
   output logic             o_match,
 
   output logic              o_valid,
-  output creq_t             o_head,
-  output logic              o_head_missed,
+  output logic  [PTR_W-1:0] o_head_idx,
+  output creq_t             o_next,
+  output logic              o_next_missed,
+  output logic  [PTR_W-1:0] o_next_idx,
   output logic  [CNT_W-1:0] o_count
 );
 
@@ -35,11 +40,15 @@ module alp_slice_rq
   logic [PTR_W-1:0] head_r;
   logic [CNT_W-1:0] count_r;
   logic [PTR_W-1:0] tail;
+  logic [PTR_W-1:0] next;
 
   assign tail = head_r + PTR_W'(count_r);
+  assign next = head_r + PTR_W'(i_ahead);
   assign o_valid = (count_r != '0);
-  assign o_head = req_r[head_r];
-  assign o_head_missed = missed_r[head_r];
+  assign o_head_idx = head_r;
+  assign o_next = req_r[next];
+  assign o_next_missed = missed_r[next];
+  assign o_next_idx = next;
   assign o_count = count_r;
 
   always_comb begin
@@ -88,6 +97,8 @@ module alp_slice_rq
     i_push |-> (count_r != CNT_W'(DEPTH)) || i_pop);
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
+  a_ahead_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ahead <= count_r);
   a_mark_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_missed |-> o_valid && !i_pop);
 

@@ -591,7 +591,9 @@ void SliceTb::step() {
   if (rp->alp_slice__DOT__rq_count) stats["replay queue busy cycles"]++;
   if (rp->alp_slice__DOT__mshr_refetch) stats["refetches"]++;
   if (rp->alp_slice__DOT__mshr_retry) stats["replays retried"]++;
-  if (rp->alp_slice__DOT__s2_valid_r && rp->alp_slice__DOT__s2_stale) stats["replays dropped"]++;
+  if (rp->alp_slice__DOT__s2_valid_r && rp->alp_slice__DOT__s2_replay_stale) stats["replays dropped"]++;
+  if (rp->alp_slice__DOT__s2_valid_r && rp->alp_slice__DOT__s2_rq_stale) stats["replay-queue retries dropped"]++;
+  if (rp->alp_slice__DOT__s0_rq && rp->alp_slice__DOT__rq_inflight_r) stats["replay-queue retries behind another"]++;
   if (rp->alp_slice__DOT__u_word__DOT__fwd) stats["forwarded lookups"]++;
   if (rp->alp_slice__DOT__u_rsp__DOT__i_hold) stats["acks held for write-backs"]++;
   if (rp->alp_slice__DOT__u_victim__DOT__i_cap && !rp->alp_slice__DOT__u_victim__DOT__i_cap_half)
@@ -652,7 +654,7 @@ void SliceTb::dump() {
   }
   std::printf("\n    rq %d kick %d inflight %d evq %d second %d ackw %d credit %d walker %d\n",
               int(r->alp_slice__DOT__rq_count), int(r->alp_slice__DOT__rq_kick_r),
-              int(r->alp_slice__DOT__inflight_r), int(r->alp_slice__DOT__evq_count_r),
+              int(r->alp_slice__DOT__rq_inflight_r), int(r->alp_slice__DOT__evq_count_r),
               int(r->alp_slice__DOT__evict_second_r), int(r->alp_slice__DOT__u_rsp__DOT__hold_valid_r),
               int(r->alp_slice__DOT__fill_credit_r), int(r->alp_slice__DOT__u_walker__DOT__state_r));
   std::printf("    vb state %02x sent %02x acked %02x ready %d\n", int(r->alp_slice__DOT__u_victim__DOT__state_r),
