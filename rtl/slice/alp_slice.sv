@@ -111,6 +111,8 @@ module alp_slice
   logic mshr_match;
   logic [MSHR_W-1:0] mshr_match_idx;
   logic mshr_match_full;
+  logic mshr_match_drained;
+  logic mshr_wait;
   logic mshr_free;
   logic [SLICE_WAYS-1:0] mshr_bound;
   logic [SLICE_WAYS-1:0] mshr_ways_busy;
@@ -444,8 +446,14 @@ module alp_slice
   assign s2_fix_dirty = s2_terr & ~s2_lost_r & s2_dirty_now;
   assign s2_hit_any = (s2_hit != '0);
 
+  // An MSHR whose queue has replayed completely is released at the end of this cycle. A
+  // request that hits its line then is performed at once, or a stream of requests of the line
+  // keeps the MSHR alive. One that misses still queues, because its tag compare may have
+  // preceded the fill.
+  assign mshr_wait = mshr_match && !(mshr_match_drained && s2_hit_any);
+
   // a request that finds its line absent or still owned by an MSHR is answered as missed
-  assign s2_lookup_miss = s2_mem && (!s2_hit_any || mshr_match);
+  assign s2_lookup_miss = s2_mem && (!s2_hit_any || mshr_wait);
 
   always_comb begin
     if (s2_mem) begin
@@ -583,7 +591,7 @@ module alp_slice
     .i_head_valid(mshr_head_valid),
     .i_head(mshr_head_req),
     .i_rq_match(rq_match),
-    .i_mshr_match(mshr_match),
+    .i_mshr_match(mshr_wait),
     .i_mshr_full(mshr_match_full),
     .i_mshr_free(mshr_free),
     .i_mshr_alloc_idx(mshr_alloc_idx),
@@ -825,6 +833,7 @@ module alp_slice
     .o_match(mshr_match),
     .o_match_idx(mshr_match_idx),
     .o_match_full(mshr_match_full),
+    .o_match_drained(mshr_match_drained),
     .o_free(mshr_free),
     .o_bound(mshr_bound),
     .o_ways_busy(mshr_ways_busy),

@@ -15,6 +15,7 @@ module alp_slice_mshr
   output logic                   o_match,
   output logic  [    MSHR_W-1:0] o_match_idx,
   output logic                   o_match_full,
+  output logic                   o_match_drained,
   output logic                   o_free,
   output logic  [SLICE_WAYS-1:0] o_bound,
   output logic  [SLICE_WAYS-1:0] o_ways_busy,
@@ -140,6 +141,8 @@ module alp_slice_mshr
   end
 
   assign o_match_full = (count_r[o_match_idx] == QCNT_W'(QDEPTH));
+  // every queued request has replayed, and the entry is released in this cycle
+  assign o_match_drained = (state_r[o_match_idx] == ST_REPLAY) && (count_r[o_match_idx] == '0);
   assign o_alloc_idx  = free_idx;
 
   // read issue
