@@ -8,7 +8,8 @@ SLICE_DIR_RTL := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv \
   $(shell cat rtl/slice/alp_slice.f)
 SLICE_DIR_CPP := $(SLICE_DIR_SRC)/slice_tb.cpp $(SLICE_DIR_SRC)/slice_directed.cpp
 # the testbench writes no coverage itself, so a bound module writes it at the end
-SLICE_DIR_COV_SV := $(if $(COV_DATA),dv/coverage/alp_cov_dump.sv dv/coverage/alp_cov_bind_slice.sv)
+SLICE_DIR_COV_SV := $(if $(COV_DATA),dv/coverage/alp_cov_dump.sv dv/coverage/alp_cov_slice.sv \
+  dv/coverage/alp_cov_bind_slice.sv)
 SLICE_DIR_COV_CPP := $(if $(COV_DATA),$(abspath dv/coverage/alp_cov_dump.cpp))
 
 .PHONY: test-slice-directed
