@@ -80,7 +80,8 @@ so two stores to one row never lose one.
 The tag compare in S1 runs one edge before the operation ahead of it changes the tags in S2. A
 register keeps the ways that the operation ahead invalidated in its set, and S2 removes them
 from the hit vector. A fill cannot make a line appear behind the compare, because every request
-for a line that is being filled finds its MSHR and is queued.
+for a line that is being filled finds its MSHR and is queued. A request that misses is queued
+even in the cycle in which its MSHR is released.
 
 A late write reaches the RAM at the end of S3, while the operation behind it is in S2 and
 neither its read nor the history registers hold the new word. That operation takes it from S3,
@@ -131,29 +132,57 @@ A fill beat is decoded in S1 and S2, corrected words are rewritten corrected and
 words are written as poison. The second beat writes the tags and sets the line valid and clean.
 If the request at the head of the MSHR queue is a load, it is answered from the beat that holds
 its word (critical-word forwarding). The other queued requests then replay through the pipeline
-back to back in queue order and hit. The MSHR is released only after its queue is empty. A
-replay that misses again, because a queued ``cbo.flush`` or a tag error removed the line, makes
-the MSHR fetch the line again into the same way. A replay that lacks a resource (an evict-queue
-or held-acknowledgment entry) waits until one is freed. In both cases the MSHR advances a
-2-bit generation number that every replay carries, and the replays of that MSHR already issued
-behind the failed one are dropped in S2 and issued again later.
+back to back in queue order and hit. The MSHR is released at the end of the first cycle after
+the fill in which its queue is empty and no request joins it. A replay that misses again,
+because a queued ``cbo.flush`` or a tag error removed the line, makes the MSHR fetch the line
+again into the same way. A replay that lacks a resource (an evict-queue or held-acknowledgment
+entry) waits until one is freed. In both cases the MSHR advances a 2-bit generation number that
+every replay carries, and the replays of that MSHR already issued behind the failed one are
+dropped in S2 and issued again later.
 
 A request that finds a valid MSHR for its line is queued behind it, even if the line is already
-valid again. A request that finds no free MSHR, a full MSHR queue, or an older request for its
-line in the replay queue waits in the replay queue. The head of the replay queue is retried
-after any event that can free a resource and leaves the queue only when it succeeds, so requests
-to one line keep their order. ``o_req_ready`` falls when the replay queue or the response queue could
-not take every request in flight, so S1 is never held.
+valid again. The exception is a request that hits its line in the cycle in which the MSHR is
+released. It is performed at once, because every request of the MSHR queue has been performed
+before it, and a stream of requests to the line therefore cannot keep the MSHR. A request that
+finds no free MSHR, a full MSHR queue, or an older request for its line in the replay queue waits
+in the replay queue. ``o_req_ready`` falls when the replay queue or the response queue could not
+take every request in flight, so S1 is never held.
+
+The replay queue is retried in passes. A pass starts with a retry of the head after any event
+that can free a resource: a push or pop of the replay queue, a freed MSHR or MSHR queue entry, a
+freed evict-queue or victim-buffer entry, or a released held acknowledgment. While the retry of
+the head is in flight, the entries behind it are retried in the following cycles, one a cycle
+and in queue order, until every entry has a retry in flight. Entries pushed during the pass are
+retried in turn. The entry retried next is the one at the head plus the number of retries in
+flight. ``o_req_ready`` is low in every cycle in which a retry is issued or due, so the port
+accepts nothing while a pass issues its retries. Requests that are already in S1 or S2 when the
+pass starts can still join the queue, and they are retried in the same pass. Like every internal
+operation, a retry waits one cycle behind a late write, so a pass of AMOs issues one retry every
+two cycles.
+
+Retries leave S2 in queue order, so the retry in S2 that is not stale is always that of the head.
+If it succeeds, the head is popped. If it fails, the head stays in place and a 2-bit generation
+number of the queue advances. Every retry carries the generation in force when it was issued,
+and a retry with an older one is dropped in S2 without an answer or any change of state, like a
+stale MSHR replay. The next pass starts from the head after the next event. A request therefore
+leaves the replay queue only when it succeeds, and requests to one line keep their order. A pass
+empties the queue unless a retry fails, so the requests of a stream to one line hit one a cycle
+once the line is filled and the queues have drained. In ``make test-slice-directed``, 31 sources
+that offer AMOs, or AMOs mixed with loads and stores, every cycle to one line that is absent at
+the start are accepted one a cycle from 100 cycles after the first answer until 1,500 cycles
+after it (``replay_queue_amo_stream`` and ``replay_queue_mixed_stream``), and the last 300 of 600
+AMOs or loads to a line that returns after 4 cycles are accepted in 300 cycles with the MSHR
+released (``mshr_stream_release``).
 
 Missed bit
 ~~~~~~~~~~
 
 The ``missed`` bit of an answer tells the thread that its load missed (interface chapter,
 section Performance counters). A lookup of a local-memory request counts as a miss when no
-good way of the set hits its line, or when an MSHR holds its line. The second case includes
-a line that is valid again while its MSHR still replays its queue. A request is marked at
-every lookup that counts as a miss, and the mark stays with it while it waits in an MSHR
-queue or in the replay queue.
+good way of the set hits its line, or when it is queued behind the MSHR of its line. The second
+case includes a line that is valid again while its MSHR still replays its queue, but not a hit
+in the cycle in which the MSHR is released. A request is marked at every lookup that counts as
+a miss, and the mark stays with it while it waits in an MSHR queue or in the replay queue.
 
 The answer of a load, LR or AMO sets ``missed`` exactly when its request is marked. Answers
 from a fill beat and from MSHR replays therefore always set it, and so does a replay-queue
@@ -176,9 +205,9 @@ line has been open since the read. A load, LR or AMO accepted while its line is 
 being fetched must set the bit, and one accepted while its line is settled must clear it.
 Evictions cannot be seen at the ports, so the other loads are not checked, and a set in which
 the directed testbench planted a tag error is not checked either. Every other answer must
-clear the bit. ``make test-slice`` checks between 630 and 820 set bits and between 20 and 110
+clear the bit. ``make test-slice`` checks between 580 and 760 set bits and between 10 and 105
 clear bits of a hit per seed and leaves about 80 percent of the load, LR and AMO answers
-unchecked. ``make test-slice-directed`` checks 695 set and 106 clear. A copy of the slice that
+unchecked. ``make test-slice-directed`` checks 826 set and 336 clear. A copy of the slice that
 ignores the replay-queue mark failed two of four random seeds of 20,000 cycles and no directed
 test.
 
@@ -405,7 +434,7 @@ Miss, handshake to answer          7 cycles plus the memory round trip, one more
 Mesh reservation lifetime          1024 cycles
 Walk of 64 sets without dirty      about 6 cycles per set, from the RTL (not measured)
 lines
-Loads streaming through misses     0.47 a cycle (8 loads per line, 8-cycle memory), 256
-                                   loads in 546 cycles (``make test-slice-directed``,
+Loads streaming through misses     0.48 a cycle (8 loads per line, 8-cycle memory), 256
+                                   loads in 529 cycles (``make test-slice-directed``,
                                    ``streaming_misses``, printed with ``+stats``)
 ================================== =======================================================
