@@ -1053,10 +1053,12 @@ void t_replay_queue_failed_retry(SliceTb &tb) {
   tb.idle(30);
   tb.expect_true(!tb.result(clean).done && !tb.result(cleans[0]).done, "cbo.clean answered before the bank");
   uint64_t dropped = tb.stats["replay-queue retries dropped"];
+  uint64_t failed = tb.stats["replay-queue failures inside a pass"];
   tb.hold_writes = false;
   tb.idle(60);
   tb.expect_true(!tb.result(load).done, "miss answered before its fill");
-  tb.expect_true(tb.stats["replay-queue retries dropped"] > dropped,
+  tb.expect_true(tb.stats["replay-queue failures inside a pass"] > failed &&
+                     tb.stats["replay-queue retries dropped"] > dropped,
                  "no retry dropped behind the miss that failed after the cbo.clean");
   tb.drain();
   tb.expect_true(tb.result(clean).done, "cbo.clean never answered");

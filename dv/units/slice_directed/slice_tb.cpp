@@ -207,6 +207,7 @@ void SliceTb::reset() {
   top->i_rst_n = 1;
   outstanding_.clear();
   kill_next_ = 0;
+  rq_pass_popped_ = false;
   k_target = k_scratch = 0;
   for (auto &v : resv_valid_) v = false;
   for (auto &v : mesh_valid_) v = false;
@@ -594,6 +595,11 @@ void SliceTb::step() {
   if (rp->alp_slice__DOT__s2_valid_r && rp->alp_slice__DOT__s2_replay_stale) stats["replays dropped"]++;
   if (rp->alp_slice__DOT__s2_valid_r && rp->alp_slice__DOT__s2_rq_stale) stats["replay-queue retries dropped"]++;
   if (rp->alp_slice__DOT__s0_rq && rp->alp_slice__DOT__rq_inflight_r) stats["replay-queue retries behind another"]++;
+  // a retry that fails after one of its pass succeeded, with another in flight behind it
+  if (rp->alp_slice__DOT__act_rq_fail && rq_pass_popped_ && rp->alp_slice__DOT__rq_inflight_r > 1)
+    stats["replay-queue failures inside a pass"]++;
+  if (rp->alp_slice__DOT__s0_rq && !rp->alp_slice__DOT__rq_inflight_r) rq_pass_popped_ = false;
+  if (rp->alp_slice__DOT__act_rq_pop) rq_pass_popped_ = true;
   if (rp->alp_slice__DOT__u_word__DOT__fwd) stats["forwarded lookups"]++;
   if (rp->alp_slice__DOT__u_rsp__DOT__i_hold) stats["acks held for write-backs"]++;
   if (rp->alp_slice__DOT__u_victim__DOT__i_cap && !rp->alp_slice__DOT__u_victim__DOT__i_cap_half)

@@ -172,6 +172,7 @@ class SliceTb {
   int next_id_ = 0;
   int next_tag_ = 0;
   int kill_next_ = 0;
+  bool rq_pass_popped_ = false;
   int errors_ = 0;
 
   // reservations
