@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through the plan and reported only faults that they could show. A second
 review of the plan added cases R1 to R6, and reviews of later changes to the architecture
-added R7 to R9 and 16 to 48. The table keeps each case, its severity, the fix or the reason
+added R7 to R9 and 16 to 56. The table keeps each case, its severity, the fix or the reason
 for none, and the test or run that covers it. Where no test exists yet, the table
 says so.
 
@@ -422,3 +422,69 @@ same time.
      - medium
      - The AMO unit works in S2 on the corrected word and ends in a register, and S3 only encodes and writes. The request behind takes the encoded word from a register.
      - ``make synth-unit UNIT=alp_slice`` and ``make pnr PNR_UNIT=alp_slice`` (implementation chapter).
+
+Replay-queue drain and MSHR release
+-----------------------------------
+
+The slice's replay-queue retries, issued back to back with a generation number that drops
+the retries behind a failed one, and the release of an MSHR whose queue has emptied while
+requests of its line still arrive, were reviewed in the same way before their RTL was
+written. The slice's pipeline model (slice chapter, section Protocol models) was checked at
+the same time, in a copy that issues the retries one a cycle with their generation and a
+count of live retries. The copy passes at the model's sizes and with either the replay queue
+or the MSHR queue at three entries, and finds a counterexample when stale retries are not
+dropped and when the count follows the rule that case 50 corrects. It releases an MSHR with
+its last replay and answers no request from a fill beat, so it does not cover cases 54 to 56.
+A pass of four AMO retries keeps ``o_req_ready`` low for at most eight cycles, besides the
+internal operations that take S0 ahead of it. Once the line is filled and its MSHR released,
+its AMOs are taken one a cycle, so the switch's bound of fewer than 54 grants holds in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 49
+     - 31 threads run ``amoadd.d`` and ``amoswap.d`` on one word of slice 7 whose line is absent when they start, while thread 3 times loads of another line of slice 7. The AMOs that arrive during the fill fill the MSHR queue and then the replay queue. The queue retries one entry every three cycles, and every new request of the line finds an older one in the queue and joins it, so the queue never empties while the stream lasts. The slice takes about one request every three cycles, and thread 3 waits 87 cycles, 131 at worst, against 64.
+     - high
+     - Replay-queue retries are issued back to back in queue order, the head after a kick and the entries behind it one a cycle, each with the queue's 2-bit generation. A failed retry of the head advances the generation, and the retries behind it do nothing in S2. ``o_req_ready`` is low while a retry is issued or due, so one pass empties the queue unless a retry fails, and the line's requests then hit one a cycle (cases 50 to 53).
+     - ``make test-top``: ``top-fairness_fill``. ``make test-slice-directed``: ``rq_stream_drain``. ``make model``: the pipeline model with back-to-back retries.
+   * - 50
+     - A load of the head's line, accepted just before a pass, joins the queue while the head's retry is in S1. The head's retry takes a free MSHR in S2 in the cycle in which the new entry's retry is issued. With head plus retries in flight kept unchanged by a pop and an issue in one cycle, the issue position points at the new entry again, and its load is retried twice and answered twice. An AMO in its place is performed twice.
+     - high
+     - The count of live retries rises by one for each retry issued and falls by one for each pop, so a pop and an issue in one cycle leave the count as it was and move the issue position on by one. A failure sets the count to zero and overrides an issue in that cycle, and a stale retry leaving S2 does not change it.
+     - ``make model``: the pipeline model's count decision, whose counterexample is this case, and its decision to drop stale retries. ``make test-slice-directed``: ``rq_pass_join``.
+   * - 51
+     - ``i_rsp_ready`` is held low with six answers in the response queue, and a kick starts a pass over four loads in the replay queue. The retries behind the head are issued one a cycle with no check of the response queue, so four answers reach S2 in consecutive cycles with room for two, and S2 cannot wait.
+     - medium
+     - A retry that answers is issued only while the response queue can take its answer beside every answer already in flight, retries included, and the count that closes the port includes the retries in flight. Otherwise the pass waits with ``o_req_ready`` low.
+     - ``make test-slice-directed``: ``rq_pass_response_full``. ``make test-slice`` with ``i_rsp_ready`` held low at random, against the one-answer-per-request check.
+   * - 52
+     - The 31 threads store to one line and write it back with ``cbo.clean`` in a loop. Each write-back holds a held-acknowledgment entry until the bank acknowledges it, so the third ``cbo.clean`` waits in the replay queue and every later request of the line joins it. Each pass retires the ``cbo.clean`` at the head and fails on the next one, so the queue stays occupied while the stream lasts, the room rule closes the port in most cycles, and thread 3 is served only as fast as the bank acknowledges write-backs.
+     - medium
+     - None in hardware, because a ``cbo.clean`` of a dirty line must wait for its write-back to reach the bank, as a miss waits for its fill. The drain holds for loads, stores, LR, SC and AMOs. The switch chapter (section Fairness) states that requests behind a cbo waiting for a held-acknowledgment or evict-queue entry are not covered by the bound, like misses.
+     - ``make test-slice-directed``: ``rq_cbo_stream``, which checks the order, one answer per request and an empty queue once the stream stops. No top-level test measures the wait.
+   * - 53
+     - Two misses wait in the replay queue for an MSHR. A freed MSHR kicks a pass, the head's retry takes it, and the retry behind fails. The head's pop has set the kick, so the failed entry is retried again at once with nothing freed. A push during a pass does the same, and a pass whose head fails keeps the port closed for up to three cycles (the head's retry and two behind it) where one retry closed it for one.
+     - low
+     - A pop sets the kick only when no live retry is left in flight, and a push only when the queue was empty, so a pass repeats only after an event that can free a resource. The three cycles of a failing pass remain and are stated in the slice chapter.
+     - ``make model``: the pipeline model with this kick rule, which finds no deadlock. ``make test-slice-directed``: ``rq_pass_fail``, the cycles of a closed port per kick while the head lacks an MSHR.
+   * - 54
+     - After the fill of a line that 31 threads hit with AMOs, the MSHR in its replay state is released only in a cycle in which its queue is empty and no request pushes into it. The request that reaches S2 in the cycle in which the count first reads 0 was accepted while no replay was due, so it still finds the MSHR, pushes and makes a new replay due. The MSHR stays while the stream lasts, the line's requests pass through its queue a few at a time with ``missed`` set, and a ``PARTITION`` write that waits for the MSHR's bound way before its walk waits as long.
+     - high
+     - In S2, a request that finds the MSHR of its line in the replay state with an empty queue passes over it and is performed on its lookup, and the MSHR is released in that cycle (cases 55 and 56).
+     - ``make test-slice-directed``: ``mshr_stream_release`` and ``partition_during_stream``.
+   * - 55
+     - A load misses alone and is answered from its fill beat, so the MSHR enters the replay state with an empty queue in the second beat's S2. A request of the line that enters S0 right behind the second beat compares its tags in S1 before the beat writes them. In S2 it passes over the MSHR and is performed on a lookup that missed, so it allocates a second MSHR and the line can be fetched into a second way of its set.
+     - high
+     - The MSHR is passed over only by a lookup made after its tags were written. In the cycle after the second fill beat it still matches, and the request behind the beat is queued and replayed, as the slice chapter (section Hazards inside the pipeline) assumes for a fill.
+     - ``make test-slice-directed``: ``mshr_fill_pass_over``, a lone load miss and a request of its line right behind the second beat.
+   * - 56
+     - The last queued request of a line is a ``cbo.flush``, whose replay invalidates the line and empties the queue. The request in S2 in the next cycle passes over the MSHR with a lookup that misses, which the change describes only as a hit. Whether its answer sets ``missed`` is not stated either, because a lookup counts as a miss while an MSHR holds its line.
+     - low
+     - A request that passes over the MSHR is handled as if no MSHR held its line. A hit is performed and answered with ``missed`` clear, and a miss allocates an MSHR that is free in that cycle or waits in the replay queue, which the release kicks. The slice chapter's rule for the missed bit excepts an MSHR in the replay state with an empty queue.
+     - ``make test-slice-directed``: ``mshr_flush_pass_over``. The missed-bit checks of both slice testbenches.
