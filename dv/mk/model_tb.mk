@@ -11,6 +11,7 @@ SLICE_TB_OBJ := $(MODEL_BUILD)/slice_obj$(COV_TAG)
 SLICE_TB_BIN := $(SLICE_TB_OBJ)/alp_slice_tb
 SLICE_TB_SEEDS ?= $(shell seq 1 16) 1012
 SLICE_TB_CYCLES ?= 40000
+SLICE_TB_HOT_SEEDS ?= $(shell seq 101 108)
 SLICE_RTL_F := rtl/common/alp_common.f rtl/macros/alp_macros.f rtl/slice/alp_slice.f
 SLICE_RTL := rtl/pkg/alp_cfg_full_pkg.sv rtl/pkg/alp_pkg.sv \
   $(filter %.sv,$(shell cat $(SLICE_RTL_F)))
@@ -62,7 +63,10 @@ test-slice: $(SLICE_TB_BIN)
 	@rc=0; $(SLICE_TB_BIN) +verilator+seed+7 +verilator+rand+reset+2 +cbo_order +seed=3 \
 	  $(if $(COV_DATA),+coverage_file=$(COV_DATA)/slice_cbo_order.dat) || rc=$$?; \
 	  $(call cov_rc,slice_cbo_order) exit $$rc
+	@rc=0; $(SLICE_TB_BIN) +verilator+seed+7 +verilator+rand+reset+2 +hot +cycles=$(SLICE_TB_CYCLES) \
+	  $(addprefix +seed=,$(SLICE_TB_HOT_SEEDS)) $(if $(COV_DATA),+coverage_file=$(COV_DATA)/slice_hot.dat) \
+	  || rc=$$?; $(call cov_rc,slice_hot) exit $$rc
 
 TEST_TARGETS += test-refmodel test-slice
 COV_SUITES += test-slice
-cov_runs_test-slice = slice slice_cbo_order
+cov_runs_test-slice = slice slice_cbo_order slice_hot

@@ -32,6 +32,26 @@ constexpr uint64_t kQuarantine = 400;
 constexpr size_t kMaxMemOutstanding = 16;
 constexpr uint64_t kSlowWrite = 400;
 
+// hot-line mode: sources beside the own quad
+constexpr unsigned kHotOtherThreads = 22;
+constexpr unsigned kHotMeshSources = 6;
+constexpr unsigned kColdLines = 800;
+
+// A stream to the hot lines is measured once the slice has nothing of its own left to do: no
+// request of another line open, no memory traffic, no answer held off, and an idle answer port
+// since the last held answer, which shows that the response queue is empty. The last fill then
+// leaves at most the replays of two MSHR queues (16 requests) and two passes of the replay queue
+// (4 entries and 2 requests in flight), each at one every two cycles behind late writes, which
+// is 3 + 32 + 24 = 59 cycles. After the settle the slice must take hits one a cycle. The
+// fairness target (the 32nd thread served within 64 cycles while 31 saturate one slice) allows
+// 64 - 53 - 4 = 7 other cycles beside the 53 grants of the switch bound and the 4 cycles of a
+// local hit, so no 64 cycles of the stream may refuse more than 7 offered requests.
+constexpr uint64_t kStreamSettle = 64;
+constexpr uint64_t kStreamWindow = 64;
+constexpr size_t kStreamRefusals = 7;
+// a stream that settles for fewer cycles than this has not been checked
+constexpr uint64_t kStreamMeasured = 1000;
+
 struct Options {
   uint64_t seed = 1;
   uint64_t cycles = 20000;
@@ -42,6 +62,7 @@ struct Options {
   unsigned max_delay = 12;
   double inject_rate = 0.002;
   bool mid_reset = true;
+  bool hot = false;
   uint64_t mesh_resv_lifetime = 1024;
   unsigned slice_id = 0;
   bool verbose = false;
@@ -187,6 +208,7 @@ struct Pending {
   SlicePresence::Outcome missed = SlicePresence::kHit;
   bool settled_hit = false;
   bool walks = false;
+  bool stream = false;
 };
 
 class SliceBench {
@@ -216,7 +238,9 @@ class SliceBench {
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   unsigned pick(unsigned n) { return static_cast<unsigned>(rng_() % n); }
   bool generate(unsigned source, Request *req);
+  bool generate_random(unsigned source, Request *req);
   uint32_t mem_addr(const SourceState &s, unsigned size, bool atomic_line);
+  uint32_t place(const SourceState &s, uint32_t offset);
   bool alloc_tag(SourceState &s, bool ack, Request *req);
   void free_tag(const Request &req, bool quarantine);
   static uint32_t key_of(const Source &src, bool ack, unsigned slot, unsigned gen, unsigned epoch) {
@@ -254,6 +278,22 @@ class SliceBench {
   void start();
   uint32_t issue(Op op, uint32_t line);
   uint64_t wait_answer(uint32_t key, uint64_t limit);
+
+  // hot-line mode
+  enum class Phase { kChurn, kClosing, kLeadIn, kStream };
+  bool generate_hot(unsigned source, Request *req);
+  bool hot_request(SourceState &s, Request *r);
+  void crowd_request(SourceState &s, Request *r);
+  bool is_hot(uint32_t addr) const;
+  bool is_stream(const Request &req) const;
+  double request_rate() const;
+  double rsp_ready_rate() const;
+  void next_phase();
+  void start_stream();
+  void end_stream(bool complete);
+  void watch_stream(bool mrsp);
+  void forget_missing(const Pending &p);
+  std::string hot_names() const;
 
   Options opt_;
   std::mt19937_64 rng_;
@@ -308,6 +348,34 @@ class SliceBench {
   unsigned slow_bank_ = 8;
   bool directed_ = false;
   std::map<uint32_t, uint64_t> answered_at_;
+
+  Phase phase_ = Phase::kLeadIn;
+  uint64_t phase_end_ = 0;
+  std::vector<uint32_t> hot_lines_;
+  std::vector<uint32_t> hot_words_;
+  std::vector<uint32_t> crowd_lines_;
+  unsigned crowd_next_ = 0;
+  std::vector<uint32_t> cold_lines_;
+  unsigned cold_next_ = 0;
+  std::set<uint32_t> closing_lines_;
+  std::set<uint32_t> closing_keys_;
+  unsigned other_open_ = 0;
+  uint64_t burst_until_ = 0;
+  // acceptance cycles of the open requests that found their line absent, per line
+  std::map<uint32_t, std::multiset<uint64_t>> missing_;
+
+  // the stream in progress and its throughput
+  bool stream_open_ = false;
+  bool rsp_clear_ = false;
+  uint64_t stream_start_ = 0;
+  uint64_t quiet_from_ = 0;
+  uint64_t stream_measured_ = 0;
+  uint64_t stream_offered_ = 0;
+  uint64_t stream_refused_ = 0;
+  size_t stream_worst_ = 0;
+  bool stream_failed_ = false;
+  std::deque<uint64_t> refusals_;
+  size_t hot_worst_ = 0;
 };
 
 void SliceBench::build_sources() {
@@ -326,14 +394,16 @@ void SliceBench::build_sources() {
     }
   }
   std::shuffle(others.begin(), others.end(), rng_);
-  for (unsigned i = 0; i < 3; i++) {
+  unsigned threads = opt_.hot ? kHotOtherThreads : 3;
+  for (unsigned i = 0; i < threads; i++) {
     SourceState s;
     s.src.id = static_cast<uint8_t>(others[i]);
     sources_.push_back(s);
   }
   std::vector<unsigned> entries{0, 1, 2, 3, 4, 5, 6, 7};
   std::shuffle(entries.begin(), entries.end(), rng_);
-  for (unsigned i = 0; i < kNumSources - 7; i++) {
+  unsigned mesh = opt_.hot ? kHotMeshSources : kNumSources - 7;
+  for (unsigned i = 0; i < mesh; i++) {
     SourceState s;
     s.src.mesh = true;
     s.src.id = static_cast<uint8_t>(entries[i]);
@@ -345,14 +415,17 @@ void SliceBench::build_sources() {
 void SliceBench::build_working_set() {
   lines_.clear();
   line_set_.clear();
+  std::vector<std::vector<uint32_t>> crowds;
   for (unsigned n = 0; n < 3; n++) {
     uint32_t set = pick(64);
     std::set<uint32_t> tags;
     while (tags.size() < 14) {
       tags.insert(pick(512));
     }
+    crowds.emplace_back();
     for (uint32_t tag : tags) {
       line_set_.insert((tag << 6) | set);
+      crowds.back().push_back((tag << 6) | set);
     }
   }
   while (line_set_.size() < 42 + 20) {
@@ -363,11 +436,49 @@ void SliceBench::build_working_set() {
   for (unsigned n = 0; n < 4; n++) {
     atomic_lines_.push_back(lines_[pick(static_cast<unsigned>(lines_.size()))]);
   }
+  if (!opt_.hot) {
+    return;
+  }
+
+  // one or two hot lines in the first crowded set, or one in each of the first two
+  hot_lines_.clear();
+  hot_words_.clear();
+  hot_lines_.push_back(crowds[0][pick(14)]);
+  if (chance(0.5)) {
+    std::vector<uint32_t> &other = crowds[chance(0.5) ? 0 : 1];
+    uint32_t line = hot_lines_[0];
+    while (line == hot_lines_[0]) {
+      line = other[pick(14)];
+    }
+    hot_lines_.push_back(line);
+  }
+  for (size_t n = 0; n < hot_lines_.size(); n++) {
+    hot_words_.push_back(pick(8) * 8);
+  }
+
+  // the other lines of the crowded sets in turn, so that each access misses
+  crowd_lines_.clear();
+  for (unsigned n = 0; n < 14; n++) {
+    for (const auto &crowd : crowds) {
+      if (std::find(hot_lines_.begin(), hot_lines_.end(), crowd[n]) == hot_lines_.end()) {
+        crowd_lines_.push_back(crowd[n]);
+      }
+    }
+  }
+
+  // lines that bursts touch once, so that their misses are known
+  cold_lines_.clear();
+  while (cold_lines_.size() < kColdLines) {
+    uint32_t line = pick(1u << 15);
+    if (line_set_.insert(line).second) {
+      cold_lines_.push_back(line);
+    }
+  }
 }
 
 // contents a boot load would leave, in the banks and in the model alike
 void SliceBench::preload() {
-  for (uint32_t line : lines_) {
+  for (uint32_t line : line_set_) {
     for (unsigned w = 0; w < 8; w++) {
       uint32_t offset = line * 64 + w * 8;
       uint64_t data = chance(0.2) ? 0 : rng_();
@@ -380,7 +491,10 @@ void SliceBench::preload() {
 uint32_t SliceBench::mem_addr(const SourceState &s, unsigned size, bool atomic_line) {
   uint32_t line = atomic_line ? atomic_lines_[pick(static_cast<unsigned>(atomic_lines_.size()))]
                               : lines_[pick(static_cast<unsigned>(lines_.size()))];
-  uint32_t offset = line * 64 + (pick(64) & ~((1u << size) - 1));
+  return place(s, line * 64 + (pick(64) & ~((1u << size) - 1)));
+}
+
+uint32_t SliceBench::place(const SourceState &s, uint32_t offset) {
   // tag and window bits above the offset are not the slice's business
   uint32_t tag = pick(16);
   if (s.src.mesh) {
@@ -444,6 +558,10 @@ void SliceBench::free_tag(const Request &req, bool quarantine) {
 }
 
 bool SliceBench::generate(unsigned index, Request *req) {
+  return opt_.hot ? generate_hot(index, req) : generate_random(index, req);
+}
+
+bool SliceBench::generate_random(unsigned index, Request *req) {
   SourceState &s = sources_[index];
   // the request sent last cycle has not updated its source yet
   if (last_fire_ && last_source_ == index) {
@@ -545,7 +663,8 @@ bool SliceBench::generate(unsigned index, Request *req) {
     r.op = Op::kStore;
     r.size = static_cast<uint8_t>(kSizeW + pick(2));
     r.addr = kSliceRegBase | (opt_.slice_id << 12) | kRegPartition;
-    r.wdata = pick(8);
+    // two hot lines of one set need two cache ways
+    r.wdata = pick(opt_.hot ? 7 : 8);
   } else {
     if (flush_out_ || (last_fire_ && last_req_.space == Space::kSliceReg)) {
       return false;
@@ -564,6 +683,143 @@ bool SliceBench::generate(unsigned index, Request *req) {
   }
   *req = r;
   return true;
+}
+
+bool SliceBench::is_hot(uint32_t addr) const {
+  uint32_t line = (addr & kOffsetMask) / 64;
+  return std::find(hot_lines_.begin(), hot_lines_.end(), line) != hot_lines_.end();
+}
+
+// the requests that the throughput of a stream is measured on
+bool SliceBench::is_stream(const Request &req) const {
+  return opt_.hot && req.space == Space::kMem && is_hot(req.addr) &&
+         (req.op == Op::kLoad || req.op == Op::kStore || req.op == Op::kLr || req.op == Op::kSc ||
+          req.op == Op::kAmo);
+}
+
+bool SliceBench::generate_hot(unsigned index, Request *req) {
+  SourceState &s = sources_[index];
+  if (last_fire_ && last_source_ == index) {
+    return false;
+  }
+  Request r;
+  r.src = s.src;
+  r.space = Space::kMem;
+  switch (phase_) {
+    case Phase::kChurn: {
+      if (now_ >= burst_until_ && chance(0.005)) {
+        burst_until_ = now_ + 30 + pick(70);
+      }
+      unsigned roll = pick(100);
+      if (now_ < burst_until_) {
+        roll = roll < 85 ? 60 : 30;
+      }
+      if (roll < 1) {
+        r.op = Op::kCboFlush;
+        r.size = kSizeD;
+        r.addr = place(s, hot_lines_[pick(static_cast<unsigned>(hot_lines_.size()))] * 64);
+      } else if (roll < 50) {
+        if (!hot_request(s, &r)) {
+          return false;
+        }
+      } else if (roll < 80) {
+        crowd_request(s, &r);
+      } else {
+        return generate_random(index, req);
+      }
+      break;
+    }
+    case Phase::kClosing: {
+      // one flush of every hot line, then nothing of them until the flushes are answered
+      bool flushing = false;
+      for (uint32_t line : hot_lines_) {
+        bool sent = last_fire_ && last_req_.op == Op::kCboFlush && (last_req_.addr & kOffsetMask) / 64 == line;
+        if (!closing_lines_.count(line) && !sent) {
+          r.op = Op::kCboFlush;
+          r.size = kSizeD;
+          r.addr = place(s, line * 64);
+          flushing = true;
+          break;
+        }
+      }
+      if (!flushing) {
+        crowd_request(s, &r);
+      }
+      break;
+    }
+    case Phase::kLeadIn:
+      if (chance(0.5)) {
+        crowd_request(s, &r);
+      } else if (!hot_request(s, &r)) {
+        return false;
+      }
+      break;
+    case Phase::kStream:
+      if (!hot_request(s, &r)) {
+        return false;
+      }
+      break;
+  }
+  if (!alloc_tag(s, is_ack(r), &r)) {
+    return false;
+  }
+  *req = r;
+  return true;
+}
+
+// mostly AMOs to one word of a hot line, with loads, stores and LR/SC pairs of the line
+bool SliceBench::hot_request(SourceState &s, Request *r) {
+  unsigned which = hot_lines_.size() > 1 && chance(0.3) ? 1 : 0;
+  uint32_t line = hot_lines_[which];
+  if (s.lr == SourceState::Lr::kHeld && now_ >= s.sc_after && is_hot(s.lr_addr) && chance(0.5)) {
+    r->op = Op::kSc;
+    r->size = static_cast<uint8_t>(s.lr_size);
+    r->addr = s.lr_addr;
+    r->wdata = rng_();
+    return true;
+  }
+  unsigned roll = pick(100);
+  bool lr_free = s.lr == SourceState::Lr::kIdle || s.lr == SourceState::Lr::kHeld;
+  if (roll < 45 || (roll >= 88 && !lr_free)) {
+    r->op = Op::kAmo;
+    r->amo = chance(0.7) ? (chance(0.5) ? Amo::kAdd : Amo::kSwap) : static_cast<Amo>(pick(9));
+    r->size = chance(0.8) ? kSizeD : kSizeW;
+  } else if (roll < 70) {
+    r->op = Op::kLoad;
+    r->size = static_cast<uint8_t>(pick(4));
+  } else if (roll < 88) {
+    r->op = Op::kStore;
+    r->size = static_cast<uint8_t>(pick(4));
+  } else {
+    r->op = Op::kLr;
+    r->size = chance(0.8) ? kSizeD : kSizeW;
+  }
+  uint32_t byte = chance(0.7) ? hot_words_[which] + pick(8) : pick(64);
+  byte &= ~((1u << r->size) - 1);
+  r->addr = place(s, line * 64 + byte);
+  r->wdata = chance(0.5) ? pick(16) : rng_();
+  return true;
+}
+
+// the next line of the crowded sets, which has most likely been evicted since its last turn,
+// or during a burst as often the next cold line
+void SliceBench::crowd_request(SourceState &s, Request *r) {
+  bool burst = now_ < burst_until_;
+  uint32_t line = 0;
+  if (burst && chance(0.5)) {
+    line = cold_lines_[cold_next_ % cold_lines_.size()];
+    cold_next_++;
+  } else {
+    line = crowd_lines_[crowd_next_ % crowd_lines_.size()];
+    crowd_next_++;
+  }
+  // loads during a burst leave clean victims, which need no eviction before the next miss
+  unsigned roll = burst ? pick(60) : pick(100);
+  r->op = roll < 55 ? Op::kLoad : roll < 85 ? Op::kStore : Op::kAmo;
+  r->size = static_cast<uint8_t>(r->op == Op::kAmo ? kSizeW + pick(2) : pick(4));
+  r->amo = static_cast<Amo>(pick(9));
+  r->addr = place(s, line * 64 + (pick(64) & ~((1u << r->size) - 1)));
+  r->wdata = rng_();
 }
 
 void SliceBench::drive_request() {
@@ -653,6 +909,20 @@ void SliceBench::accept(const Request &req_in) {
     presence_.walk_opened();
   }
   uint32_t key = key_of(req, is_ack(req));
+  if (opt_.hot) {
+    p.stream = is_stream(req);
+    other_open_ += p.stream ? 0 : 1;
+    if (p.missed == SlicePresence::kMiss) {
+      missing_[(req.addr & kOffsetMask) / 64].insert(now_);
+    }
+    if (phase_ == Phase::kClosing && req.op == Op::kCboFlush && is_hot(req.addr)) {
+      closing_lines_.insert((req.addr & kOffsetMask) / 64);
+      closing_keys_.insert(key);
+    }
+    if (req.op == Op::kCboFlush && is_hot(req.addr)) {
+      report_.counts["hot line flushes"]++;
+    }
+  }
   if (pending_.count(key)) {
     report_.fail(now_, "testbench reused a tag");
   }
@@ -764,6 +1034,10 @@ void SliceBench::check_response() {
   if (rsp.err) {
     report_.counts["error answers"]++;
   }
+  if (opt_.hot) {
+    other_open_ -= p.stream ? 0 : 1;
+    forget_missing(p);
+  }
   Request req = p.req;
   pending_.erase(it);
   free_tag(req, false);
@@ -782,7 +1056,9 @@ void SliceBench::memory_port(bool mreq_fire) {
     e.wdata[w].data = get_bits(t.o_mreq_wdata, 72 * w, 64);
     e.wdata[w].check = static_cast<uint8_t>(get_bits(t.o_mreq_wdata, 72 * w + 64, 8));
   }
-  e.ready_at = now_ + 1 + pick(opt_.max_delay);
+  // the banks slow down during a burst of misses, so that the misses pile up
+  unsigned delay = now_ < burst_until_ ? std::max(opt_.max_delay, 30u) : opt_.max_delay;
+  e.ready_at = now_ + 1 + pick(delay);
   if (e.we && BankModel::bank_of(e.row) == slow_bank_) {
     e.ready_at = now_ + kSlowWrite;
   }
@@ -841,11 +1117,16 @@ void SliceBench::inject_error() {
 void SliceBench::cycle(bool generating) {
   auto &t = *top_;
 
+  if (opt_.hot && generating && t.i_rst_n) {
+    next_phase();
+  }
+
   // present a request
-  if (!presented_ && generating && t.i_rst_n && chance(opt_.request_rate)) {
-    unsigned first = pick(kNumSources);
-    for (unsigned step = 0; step < kNumSources && !presented_; step++) {
-      unsigned index = (first + step) % kNumSources;
+  unsigned count = static_cast<unsigned>(sources_.size());
+  if (!presented_ && generating && t.i_rst_n && chance(request_rate())) {
+    unsigned first = pick(count);
+    for (unsigned step = 0; step < count && !presented_; step++) {
+      unsigned index = (first + step) % count;
       if (generate(index, &presented_req_)) {
         presented_ = true;
         presented_source_ = index;
@@ -876,7 +1157,7 @@ void SliceBench::cycle(bool generating) {
 
   // the own quad always takes its response
   bool own = !t.o_rsp_dst_mesh && (t.o_rsp_dst_id >> 2) == opt_.slice_id;
-  t.i_rsp_ready = own || chance(opt_.rsp_ready);
+  t.i_rsp_ready = own || chance(rsp_ready_rate());
   t.eval();
 
   bool req_fire = t.i_req_valid && t.o_req_ready;
@@ -948,6 +1229,9 @@ void SliceBench::cycle(bool generating) {
       inject_error();
     }
   }
+  if (opt_.hot) {
+    watch_stream(mrsp);
+  }
 
   // clock edge
   t.i_clk = 1;
@@ -977,7 +1261,10 @@ void SliceBench::check_timeouts() {
     if (now_ - p.accepted > limit) {
       report_.fail(now_, "no response after " + std::to_string(now_ - p.accepted) + " cycles: " +
                              to_string(p.req));
-
+      if (opt_.hot) {
+        other_open_ -= p.stream ? 0 : 1;
+        forget_missing(p);
+      }
       it = pending_.erase(it);
     } else {
       ++it;
@@ -1008,6 +1295,9 @@ void SliceBench::do_reset(unsigned cycles) {
   scratch_out_ = 0;
   partition_out_ = false;
   flush_out_ = false;
+  other_open_ = 0;
+  missing_.clear();
+  end_stream(false);
   rsp_stalled_ = false;
   mreq_stalled_ = false;
   // keep a request on the port through reset, so that an acceptance would show
@@ -1019,7 +1309,7 @@ void SliceBench::do_reset(unsigned cycles) {
       s.slot_busy[presented_req_.slot] = true;
     }
   } else {
-    for (unsigned index = 0; index < kNumSources && !presented_; index++) {
+    for (unsigned index = 0; index < sources_.size() && !presented_; index++) {
       if (generate(index, &presented_req_)) {
         presented_ = true;
         presented_source_ = index;
@@ -1036,6 +1326,10 @@ void SliceBench::do_reset(unsigned cycles) {
   preload();
   mreq_hold_until_ = now_ + 50;
   t.i_rst_n = 1;
+  // the lines are absent again, so a stream starts at once
+  if (opt_.hot) {
+    start_stream();
+  }
 }
 
 bool SliceBench::drain(uint64_t limit) {
@@ -1081,7 +1375,7 @@ void SliceBench::final_check() {
     report_.fail(now_, "bank queues never emptied");
   }
   unsigned bad = 0;
-  for (uint32_t line : lines_) {
+  for (uint32_t line : line_set_) {
     for (unsigned w = 0; w < 8; w++) {
       uint32_t offset = line * 64 + w * 8;
       EccResult r2 = secded_decode(bank_.word(offset));
@@ -1130,6 +1424,12 @@ void SliceBench::start() {
 bool SliceBench::run() {
   auto &t = *top_;
   start();
+  if (opt_.hot) {
+    std::printf("  slice %u, %s, request rate %.2f, response ready %.1f, memory ready %.1f, bank delay up to %u, kill rate %.2f\n",
+                opt_.slice_id, hot_names().c_str(), opt_.request_rate, opt_.rsp_ready, opt_.mreq_ready,
+                opt_.max_delay, opt_.kill_rate);
+    start_stream();
+  }
 
   uint64_t reset_at = opt_.mid_reset ? opt_.cycles / 2 + pick(200) : ~uint64_t{0};
   for (uint64_t n = 0; n < opt_.cycles; n++) {
@@ -1139,6 +1439,7 @@ bool SliceBench::run() {
     }
     cycle(true);
   }
+  end_stream(false);
   if (!drain(kWalkerTimeout)) {
     report_.fail(now_, std::to_string(pending_.size()) + " requests never answered");
     for (const auto &[key, p] : pending_) {
@@ -1166,9 +1467,14 @@ bool SliceBench::run() {
     }
   }
   // events every seed must reach
-  for (const char *event : {"sc succeeded", "sc failed", "stale scratchpad", "poisoned answers",
-                            "killed", "bank writes", "reg store", "mem cbo.inval",
-                            "scratch amo", "error answers", "missed bit set", "missed bit clear on a hit"}) {
+  std::vector<const char *> events{"sc succeeded", "sc failed", "stale scratchpad", "poisoned answers",
+                                   "killed", "bank writes", "reg store", "mem cbo.inval",
+                                   "scratch amo", "error answers", "missed bit set", "missed bit clear on a hit"};
+  if (opt_.hot) {
+    events = {"sc succeeded", "sc failed", "killed", "bank writes", "missed bit set", "missed bit clear on a hit",
+              "hot line flushes", "hot streams measured", "cycles with every MSHR taken"};
+  }
+  for (const char *event : events) {
     if (report_.counts[event] == 0) {
       report_.fail(now_, std::string("never reached: ") + event);
     }
@@ -1193,6 +1499,18 @@ bool SliceBench::run() {
               static_cast<unsigned long long>(err_uncorrected_),
               static_cast<unsigned long long>(report_.counts["poisoned answers"]),
               static_cast<unsigned long long>(report_.counts["unchecked responses"]));
+  if (opt_.hot) {
+    std::printf("  hot streams %llu, %llu measured for %llu cycles: %llu of %llu offered requests refused, at most %zu in %llu cycles\n",
+                static_cast<unsigned long long>(report_.counts["hot streams"]),
+                static_cast<unsigned long long>(report_.counts["hot streams measured"]),
+                static_cast<unsigned long long>(report_.counts["hot cycles measured"]),
+                static_cast<unsigned long long>(report_.counts["hot requests refused"]),
+                static_cast<unsigned long long>(report_.counts["hot requests offered"]), hot_worst_,
+                static_cast<unsigned long long>(kStreamWindow));
+    std::printf("  %llu cycles with every MSHR taken, %llu hot line flushes\n",
+                static_cast<unsigned long long>(report_.counts["cycles with every MSHR taken"]),
+                static_cast<unsigned long long>(report_.counts["hot line flushes"]));
+  }
   if (opt_.verbose) {
     for (const auto &[name, count] : report_.counts) {
       std::printf("    %-22s %llu\n", name.c_str(), static_cast<unsigned long long>(count));
@@ -1200,6 +1518,165 @@ bool SliceBench::run() {
   }
   t.final();
   return report_.failures == 0;
+}
+
+double SliceBench::request_rate() const {
+  bool streaming = opt_.hot && (phase_ == Phase::kLeadIn || phase_ == Phase::kStream || now_ < burst_until_);
+  return streaming ? 1.0 : opt_.request_rate;
+}
+
+// Answers are held off only between streams and bursts. An answer held in the response queue
+// stays there while a stream fills every cycle, and its room rule would then refuse requests.
+double SliceBench::rsp_ready_rate() const {
+  bool streaming = opt_.hot && (phase_ == Phase::kLeadIn || phase_ == Phase::kStream || now_ < burst_until_);
+  return streaming ? 1.0 : opt_.rsp_ready;
+}
+
+// stream, churn with misses and flushes, flush of the hot lines, and the next stream
+void SliceBench::next_phase() {
+  switch (phase_) {
+    case Phase::kLeadIn:
+      if (now_ >= phase_end_) {
+        phase_ = Phase::kStream;
+        phase_end_ = now_ + 2000 + pick(2500);
+      }
+      break;
+    case Phase::kStream:
+      if (now_ >= phase_end_) {
+        end_stream(true);
+        phase_ = Phase::kChurn;
+        phase_end_ = now_ + 400 + pick(1200);
+      }
+      break;
+    case Phase::kChurn:
+      if (now_ >= phase_end_) {
+        phase_ = Phase::kClosing;
+        closing_lines_.clear();
+        closing_keys_.clear();
+      }
+      break;
+    case Phase::kClosing: {
+      bool open = std::any_of(closing_keys_.begin(), closing_keys_.end(),
+                              [&](uint32_t key) { return pending_.count(key) != 0; });
+      if (closing_lines_.size() == hot_lines_.size() && !open) {
+        start_stream();
+      }
+      break;
+    }
+  }
+}
+
+// Every stream starts while its lines are absent, after reset or after their flushes were
+// answered. A lead-in of up to 200 cycles is also a burst of misses.
+void SliceBench::start_stream() {
+  phase_ = Phase::kLeadIn;
+  phase_end_ = now_ + (chance(0.3) ? 0 : pick(200));
+  burst_until_ = phase_end_;
+  stream_open_ = true;
+  stream_start_ = now_;
+  quiet_from_ = now_;
+  stream_measured_ = 0;
+  stream_offered_ = 0;
+  stream_refused_ = 0;
+  stream_worst_ = 0;
+  stream_failed_ = false;
+  refusals_.clear();
+  report_.counts["hot streams"]++;
+}
+
+void SliceBench::end_stream(bool complete) {
+  if (!stream_open_) {
+    return;
+  }
+  stream_open_ = false;
+  std::printf("  hot stream @%llu to %s: %llu cycles, %llu measured, %llu of %llu offered refused, at most %zu in %llu\n",
+              static_cast<unsigned long long>(stream_start_), hot_names().c_str(),
+              static_cast<unsigned long long>(now_ - stream_start_),
+              static_cast<unsigned long long>(stream_measured_), static_cast<unsigned long long>(stream_refused_),
+              static_cast<unsigned long long>(stream_offered_), stream_worst_,
+              static_cast<unsigned long long>(kStreamWindow));
+  if (complete && stream_measured_ < kStreamMeasured) {
+    report_.fail(now_, "hot stream @" + std::to_string(stream_start_) + " settled for only " +
+                           std::to_string(stream_measured_) + " cycles, so its throughput was not checked");
+  }
+  report_.counts["hot streams measured"] += stream_measured_ >= kStreamMeasured ? 1 : 0;
+  report_.counts["hot cycles measured"] += stream_measured_;
+  report_.counts["hot requests offered"] += stream_offered_;
+  report_.counts["hot requests refused"] += stream_refused_;
+  hot_worst_ = std::max(hot_worst_, stream_worst_);
+}
+
+void SliceBench::watch_stream(bool mrsp) {
+  auto &t = *top_;
+  // an idle answer port shows an empty response queue
+  bool held = t.o_rsp_valid && !t.i_rsp_ready;
+  if (held || !t.i_rst_n) {
+    rsp_clear_ = false;
+  } else if (!t.o_rsp_valid) {
+    rsp_clear_ = true;
+  }
+
+  // With no answer queued, every line with an open missing request past S2 holds an MSHR or
+  // waits in the replay queue, so more such lines than MSHRs show that the MSHRs ran out.
+  unsigned lines = 0;
+  for (const auto &[line, accepted] : missing_) {
+    lines += *accepted.begin() + 2 <= now_ ? 1 : 0;
+  }
+  if (rsp_clear_ && lines > 8) {
+    report_.counts["cycles with every MSHR taken"]++;
+  }
+  bool quiet = stream_open_ && phase_ == Phase::kStream && t.i_rst_n && rsp_clear_ && other_open_ == 0 &&
+               !t.o_mreq_valid && !mrsp && bank_.idle() && (!presented_ || is_stream(presented_req_));
+  if (!quiet) {
+    quiet_from_ = now_ + 1;
+    refusals_.clear();
+    return;
+  }
+  if (now_ < quiet_from_ + kStreamSettle) {
+    return;
+  }
+
+  stream_measured_++;
+  if (t.i_req_valid) {
+    stream_offered_++;
+    if (!t.o_req_ready) {
+      stream_refused_++;
+      refusals_.push_back(now_);
+    }
+  }
+  while (!refusals_.empty() && refusals_.front() + kStreamWindow <= now_) {
+    refusals_.pop_front();
+  }
+  stream_worst_ = std::max(stream_worst_, refusals_.size());
+  if (refusals_.size() > kStreamRefusals && !stream_failed_) {
+    stream_failed_ = true;
+    report_.fail(now_, "hot stream @" + std::to_string(stream_start_) + " to " + hot_names() + ": " +
+                           std::to_string(refusals_.size()) + " of the last " + std::to_string(kStreamWindow) +
+                           " cycles refused an offered request, " + std::to_string(now_ - quiet_from_) +
+                           " cycles after the last memory traffic, other request or held answer; at most " +
+                           std::to_string(kStreamRefusals) + " may be refused while only hits to the hot lines are offered");
+  }
+}
+
+void SliceBench::forget_missing(const Pending &p) {
+  if (p.missed != SlicePresence::kMiss) {
+    return;
+  }
+  auto it = missing_.find((p.req.addr & kOffsetMask) / 64);
+  it->second.erase(it->second.find(p.accepted));
+  if (it->second.empty()) {
+    missing_.erase(it);
+  }
+}
+
+std::string SliceBench::hot_names() const {
+  std::string names;
+  for (uint32_t line : hot_lines_) {
+    char text[32];
+    std::snprintf(text, sizeof text, "%sline 0x%x", names.empty() ? "" : " and ", line);
+    names += text;
+  }
+  return names;
 }
 
 // one request of the own quad's first thread to a whole line; returns its tag key
@@ -1346,6 +1823,8 @@ int main(int argc, char **argv) {
       base.verbose = true;
     } else if (arg == "+cbo_order") {
       cbo_order = true;
+    } else if (arg == "+hot") {
+      base.hot = true;
     }
   }
   if (seeds.empty()) {
@@ -1375,17 +1854,18 @@ int main(int argc, char **argv) {
     opt.max_delay = (knobs() % 2) ? 30 : 4;
     opt.kill_rate = (knobs() % 2) ? 0.1 : 0.02;
     opt.inject_rate = (seed % 3 == 0) ? 0 : 0.002;
-    std::printf("slice seed %llu\n", static_cast<unsigned long long>(seed));
+    std::printf("slice %sseed %llu\n", opt.hot ? "hot-line " : "", static_cast<unsigned long long>(seed));
     Verilated::gotError(false);
     SliceBench bench(opt);
     bool ok = bench.run();
-    std::printf("slice seed %llu: %s\n", static_cast<unsigned long long>(seed), ok ? "PASS" : "FAIL");
+    std::printf("slice %sseed %llu: %s\n", opt.hot ? "hot-line " : "", static_cast<unsigned long long>(seed),
+                ok ? "PASS" : "FAIL");
     failed += ok ? 0 : 1;
   }
 #if VM_COVERAGE
   Verilated::threadContextp()->coveragep()->write(coverage_file.c_str());
 #endif
-  std::printf("slice random test: %zu seeds, %u failed: %s\n", seeds.size(), failed,
-              failed == 0 ? "PASS" : "FAIL");
+  std::printf("slice %s test: %zu seeds, %u failed: %s\n", base.hot ? "hot-line" : "random", seeds.size(),
+              failed, failed == 0 ? "PASS" : "FAIL");
   return failed == 0 ? 0 : 1;
 }
