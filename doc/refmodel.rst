@@ -269,11 +269,13 @@ Memory traffic                           The slice reads or writes a line that n
 Final memory                             After a final ``FLUSH``, a bank word holds a value that the model does not allow
 Error outputs                            A counter pulses without an injected error, or a tag error is reported
 Coverage                                 A seed never sees a successful and a failed SC, a stale scratchpad access, a poisoned answer, an error answer, a kill, a write-back, a scratchpad AMO, a register write or a ``cbo.inval``
+Stream throughput (``+hot``)             A settled stream to the hot lines has more than 7 refused requests in some 64 cycles, or a stream is measured for fewer than 1,000 cycles
+Hot-line coverage (``+hot``)             A seed never sees a successful and a failed SC, a kill, a write-back, a flush of a hot line, a measured stream or more missing lines than MSHRs
 ======================================== ===================================================
 
 Code words are placed in a 288-bit row with the word of bytes 0 to 7 in bits 71:0. The
 testbench holds tag parity errors out of scope because they cannot be injected from the
-ports, and it does not measure latency or fairness.
+ports, and apart from the stream throughput below it does not measure latency or fairness.
 
 A second run (``+cbo_order``) is directed. It makes lines A and C dirty, slows down the bank
 writes of A's bank, and sends ``cbo.flush`` of A, then ``cbo.flush`` of C and ``cbo.clean`` of
@@ -282,7 +284,43 @@ answered before its slowed write-back, and the answers for C and B must not wait
 because a cbo waits only for the write-backs of its own line and for victim entries still
 reserved.
 
-On the RTL of this release ``make test-slice`` passed every seed and the directed run.
+Hot-line streams
+~~~~~~~~~~~~~~~~
+
+A third run (``+hot``, seeds 101 to 108) streams requests to one or two hot lines of the
+crowded sets. Its 32 sources are the four threads of the own quad, 22 threads of other quads
+and six mesh entries. Each seed alternates streams of 2,000 to 4,500 cycles with churn of 400
+to 1,600 cycles.
+
+A stream offers a request every cycle and takes every answer at once. Its requests go to the
+hot lines, mostly AMOs (``amoadd`` and ``amoswap`` above all) to one word, with loads, stores
+and LR/SC pairs. A stream starts while its lines are absent, after reset or when a
+``cbo.flush`` of each hot line has been answered. For up to 200 cycles it is mixed with
+misses while the banks answer after up to 30 cycles, so that the fill of a hot line can be
+late.
+
+Churn mixes requests to the hot lines with misses that visit the other lines of the crowded
+sets in turn, ``cbo.flush`` of the hot lines, response backpressure and the traffic of the
+other seeds, with ``PARTITION`` below 7 so that two hot lines of one set both fit. Bursts of 30
+to 100 cycles send a request every cycle, mostly loads of the crowded sets and of lines not
+touched since reset, while the banks answer slowly. The MSHRs must run out in every seed. The
+testbench sees this when no answer is queued and more lines than MSHRs have an open request
+that found its line absent and has passed S2.
+
+A stream is measured from 64 cycles after the slice has nothing of its own left to do: no
+request of another line is open, no memory request or response is in flight, and the answer
+port has been idle since the last answer held off, which shows an empty response queue. The
+fill, the replays of two MSHR queues and two passes of the replay queue, at one every two
+cycles behind late writes, add up to at most 59 cycles after the last memory response. From
+then on the slice must take hits one a cycle (slice chapter, section Pipeline). The check
+allows no more than 7 refused requests in any 64 cycles, the slack that the fairness target
+of 64 cycles leaves beside the 53 grants of the switch bound and the 4 cycles of a local hit.
+
+On the RTL of this release the mixed seeds and the directed run pass, and 7 of the 8 hot-line
+seeds fail the throughput check, in 32 of 83 streams. A failing stream to one hot line has up
+to 43 of 64 offered requests refused and is taken at about one request in three until it ends.
+A failing stream to two hot lines recovers after some 100 cycles, and seed 103, with two hot
+lines, passes.
 
 Top-level scoreboard
 --------------------

@@ -177,10 +177,10 @@ being fetched must set the bit, and one accepted while its line is settled must 
 Evictions cannot be seen at the ports, so the other loads are not checked, and a set in which
 the directed testbench planted a tag error is not checked either. Every other answer must
 clear the bit. ``make test-slice`` checks between 630 and 820 set bits and between 20 and 110
-clear bits of a hit per seed and leaves about 80 percent of the load, LR and AMO answers
-unchecked. ``make test-slice-directed`` checks 695 set and 106 clear. A copy of the slice that
-ignores the replay-queue mark failed two of four random seeds of 20,000 cycles and no directed
-test.
+clear bits of a hit per seed of mixed traffic and leaves about 80 percent of the load, LR and
+AMO answers unchecked. ``make test-slice-directed`` checks 695 set and 106 clear. A copy of
+the slice that ignores the replay-queue mark failed two of four random seeds of 20,000 cycles
+and no directed test.
 
 Victim buffer
 ~~~~~~~~~~~~~
