@@ -207,6 +207,7 @@ void SliceTb::reset() {
   top->i_rst_n = 1;
   outstanding_.clear();
   kill_next_ = 0;
+  rq_pass_popped_ = false;
   k_target = k_scratch = 0;
   for (auto &v : resv_valid_) v = false;
   for (auto &v : mesh_valid_) v = false;
@@ -497,6 +498,7 @@ void SliceTb::on_response(const Rsp &r) {
       presence.closed((e->req.addr & 0x1FFFFF) >> 6, e->settled_hit, removes_line(e->req), e->accept_cycle, cycle);
     if (e->walks) presence.walk_closed((e->req.addr & 0xFFF) == 0x008, e->accept_cycle, cycle);
     e->rsp_cycle = cycle;
+    e->missed_seen = r.missed;
     e->done = true;
     outstanding_.erase(outstanding_.begin() + i);
     return;
@@ -590,7 +592,14 @@ void SliceTb::step() {
   if (rp->alp_slice__DOT__rq_count) stats["replay queue busy cycles"]++;
   if (rp->alp_slice__DOT__mshr_refetch) stats["refetches"]++;
   if (rp->alp_slice__DOT__mshr_retry) stats["replays retried"]++;
-  if (rp->alp_slice__DOT__s2_valid_r && rp->alp_slice__DOT__s2_stale) stats["replays dropped"]++;
+  if (rp->alp_slice__DOT__s2_valid_r && rp->alp_slice__DOT__s2_replay_stale) stats["replays dropped"]++;
+  if (rp->alp_slice__DOT__s2_valid_r && rp->alp_slice__DOT__s2_rq_stale) stats["replay-queue retries dropped"]++;
+  if (rp->alp_slice__DOT__s0_rq && rp->alp_slice__DOT__rq_inflight_r) stats["replay-queue retries behind another"]++;
+  // a retry that fails after one of its pass succeeded, with another in flight behind it
+  if (rp->alp_slice__DOT__act_rq_fail && rq_pass_popped_ && rp->alp_slice__DOT__rq_inflight_r > 1)
+    stats["replay-queue failures inside a pass"]++;
+  if (rp->alp_slice__DOT__s0_rq && !rp->alp_slice__DOT__rq_inflight_r) rq_pass_popped_ = false;
+  if (rp->alp_slice__DOT__act_rq_pop) rq_pass_popped_ = true;
   if (rp->alp_slice__DOT__u_word__DOT__fwd) stats["forwarded lookups"]++;
   if (rp->alp_slice__DOT__u_rsp__DOT__i_hold) stats["acks held for write-backs"]++;
   if (rp->alp_slice__DOT__u_victim__DOT__i_cap && !rp->alp_slice__DOT__u_victim__DOT__i_cap_half)
@@ -651,7 +660,7 @@ void SliceTb::dump() {
   }
   std::printf("\n    rq %d kick %d inflight %d evq %d second %d ackw %d credit %d walker %d\n",
               int(r->alp_slice__DOT__rq_count), int(r->alp_slice__DOT__rq_kick_r),
-              int(r->alp_slice__DOT__inflight_r), int(r->alp_slice__DOT__evq_count_r),
+              int(r->alp_slice__DOT__rq_inflight_r), int(r->alp_slice__DOT__evq_count_r),
               int(r->alp_slice__DOT__evict_second_r), int(r->alp_slice__DOT__u_rsp__DOT__hold_valid_r),
               int(r->alp_slice__DOT__fill_credit_r), int(r->alp_slice__DOT__u_walker__DOT__state_r));
   std::printf("    vb state %02x sent %02x acked %02x ready %d\n", int(r->alp_slice__DOT__u_victim__DOT__state_r),
