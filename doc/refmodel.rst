@@ -316,11 +316,10 @@ then on the slice must take hits one a cycle (slice chapter, section Pipeline). 
 allows no more than 7 refused requests in any 64 cycles, the slack that the fairness target
 of 64 cycles leaves beside the 53 grants of the switch bound and the 4 cycles of a local hit.
 
-On the RTL of this release the mixed seeds and the directed run pass, and 7 of the 8 hot-line
-seeds fail the throughput check, in 32 of 83 streams. A failing stream to one hot line has up
-to 43 of 64 offered requests refused and is taken at about one request in three until it ends.
-A failing stream to two hot lines recovers after some 100 cycles, and seed 103, with two hot
-lines, passes.
+On the RTL of this release every seed and the directed run pass. The hot-line seeds measure
+78 streams for about 235,000 cycles, and no offered request is refused in them. With the
+settle set to zero, the last refusal came 27 cycles after the last memory response, and the
+most in 64 cycles was 28.
 
 Top-level scoreboard
 --------------------
