@@ -206,10 +206,10 @@ being fetched must set the bit, and one accepted while its line is settled must 
 Evictions cannot be seen at the ports, so the other loads are not checked, and a set in which
 the directed testbench planted a tag error is not checked either. Every other answer must
 clear the bit. ``make test-slice`` checks between 580 and 760 set bits and between 10 and 105
-clear bits of a hit per seed and leaves about 80 percent of the load, LR and AMO answers
-unchecked. ``make test-slice-directed`` checks 826 set and 336 clear. A copy of the slice that
-ignores the replay-queue mark failed two of four random seeds of 20,000 cycles and no directed
-test.
+clear bits of a hit per seed of mixed traffic and leaves about 80 percent of the load, LR and
+AMO answers unchecked. ``make test-slice-directed`` checks 826 set and 336 clear. A copy of
+the slice that ignores the replay-queue mark failed two of four random seeds of 20,000 cycles
+and no directed test.
 
 Victim buffer
 ~~~~~~~~~~~~~
