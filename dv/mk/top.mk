@@ -94,7 +94,7 @@ top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
 	  --out $$(TOP_RUN)/$(1)/checks.txt
 	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1),$(2)) +config=$(2) \
 	  +image=$$(TOP_PROG)/$(2)/$(3).bin +checks=$$(TOP_RUN)/$(1)/checks.txt $(4) \
-	  >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  >$$(TOP_RUN)/$(1)/sim.log 2>&1 && rc=0 || rc=$$$$?; \
 	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1),$(2)) exit $$$$rc
 endef
@@ -113,7 +113,7 @@ top-$(1): $$(TOP_MODEL_$(2)) $$(TOP_PROG)/$(2)/$(3).elf
 	@$$(TOP_MODEL_$(2)) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1),$(2)) +config=$(2) \
 	  +image=$$(TOP_PROG)/$(2)/$(3).bin +checks=$$(TOP_RUN)/$(1)/checks.txt $(4) \
 	  +dump=$$(TOP_RUN)/$(1)/regions.txt +dump_out=$$(TOP_RUN)/$(1)/memory.txt \
-	  >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  >$$(TOP_RUN)/$(1)/sim.log 2>&1 && rc=0 || rc=$$$$?; \
 	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; \
 	  python3 $$(TOP_SCRIPTS)/alp_expect.py $(3) --sym $$(TOP_PROG)/$(2)/$(3).sym --config $(2) $(5) \
@@ -129,7 +129,7 @@ top-$(1): $$(TOP_MODEL_$(or $(4),full))
 	@$(call top_cov_start,top-$(1),$(or $(4),full))
 	@$$(TOP_MODEL_$(or $(4),full)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) $(call top_cov_file,top-$(1),$(or $(4),full)) \
 	  +config=$(or $(4),full) \
-	  +scenario=$(2) +max_cycles=600000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  +scenario=$(2) +max_cycles=600000 >$$(TOP_RUN)/$(1)/sim.log 2>&1 && rc=0 || rc=$$$$?; \
 	  grep -E '^(ERROR|cluster|fabric|block throughput)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1),$(or $(4),full)) exit $$$$rc
 endef
@@ -213,7 +213,7 @@ top-$(1): $$(TOP_MODEL_full) $(if $(2),$$(TOP_PROG)/full/$(2).elf)
 	@mkdir -p $$(TOP_RUN)/$(1)
 	@$(call top_cov_start,top-$(1),full)
 	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1),full) +config=full +scenario=$(1) \
-	  $(if $(2),+image=$$(TOP_PROG)/full/$(2).bin) $(3) >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  $(if $(2),+image=$$(TOP_PROG)/full/$(2).bin) $(3) >$$(TOP_RUN)/$(1)/sim.log 2>&1 && rc=0 || rc=$$$$?; \
 	  grep -E '^(ERROR|$(4))' $$(TOP_RUN)/$(1)/sim.log | head -16 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1),full) exit $$$$rc
 endef
@@ -266,7 +266,7 @@ top-corner-$(1)$(4)-s$(2): $$(TOP_MODEL_$(3)) $$(TOP_PROG)/$(3)/$$(corner_prog_$
 	  $$(TOP_MODEL_$(3)) +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2) +name=top-corner-$(1)$(4)-s$(2) $(call top_cov_file,top-corner-$(1)$(4)-s$(2),$(3)) \
 	  +config=$(3) +image=$$(TOP_PROG)/$(3)/$$(corner_prog_$(1)).bin \
 	  +checks=$$(TOP_RUN)/corner-$(1)$(4)-s$(2)/checks.txt $$(TOP_CORNER) $$(corner_opts_$(1)) \
-	  >$$(TOP_RUN)/corner-$(1)$(4)-s$(2)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
+	  >$$(TOP_RUN)/corner-$(1)$(4)-s$(2)/sim.log 2>&1 && rc=0 || rc=$$$$?; } 2>&1; \
 	  grep -E '^(ERROR|result|barrier|run:)' $$(TOP_RUN)/corner-$(1)$(4)-s$(2)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/corner-$(1)$(4)-s$(2)/sim.log; $(call top_cov_rc,top-corner-$(1)$(4)-s$(2),$(3)) exit $$$$rc
 endef
@@ -285,7 +285,7 @@ top-$(1): $$(TOP_MODEL_$(2))
 	@mkdir -p $$(TOP_RUN)/$(1)
 	@$(call top_cov_start,top-$(1),$(2))
 	@$$(TOP_MODEL_$(2)) +verilator+seed+$(3) +verilator+rand+reset+2 +seed=$(3) +name=top-$(1) $(call top_cov_file,top-$(1),$(2)) +config=$(2) \
-	  +scenario=regs +max_cycles=400000 >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  +scenario=regs +max_cycles=400000 >$$(TOP_RUN)/$(1)/sim.log 2>&1 && rc=0 || rc=$$$$?; \
 	  grep -E '^(ERROR|regs)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1),$(2)) exit $$$$rc
 endef
@@ -330,7 +330,7 @@ top-$(1)-s$(5): $$(TOP_MODEL_$(2)) $(if $(3),$$(TOP_PROG)/$(2)/$(3).elf)
 	@TIMEFORMAT="time: top-$(1)-s$(5) %R s, %U s user"; time { \
 	  $$(TOP_MODEL_$(2)) +verilator+seed+$(5) +verilator+rand+reset+2 +seed=$(5) +name=top-$(1)-s$(5) $(call top_cov_file,top-$(1)-s$(5),$(2)) \
 	  +config=$(2) $(if $(3),+image=$$(TOP_PROG)/$(2)/$(3).bin) $(4) \
-	  >$$(TOP_RUN)/$(1)-s$(5)/sim.log 2>&1; rc=$$$$?; } 2>&1; \
+	  >$$(TOP_RUN)/$(1)-s$(5)/sim.log 2>&1 && rc=0 || rc=$$$$?; } 2>&1; \
 	  grep -E '^(ERROR|mesh|cluster|fabric|regs|run control)' $$(TOP_RUN)/$(1)-s$(5)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)-s$(5)/sim.log; $(call top_cov_rc,top-$(1)-s$(5),$(2)) exit $$$$rc
 endef
@@ -389,7 +389,7 @@ isa-qemu-$(1): $$(TOP_MODEL_full)
 	@$$(TOP_MODEL_full) $$(TOP_SIM_FLAGS) +name=isa-cluster-$(1) $(call top_cov_file,isa-qemu-$(1),full) +config=full +max_cycles=400000 \
 	  +image=$$(TOP_ISA)/$(1)/random.bin +commitlog=$$(TOP_ISA)/$(1)/logs \
 	  +dump=$$(TOP_ISA)/$(1)/regions.txt +dump_out=$$(TOP_ISA)/$(1)/memory.txt \
-	  >$$(TOP_ISA)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  >$$(TOP_ISA)/$(1)/sim.log 2>&1 && rc=0 || rc=$$$$?; \
 	  grep -E '^ERROR' $$(TOP_ISA)/$(1)/sim.log | head -8 || true; tail -1 $$(TOP_ISA)/$(1)/sim.log; \
 	  python3 $$(TOP_SCRIPTS)/alp_qemu_compare.py --elf $$(TOP_ISA)/$(1)/random.elf \
 	    --sym $$(TOP_ISA)/$(1)/random.sym --work $$(TOP_ISA)/$(1) --rtl-logs $$(TOP_ISA)/$(1)/logs \

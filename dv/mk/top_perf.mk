@@ -20,7 +20,7 @@ top-perf_miss-$(1): $$(TOP_MODEL_$(1)) $$(TOP_PROG)/$(1)/perf_miss.elf $$(PERF_M
 	  --out $$(TOP_RUN)/perf_miss-$(1)/checks.txt > $$(TOP_RUN)/perf_miss-$(1)/expected.txt
 	@$$(TOP_MODEL_$(1)) $$(TOP_SIM_FLAGS) +name=top-perf_miss-$(1) $(call top_cov_file,top-perf_miss-$(1),$(1)) \
 	  +config=$(1) +image=$$(TOP_PROG)/$(1)/perf_miss.bin +checks=$$(TOP_RUN)/perf_miss-$(1)/checks.txt \
-	  +max_cycles=300000 >$$(TOP_RUN)/perf_miss-$(1)/sim.log 2>&1; rc=$$$$?; \
+	  +max_cycles=300000 >$$(TOP_RUN)/perf_miss-$(1)/sim.log 2>&1 && rc=0 || rc=$$$$?; \
 	  grep -E '^(ERROR|run:)' $$(TOP_RUN)/perf_miss-$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/perf_miss-$(1)/sim.log; $(call top_cov_rc,top-perf_miss-$(1),$(1)) exit $$$$rc
 endef

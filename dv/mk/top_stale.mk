@@ -14,7 +14,7 @@ top-$(1): $$(TOP_MODEL_$(3)) $(if $(4),$$(TOP_PROG)/$(3)/$(4).elf)
 	@$(call top_cov_start,top-$(1),$(3))
 	@$$(TOP_MODEL_$(3)) $$(TOP_SIM_FLAGS) +name=top-$(1) $(call top_cov_file,top-$(1),$(3)) +config=$(3) \
 	  +scenario=$(2) $(if $(4),+image=$$(TOP_PROG)/$(3)/$(4).bin) +max_cycles=200000 \
-	  >$$(TOP_RUN)/$(1)/sim.log 2>&1; rc=$$$$?; \
+	  >$$(TOP_RUN)/$(1)/sim.log 2>&1 && rc=0 || rc=$$$$?; \
 	  grep -E '^(ERROR|stale)' $$(TOP_RUN)/$(1)/sim.log | head -12 || true; \
 	  tail -1 $$(TOP_RUN)/$(1)/sim.log; $(call top_cov_rc,top-$(1),$(3)) exit $$$$rc
 endef
