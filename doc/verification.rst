@@ -1354,6 +1354,25 @@ by ``make test-top2x2`` (2 x 2 top chapter, section Release time).
        its value less the old value it returned), and results 8 and 9 give the number
        of AMOs of each dense mix. The scoreboard checks the old value of every AMO
        against the reference model.
+   * - fairness beside AMOs to one word whose line is being filled, at most 64
+       (``target-fairness_fill_<placement>`` and ``target-fairness_fill_<placement>_refill``
+       for ``t3_s7``, ``t17_s7``, ``t16_s0``, ``t25_s6`` and ``t26_s3``)
+     - ``fairness_fill``
+     - 31 threads loop on four pairs of ``amoadd.d`` and ``amoswap.d`` to one word, then
+       load a flag word of the hashed tag and branch back while it is zero. The word's line
+       is absent from its slice when they start. Five phases place the probe thread and the
+       slice otherwise: thread 3 and slice 7 (word at offset ``0x23000``, probe line at
+       ``0x21400``), thread 17 and slice 7, thread 16 and slice 0, thread 25 and slice 6,
+       its own quad's, and thread 26 and slice 3, each with a word, probe line and flag of
+       its own. The first phase starts from the run start, the others from a barrier once
+       the last word's line has been flushed. The probe loads its line, executes FENCE,
+       spins 300 iterations and times 100 loads, each between two ``mcycle`` reads in a
+       fetch block of its own, less the same pair with an add in place of the load, plus
+       one. It then flushes the word's line with ``cbo.flush`` in the middle of the stream,
+       spins again and times 100 more loads. Results ``6p`` to ``6p + 5`` of phase ``p``
+       hold the worst and the mean load after the start, the same after the refill, the
+       add pair's cycles and the number of AMOs. The probe fails when a worst load exceeds
+       64 and checks the word against the sum of what the AMOs added.
    * - triad bandwidth, at least 32 bytes a cycle (``target-triad``)
      - ``triad``
      - 32 threads run triad on private vectors of 1,344 doubles each (three
