@@ -47,6 +47,7 @@ struct Expect {
   // expected missed bit, open where the line's presence is unknown
   SlicePresence::Outcome missed = SlicePresence::kHit;
   bool settled_hit = false;
+  bool missed_seen = false;
   bool walks = false;
   uint64_t accept_cycle = 0;
   uint64_t rsp_cycle = 0;
@@ -171,6 +172,7 @@ class SliceTb {
   int next_id_ = 0;
   int next_tag_ = 0;
   int kill_next_ = 0;
+  bool rq_pass_popped_ = false;
   int errors_ = 0;
 
   // reservations
