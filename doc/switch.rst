@@ -137,9 +137,12 @@ In cycles, the bound depends on how fast the slice takes requests. A slice takes
 stores, LR, SC and AMOs one a cycle whatever lines they address, a series of AMOs to one word,
 to one line or to the lines of one set included (slice chapter, section Hazards inside the
 pipeline). Every grant to a saturated slice then costs one cycle, so fewer than 54 cycles pass
-before the request is granted, and the target of 64 cycles is met. A cbo behind a late write
-costs a second cycle, and misses take the cycles of their fills and replays, which
-the bound does not cover.
+before the request is granted, and the target of 64 cycles is met. This includes a stream of
+requests to one line that started while the line was absent: the slice's MSHR and replay
+queues empty within one pass after the fill, and the line's requests then hit (slice chapter,
+section Misses). A cbo behind a late write costs a second cycle. Misses take the cycles of
+their fills and replays, and requests of a line behind a cbo that waits for a write-back
+(a held-acknowledgment or evict-queue entry) wait as long, which the bound does not cover.
 
 Reset
 ~~~~~
