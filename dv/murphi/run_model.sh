@@ -18,19 +18,21 @@ for size in "$@"; do
 done
 rumur --threads 2 --output "$out/$name.c" "$out/$name.m"
 gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread
+start=$SECONDS
 timeout 300 "$out/$name" > "$out/$name.log" 2>&1 || true
+took="$(( SECONDS - start )) s"
 if [ -z "$knob" ]; then
   if grep -q "No error found" "$out/$name.log"; then
-    echo "PASS $name: $(grep 'states,' "$out/$name.log" | sed 's/^[[:space:]]*//')"
+    echo "PASS $name ($took): $(grep 'states,' "$out/$name.log" | sed 's/^[[:space:]]*//')"
   else
-    echo "FAIL $name: $(grep -A2 'error trace for' "$out/$name.log" | tail -1 | sed 's/^[[:space:]]*//')"
+    echo "FAIL $name ($took): $(grep -A2 'error trace for' "$out/$name.log" | tail -1 | sed 's/^[[:space:]]*//')$(grep 'not hit' "$out/$name.log" | sed 's/^[[:space:]]*/ /')"
     exit 1
   fi
 else
   if grep -q "error trace for" "$out/$name.log"; then
-    echo "PASS $name finds: $(grep -A2 'error trace for' "$out/$name.log" | tail -1 | sed 's/^[[:space:]]*//')"
+    echo "PASS $name ($took) finds: $(grep -A2 'error trace for' "$out/$name.log" | tail -1 | sed 's/^[[:space:]]*//')"
   else
-    echo "FAIL $name: no counterexample without $knob"
+    echo "FAIL $name ($took): no counterexample without $knob"
     exit 1
   fi
 fi
