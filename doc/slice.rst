@@ -341,7 +341,7 @@ Protocol models
 
 Two Murphi models in ``dv/murphi`` were checked before the RTL was written. ``make model`` runs
 each with its decisions in place, which must pass, and again with each decision of the table
-below turned off, which must fail, except the replay queue before the MSHR (see below).
+below turned off, which must fail.
 
 The message model (``alp_slice_msg.m``) has two threads issuing two loads, stores or cbo.flush
 each to two lines of one set, one way, one MSHR with a queue of two, a replay queue of two, one
@@ -350,14 +350,34 @@ checks that a line is in at most one way and never both cached and in the victim
 load returns the last stored value, that memory is current when the slice holds no copy, the
 per-source order of performed requests, and deadlock freedom.
 
-The pipeline model (``alp_slice_pipe.m``) steps the S0 to S3 pipeline cycle by cycle with two
-ways, one MSHR with back-to-back replays and their generation number, one victim-buffer entry,
-the replay queue retried on events, the RAM read in S0 with the two history registers, the tag
-compare in S1 and the invalidation register. Its AMO reads in S0, answers in S2 and writes in
-S3. The model has the late writes of AMOs and of the stores behind them, the forward from S3
-selected by the registered way compare of S1, the hold register for a cbo, and the closed
-request port while an internal operation waits. It runs with MSHR queues of two and of three
-entries.
+The pipeline model (``alp_slice_pipe.m``) steps the S0 to S3 pipeline cycle by cycle. Two
+threads issue two loads, stores, AMOs or cbo.flush each to two lines of one set. The model has
+two ways, one MSHR with back-to-back replays and their generation number, the replay queue, one
+victim-buffer entry, the RAM read in S0 with the two history registers, the tag compare in S1
+and the invalidation register. Its AMO reads in S0, answers in S2 and writes in S3. The model
+has the late writes of AMOs and of the stores behind them, the forward from S3 selected by the
+registered way compare of S1, the hold register for a cbo, and the closed request port while an
+internal operation waits.
+
+The replay queue is retried in passes. A kick starts a pass at the head, and the entries behind
+it follow one a cycle without a kick. Every retry carries the queue's generation number, and a
+retry whose generation is not the current one does nothing in S2. A live retry in S2 must be
+that of the head. It pops the head when it succeeds. When it fails, it advances the generation
+and sets the count of retries in flight to zero, and the next pass waits for a kick. The request
+port is closed in every cycle in which a retry is issued or due, and a retry waits one cycle
+behind a late write. S0 and the port see the replay queue as registered at the start of the
+cycle, so a retry issued in the cycle of a failure is stale, and a kick is seen in the cycle
+after its event. For the other internal operations, S0 uses the state that S2 leaves at the end
+of the same cycle.
+
+The pipeline model checks that a line is in at most one way, that a valid way holds the latest
+value and that loads and AMOs read it, the per-source order of performed requests, one write a
+cycle on the write port, and deadlock freedom. It also checks that a new request enters S0 only
+while the first replay-queue entry without a retry in flight lacks a resource (an MSHR, room in
+the MSHR queue or the victim-buffer entry). An entry that waits only behind an older request of
+its line is therefore retried before any new request enters. A run fails unless it reaches a
+retry that fails with another retry behind it, and a request that joins the replay queue while
+a pass runs.
 
 ============================= ========================================================= ==========================================
 Decision                      Counterexample when it is turned off                      Directed test
@@ -378,19 +398,44 @@ Drop stale replays            A replay behind a failed one fetches the line a se
 Forward late writes           A load behind an AMO of its line returns the old value    ``model_late_forward``
 Followers write late          A store behind an AMO writes in the AMO's S3 cycle, two   ``model_late_follower``
                               writes on one write port
+Retries back to back          A new request enters S0 while a request queued only       ``model_retry_pass``
+                              behind a retry in flight waits for the next kick
+Drop stale retries            A retry behind a failed one takes the MSHR freed in       ``model_stale_retry``
+                              between and pops the failed head, which is never
+                              performed, and is itself performed twice
+Kick kept through the pass    A victim-buffer acknowledgment in the cycle in which a    ``model_kick_at_failed_retry``
+                              retry fails is lost, and the replay queue waits forever
 ============================= ========================================================= ==========================================
 
 The replay-queue rule was found by the first version of the pipeline model, which had checked
-the MSHR before the replay queue and issued one replay at a time. With back-to-back replays the
-model no longer reaches that case at its size, because replays and retries keep new requests out
-of S0 until the queue has drained. The rule stays, because a replay held for a resource lets new
-requests of its line reach S2 while an older one waits in the replay queue.
+the MSHR before the replay queue. A retry that fails for a full MSHR queue leaves the port open
+until the next kick, so a later request of its line can reach S2 after a replay has made room.
 
-The models leave out LR/SC, the walker, tag parity, ECC and poison, kills, response
-backpressure, more than one set, and more than one row per line. The words of a row, the other
-half of a line and the late write-back of a bad word found by a load are therefore not
-modelled, and the AMO of the pipeline model is an increment, so the operations of the AMO unit
-are left to the testbenches. Each run completes in under a minute.
+With the kick turned off, every retry and every failure clear it instead of only a retry of the
+head. Clearing it at every retry alone would lose an event only when the event comes in the
+cycle of a failure and a stale retry is issued in that cycle. That needs five requests, which
+the model does not have, and a run with three requests per thread did not finish in five
+minutes.
+
+===================================== ========== ============
+Run                                   States     Time
+===================================== ========== ============
+Message model                         291,181    3 s
+Pipeline model                        1,538,095  67 s
+Pipeline model, MSHR queue of three   1,175,975  51 s
+Pipeline model, replay queue of three 2,103,953  89 s
+Each run with a decision turned off              10 s or less
+===================================== ========== ============
+
+The times are those of the checker on two threads. With the generation and compilation of
+every checker, and the mesh models of the router chapter, ``make model`` takes five and a half
+minutes.
+
+The models leave out LR/SC, the walker, tag parity, ECC and poison, the missed bit, kills,
+response backpressure, more than one set, and more than one row per line. The words of a row,
+the other half of a line and the late write-back of a bad word found by a load are therefore
+not modelled, and the AMO of the pipeline model is an increment, so the operations of the AMO
+unit are left to the testbenches.
 
 Parameters and budgets
 ----------------------

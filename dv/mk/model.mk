@@ -11,15 +11,20 @@ model:
 	dv/murphi/run_model.sh $(MODEL_MSG) $(MODEL_OUT)
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT)
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT)/queue3 "" QD=3
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT)/replay3 "" RQD=3
 	dv/murphi/run_model.sh $(MODEL_MSG) $(MODEL_OUT) ORDER_RQ
 	dv/murphi/run_model.sh $(MODEL_MSG) $(MODEL_OUT) WAIT_VB
 	dv/murphi/run_model.sh $(MODEL_MSG) $(MODEL_OUT) FLUSH_AT_ACK
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) FWD_DATA
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) FIX_TAGS
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) MSHR_FIRST
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_FIRST
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) DROP_STALE QD=3
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) FWD_LATE
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) LATE_FOLLOW
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_PASS
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_DROP_STALE
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_KEEP_KICK
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT)
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) ERR_TAIL
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) HOLD_EMPTY

@@ -17,6 +17,9 @@ const
   DROP_STALE: 1;
   FWD_LATE: 1;
   LATE_FOLLOW: 1;
+  RQ_PASS: 1;
+  RQ_DROP_STALE: 1;
+  RQ_KEEP_KICK: 1;
 
 type
   thread_t: 0..NT-1;
@@ -86,7 +89,10 @@ var
   mq: array [0..QD-1] of req_t;
   rqn: 0..RQD;
   rq: array [0..RQD-1] of req_t;
-  inflight: boolean;
+  -- set for an entry whose last lookup lacked a resource, clear for one queued for order only
+  rqres: array [0..RQD-1] of boolean;
+  rqissued: 0..RQD;
+  rqgen: 0..3;
   missued: 0..QD;
   rqkick: boolean;
   mgen: 0..3;
@@ -153,7 +159,9 @@ begin
   undefine mq;
   rqn := 0;
   undefine rq;
-  inflight := false;
+  undefine rqres;
+  rqissued := 0;
+  rqgen := 0;
   missued := 0;
   mgen := 0;
   rqkick := false;
@@ -244,7 +252,27 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
   var ns3: wr_t;
   var late1: boolean;
   var internal: boolean;
+  var order: boolean;
+  var rqfail: boolean;
+  var rqn_r: 0..RQD;
+  var rq_r: array [0..RQD-1] of req_t;
+  var rqres_r: array [0..RQD-1] of boolean;
+  var rqissued_r: 0..RQD;
+  var rqkick_r: boolean;
+  var rqgen_r: 0..3;
+  var rqdue: boolean;
+  var passed: boolean;
+  var idle: boolean;
   begin
+    -- the replay queue as registered at the start of the cycle, which S0 and the port see
+    rqn_r := rqn;
+    rq_r := rq;
+    rqres_r := rqres;
+    rqissued_r := rqissued;
+    rqkick_r := rqkick;
+    rqgen_r := rqgen;
+    rqfail := false;
+
     -- a late write owns the write port in its S3
     wr := s3;
     ns3.valid := false;
@@ -265,11 +293,13 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       endfor;
     endif;
 
-    -- S2, where a replay issued behind a failed one of its MSHR is dropped
+    -- S2, where a replay or retry issued behind a failed one is dropped
     stale := false;
     if s2.valid then
       if s2.kind = K_REPLAY then
         stale := DROP_STALE = 1 & (!mv | s2.gen != mgen);
+      elsif s2.kind = K_RQ then
+        stale := RQ_DROP_STALE = 1 & s2.gen != rqgen;
       endif;
     endif;
     if s2.valid & !stale then
@@ -340,6 +370,13 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
         -- where the request goes: perform, MSHR queue, new MSHR, or replay queue
         queued := false;
         toq := false;
+        order := false;
+        if s2.kind = K_RQ then
+          assert (rqn > 0) "retry of an empty replay queue";
+          if RQ_DROP_STALE = 1 then
+            assert (rq[0].src = r.src & rq[0].seq = r.seq) "live retry is not the head's";
+          endif;
+        endif;
         if s2.kind = K_REPLAY then
           if hw = NW | (r.op = FL & dirty[hw] & vbv) then
             -- the line left after the fill: fetch it again for the rest of the queue
@@ -354,6 +391,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
           -- an older request to the line waits in the replay queue
           queued := true;
           toq := true;
+          order := true;
         elsif MSHR_FIRST = 1 & mv & mline = r.line then
           queued := true;
           if mqn < QD then
@@ -365,6 +403,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
         elsif s2.kind = K_REQ & rq_has(r.line) then
           queued := true;
           toq := true;
+          order := true;
         elsif hw < NW then
           if r.op = FL & dirty[hw] & vbv then
             queued := true;
@@ -447,19 +486,38 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
           if s2.kind = K_REPLAY then popped := true; endif;
         endif;
 
-        if s2.kind = K_RQ & !toq then
-          rqkick := true;
-          for i: 0..RQD-2 do rq[i] := rq[i + 1]; endfor;
-          undefine rq[RQD - 1];
-          rqn := rqn - 1;
-        elsif s2.kind != K_RQ & toq then
+        -- a live retry pops the head, or fails and makes every retry behind it stale
+        if s2.kind = K_RQ then
+          if toq then
+            cover "a retry fails with another behind it" rqissued_r > 1;
+            rqfail := true;
+            rqres[0] := true;
+            rqgen := (rqgen + 1) % 4;
+            rqissued := 0;
+          else
+            rqkick := true;
+            for i: 0..RQD-2 do
+              rq[i] := rq[i + 1];
+              if i + 1 < rqn then
+                rqres[i] := rqres[i + 1];
+              else
+                undefine rqres[i];
+              endif;
+            endfor;
+            undefine rq[RQD - 1];
+            undefine rqres[RQD - 1];
+            rqn := rqn - 1;
+            if rqissued > 0 then
+              rqissued := rqissued - 1;
+            endif;
+          endif;
+        elsif toq then
+          cover "a request joins the queue behind a running pass" rqissued_r > 0;
           assert (rqn < RQD) "replay queue overflow";
           rq[rqn] := r;
+          rqres[rqn] := !order;
           rqn := rqn + 1;
           rqkick := true;
-        endif;
-        if s2.kind = K_RQ then
-          inflight := false;
         endif;
       endswitch;
     endif;
@@ -536,11 +594,27 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       clear_stage(s2);
     endif;
 
+    -- the head is retried after a kick, and the entries behind it follow without one
+    rqdue := false;
+    if rqn_r > 0 then
+      if rqissued_r = 0 then
+        rqdue := rqkick_r;
+      else
+        rqdue := RQ_PASS = 1 & rqissued_r < rqn_r;
+      endif;
+    endif;
+
+    -- a new request may pass only an entry that waits for a resource
+    passed := false;
+    if rqissued_r < rqn_r then
+      passed := !rqres_r[rqissued_r];
+    endif;
+
     -- S0: the hold register, then internal operations, then the request port. Behind a late
     -- write in S1 only a load, store or AMO from the port enters and is marked late, a cbo is
     -- parked, and a waiting internal operation keeps the port closed for a cycle.
     internal := (mv & mst = M_EVICT) | (mv & mst = M_FILL & fillv) |
-                (mv & mst = M_REPLAY & missued < mqn) | (rqn > 0 & !inflight & rqkick);
+                (mv & mst = M_REPLAY & missued < mqn) | rqdue;
     clear_stage(next1);
     if hv then
       next1.valid := true;
@@ -550,6 +624,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       undefine hreq;
     elsif late1 then
       if !internal & t < NT & rqn + pending_reqs() < RQD then
+        assert (!passed) "a new request entered ahead of a retry that waits only for order";
         r.op := o;
         r.line := l;
         r.src := t;
@@ -580,14 +655,21 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       next1.req := mq[missued];
       next1.gen := mgen;
       missued := missued + 1;
-    elsif rqn > 0 & !inflight & rqkick then
-      -- the replay-queue head is retried after an event that may have freed room
-      rqkick := false;
+    elsif rqdue then
+      -- the issue position is head plus retries in flight, and a failure in S2 this cycle
+      -- leaves this retry stale and the count at zero
       next1.valid := true;
       next1.kind := K_RQ;
-      next1.req := rq[0];
-      inflight := true;
+      next1.req := rq_r[rqissued_r];
+      next1.gen := rqgen_r;
+      if rqissued_r = 0 | RQ_KEEP_KICK = 0 then
+        rqkick := false;
+      endif;
+      if !rqfail then
+        rqissued := rqissued + 1;
+      endif;
     elsif t < NT & rqn + pending_reqs() < RQD then
+      assert (!passed) "a new request entered ahead of a retry that waits only for order";
       next1.valid := true;
       next1.kind := K_REQ;
       next1.req.op := o;
@@ -595,6 +677,9 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       next1.req.src := t;
       next1.req.seq := issued[t];
       issued[t] := issued[t] + 1;
+    endif;
+    if rqfail & RQ_KEEP_KICK = 0 then
+      rqkick := false;
     endif;
     if next1.valid then
       -- the read sees the RAM before this edge's write
@@ -605,6 +690,19 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       endfor;
     endif;
     s1 := next1;
+
+    -- the generation only matters while a retry is in flight, so it restarts between passes
+    -- to keep equal states equal
+    idle := true;
+    if s1.valid then
+      if s1.kind = K_RQ then idle := false; endif;
+    endif;
+    if s2.valid then
+      if s2.kind = K_RQ then idle := false; endif;
+    endif;
+    if idle then
+      rqgen := 0;
+    endif;
 
     if wr.valid then
       ram[wr.way] := wr.data;
