@@ -363,12 +363,13 @@ The replay queue is retried in passes. A kick starts a pass at the head, and the
 it follow one a cycle without a kick. Every retry carries the queue's generation number, and a
 retry whose generation is not the current one does nothing in S2. A live retry in S2 must be
 that of the head. It pops the head when it succeeds. When it fails, it advances the generation
-and sets the count of retries in flight to zero, and the next pass waits for a kick. The request
-port is closed in every cycle in which a retry is issued or due, and a retry waits one cycle
-behind a late write. S0 and the port see the replay queue as registered at the start of the
-cycle, so a retry issued in the cycle of a failure is stale, and a kick is seen in the cycle
-after its event. For the other internal operations, S0 uses the state that S2 leaves at the end
-of the same cycle.
+and sets the count of retries in flight to zero, and the next pass waits for a kick. The count
+rises by one for every issue and falls by one for every pop, so a pop and an issue in one cycle
+leave it unchanged and the issue position moves on by one entry. The request port is closed in
+every cycle in which a retry is issued or due, and a retry waits one cycle behind a late write.
+S0 and the port see the replay queue as registered at the start of the cycle, so a retry issued
+in the cycle of a failure is stale, and a kick is seen in the cycle after its event. For the
+other internal operations, S0 uses the state that S2 leaves at the end of the same cycle.
 
 The pipeline model checks that a line is in at most one way, that a valid way holds the latest
 value and that loads and AMOs read it, the per-source order of performed requests, one write a
@@ -405,6 +406,9 @@ Drop stale retries            A retry behind a failed one takes the MSHR freed i
                               performed, and is itself performed twice
 Kick kept through the pass    A victim-buffer acknowledgment in the cycle in which a    ``model_kick_at_failed_retry``
                               retry fails is lost, and the replay queue waits forever
+Pop and issue move on         A retry issued in the cycle of a pop is issued again in   ``model_retry_pop_and_issue``
+                              the next cycle and reaches S2 after the first copy has
+                              emptied the queue
 ============================= ========================================================= ==========================================
 
 The replay-queue rule was found by the first version of the pipeline model, which had checked
@@ -420,15 +424,15 @@ minutes.
 ===================================== ========== ============
 Run                                   States     Time
 ===================================== ========== ============
-Message model                         291,181    3 s
+Message model                         291,181    2 s
 Pipeline model                        1,538,095  67 s
-Pipeline model, MSHR queue of three   1,175,975  51 s
-Pipeline model, replay queue of three 2,103,953  89 s
-Each run with a decision turned off              10 s or less
+Pipeline model, MSHR queue of three   1,175,975  52 s
+Pipeline model, replay queue of three 2,103,953  90 s
+Each run with a decision turned off              20 s or less
 ===================================== ========== ============
 
 The times are those of the checker on two threads. With the generation and compilation of
-every checker, and the mesh models of the router chapter, ``make model`` takes five and a half
+every checker, and the mesh models of the router chapter, ``make model`` takes about six
 minutes.
 
 The models leave out LR/SC, the walker, tag parity, ECC and poison, the missed bit, kills,

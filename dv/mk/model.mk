@@ -25,6 +25,7 @@ model:
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_PASS
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_DROP_STALE
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_KEEP_KICK
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_COUNT
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT)
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) ERR_TAIL
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) HOLD_EMPTY

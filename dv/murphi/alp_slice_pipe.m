@@ -20,6 +20,7 @@ const
   RQ_PASS: 1;
   RQ_DROP_STALE: 1;
   RQ_KEEP_KICK: 1;
+  RQ_COUNT: 1;
 
 type
   thread_t: 0..NT-1;
@@ -254,6 +255,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
   var internal: boolean;
   var order: boolean;
   var rqfail: boolean;
+  var rqpop: boolean;
   var rqn_r: 0..RQD;
   var rq_r: array [0..RQD-1] of req_t;
   var rqres_r: array [0..RQD-1] of boolean;
@@ -272,6 +274,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
     rqkick_r := rqkick;
     rqgen_r := rqgen;
     rqfail := false;
+    rqpop := false;
 
     -- a late write owns the write port in its S3
     wr := s3;
@@ -496,6 +499,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
             rqissued := 0;
           else
             rqkick := true;
+            rqpop := true;
             for i: 0..RQD-2 do
               rq[i] := rq[i + 1];
               if i + 1 < rqn then
@@ -665,7 +669,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       if rqissued_r = 0 | RQ_KEEP_KICK = 0 then
         rqkick := false;
       endif;
-      if !rqfail then
+      if !rqfail & (RQ_COUNT = 1 | !rqpop) then
         rqissued := rqissued + 1;
       endif;
     elsif t < NT & rqn + pending_reqs() < RQD then
