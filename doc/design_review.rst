@@ -452,39 +452,39 @@ its AMOs are taken one a cycle, so the switch's bound of fewer than 54 grants ho
      - 31 threads run ``amoadd.d`` and ``amoswap.d`` on one word of slice 7 whose line is absent when they start, while thread 3 times loads of another line of slice 7. The AMOs that arrive during the fill fill the MSHR queue and then the replay queue. The queue retries one entry every three cycles, and every new request of the line finds an older one in the queue and joins it, so the queue never empties while the stream lasts. The slice takes about one request every three cycles, and thread 3 waits 87 cycles, 131 at worst, against 64.
      - high
      - Replay-queue retries are issued back to back in queue order, the head after a kick and the entries behind it one a cycle, each with the queue's 2-bit generation. A failed retry of the head advances the generation, and the retries behind it do nothing in S2. ``o_req_ready`` is low while a retry is issued or due, so one pass empties the queue unless a retry fails, and the line's requests then hit one a cycle (cases 50 to 53).
-     - ``make test-top``: ``top-fairness_fill``. ``make test-slice-directed``: ``rq_stream_drain``. ``make model``: the pipeline model with back-to-back retries.
+     - ``make test-top``: ``top-fairness_fill``, five placements of the probe and the slice, at the stream's start and after a refill. ``make test-slice-directed``: ``replay_queue_amo_stream`` and ``replay_queue_mixed_stream``. ``make test-slice``: the hot-line seeds. ``make model``: the pipeline model's decision to retry back to back.
    * - 50
      - A load of the head's line, accepted just before a pass, joins the queue while the head's retry is in S1. The head's retry takes a free MSHR in S2 in the cycle in which the new entry's retry is issued. With head plus retries in flight kept unchanged by a pop and an issue in one cycle, the issue position points at the new entry again, and its load is retried twice and answered twice. An AMO in its place is performed twice.
      - high
      - The count of live retries rises by one for each retry issued and falls by one for each pop, so a pop and an issue in one cycle leave the count as it was and move the issue position on by one. A failure sets the count to zero and overrides an issue in that cycle, and a stale retry leaving S2 does not change it.
-     - ``make model``: the pipeline model's count decision, whose counterexample is this case, and its decision to drop stale retries. ``make test-slice-directed``: ``rq_pass_join``.
+     - ``make model``: the pipeline model's count decision, whose counterexample is this case, and its decision to drop stale retries. ``make test-slice-directed``: ``replay_queue_amo_stream``, whose passes pop and issue in one cycle, with every AMO's old value and the final word checked.
    * - 51
      - ``i_rsp_ready`` is held low with six answers in the response queue, and a kick starts a pass over four loads in the replay queue. The retries behind the head are issued one a cycle with no check of the response queue, so four answers reach S2 in consecutive cycles with room for two, and S2 cannot wait.
      - medium
-     - A retry that answers is issued only while the response queue can take its answer beside every answer already in flight, retries included, and the count that closes the port includes the retries in flight. Otherwise the pass waits with ``o_req_ready`` low.
-     - ``make test-slice-directed``: ``rq_pass_response_full``. ``make test-slice`` with ``i_rsp_ready`` held low at random, against the one-answer-per-request check.
+     - None beyond the slice's room rule, which already covers it: every operation that can answer, a retry included, enters S0 only while the response queue has room for its answer beside every operation in the hold register, S1 and S2, so a pass waits with ``o_req_ready`` low.
+     - ``make test-slice``: response backpressure on the mixed and hot-line seeds, against the one-answer-per-request check. No directed test holds a pass against a nearly full response queue.
    * - 52
      - The 31 threads store to one line and write it back with ``cbo.clean`` in a loop. Each write-back holds a held-acknowledgment entry until the bank acknowledges it, so the third ``cbo.clean`` waits in the replay queue and every later request of the line joins it. Each pass retires the ``cbo.clean`` at the head and fails on the next one, so the queue stays occupied while the stream lasts, the room rule closes the port in most cycles, and thread 3 is served only as fast as the bank acknowledges write-backs.
      - medium
      - None in hardware, because a ``cbo.clean`` of a dirty line must wait for its write-back to reach the bank, as a miss waits for its fill. The drain holds for loads, stores, LR, SC and AMOs. The switch chapter (section Fairness) states that requests behind a cbo waiting for a held-acknowledgment or evict-queue entry are not covered by the bound, like misses.
-     - ``make test-slice-directed``: ``rq_cbo_stream``, which checks the order, one answer per request and an empty queue once the stream stops. No top-level test measures the wait.
+     - No test measures the wait. ``make test-slice-directed``: ``replay_queue_failed_retry`` keeps the order of a line's requests behind a ``cbo.clean`` that waits for a held acknowledgment.
    * - 53
      - Two misses wait in the replay queue for an MSHR. A freed MSHR kicks a pass, the head's retry takes it, and the retry behind fails. The head's pop has set the kick, so the failed entry is retried again at once with nothing freed. A push during a pass does the same, and a pass whose head fails keeps the port closed for up to three cycles (the head's retry and two behind it) where one retry closed it for one.
      - low
-     - A pop sets the kick only when no live retry is left in flight, and a push only when the queue was empty, so a pass repeats only after an event that can free a resource. The three cycles of a failing pass remain and are stated in the slice chapter.
-     - ``make model``: the pipeline model with this kick rule, which finds no deadlock. ``make test-slice-directed``: ``rq_pass_fail``, the cycles of a closed port per kick while the head lacks an MSHR.
+     - None yet. A pop or push still sets the kick, so a failed pass repeats at most once with nothing freed. The rule that a pop kicks only when no live retry is left in flight and a push only into an empty queue passed the pipeline model without deadlock in a trial copy and is not built.
+     - ``make test-slice-directed``: ``replay_queue_failed_retry``, a failure inside a pass and the retries dropped behind it.
    * - 54
      - After the fill of a line that 31 threads hit with AMOs, the MSHR in its replay state is released only in a cycle in which its queue is empty and no request pushes into it. The request that reaches S2 in the cycle in which the count first reads 0 was accepted while no replay was due, so it still finds the MSHR, pushes and makes a new replay due. The MSHR stays while the stream lasts, the line's requests pass through its queue a few at a time with ``missed`` set, and a ``PARTITION`` write that waits for the MSHR's bound way before its walk waits as long.
      - high
      - In S2, a request that finds the MSHR of its line in the replay state with an empty queue passes over it and is performed on its lookup, and the MSHR is released in that cycle (cases 55 and 56).
-     - ``make test-slice-directed``: ``mshr_stream_release`` and ``partition_during_stream``.
+     - ``make test-slice-directed``: ``mshr_stream_release`` (600 AMOs and 600 loads to a line that returns after 4 cycles, the MSHR released and ``missed`` clear after the replays) and ``partition_beside_stream``.
    * - 55
      - A load misses alone and is answered from its fill beat, so the MSHR enters the replay state with an empty queue in the second beat's S2. A request of the line that enters S0 right behind the second beat compares its tags in S1 before the beat writes them. In S2 it passes over the MSHR and is performed on a lookup that missed, so it allocates a second MSHR and the line can be fetched into a second way of its set.
      - high
-     - The MSHR is passed over only by a lookup made after its tags were written. In the cycle after the second fill beat it still matches, and the request behind the beat is queued and replayed, as the slice chapter (section Hazards inside the pipeline) assumes for a fill.
-     - ``make test-slice-directed``: ``mshr_fill_pass_over``, a lone load miss and a request of its line right behind the second beat.
+     - The MSHR is passed over only by a request whose lookup hits. A lookup made before the second beat wrote the tags misses, so that request is queued behind the MSHR and replayed, as the slice chapter (section Hazards inside the pipeline) assumes for a fill.
+     - ``make test-slice``: the assertion that a line hits in one way at most, which a first version that let misses pass over as well failed on the mixed seeds.
    * - 56
      - The last queued request of a line is a ``cbo.flush``, whose replay invalidates the line and empties the queue. The request in S2 in the next cycle passes over the MSHR with a lookup that misses, which the change describes only as a hit. Whether its answer sets ``missed`` is not stated either, because a lookup counts as a miss while an MSHR holds its line.
      - low
-     - A request that passes over the MSHR is handled as if no MSHR held its line. A hit is performed and answered with ``missed`` clear, and a miss allocates an MSHR that is free in that cycle or waits in the replay queue, which the release kicks. The slice chapter's rule for the missed bit excepts an MSHR in the replay state with an empty queue.
-     - ``make test-slice-directed``: ``mshr_flush_pass_over``. The missed-bit checks of both slice testbenches.
+     - Only a hit passes over the MSHR, and it is answered with ``missed`` clear. A request that misses is queued behind the MSHR, whose replay fetches the line again into the same way, and its answer sets ``missed``. The slice chapter (sections Misses and Missed bit) states both.
+     - The missed-bit checks of both slice testbenches. ``make test-slice-directed``: ``replay_refetch`` for the fetch again.

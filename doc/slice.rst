@@ -428,14 +428,14 @@ Drop stale replays            A replay behind a failed one fetches the line a se
 Forward late writes           A load behind an AMO of its line returns the old value    ``model_late_forward``
 Followers write late          A store behind an AMO writes in the AMO's S3 cycle, two   ``model_late_follower``
                               writes on one write port
-Retries back to back          A new request enters S0 while a request queued only       ``model_retry_pass``
+Retries back to back          A new request enters S0 while a request queued only       ``replay_queue_amo_stream``
                               behind a retry in flight waits for the next kick
-Drop stale retries            A retry behind a failed one takes the MSHR freed in       ``model_stale_retry``
+Drop stale retries            A retry behind a failed one takes the MSHR freed in       ``replay_queue_failed_retry``
                               between and pops the failed head, which is never
                               performed, and is itself performed twice
-Kick kept through the pass    A victim-buffer acknowledgment in the cycle in which a    ``model_kick_at_failed_retry``
+Kick kept through the pass    A victim-buffer acknowledgment in the cycle in which a    none
                               retry fails is lost, and the replay queue waits forever
-Pop and issue move on         A retry issued in the cycle of a pop is issued again in   ``model_retry_pop_and_issue``
+Pop and issue move on         A retry issued in the cycle of a pop is issued again in   ``replay_queue_amo_stream``
                               the next cycle and reaches S2 after the first copy has
                               emptied the queue
 ============================= ========================================================= ==========================================
@@ -464,7 +464,9 @@ The times are those of the checker on two threads. With the generation and compi
 every checker, and the mesh models of the router chapter, ``make model`` takes about six
 minutes.
 
-The models leave out LR/SC, the walker, tag parity, ECC and poison, the missed bit, kills,
+The pipeline model releases an MSHR with its last replay, so it leaves out the release of an
+MSHR whose queue has replayed while a request of its line is in S2 (section Misses). The models
+leave out LR/SC, the walker, tag parity, ECC and poison, the missed bit, kills,
 response backpressure, more than one set, and more than one row per line. The words of a row,
 the other half of a line and the late write-back of a bad word found by a load are therefore
 not modelled, and the AMO of the pipeline model is an increment, so the operations of the AMO
