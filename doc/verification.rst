@@ -252,6 +252,11 @@ Targets).
    * - ``top-latency``, ``top-fairness``, ``top-barrier``, ``top-triad``
      - full
      - Target measurements (below). The programs also check their data.
+   * - ``top-fairness_cold``, ``top-fairness_cold-reduced``
+     - full, reduced
+     - The fairness measurement beside streams to one line that start while the line is
+       absent from its slice (section Targets). The program checks its data on both builds,
+       and the figures of the full build are judged as targets.
    * - ``top-reset_cluster``, ``top-reset_cluster-s2``
      - full
      - Three rounds of register and window traffic, each interrupted by 16
@@ -1354,6 +1359,38 @@ by ``make test-top2x2`` (2 x 2 top chapter, section Release time).
        its value less the old value it returned), and results 8 and 9 give the number
        of AMOs of each dense mix. The scoreboard checks the old value of every AMO
        against the reference model.
+   * - fairness beside streams to one absent line, at most 64
+       (``target-fairness_cold_load``, ``target-fairness_cold_store``,
+       ``target-fairness_cold_lrsc``, ``target-fairness_cold_amo_line``,
+       ``target-fairness_cold_amo_word``, ``target-fairness_cold_amo_own``)
+     - ``fairness_cold``
+     - Thread 3 (quad 0) times 100 loads of its own line as in ``fairness``, 300 cycles
+       after the other 31 threads have been started on one line of the same slice. The
+       timed code starts a 32-byte fetch block, and the cost of a ``rdcycle`` pair is the
+       least of eight. Before
+       every run thread 3 writes the line's start values and removes it with ``cbo.flush``
+       and FENCE, and the others wait at a flag in another slice, so the stream starts
+       while the line is absent, fills its MSHR queue and passes on to the replay queue.
+       The six phases are loads of every word with four in flight, 16 ``sh`` to the
+       thread's own halfword a round between loads of it and of other words, ``lr.d`` and
+       ``sc.d`` increments of word 0 each behind loads of words 1 and 2, ``amoadd.d`` to the
+       even words and ``amoswap.d`` to the odd ones, ``amoadd.w`` of 1 to one 32-bit word
+       with four in flight, and the AMOs of the fourth phase again in slice 0, thread 3's
+       own. The first five use slice 7. Each phase runs four times, with zero to three
+       turns of an idle loop at the start of every round of a thread, because whether a
+       stream keeps the replay queue occupied depends on its timing. Results 0 to 5 hold
+       the worst load of each phase and results 6 to 29 that of each run.
+
+       After each run thread 3 checks the line against what the others record: the sums of
+       the loads, each thread's halfword against its last store and the other halfwords
+       zero, the counter against the successful SCs (at least one), the even words against
+       the sum of the adds, the odd words against the swapped values less the old values
+       returned, and the 32-bit counter against the number of its AMOs, with the word beside
+       it unchanged. Each streaming thread checks its own halfword after its stores, that
+       every halfword it loads is zero or a value of its owner, that the loads ahead of its
+       LRs return their start values, and that its successful SCs and the old values of its
+       ``amoadd.w`` rise. The program fails when a check fails or a phase exceeds 64 cycles.
+       The reduced build runs it with 7 streaming threads in slice 1 and slice 0.
    * - triad bandwidth, at least 32 bytes a cycle (``target-triad``)
      - ``triad``
      - 32 threads run triad on private vectors of 1,344 doubles each (three
