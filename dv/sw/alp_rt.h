@@ -49,6 +49,22 @@ static inline uint64_t alp_rdcycle(void) {
   return c;
 }
 
+// The cost of a back-to-back rdcycle pair, the least of eight. A single pair can straddle a
+// fetch or a stall and read several cycles more, which would hide as much of a timed wait.
+static inline uint64_t alp_rdcycle_cost(void) {
+  uint64_t least = ~0ull;
+  for (unsigned s = 0; s < 8; s++) {
+    uint64_t first, second;
+    __asm__ volatile(
+        ".balign 32\n"
+        "rdcycle %0\n"
+        "rdcycle %1\n"
+        : "=&r"(first), "=&r"(second));
+    if (second - first < least) least = second - first;
+  }
+  return least;
+}
+
 static inline void alp_fence(void) { __asm__ volatile("fence rw, rw" ::: "memory"); }
 
 // provided by every test program; returns 0 for a pass, else a failure code

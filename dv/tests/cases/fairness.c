@@ -33,9 +33,8 @@ int alp_main(unsigned tid) {
   alp_barrier(0);
 
   if (tid == PROBE) {
-    uint64_t first, second, worst = 0, total = 0;
-    __asm__ volatile("rdcycle %0\nrdcycle %1\n" : "=r"(first), "=r"(second));
-    uint64_t overhead = second - first;
+    uint64_t worst = 0, total = 0;
+    uint64_t overhead = alp_rdcycle_cost();
     uint64_t settle = alp_rdcycle() + 200;
     while (alp_rdcycle() < settle) {
     }

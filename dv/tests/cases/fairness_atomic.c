@@ -193,9 +193,7 @@ int alp_main(unsigned tid) {
   alp_barrier(0);
 
   if (tid == PROBE) {
-    uint64_t first, second;
-    __asm__ volatile("rdcycle %0\nrdcycle %1\n" : "=r"(first), "=r"(second));
-    uint64_t overhead = second - first;
+    uint64_t overhead = alp_rdcycle_cost();
     for (unsigned m = 0; m < MIXES; m++) {
       *mix = m;
       alp_fence();

@@ -345,21 +345,6 @@ static void prepare(unsigned p) {
   alp_fence();
 }
 
-// The timed code starts a 32-byte fetch block, so that no fetch falls between the reads.
-static uint64_t read_cost(void) {
-  uint64_t least = ~0ull;
-  for (unsigned s = 0; s < 8; s++) {
-    uint64_t first, second;
-    __asm__ volatile(
-        ".balign 32\n"
-        "rdcycle %0\n"
-        "rdcycle %1\n"
-        : "=&r"(first), "=&r"(second));
-    if (second - first < least) least = second - first;
-  }
-  return least;
-}
-
 static uint64_t worst_wait(volatile uint64_t *line, uint64_t overhead) {
   uint64_t worst = 0;
   for (unsigned s = 0; s < SAMPLES; s++) {
@@ -442,7 +427,7 @@ int alp_main(unsigned tid) {
   uint64_t overhead = 0, worst[PHASES] = {0};
   int errors = 0;
   if (tid == PROBE) {
-    overhead = read_cost();
+    overhead = alp_rdcycle_cost();
     probe_line(P_LOAD)[0] = 1;
     probe_line(P_AMO_OWN)[0] = 2;
     alp_fence();

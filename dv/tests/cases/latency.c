@@ -22,9 +22,8 @@ static void link(uint64_t *chain, unsigned tag, unsigned stride) {
 #define LD64 LD8 LD8 LD8 LD8 LD8 LD8 LD8 LD8
 
 static uint64_t chase(uint64_t p, uint64_t *overhead) {
-  uint64_t start, end, first, second;
-  __asm__ volatile("rdcycle %0\nrdcycle %1\n" : "=r"(first), "=r"(second));
-  *overhead = second - first;
+  uint64_t start, end;
+  *overhead = alp_rdcycle_cost();
   __asm__ volatile(
       "rdcycle %1\n" LD64
       "addi %2, %0, 0\n"

@@ -32,9 +32,7 @@ static volatile uint64_t *data(unsigned index) {
 
 // load-to-use of single loads to the east neighbor, worst and best
 static int probe(unsigned tid, unsigned first, uint64_t *worst, uint64_t *best) {
-  uint64_t a, b;
-  __asm__ volatile("rdcycle %0\nrdcycle %1\n" : "=r"(a), "=r"(b));
-  uint64_t overhead = b - a;
+  uint64_t overhead = alp_rdcycle_cost();
   int errors = 0;
   *worst = 0;
   *best = ~0ull;
