@@ -1068,6 +1068,281 @@ void t_replay_queue_failed_retry(SliceTb &tb) {
   tb.mem_delay_max = 6;
 }
 
+// a watcher of internal signals for the length of one test
+struct Probe {
+  SliceTb &tb;
+  Probe(SliceTb &t, std::function<void()> fn) : tb(t) { tb.probe = std::move(fn); }
+  ~Probe() { tb.probe = nullptr; }
+};
+
+uint32_t line_of(uint32_t a) { return (a & 0x1FFFFF) >> 6; }
+
+void set_delay(SliceTb &tb, int d) { tb.mem_delay_min = tb.mem_delay_max = d; }
+
+void default_delay(SliceTb &tb) {
+  tb.mem_delay_min = 2;
+  tb.mem_delay_max = 6;
+}
+
+// Takes all eight MSHRs. MSHR 0 loads the second half of a line in bank 7 that returns after
+// `fast` cycles, so the load is answered from the second beat and the MSHR is released in the
+// next cycle. Three more reads go out with `slow` cycles, and the last four MSHRs wait for read
+// credits, which return only with fill beats.
+uint32_t busy_mshrs(SliceTb &tb, int tag, int fast, int slow) {
+  uint32_t f = line_addr(tag, 15);
+  tb.preload_line(f);
+  set_delay(tb, fast);
+  tb.issue(mk(LOAD, OWN, f + 40));
+  tb.idle(8);
+  set_delay(tb, slow);
+  for (int i = 0; i < 7; i++) {
+    uint32_t l = line_addr(tag + 1 + i, 8 + i);
+    tb.preload_line(l);
+    tb.issue(mk(LOAD, OWN, l));
+  }
+  return f;
+}
+
+// A miss waits in the replay queue for an MSHR, with `ahead` requests of its line behind it,
+// and a load or AMO of the line is offered a swept number of cycles later. At some point of the
+// sweep the request joins the queue while the pass that the freed MSHR kicks is in flight, and
+// the head is popped in the cycle the retry of the joined entry is issued. An AMO in S1 delays
+// the head's retry by a cycle, so the AMO meets the pop only with a request ahead of it. The
+// joined entry must be retried once: a doubled load answers twice, and a doubled AMO answers
+// twice and adds twice.
+void t_rq_pass_join(SliceTb &tb) {
+  int joined = 0;
+  uint64_t pass_start = 0;
+  uint64_t pushed_at[4] = {};
+  Probe probe(tb, [&] {
+    auto *rp = tb.top->rootp;
+    if (rp->alp_slice__DOT__act_to_rq)
+      pushed_at[(rp->alp_slice__DOT__rq_head_idx + rp->alp_slice__DOT__rq_count) & 3] = tb.cycle;
+    if (rp->alp_slice__DOT__s0_rq && rp->alp_slice__DOT__rq_head_due) pass_start = tb.cycle;
+    if (rp->alp_slice__DOT__s0_rq && rp->alp_slice__DOT__act_rq_pop &&
+        pushed_at[rp->alp_slice__DOT__rq_next_idx] >= pass_start)
+      joined++;
+  });
+
+  int tag = 3000;
+  for (int amo = 0; amo < 2; amo++) {
+    for (int ahead = 0; ahead < 2; ahead++) {
+      int before = joined;
+      for (int delay = 0; delay < 40; delay++, tag++) {
+        busy_mshrs(tb, tag, 40, 200);
+        uint32_t a = line_addr(tag, 24);
+        tb.preload_line(a);
+        tb.issue(mk(LOAD, OWN, a + 16));
+        if (ahead) tb.issue(mk(LOAD, REMOTE, a + 24));
+        tb.idle(delay);
+        int id = tb.issue(amo ? amo_req(REMOTE, a + 8, 0x1001 * uint64_t(delay + 1), ADD) : mk(LOAD, REMOTE, a + 8));
+        default_delay(tb);
+        tb.drain();
+        tb.expect_true(tb.result(id).done, "request that joined a pass never answered");
+        tb.issue(mk(LOAD, OWN, a + 8));
+        tb.issue(mk(CBO_FLUSH, OWN, a));
+        tb.drain();
+        tb.expect_true(tb.bank_matches(a), "line differs from the model after a request joined a pass");
+      }
+      std::string name = std::string("pops beside the retry of a joined ") + (amo ? "AMO" : "load") +
+                         (ahead ? ", one ahead" : "");
+      tb.stats[name] = uint64_t(joined - before);
+      if (amo == ahead) tb.expect_true(joined > before, "no pop in the cycle the retry of a joined entry was issued");
+    }
+  }
+}
+
+// Answers to another quad are held off by the port, so the response queue is nearly full when
+// a pass over four loads starts. Each retry must wait until the queue can take its answer
+// beside every answer in flight. First the loads wait for an MSHR and the pass moves them into
+// its queue. Then three loads wait behind a cbo.clean that lacks a held-acknowledgment entry,
+// hit, and answer inside the pass.
+void t_rq_pass_response_full(SliceTb &tb) {
+  uint32_t z = line_addr(3200, 40);
+  uint32_t y = line_addr(3201, 41);
+  uint32_t held[2] = {line_addr(3202, 42), line_addr(3203, 43)};
+  uint32_t y2 = line_addr(3204, 44);
+  for (uint32_t a : {z, held[0], held[1], y2}) {
+    tb.preload_line(a);
+    tb.issue(mk(LOAD, OWN, a));
+  }
+  tb.preload_line(y);
+  for (uint32_t a : {held[0], held[1], y2}) tb.issue(mk(STORE, OWN, a + 8, a));
+  tb.drain();
+
+  int waits = 0;
+  Probe probe(tb, [&] {
+    auto *rp = tb.top->rootp;
+    int inflight = rp->alp_slice__DOT__rq_inflight_r;
+    bool due = rp->alp_slice__DOT__rq_head_due || (inflight != 0 && inflight != rp->alp_slice__DOT__rq_count);
+    if (due && !rp->alp_slice__DOT__rsp_room) waits++;
+  });
+
+  // four loads wait for an MSHR
+  busy_mshrs(tb, 3210, 80, 300);
+  tb.rsp_ready_pct = 0;
+  for (int i = 0; i < 6; i++) tb.issue(mk(LOAD, REMOTE + i, z + 8 * uint32_t(i)));
+  std::vector<int> loads;
+  for (int i = 0; i < 4; i++) loads.push_back(tb.issue(mk(LOAD, 16 + i, y + 8 * uint32_t(i))));
+  tb.idle(4);
+  tb.expect_true(tb.top->rootp->alp_slice__DOT__rq_count == 4, "four loads not in the replay queue");
+  tb.idle(120);
+  tb.expect_true(waits > 0, "pass over loads waiting for an MSHR never waited for the response queue");
+  tb.expect_true(tb.top->rootp->alp_slice__DOT__rq_count == 0, "pass over loads waiting for an MSHR stopped");
+  tb.stats["retry cycles waiting for the response queue, misses"] = uint64_t(waits);
+  tb.rsp_ready_pct = 100;
+  default_delay(tb);
+  tb.drain();
+  for (int id : loads) tb.expect_true(tb.result(id).done, "load of the pass never answered");
+
+  // three loads behind a cbo.clean
+  tb.hold_writes = true;
+  for (uint32_t a : held) tb.issue(mk(CBO_CLEAN, OWN, a));
+  tb.idle(10);
+  tb.rsp_ready_pct = 0;
+  for (int i = 0; i < 6; i++) tb.issue(mk(LOAD, REMOTE + i, z + 8 * uint32_t(i)));
+  int clean = tb.issue(mk(CBO_CLEAN, 20, y2));
+  loads.clear();
+  for (int i = 0; i < 3; i++) loads.push_back(tb.issue(mk(LOAD, 21 + i, y2 + 8 * uint32_t(i))));
+  tb.idle(10);
+  tb.expect_true(tb.top->rootp->alp_slice__DOT__rq_count == 4, "cbo.clean and three loads not in the replay queue");
+  int before = waits;
+  tb.hold_writes = false;
+  tb.idle(60);
+  tb.expect_true(waits > before, "pass over hits never waited for the response queue");
+  tb.stats["retry cycles waiting for the response queue, hits"] = uint64_t(waits - before);
+  tb.rsp_ready_pct = 100;
+  tb.drain();
+  tb.expect_true(tb.result(clean).done, "cbo.clean of the pass never answered");
+  for (int id : loads) tb.expect_true(tb.result(id).done, "load of the pass never answered");
+}
+
+// 31 sources store to one line, load it, add to it and write it back with cbo.clean, and the
+// bank acknowledges write-backs late. A cbo.clean that finds both held-acknowledgment entries
+// busy waits in the replay queue, and the later requests of the line queue behind it. The
+// model checks every answer against the order of acceptance, and the queue must empty once the
+// stream stops.
+void t_rq_cbo_stream(SliceTb &tb) {
+  const int kCount = 600, kEmptyBound = 400;
+  uint32_t a = line_addr(3300, 45);
+  tb.preload_line(a);
+  tb.issue(mk(LOAD, OWN, a));
+  tb.drain();
+  tb.write_ack_extra = 30;
+  uint64_t busy = 0;
+  Probe probe(tb, [&] {
+    if (tb.top->rootp->alp_slice__DOT__rq_count) busy++;
+  });
+  uint64_t start = tb.cycle;
+  for (int n = 0; n < kCount; n++) {
+    int src = 1 + n % 31;
+    switch (n % 4) {
+      case 0: tb.issue(mk(STORE, src, a + 8 * uint32_t(n % 8), uint64_t(n) * 0x100010001ull)); break;
+      case 1: tb.issue(mk(LOAD, src, a + 8 * uint32_t((n + 3) % 8))); break;
+      case 2: tb.issue(amo_req(src, a + 8 * uint32_t((n + 6) % 8), uint64_t(n), ADD)); break;
+      default: tb.issue(mk(CBO_CLEAN, src, a)); break;
+    }
+  }
+  uint64_t span = tb.cycle - start;
+  int wait = 0;
+  while (tb.top->rootp->alp_slice__DOT__rq_count && wait < kEmptyBound) {
+    tb.step();
+    wait++;
+  }
+  tb.stats["cbo stream, percent of cycles with the replay queue busy"] = busy * 100 / span;
+  tb.stats["cbo stream, cycles to an empty replay queue"] = uint64_t(wait);
+  tb.expect_true(busy > 0, "no request of the cbo stream waited in the replay queue");
+  tb.expect_true(tb.top->rootp->alp_slice__DOT__rq_count == 0, "replay queue not empty after the cbo stream");
+  tb.drain();
+  tb.write_ack_extra = 0;
+  tb.issue(mk(CBO_FLUSH, OWN, a));
+  tb.drain();
+  tb.expect_true(tb.bank_matches(a), "line written back after the cbo stream differs from the model");
+}
+
+// A lone load miss is answered from its fill beat, so its MSHR has an empty queue once the
+// second beat writes the tags. Loads of the line offered one a cycle from a point swept across
+// the fill include one that enters S0 right behind the second beat and compares its tags before
+// they are written. It must queue behind the MSHR, so the line is fetched once and held in one
+// way, which the one-hot hit assertion checks at the next lookup.
+void t_mshr_fill_pass_over(SliceTb &tb) {
+  bool beat_before = false;
+  int behind = 0, drained_miss = 0;
+  Probe probe(tb, [&] {
+    auto *rp = tb.top->rootp;
+    if (beat_before && rp->alp_slice__DOT__req_fire) behind++;
+    beat_before = rp->alp_slice__DOT__s0_fill && rp->alp_slice__DOT__fillq_half;
+    if (rp->alp_slice__DOT__s2_live && rp->alp_slice__DOT__s2_mem && rp->alp_slice__DOT__mshr_match &&
+        rp->alp_slice__DOT__mshr_match_drained && !rp->alp_slice__DOT__s2_hit_any)
+      drained_miss++;
+  });
+  set_delay(tb, 6);
+  for (int d = 0; d < 20; d++) {
+    uint32_t a = line_addr(3500 + d, 50 + d % 4);
+    tb.preload_line(a);
+    tb.issue(mk(LOAD, OWN, a + (d & 1 ? 40 : 8)));
+    tb.idle(d);
+    for (int i = 0; i < 4; i++) tb.issue(mk(LOAD, 2 + i, a + 8 * uint32_t(i)));
+    tb.drain();
+    tb.issue(mk(LOAD, OWN, a + 56));
+    tb.drain();
+    tb.expect_true(tb.line_reads[line_of(a)] == 1, "line fetched twice around its second fill beat");
+  }
+  default_delay(tb);
+  tb.stats["loads right behind a second fill beat"] = uint64_t(behind);
+  tb.stats["misses beside a drained MSHR, fill"] = uint64_t(drained_miss);
+  tb.expect_true(behind > 0 && drained_miss > 0, "no load entered S0 right behind the second beat of a lone miss");
+}
+
+// The last request queued behind a miss is a cbo.flush, whose replay removes the line and
+// empties the queue. A load of the line offered at a point swept across the fill reaches S2 in
+// the cycle after that replay and misses while the MSHR is drained. It must queue behind the
+// MSHR, whose replay of it fetches the line again, and its answer sets missed. When the last
+// queued request is a load instead, a load that hits in the cycle the MSHR is released is
+// answered with missed clear.
+void t_mshr_flush_pass_over(SliceTb &tb) {
+  std::vector<uint64_t> miss_at, hit_at;
+  Probe probe(tb, [&] {
+    auto *rp = tb.top->rootp;
+    if (rp->alp_slice__DOT__s2_live && rp->alp_slice__DOT__s2_mem && rp->alp_slice__DOT__mshr_match &&
+        rp->alp_slice__DOT__mshr_match_drained)
+      (rp->alp_slice__DOT__s2_hit_any ? hit_at : miss_at).push_back(tb.cycle);
+  });
+  set_delay(tb, 6);
+  int flushed = 0, released = 0;
+  for (int flush = 1; flush >= 0; flush--) {
+    for (int d = 0; d < 20; d++) {
+      uint32_t a = line_addr(3600 + 20 * flush + d, 54 + d % 4);
+      tb.preload_line(a);
+      uint64_t refetches = tb.stats["refetches"];
+      tb.issue(mk(LOAD, OWN, a + 8));
+      tb.issue(flush ? mk(CBO_FLUSH, REMOTE, a) : mk(LOAD, REMOTE, a + 16));
+      tb.idle(d);
+      int x = tb.issue(mk(LOAD, 3, a + 24));
+      tb.drain();
+      const Expect &e = tb.result(x);
+      auto &at = flush ? miss_at : hit_at;
+      if (std::find(at.begin(), at.end(), e.accept_cycle + 2) == at.end()) continue;
+      if (flush) {
+        flushed++;
+        tb.expect_true(e.done && e.missed_seen, "load behind the replay of a cbo.flush answered with missed clear");
+        tb.expect_true(tb.stats["refetches"] == refetches + 1 && tb.line_reads[line_of(a)] == 2,
+                       "line not fetched again once for the load behind the replay of a cbo.flush");
+      } else {
+        released++;
+        tb.expect_true(e.done && !e.missed_seen, "hit in the cycle its MSHR is released answered with missed set");
+        tb.expect_true(tb.line_reads[line_of(a)] == 1,
+                       "line fetched again for a hit in the cycle its MSHR is released");
+      }
+    }
+  }
+  default_delay(tb);
+  tb.stats["loads behind the replay of a cbo.flush"] = uint64_t(flushed);
+  tb.stats["hits in the cycle an MSHR is released"] = uint64_t(released);
+  tb.expect_true(flushed > 0, "no load reached S2 in the cycle after the replay of a cbo.flush");
+  tb.expect_true(released > 0, "no load hit in the cycle its MSHR was released");
+}
+
 void t_scrub_beside_amo(SliceTb &tb) {
   // a load behind an AMO writes a corrected word back late and counts it at once
   uint32_t a = line_addr(2300, 40);
@@ -1389,6 +1664,11 @@ int main(int argc, char **argv) {
       {"replay_queue_failed_retry", t_replay_queue_failed_retry},
       {"mshr_stream_release", t_mshr_stream_release},
       {"partition_beside_stream", t_partition_beside_stream},
+      {"rq_pass_join", t_rq_pass_join},
+      {"rq_pass_response_full", t_rq_pass_response_full},
+      {"rq_cbo_stream", t_rq_cbo_stream},
+      {"mshr_fill_pass_over", t_mshr_fill_pass_over},
+      {"mshr_flush_pass_over", t_mshr_flush_pass_over},
       {"scrub_beside_amo", t_scrub_beside_amo},
       {"amo_series_ecc", t_amo_series_ecc},
       {"late_stream_internal", t_late_stream_internal},

@@ -208,6 +208,7 @@ void SliceTb::reset() {
   outstanding_.clear();
   kill_next_ = 0;
   rq_pass_popped_ = false;
+  line_reads.clear();
   k_target = k_scratch = 0;
   for (auto &v : resv_valid_) v = false;
   for (auto &v : mesh_valid_) v = false;
@@ -579,7 +580,10 @@ void SliceTb::step() {
     }
     int span = mem_delay_max - mem_delay_min + 1;
     m.ready = cycle + mem_delay_min + (rng() % span) + (m.we ? write_ack_extra : 0);
-    if (!m.we && (m.row & 1) == 0) presence.read_issued(m.row >> 1, cycle);
+    if (!m.we && (m.row & 1) == 0) {
+      presence.read_issued(m.row >> 1, cycle);
+      line_reads[m.row >> 1]++;
+    }
     int bank = (m.row >> 1) & 7;
     if (!bank_q_[bank].empty() && bank_q_[bank].back().ready > m.ready) m.ready = bank_q_[bank].back().ready;
     bank_q_[bank].push_back(m);
@@ -608,6 +612,7 @@ void SliceTb::step() {
   if (rp->alp_slice__DOT__s3_valid_r) stats["amo writes"]++;
   if (rp->alp_slice__DOT__u_walker__DOT__i_op_abort && rp->alp_slice__DOT__u_walker__DOT__i_op_done)
     stats["walker aborts"]++;
+  if (probe) probe();
 
   top->i_clk = 1;
   top->eval();

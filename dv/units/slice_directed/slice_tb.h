@@ -154,6 +154,12 @@ class SliceTb {
   // path counters, printed with +stats
   std::map<std::string, uint64_t> stats;
 
+  // reads of the first row of each line since reset
+  std::map<uint32_t, int> line_reads;
+
+  // called once a cycle before the clock edge, with the inputs of the cycle applied
+  std::function<void()> probe;
+
  private:
   void apply(Expect &e);
   VlUnpacked<QData, 128> &ram_col(int way, int col);
