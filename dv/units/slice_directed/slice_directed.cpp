@@ -1260,6 +1260,77 @@ void t_rq_cbo_stream(SliceTb &tb) {
   tb.expect_true(tb.bank_matches(a), "line written back after the cbo stream differs from the model");
 }
 
+// Two misses wait in the replay queue for an MSHR. The port holds off answers until the
+// response queue is full, so the pass that the freed MSHR kicks starts only after the MSHR's
+// pop and release are over. The head takes the MSHR and the miss behind it fails, and no
+// second pass may run before another event. Then three misses wait, and the release of a held
+// acknowledgment kicks one pass in which the head fails, with the port closed for three cycles.
+void t_rq_pass_fail(SliceTb &tb) {
+  const int kSlow = 400;
+  uint32_t z = line_addr(3400, 40);
+  uint32_t dirty = line_addr(3401, 47);
+  for (uint32_t a : {z, dirty}) {
+    tb.preload_line(a);
+    tb.issue(mk(LOAD, OWN, a));
+  }
+  tb.issue(mk(STORE, OWN, dirty + 8, 0x5A5A));
+  tb.drain();
+
+  int passes = 0, closed = 0;
+  Probe probe(tb, [&] {
+    auto *rp = tb.top->rootp;
+    if (rp->alp_slice__DOT__s0_rq && rp->alp_slice__DOT__rq_head_due) passes++;
+    if (rp->alp_slice__DOT__rq_go) closed++;
+  });
+  auto *rp = tb.top->rootp;
+
+  busy_mshrs(tb, 3410, 80, kSlow);
+  std::vector<int> misses;
+  uint32_t miss[4];
+  for (int i = 0; i < 4; i++) {
+    miss[i] = line_addr(3420 + i, 24 + i);
+    tb.preload_line(miss[i]);
+  }
+  for (int i = 0; i < 2; i++) misses.push_back(tb.issue(mk(LOAD, OWN, miss[i])));
+  tb.idle(10);
+  tb.rsp_ready_pct = 0;
+  for (int i = 0; i < 7; i++) tb.issue(mk(LOAD, REMOTE, z + 8 * uint32_t(i)));
+  tb.idle(100);
+  tb.expect_true((rp->alp_slice__DOT__u_mshr__DOT__valid_r & 1) == 0, "MSHR of the fast line not released");
+  tb.expect_true(rp->alp_slice__DOT__rq_count == 2, "two misses not waiting in the replay queue");
+
+  // one freed MSHR, one pass
+  int p0 = passes, c0 = closed;
+  tb.rsp_ready_pct = 100;
+  tb.idle(60);
+  tb.stats["passes after one freed MSHR"] = uint64_t(passes - p0);
+  tb.stats["closed cycles after one freed MSHR"] = uint64_t(closed - c0);
+  tb.expect_true(passes - p0 == 1, "replay queue retried again after its pass with nothing freed");
+  tb.expect_true(closed - c0 == 2, "pass over two misses did not close the port for two cycles");
+  tb.expect_true(rp->alp_slice__DOT__rq_count == 1 && !tb.result(misses[1]).done, "second miss left the queue");
+
+  // a head that fails with two misses behind it
+  set_delay(tb, 4);
+  tb.hold_writes = true;
+  int clean = tb.issue(mk(CBO_CLEAN, OWN, dirty));
+  for (int i = 2; i < 4; i++) misses.push_back(tb.issue(mk(LOAD, OWN, miss[i])));
+  tb.idle(30);
+  tb.expect_true(rp->alp_slice__DOT__rq_count == 3, "three misses not waiting in the replay queue");
+  p0 = passes;
+  c0 = closed;
+  tb.hold_writes = false;
+  tb.idle(40);
+  tb.stats["passes after a released acknowledgment"] = uint64_t(passes - p0);
+  tb.stats["closed cycles after a released acknowledgment"] = uint64_t(closed - c0);
+  tb.expect_true(tb.result(clean).done, "cbo.clean not answered");
+  tb.expect_true(passes - p0 == 1, "replay queue not retried once after a released acknowledgment");
+  tb.expect_true(closed - c0 == 3, "failing pass over three misses did not close the port for three cycles");
+
+  default_delay(tb);
+  tb.drain();
+  for (int id : misses) tb.expect_true(tb.result(id).done, "miss of the replay queue never answered");
+}
+
 // A lone load miss is answered from its fill beat, so its MSHR has an empty queue once the
 // second beat writes the tags. Loads of the line offered one a cycle from a point swept across
 // the fill include one that enters S0 right behind the second beat and compares its tags before
@@ -1667,6 +1738,7 @@ int main(int argc, char **argv) {
       {"rq_pass_join", t_rq_pass_join},
       {"rq_pass_response_full", t_rq_pass_response_full},
       {"rq_cbo_stream", t_rq_cbo_stream},
+      {"rq_pass_fail", t_rq_pass_fail},
       {"mshr_fill_pass_over", t_mshr_fill_pass_over},
       {"mshr_flush_pass_over", t_mshr_flush_pass_over},
       {"scrub_beside_amo", t_scrub_beside_amo},
