@@ -616,6 +616,8 @@ module alp_slice
   logic act_to_rq;
   logic act_rq_pop;
   logic act_rq_fail;
+  logic [RQ_W:0] rq_inflight_next;
+  logic rq_kick_set;
 
   // outcomes by kind
   logic s2_is_replay;
@@ -637,6 +639,17 @@ module alp_slice
   assign act_to_rq = s2_valid_r && (s2_op_r.kind == OP_REQ) && act.retry;
   assign act_rq_pop = s2_is_rq && act.done;
   assign act_rq_fail = s2_is_rq && !act.done;
+
+  // a failed retry leaves the head in place and makes every retry behind it stale,
+  // including one issued in this cycle
+  assign rq_inflight_next = act_rq_fail ? '0 :
+      rq_inflight_r + (RQ_W + 1)'(s0_rq) - (RQ_W + 1)'(act_rq_pop);
+
+  // A pop kicks only when no live retry is left, and a push only into an empty queue. A pass
+  // retries every entry it finds, so a pop or push inside it would only repeat a failed pass
+  // with nothing freed. The last pop still kicks, for entries pushed after the last issue.
+  assign rq_kick_set = mshr_kick || (act_to_rq && !rq_valid) ||
+                       (act_rq_pop && (rq_inflight_next == '0));
 
   alp_slice_rq #(
     .DEPTH(RQ_DEPTH),
@@ -1015,17 +1028,13 @@ module alp_slice
       if (s0_rq && rq_head_due) begin
         rq_kick_r <= 1'b0;
       end
-      if (act_to_rq || act_rq_pop || mshr_kick) begin
+      if (rq_kick_set) begin
         rq_kick_r <= 1'b1;
       end
 
-      // a failed retry leaves the head in place and makes every retry behind it stale,
-      // including one issued in this cycle
+      rq_inflight_r <= rq_inflight_next;
       if (act_rq_fail) begin
-        rq_inflight_r <= '0;
         rq_gen_r <= rq_gen_r + 1'b1;
-      end else begin
-        rq_inflight_r <= rq_inflight_r + (RQ_W + 1)'(s0_rq) - (RQ_W + 1)'(act_rq_pop);
       end
 
       // evict queue
