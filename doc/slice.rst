@@ -148,31 +148,48 @@ finds no free MSHR, a full MSHR queue, or an older request for its line in the r
 in the replay queue. ``o_req_ready`` falls when the replay queue or the response queue could not
 take every request in flight, so S1 is never held.
 
-The replay queue is retried in passes. A pass starts with a retry of the head after any event
-that can free a resource: a push or pop of the replay queue, a freed MSHR or MSHR queue entry, a
-freed evict-queue or victim-buffer entry, or a released held acknowledgment. While the retry of
-the head is in flight, the entries behind it are retried in the following cycles, one a cycle
-and in queue order, until every entry has a retry in flight. Entries pushed during the pass are
-retried in turn. The entry retried next is the one at the head plus the number of retries in
-flight. ``o_req_ready`` is low in every cycle in which a retry is issued or due, so the port
-accepts nothing while a pass issues its retries. Requests that are already in S1 or S2 when the
-pass starts can still join the queue, and they are retried in the same pass. Like every internal
-operation, a retry waits one cycle behind a late write, so a pass of AMOs issues one retry every
-two cycles.
+The replay queue is retried in passes. A pass starts with a retry of the head after a kick.
+Every event that can free a resource sets the kick: a freed MSHR or MSHR queue entry, a freed
+evict-queue or victim-buffer entry, or a released held acknowledgment. A push sets it only when
+the queue was empty, and a pop only when no retry of the pass is left in flight after it. The
+kick is cleared when the retry of the head is issued. While that retry is in flight, the entries
+behind it are retried in the following cycles, one a cycle and in queue order, until every entry
+has a retry in flight. Entries pushed during the pass are retried in turn, and the last pop of
+the pass kicks again for an entry pushed after the last retry was issued. The entry retried next
+is the one at the head plus the number of retries in flight, and a pop and an issue in the same
+cycle leave that number unchanged (``rq_pass_join``). ``o_req_ready`` is low in every cycle in
+which a retry is issued or due, so the port accepts nothing while a pass issues its retries.
+Requests that are already in S1 or S2 when the pass starts can still join the queue, and they
+are retried in the same pass. Like every internal operation, a retry waits one cycle behind a
+late write, so a pass of AMOs issues one retry every two cycles. A retry is issued only while
+the response queue can take an answer beside every operation in S1, S2 and the hold register,
+and otherwise the pass waits (``rq_pass_response_full``).
 
 Retries leave S2 in queue order, so the retry in S2 that is not stale is always that of the head.
 If it succeeds, the head is popped. If it fails, the head stays in place and a 2-bit generation
 number of the queue advances. Every retry carries the generation in force when it was issued,
 and a retry with an older one is dropped in S2 without an answer or any change of state, like a
-stale MSHR replay. The next pass starts from the head after the next event. A request therefore
-leaves the replay queue only when it succeeds, and requests to one line keep their order. A pass
-empties the queue unless a retry fails, so the requests of a stream to one line hit one a cycle
-once the line is filled and the queues have drained. In ``make test-slice-directed``, 31 sources
-that offer AMOs, or AMOs mixed with loads and stores, every cycle to one line that is absent at
-the start are accepted one a cycle from 100 cycles after the first answer until 1,500 cycles
-after it (``replay_queue_amo_stream`` and ``replay_queue_mixed_stream``), and the last 300 of 600
-AMOs or loads to a line that returns after 4 cycles are accepted in 300 cycles with the MSHR
-released (``mshr_stream_release``).
+stale MSHR replay. The next pass starts from the head after the next event that can free a
+resource, at once if one came while the failed pass was in flight. A pass whose head fails keeps
+``o_req_ready`` low for up to three cycles in which S0 is free for it: the retry of the head and
+two retries behind it, which are then dropped. When the head succeeds and a retry behind it fails, no pass
+follows until the next such event (``rq_pass_fail``). A request therefore leaves the replay queue
+only when it succeeds, and requests to one line keep their order.
+
+A pass empties the queue unless a retry fails, so the requests of a stream of loads, stores, LR,
+SC and AMOs to one line hit one a cycle once the line is filled and the queues have drained. In
+``make test-slice-directed``, 31 sources that offer AMOs, or AMOs mixed with loads and stores,
+every cycle to one line that is absent at the start are accepted one a cycle from 100 cycles
+after the first answer until 1,500 cycles after it (``replay_queue_amo_stream`` and
+``replay_queue_mixed_stream``), and the last 300 of 600 AMOs or loads to a line that returns
+after 4 cycles are accepted in 300 cycles with the MSHR released (``mshr_stream_release``).
+
+A ``cbo.clean`` or ``cbo.flush`` of a dirty line that finds no free evict-queue or
+held-acknowledgment entry fails its retries until one is freed, as a miss waits for its fill,
+and the requests of its line behind it wait with it. A stream that writes one line back with
+``cbo.clean`` while the banks acknowledge write-backs slowly therefore keeps the replay queue
+occupied while it lasts, and the queue empties when the stream stops (``rq_cbo_stream``, busy in
+80 percent of the stream's cycles).
 
 Missed bit
 ~~~~~~~~~~
@@ -180,9 +197,15 @@ Missed bit
 The ``missed`` bit of an answer tells the thread that its load missed (interface chapter,
 section Performance counters). A lookup of a local-memory request counts as a miss when no
 good way of the set hits its line, or when it is queued behind the MSHR of its line. The second
-case includes a line that is valid again while its MSHR still replays its queue, but not a hit
-in the cycle in which the MSHR is released. A request is marked at every lookup that counts as
-a miss, and the mark stays with it while it waits in an MSHR queue or in the replay queue.
+case includes a line that is valid again while its MSHR still replays its queue. In the cycle in
+which an MSHR is released, a request that hits its line is performed and its answer clears the
+bit, while a request whose lookup misses is queued behind the MSHR, which then stays. The latter
+is a request that enters S0 right behind the second fill beat of a lone miss, whose tag compare
+precedes the tag write and whose replay hits, or a request that reaches S2 right behind the
+replay of a queued ``cbo.flush`` that removed the line, whose replay fetches the line again.
+Both are answered with the bit set (``mshr_fill_pass_over`` and ``mshr_flush_pass_over``). A
+request is marked at every lookup that counts as a miss, and the mark stays with it while it
+waits in an MSHR queue or in the replay queue.
 
 The answer of a load, LR or AMO sets ``missed`` exactly when its request is marked. Answers
 from a fill beat and from MSHR replays therefore always set it, and so does a replay-queue
@@ -205,9 +228,9 @@ line has been open since the read. A load, LR or AMO accepted while its line is 
 being fetched must set the bit, and one accepted while its line is settled must clear it.
 Evictions cannot be seen at the ports, so the other loads are not checked, and a set in which
 the directed testbench planted a tag error is not checked either. Every other answer must
-clear the bit. ``make test-slice`` checks between 580 and 760 set bits and between 10 and 105
+clear the bit. ``make test-slice`` checks between 570 and 780 set bits and between 20 and 130
 clear bits of a hit per seed and leaves about 80 percent of the load, LR and AMO answers
-unchecked. ``make test-slice-directed`` checks 826 set and 336 clear. A copy of the slice that
+unchecked. ``make test-slice-directed`` checks 2667 set and 342 clear. A copy of the slice that
 ignores the replay-queue mark failed two of four random seeds of 20,000 cycles and no directed
 test.
 
