@@ -354,10 +354,18 @@ The pipeline model (``alp_slice_pipe.m``) steps the S0 to S3 pipeline cycle by c
 threads issue two loads, stores, AMOs or cbo.flush each to two lines of one set. The model has
 two ways, one MSHR with back-to-back replays and their generation number, the replay queue, one
 victim-buffer entry, the RAM read in S0 with the two history registers, the tag compare in S1
-and the invalidation register. Its AMO reads in S0, answers in S2 and writes in S3. The model
-has the late writes of AMOs and of the stores behind them, the forward from S3 selected by the
-registered way compare of S1, the hold register for a cbo, and the closed request port while an
-internal operation waits.
+and the invalidation register. A fill is one operation that writes the whole line and answers
+a load at the head of the MSHR queue. It adds no hit to the operation behind it, so a lookup
+whose compare preceded the fill's tag write misses. Its AMO reads in S0, answers in S2 and
+writes in S3. The model has the late writes of AMOs and of the stores behind them, the forward
+from S3 selected by the registered way compare of S1, the hold register for a cbo, and the
+closed request port while an internal operation waits.
+
+An MSHR is released in a cycle in which it is in its replay state with an empty queue and no
+request joins it. A request of its line that reaches S2 in that cycle and hits passes over the
+MSHR and is performed. One that misses joins the queue, and its replay fetches the line again
+if the line is absent. The model has a single MSHR, so a request that misses in the cycle of a
+release may take the released MSHR, which stands for another free one.
 
 The replay queue is retried in passes. A kick starts a pass at the head, and the entries behind
 it follow one a cycle without a kick. Every retry carries the queue's generation number, and a
@@ -365,20 +373,31 @@ retry whose generation is not the current one does nothing in S2. A live retry i
 that of the head. It pops the head when it succeeds. When it fails, it advances the generation
 and sets the count of retries in flight to zero, and the next pass waits for a kick. The count
 rises by one for every issue and falls by one for every pop, so a pop and an issue in one cycle
-leave it unchanged and the issue position moves on by one entry. The request port is closed in
-every cycle in which a retry is issued or due, and a retry waits one cycle behind a late write.
-S0 and the port see the replay queue as registered at the start of the cycle, so a retry issued
-in the cycle of a failure is stale, and a kick is seen in the cycle after its event. For the
-other internal operations, S0 uses the state that S2 leaves at the end of the same cycle.
+leave it unchanged and the issue position moves on by one entry. The kick is set by every event
+that can free a resource (an MSHR replay, an MSHR release or a victim-buffer acknowledgment), by
+a push into an empty queue and by a pop that leaves no retry in flight. It is cleared when the
+head's retry is issued. The request port is closed in every cycle in which a retry is issued or
+due, and a retry waits one cycle behind a late write. S0 and the port see the replay queue as
+registered at the start of the cycle, so a retry issued in the cycle of a failure is stale, and
+a kick is seen in the cycle after its event. For the other internal operations, S0 uses the
+state that S2 leaves at the end of the same cycle.
 
 The pipeline model checks that a line is in at most one way, that a valid way holds the latest
 value and that loads and AMOs read it, the per-source order of performed requests, one write a
 cycle on the write port, and deadlock freedom. It also checks that a new request enters S0 only
 while the first replay-queue entry without a retry in flight lacks a resource (an MSHR, room in
 the MSHR queue or the victim-buffer entry). An entry that waits only behind an older request of
-its line is therefore retried before any new request enters. A run fails unless it reaches a
-retry that fails with another retry behind it, and a request that joins the replay queue while
-a pass runs.
+its line is therefore retried before any new request enters. A head whose retry failed must not
+be retried again before an event since its failure, and an MSHR with an empty queue may take in
+only a request that missed. A run fails unless it reaches a retry that fails with another retry
+behind it, a request that joins the replay queue while a pass runs, a hit that passes over an
+MSHR with an empty queue, and a miss that joins one.
+
+The model cannot show that a stream of requests keeps an MSHR allocated when hits join it.
+The checker's liveness property only requires a state that satisfies it to be reachable from
+every state, and every MSHR is released once the threads stop issuing. The model checks the step of
+the stream instead, so with the pass-over turned off it finds a hit that joins an MSHR with an
+empty queue.
 
 ============================= ========================================================= ==========================================
 Decision                      Counterexample when it is turned off                      Directed test
@@ -390,8 +409,8 @@ Read waits for write-back     The fill is read from the bank before the victim w
 Acknowledge after bank ack    ``cbo.flush`` is acknowledged while its data is in flight ``ack_after_bank_write``
 Forward recent writes         A load behind a store to the same row returns old data    ``store_load_same_row``
 Remove invalidated ways       A lookup behind an invalidation hits the old line         ``model_invalidate_then_lookup``
-MSHR before hit               A request hits a just-filled line ahead of older queued   ``model_mshr_before_hit``
-                              requests
+MSHR before hit               A request right behind the fill misses, passes the MSHR   ``model_mshr_before_hit``
+                              of its line and fetches the line into a second way
 Replay queue before MSHR      A request joins the MSHR queue ahead of an older request  ``model_replay_queue_before_mshr``
 (pipeline model)              of its line in the replay queue
 Drop stale replays            A replay behind a failed one fetches the line a second    ``replay_refetch``
@@ -399,16 +418,23 @@ Drop stale replays            A replay behind a failed one fetches the line a se
 Forward late writes           A load behind an AMO of its line returns the old value    ``model_late_forward``
 Followers write late          A store behind an AMO writes in the AMO's S3 cycle, two   ``model_late_follower``
                               writes on one write port
-Retries back to back          A new request enters S0 while a request queued only       ``model_retry_pass``
+Retries back to back          A new request enters S0 while a request queued only       ``replay_queue_amo_stream``
                               behind a retry in flight waits for the next kick
-Drop stale retries            A retry behind a failed one takes the MSHR freed in       ``model_stale_retry``
-                              between and pops the failed head, which is never
-                              performed, and is itself performed twice
+Drop stale retries            A retry behind a failed one takes the MSHR or the room    ``replay_queue_failed_retry``
+                              in its queue freed in between and pops the failed head,
+                              which is never performed, and is itself performed twice
 Kick kept through the pass    A victim-buffer acknowledgment in the cycle in which a    ``model_kick_at_failed_retry``
                               retry fails is lost, and the replay queue waits forever
-Pop and issue move on         A retry issued in the cycle of a pop is issued again in   ``model_retry_pop_and_issue``
+Pop and issue move on         A retry issued in the cycle of a pop is issued again in   ``rq_pass_join``
                               the next cycle and reaches S2 after the first copy has
                               emptied the queue
+Kick on events only           A request that joins the queue during a pass sets the     ``rq_pass_fail``
+                              kick, so a pass whose head fails starts again at once
+Pass over an emptied MSHR     A hit joins an MSHR whose queue has emptied, which stays  ``mshr_stream_release``
+                              allocated while such requests arrive
+Only hits pass over           A request right behind the fill of a lone load misses,    ``mshr_fill_pass_over``
+                              passes over the MSHR and fetches the line into a second
+                              way
 ============================= ========================================================= ==========================================
 
 The replay-queue rule was found by the first version of the pipeline model, which had checked
@@ -418,17 +444,18 @@ until the next kick, so a later request of its line can reach S2 after a replay 
 With the kick turned off, every retry and every failure clear it instead of only a retry of the
 head. Clearing it at every retry alone would lose an event only when the event comes in the
 cycle of a failure and a stale retry is issued in that cycle. That needs five requests, which
-the model does not have, and a run with three requests per thread did not finish in five
+the model does not have. A copy that clears the kick at every retry alone passes with replay
+queues of two and of three, and a run with three requests per thread did not finish in five
 minutes.
 
 ===================================== ========== ============
 Run                                   States     Time
 ===================================== ========== ============
 Message model                         291,181    2 s
-Pipeline model                        1,538,095  67 s
-Pipeline model, MSHR queue of three   1,175,975  52 s
-Pipeline model, replay queue of three 2,103,953  90 s
-Each run with a decision turned off              20 s or less
+Pipeline model                        1,466,313  67 s
+Pipeline model, MSHR queue of three   1,257,861  56 s
+Pipeline model, replay queue of three 1,936,205  88 s
+Each run with a decision turned off              15 s or less
 ===================================== ========== ============
 
 The times are those of the checker on two threads. With the generation and compilation of
@@ -436,10 +463,10 @@ every checker, and the mesh models of the router chapter, ``make model`` takes a
 minutes.
 
 The models leave out LR/SC, the walker, tag parity, ECC and poison, the missed bit, kills,
-response backpressure, more than one set, and more than one row per line. The words of a row,
-the other half of a line and the late write-back of a bad word found by a load are therefore
-not modelled, and the AMO of the pipeline model is an increment, so the operations of the AMO
-unit are left to the testbenches.
+response backpressure, more than one set, more than one MSHR, and more than one row per line.
+The words of a row, the other half of a line, the fill's two beats and the late write-back of a
+bad word found by a load are therefore not modelled, and the AMO of the pipeline model is an
+increment, so the operations of the AMO unit are left to the testbenches.
 
 Parameters and budgets
 ----------------------

@@ -26,6 +26,9 @@ model:
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_DROP_STALE
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_KEEP_KICK
 	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_COUNT
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) RQ_KICK_EVENTS
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) PASS_OVER
+	dv/murphi/run_model.sh $(MODEL_PIPE) $(MODEL_OUT) PASS_MISS
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT)
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) ERR_TAIL
 	dv/murphi/run_model.sh $(MODEL_LINK) $(MODEL_OUT) HOLD_EMPTY

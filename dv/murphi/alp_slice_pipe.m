@@ -21,6 +21,11 @@ const
   RQ_DROP_STALE: 1;
   RQ_KEEP_KICK: 1;
   RQ_COUNT: 1;
+  RQ_KICK_EVENTS: 1;
+  PASS_OVER: 1;
+
+  -- rejected alternatives; make model also runs each one turned on
+  PASS_MISS: 0;
 
 type
   thread_t: 0..NT-1;
@@ -58,12 +63,10 @@ type
     data: value_t;
   end;
 
-  -- tag change made at the last edge, applied to the hit vector of the op behind it
+  -- way invalidated at the last edge, removed from the hit vector of the op behind it
   tagx_t: record
     valid: boolean;
-    fill: boolean;
     way: way_t;
-    line: line_t;
   end;
 
 var
@@ -96,6 +99,9 @@ var
   rqgen: 0..3;
   missued: 0..QD;
   rqkick: boolean;
+  -- a resource event since the last head retry, and a failed head that waits for one
+  rqevent: boolean;
+  rqwait: boolean;
   mgen: 0..3;
   vbv: boolean;
   vbsent: boolean;
@@ -149,9 +155,7 @@ begin
   hv := false;
   undefine hreq;
   tx.valid := false;
-  undefine tx.fill;
   undefine tx.way;
-  undefine tx.line;
   mv := false;
   undefine mst;
   undefine mline;
@@ -166,6 +170,8 @@ begin
   missued := 0;
   mgen := 0;
   rqkick := false;
+  rqevent := false;
+  rqwait := false;
   vbv := false;
   vbsent := false;
   undefine vbline;
@@ -224,6 +230,14 @@ begin
   return n;
 end;
 
+-- an event that can free a resource for a replay-queue entry
+procedure resource_event();
+begin
+  rqkick := true;
+  rqevent := true;
+  rqwait := false;
+end;
+
 procedure mem_push(w: boolean; l: line_t; d: value_t);
 begin
   assert (memn < MCH) "memory queue overflow";
@@ -262,9 +276,12 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
   var rqissued_r: 0..RQD;
   var rqkick_r: boolean;
   var rqgen_r: 0..3;
+  var rqwait_r: boolean;
   var rqdue: boolean;
   var passed: boolean;
   var idle: boolean;
+  var drained: boolean;
+  var passover: boolean;
   begin
     -- the replay queue as registered at the start of the cycle, which S0 and the port see
     rqn_r := rqn;
@@ -273,8 +290,15 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
     rqissued_r := rqissued;
     rqkick_r := rqkick;
     rqgen_r := rqgen;
+    rqwait_r := rqwait;
     rqfail := false;
     rqpop := false;
+
+    -- an MSHR whose queue has replayed is released in this cycle unless a request joins it
+    drained := false;
+    if mv then
+      drained := mst = M_REPLAY & mqn = 0;
+    endif;
 
     -- a late write owns the write port in its S3
     wr := s3;
@@ -283,9 +307,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
     undefine ns3.data;
     hw := NW;
     nx.valid := false;
-    undefine nx.fill;
     undefine nx.way;
-    undefine nx.line;
     popped := false;
     ram_old := ram;
 
@@ -311,11 +333,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
         r := s2.req;
         hit := s2.hit;
         if FIX_TAGS = 1 & tx.valid then
-          if tx.fill then
-            if tx.line = r.line then hit[tx.way] := true; endif;
-          else
-            hit[tx.way] := false;
-          endif;
+          hit[tx.way] := false;
         endif;
         for w: way_t do
           if hit[w] then
@@ -348,13 +366,19 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
         valid[mway] := true;
         dirty[mway] := false;
         tag[mway] := mline;
-        nx.valid := true;
-        nx.fill := true;
-        nx.way := mway;
-        nx.line := mline;
+        mst := M_REPLAY;
+
+        -- a load at the head of the queue is answered from the fill
+        r := mq[0];
+        if r.op = LD then
+          assert (r.seq >= last[r.src][r.line]) "per-source line order broken";
+          last[r.src][r.line] := r.seq + 1;
+          assert (filldata = ghost[r.line]) "load returned a stale value";
+          done[r.src] := done[r.src] + 1;
+          popped := true;
+        endif;
         fillv := false;
         undefine filldata;
-        mst := M_REPLAY;
       case K_EVICT:
         assert (!vbv) "victim entry in use";
         assert (d = ghost[tag[mway]]) "victim read missed a write";
@@ -366,7 +390,6 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
         dirty[mway] := false;
         undefine tag[mway];
         nx.valid := true;
-        nx.fill := false;
         nx.way := mway;
         mst := M_ISSUE;
       else
@@ -379,6 +402,10 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
           if RQ_DROP_STALE = 1 then
             assert (rq[0].src = r.src & rq[0].seq = r.seq) "live retry is not the head's";
           endif;
+        endif;
+        passover := drained & PASS_OVER = 1 & (hw < NW | PASS_MISS = 1);
+        if passover & mline = r.line then
+          cover "a hit passes over an MSHR with an empty queue" hw < NW;
         endif;
         if s2.kind = K_REPLAY then
           if hw = NW | (r.op = FL & dirty[hw] & vbv) then
@@ -395,8 +422,13 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
           queued := true;
           toq := true;
           order := true;
-        elsif MSHR_FIRST = 1 & mv & mline = r.line then
+        elsif MSHR_FIRST = 1 & mv & mline = r.line & !passover then
+          -- a lookup made before the fill wrote the tags misses, so only a hit may pass
           queued := true;
+          if drained then
+            cover "a miss joins an MSHR with an empty queue" hw = NW;
+            assert (hw = NW) "a hit joined an MSHR with an empty queue, which stays allocated";
+          endif;
           if mqn < QD then
             mq[mqn] := r;
             mqn := mqn + 1;
@@ -415,15 +447,21 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
         else
           queued := true;
           toq := true;
-          if !mv then
+          -- the model has one MSHR, so one released in this cycle stands for another free one
+          if !mv | drained then
             fv := NW;
             for w: way_t do
-              if !valid[w] then fv := w; endif;
+              if !valid[w] & !bound[w] then fv := w; endif;
             endfor;
             if fv = NW & !vbv then
-              fv := 0;
+              for w: way_t do
+                if fv = NW & !bound[w] then fv := w; endif;
+              endfor;
             endif;
             if fv < NW then
+              if mv then
+                bound[mway] := false;
+              endif;
               toq := false;
               mv := true;
               mline := r.line;
@@ -439,7 +477,6 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
                 valid[fv] := false;
                 undefine tag[fv];
                 nx.valid := true;
-                nx.fill := false;
                 nx.way := fv;
                 mst := M_ISSUE;
               endif;
@@ -482,7 +519,6 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
             dirty[hw] := false;
             undefine tag[hw];
             nx.valid := true;
-            nx.fill := false;
             nx.way := hw;
           endswitch;
           done[r.src] := done[r.src] + 1;
@@ -494,12 +530,16 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
           if toq then
             cover "a retry fails with another behind it" rqissued_r > 1;
             rqfail := true;
+            rqwait := !rqevent;
             rqres[0] := true;
             rqgen := (rqgen + 1) % 4;
             rqissued := 0;
           else
-            rqkick := true;
+            if RQ_KICK_EVENTS = 0 then
+              rqkick := true;
+            endif;
             rqpop := true;
+            rqwait := false;
             for i: 0..RQD-2 do
               rq[i] := rq[i + 1];
               if i + 1 < rqn then
@@ -518,30 +558,33 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
         elsif toq then
           cover "a request joins the queue behind a running pass" rqissued_r > 0;
           assert (rqn < RQD) "replay queue overflow";
+          if rqn = 0 | RQ_KICK_EVENTS = 0 then
+            rqkick := true;
+          endif;
           rq[rqn] := r;
           rqres[rqn] := !order;
           rqn := rqn + 1;
-          rqkick := true;
         endif;
       endswitch;
     endif;
 
     if popped then
-      rqkick := true;
+      resource_event();
       for i: 0..QD-2 do mq[i] := mq[i + 1]; endfor;
       undefine mq[QD - 1];
       mqn := mqn - 1;
       if missued > 0 then
         missued := missued - 1;
       endif;
-      if mqn = 0 then
-        -- released only after the last queued request has replayed
-        bound[mway] := false;
-        mv := false;
-        undefine mst;
-        undefine mline;
-        undefine mway;
-      endif;
+    endif;
+
+    if drained & mqn = 0 then
+      resource_event();
+      bound[mway] := false;
+      mv := false;
+      undefine mst;
+      undefine mline;
+      undefine mway;
     endif;
 
     -- MSHR read waits until a write-back of its line has left
@@ -561,7 +604,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       if memq[0].wr then
         bank[memq[0].line] := memq[0].data;
         assert (vbv & vbsent) "write acknowledgment without a victim entry";
-        rqkick := true;
+        resource_event();
         vbv := false;
         vbsent := false;
         undefine vbline;
@@ -666,6 +709,10 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
       next1.kind := K_RQ;
       next1.req := rq_r[rqissued_r];
       next1.gen := rqgen_r;
+      if rqissued_r = 0 then
+        assert (!rqwait_r) "a failed head was retried with no event since";
+        rqevent := false;
+      endif;
       if rqissued_r = 0 | RQ_KEEP_KICK = 0 then
         rqkick := false;
       endif;
@@ -685,6 +732,12 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
     if rqfail & RQ_KEEP_KICK = 0 then
       rqkick := false;
     endif;
+
+    -- the last pop of a pass kicks, for entries pushed after the last retry was issued
+    if rqpop & rqissued = 0 then
+      rqkick := true;
+    endif;
+
     if next1.valid then
       -- the read sees the RAM before this edge's write
       for w: way_t do
@@ -695,8 +748,8 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
     endif;
     s1 := next1;
 
-    -- the generation only matters while a retry is in flight, so it restarts between passes
-    -- to keep equal states equal
+    -- the generation and the event flag only matter while a retry is in flight, so they
+    -- restart between passes to keep equal states equal
     idle := true;
     if s1.valid then
       if s1.kind = K_RQ then idle := false; endif;
@@ -706,6 +759,7 @@ ruleset t: 0..NT; o: op_t; l: line_t; bankgo: boolean do
     endif;
     if idle then
       rqgen := 0;
+      rqevent := false;
     endif;
 
     if wr.valid then
