@@ -428,16 +428,14 @@ Replay-queue drain and MSHR release
 
 The slice's replay-queue retries, issued back to back with a generation number that drops
 the retries behind a failed one, and the release of an MSHR whose queue has emptied while
-requests of its line still arrive, were reviewed in the same way before their RTL was
-written. The slice's pipeline model (slice chapter, section Protocol models) was checked at
-the same time, in a copy that issues the retries one a cycle with their generation and a
-count of live retries. The copy passes at the model's sizes and with either the replay queue
-or the MSHR queue at three entries, and finds a counterexample when stale retries are not
-dropped and when the count follows the rule that case 50 corrects. It releases an MSHR with
-its last replay and answers no request from a fill beat, so it does not cover cases 54 to 56.
-A pass of four AMO retries keeps ``o_req_ready`` low for at most eight cycles, besides the
-internal operations that take S0 ahead of it. Once the line is filled and its MSHR released,
-its AMOs are taken one a cycle, so the switch's bound of fewer than 54 grants holds in cycles.
+requests of its line still arrive, were reviewed in the same way while their RTL was written,
+and the RTL was brought to cases 50 to 56 before it was final. The slice's pipeline model
+(slice chapter, section Protocol models) was extended at the same time to the passes, the
+count of live retries, the kick rule and the pass-over of an emptied MSHR, and each of those
+decisions fails in it when turned off. A pass of four AMO retries keeps ``o_req_ready`` low for
+at most eight cycles, besides the internal operations that take S0 ahead of it. Once the line
+is filled and its MSHR released, its AMOs are taken one a cycle, so the switch's bound of fewer
+than 54 grants holds in cycles.
 
 .. list-table::
    :header-rows: 1
@@ -457,34 +455,34 @@ its AMOs are taken one a cycle, so the switch's bound of fewer than 54 grants ho
      - A load of the head's line, accepted just before a pass, joins the queue while the head's retry is in S1. The head's retry takes a free MSHR in S2 in the cycle in which the new entry's retry is issued. With head plus retries in flight kept unchanged by a pop and an issue in one cycle, the issue position points at the new entry again, and its load is retried twice and answered twice. An AMO in its place is performed twice.
      - high
      - The count of live retries rises by one for each retry issued and falls by one for each pop, so a pop and an issue in one cycle leave the count as it was and move the issue position on by one. A failure sets the count to zero and overrides an issue in that cycle, and a stale retry leaving S2 does not change it.
-     - ``make model``: the pipeline model's count decision, whose counterexample is this case, and its decision to drop stale retries. ``make test-slice-directed``: ``replay_queue_amo_stream``, whose passes pop and issue in one cycle, with every AMO's old value and the final word checked.
+     - ``make model``: the pipeline model's count decision, whose counterexample is this case, and its decision to drop stale retries. ``make test-slice-directed``: ``rq_pass_join``, a load and an AMO of the head's line that join during a pass and are issued in the cycle of the head's pop, each answered once.
    * - 51
      - ``i_rsp_ready`` is held low with six answers in the response queue, and a kick starts a pass over four loads in the replay queue. The retries behind the head are issued one a cycle with no check of the response queue, so four answers reach S2 in consecutive cycles with room for two, and S2 cannot wait.
      - medium
      - None beyond the slice's room rule, which already covers it: every operation that can answer, a retry included, enters S0 only while the response queue has room for its answer beside every operation in the hold register, S1 and S2, so a pass waits with ``o_req_ready`` low.
-     - ``make test-slice``: response backpressure on the mixed and hot-line seeds, against the one-answer-per-request check. No directed test holds a pass against a nearly full response queue.
+     - ``make test-slice-directed``: ``rq_pass_response_full``, passes over four loads while answers to another quad are held and the response queue is nearly full. ``make test-slice``: response backpressure against the one-answer-per-request check.
    * - 52
      - The 31 threads store to one line and write it back with ``cbo.clean`` in a loop. Each write-back holds a held-acknowledgment entry until the bank acknowledges it, so the third ``cbo.clean`` waits in the replay queue and every later request of the line joins it. Each pass retires the ``cbo.clean`` at the head and fails on the next one, so the queue stays occupied while the stream lasts, the room rule closes the port in most cycles, and thread 3 is served only as fast as the bank acknowledges write-backs.
      - medium
      - None in hardware, because a ``cbo.clean`` of a dirty line must wait for its write-back to reach the bank, as a miss waits for its fill. The drain holds for loads, stores, LR, SC and AMOs. The switch chapter (section Fairness) states that requests behind a cbo waiting for a held-acknowledgment or evict-queue entry are not covered by the bound, like misses.
-     - No test measures the wait. ``make test-slice-directed``: ``replay_queue_failed_retry`` keeps the order of a line's requests behind a ``cbo.clean`` that waits for a held acknowledgment.
+     - ``make test-slice-directed``: ``rq_cbo_stream``, 31 sources storing, loading, adding and cleaning one line with late write acknowledgments, against the model's order and one answer per request, and an empty queue once the stream stops. No top-level test measures the wait.
    * - 53
      - Two misses wait in the replay queue for an MSHR. A freed MSHR kicks a pass, the head's retry takes it, and the retry behind fails. The head's pop has set the kick, so the failed entry is retried again at once with nothing freed. A push during a pass does the same, and a pass whose head fails keeps the port closed for up to three cycles (the head's retry and two behind it) where one retry closed it for one.
      - low
-     - None yet. A pop or push still sets the kick, so a failed pass repeats at most once with nothing freed. The rule that a pop kicks only when no live retry is left in flight and a push only into an empty queue passed the pipeline model without deadlock in a trial copy and is not built.
-     - ``make test-slice-directed``: ``replay_queue_failed_retry``, a failure inside a pass and the retries dropped behind it.
+     - A pop sets the kick only when no live retry is left in flight, and a push only when the queue was empty, so a pass repeats only after an event that can free a resource. The three cycles of a failing pass remain and are stated in the slice chapter.
+     - ``make model``: the pipeline model's decision to kick on events only, which finds no deadlock with it. ``make test-slice-directed``: ``rq_pass_fail``, one pass of two closed cycles per freed MSHR (two passes and three cycles before the rule) and one pass of three closed cycles when the head fails.
    * - 54
      - After the fill of a line that 31 threads hit with AMOs, the MSHR in its replay state is released only in a cycle in which its queue is empty and no request pushes into it. The request that reaches S2 in the cycle in which the count first reads 0 was accepted while no replay was due, so it still finds the MSHR, pushes and makes a new replay due. The MSHR stays while the stream lasts, the line's requests pass through its queue a few at a time with ``missed`` set, and a ``PARTITION`` write that waits for the MSHR's bound way before its walk waits as long.
      - high
      - In S2, a request that finds the MSHR of its line in the replay state with an empty queue passes over it and is performed on its lookup, and the MSHR is released in that cycle (cases 55 and 56).
-     - ``make test-slice-directed``: ``mshr_stream_release`` (600 AMOs and 600 loads to a line that returns after 4 cycles, the MSHR released and ``missed`` clear after the replays) and ``partition_beside_stream``.
+     - ``make test-slice-directed``: ``mshr_stream_release`` (600 AMOs and 600 loads to a line that returns after 4 cycles, the MSHR released and ``missed`` clear after the replays) and ``partition_beside_stream``. ``make model``: the pipeline model's pass-over decision.
    * - 55
      - A load misses alone and is answered from its fill beat, so the MSHR enters the replay state with an empty queue in the second beat's S2. A request of the line that enters S0 right behind the second beat compares its tags in S1 before the beat writes them. In S2 it passes over the MSHR and is performed on a lookup that missed, so it allocates a second MSHR and the line can be fetched into a second way of its set.
      - high
      - The MSHR is passed over only by a request whose lookup hits. A lookup made before the second beat wrote the tags misses, so that request is queued behind the MSHR and replayed, as the slice chapter (section Hazards inside the pipeline) assumes for a fill.
-     - ``make test-slice``: the assertion that a line hits in one way at most, which a first version that let misses pass over as well failed on the mixed seeds.
+     - ``make test-slice-directed``: ``mshr_fill_pass_over``, loads of the line offered at points swept across the fill of a lone load miss, one fetch and one way. ``make model``: the pipeline model's decision that only hits pass over. ``make test-slice``: the assertion that a line hits in one way at most, which a first version that let misses pass over as well failed on the mixed seeds.
    * - 56
      - The last queued request of a line is a ``cbo.flush``, whose replay invalidates the line and empties the queue. The request in S2 in the next cycle passes over the MSHR with a lookup that misses, which the change describes only as a hit. Whether its answer sets ``missed`` is not stated either, because a lookup counts as a miss while an MSHR holds its line.
      - low
      - Only a hit passes over the MSHR, and it is answered with ``missed`` clear. A request that misses is queued behind the MSHR, whose replay fetches the line again into the same way, and its answer sets ``missed``. The slice chapter (sections Misses and Missed bit) states both.
-     - The missed-bit checks of both slice testbenches. ``make test-slice-directed``: ``replay_refetch`` for the fetch again.
+     - ``make test-slice-directed``: ``mshr_flush_pass_over``, a load right after the ``cbo.flush`` replay answered with ``missed`` set after one refetch, and a hit in the release cycle with ``missed`` clear. The missed-bit checks of both slice testbenches.
