@@ -1331,6 +1331,70 @@ void t_rq_pass_fail(SliceTb &tb) {
   for (int id : misses) tb.expect_true(tb.result(id).done, "miss of the replay queue never answered");
 }
 
+// A cbo.flush and a cbo.clean of dirty lines take both held-acknowledgment entries, and their
+// write-backs are held in banks 5 and 6. A cbo.flush of a third dirty line then joins the
+// replay queue, whose push kicks one retry. The bank 5 write-back is let through a swept number
+// of cycles later, and at one point of the sweep its acknowledgment frees an entry in the very
+// cycle in which that retry fails in S2. The kick of the release must outlast the failure, so
+// the cbo.flush is answered while the bank 6 write-back is still held.
+void t_cx_kick_kept(SliceTb &tb) {
+  const int kBound = 40;
+  int met = 0, freed = 0;
+  Probe probe(tb, [&] {
+    auto *rp = tb.top->rootp;
+    if (rp->alp_slice__DOT__act_rq_fail && rp->alp_slice__DOT__rsp_released) freed++;
+  });
+  auto *rp = tb.top->rootp;
+
+  uint64_t slowest = 0;
+  for (int d = 0; d < 12; d++) {
+    uint32_t flushed = line_addr(3700 + d, 13);
+    uint32_t cleaned = line_addr(3720 + d, 14);
+    uint32_t waiting = line_addr(3740 + d, 15);
+    for (uint32_t a : {flushed, cleaned, waiting}) {
+      tb.preload_line(a);
+      tb.issue(mk(STORE, OWN, a + 8, 0x77000000ull + a));
+    }
+    tb.drain();
+
+    // both entries wait for the bank
+    tb.hold_writes = true;
+    int first = tb.issue(mk(CBO_FLUSH, REMOTE, flushed));
+    int second = tb.issue(mk(CBO_CLEAN, MESH, cleaned));
+    tb.idle(20);
+    tb.expect_true(rp->alp_slice__DOT__u_rsp__DOT__hold_valid_r == 3, "held-acknowledgment entries not both busy");
+
+    // one write-back let through
+    int before = freed;
+    int id = tb.issue(mk(CBO_FLUSH, OWN, waiting));
+    tb.idle(d);
+    tb.held_banks = 1u << 6;
+    uint64_t released = tb.cycle;
+    while (!tb.result(id).done && tb.cycle < released + kBound) tb.step();
+    if (freed > before) met++;
+    tb.expect_true(tb.result(first).done, "cbo.flush of the released write-back not answered");
+    tb.expect_true(tb.result(id).done, "cbo.flush not answered within " + std::to_string(kBound) +
+                                           " cycles of a released acknowledgment, release " + std::to_string(d) +
+                                           " cycles after it was accepted");
+    tb.expect_true(!tb.result(second).done, "cbo.clean answered before its write-back");
+    if (tb.result(id).done) slowest = std::max(slowest, tb.result(id).rsp_cycle - released);
+
+    tb.hold_writes = false;
+    tb.held_banks = 0xFF;
+    tb.drain();
+    tb.expect_true(tb.result(second).done, "cbo.clean never answered");
+    tb.expect_true(tb.result(id).rsp_cycle > tb.last_write_ack[line_of(waiting)],
+                   "cbo.flush answered before its own write-back");
+    for (uint32_t a : {flushed, cleaned, waiting}) tb.issue(mk(LOAD, REMOTE, a + 8));
+    tb.drain();
+    for (uint32_t a : {flushed, cleaned, waiting})
+      tb.expect_true(tb.bank_matches(a), "line written back by a cbo differs from the model");
+  }
+  tb.stats["releases in the cycle a cbo retry failed"] = uint64_t(met);
+  tb.stats["most cycles from a release to the cbo.flush answer"] = slowest;
+  tb.expect_true(met > 0, "no acknowledgment freed an entry in the cycle the retry of the cbo.flush failed");
+}
+
 // A lone load miss is answered from its fill beat, so its MSHR has an empty queue once the
 // second beat writes the tags. Loads of the line offered one a cycle from a point swept across
 // the fill include one that enters S0 right behind the second beat and compares its tags before
@@ -1718,6 +1782,7 @@ int main(int argc, char **argv) {
       {"model_replay_queue_before_mshr", t_cx_rq_first},
       {"model_late_forward", t_cx_late_forward},
       {"model_late_follower", t_cx_late_follower},
+      {"model_kick_at_failed_retry", t_cx_kick_kept},
       {"remote_miss_local_hit", t_remote_miss_local_hit},
       {"repartition_with_misses", t_repartition_with_misses},
       {"walker_abort", t_walk_abort},

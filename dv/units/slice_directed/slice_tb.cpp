@@ -517,7 +517,7 @@ void SliceTb::mem_cycle() {
     if (bank_q_[b].empty()) continue;
     MemOp &m = bank_q_[b].front();
     if (m.ready > cycle) continue;
-    if (m.we && hold_writes) continue;
+    if (m.we && hold_writes && ((held_banks >> b) & 1)) continue;
     ready.push_back(b);
   }
   if (ready.empty()) return;

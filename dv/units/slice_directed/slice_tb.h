@@ -120,6 +120,7 @@ class SliceTb {
   int mem_delay_max = 6;
   int write_ack_extra = 0;
   bool hold_writes = false;
+  unsigned held_banks = 0xFF;  // banks whose writes hold_writes holds
   int k_target = 0;
   int k_scratch = 0;
   int slice_id = 0;
