@@ -351,8 +351,8 @@ Top-level measurement (full build, seed 7)       Result       Make target
 Stores from quad 1 to slice 2, per 1,000 cycles  958          ``top-remote_stream``
 Loads from quad 1 to slice 2, per 1,000 cycles   942          ``top-remote_stream``
 Load-to-use of local, remote and own-bank loads  4, 8, 14     ``top-latency``
-Fairness, 32nd thread served                     40 cycles    ``top-fairness``
-Triad bandwidth, 32 threads                      37.2 B/cycle ``top-triad``
+Fairness, 32nd thread served                     53 cycles    ``top-fairness``
+Triad bandwidth, 32 threads                      38.2 B/cycle ``top-triad``
 ================================================ ============ =====================
 
 Results in the full build, seed 7 (``make test-switch``, ``make test-icache``):

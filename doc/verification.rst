@@ -1312,7 +1312,7 @@ by ``make test-top2x2`` (2 x 2 top chapter, section Release time).
        already in its own slice, followed by one instruction that uses the
        last value, between two ``rdcycle``. The count holds 64 load-to-use
        gaps plus one cycle at each end, so the figure is the count less twice
-       the cost of a back-to-back ``rdcycle`` pair, over 64.
+       the cost of a back-to-back ``rdcycle`` pair (the least of eight), over 64.
    * - remote-slice hit, at most 12 (``target-remote_hit``)
      - ``latency``
      - The same chain placed in slice 1 (tag 01001).
@@ -1337,7 +1337,7 @@ by ``make test-top2x2`` (2 x 2 top chapter, section Release time).
      - Threads 0 to 30 issue back-to-back loads and stores to their own
        lines in slice 0. Thread 31 (quad 7) times 64 loads to slice 0 with
        ``rdcycle`` around each load and its first use, less the cost of a
-       back-to-back ``rdcycle`` pair. The worst load is printed. The figure
+       back-to-back ``rdcycle`` pair, the least of eight. The worst load is printed. The figure
        includes the cycle of the use, so it is an upper bound by about one
        cycle.
    * - fairness beside atomics, at most 64 (``target-fairness_amo``,
