@@ -371,6 +371,37 @@ gls-ctrl-noreset`` were not repeated.
 On this commit the top level of ``make synth`` misses its aim by 60 ps on the answer of a slice
 to its own quad (``g_slice[3]`` ``o_rsp`` to ``g_quad[3]`` ``i_lrsp_valid``).
 
+The slice's replay-queue passes and the release of an emptied MSHR were signed off on the RTL
+of commit 7a306ce. The slice was laid out again and its routed netlist proved
+(``make equiv-unit EQ_FROM=routed``), ``make synth-reduced-hier`` and ``make
+equiv-reduced-units`` proved every unit and the top level, and ``make gls-cluster`` passed
+with 8 threads and 31 words checked, every control output known for 28,213 cycles. No other
+unit's RTL changed, so their layouts stand, and ``make gls-ctrl`` was not repeated.
+
+.. list-table:: Synthesis on commit 7a306ce (slack against 2,500 ps)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Slack (ps)
+     - Latest path
+   * - ``make synth``
+     - 3,712,858
+     - -144
+     - ``g_quad[7]`` thread 3's ``u_mul.part_r`` to ``u_mul.result_r`` in the multiplier,
+       which the thread's and the quad's own builds meet
+   * - ``make synth-reduced``
+     - 977,348
+     - +78
+     - a thread's ``ex_source_r`` to its ``mem_result_r``
+   * - ``make synth-unit UNIT=alp_slice``
+     - 99,462
+     - +97
+     - ``s2_op_r`` to ``o_rsp``, the answer of S2
+
+On this commit the top level of ``make synth`` misses its aim by 40 ps on the control block's
+tick to a quad (``u_ctrl.u_regs.tick_r`` to ``g_quad[7]`` ``i_tick``).
+
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 3c78a3f)
    :header-rows: 1
@@ -1406,8 +1437,8 @@ a netlist of ``make synth-reduced-unit`` that is identical to the one proved abo
 included. The units laid out again on commit 4686a89 were proved in the same way on that
 commit, and those laid out again on commit b2bb84d on that commit, each in one run with a
 budget of 1,200 s and 4 GB. The mesh interface of commit 2230f8e and the slice of commit
-3bc7eb3 were proved in the same way, with a budget of 4 GB, and their logs kept neither the
-cell count of the routed netlist nor the run time. The routed quad was proved
+7a306ce were proved in the same way, with a budget of 4 GB, and their logs kept no cell count
+of the routed netlist. The routed quad was proved
 against its flat synthesized netlist (``make equiv-routed-synth EQ_UNIT=alp_quad``), which
 carries the proof in parts on to the layout, because a proof from the RTL would again find
 no stages that it can read.
@@ -1494,11 +1525,11 @@ no stages that it can read.
      - equivalent
      - 12 s
    * - ``alp_slice``
-     - 3bc7eb3
+     - 7a306ce
      - not recorded
      - don't care
      - equivalent
-     - not recorded
+     - under 2 min with the reference's synthesis
    * - ``alp_cache_switch``
      - 4686a89
      - 40,509
@@ -1842,16 +1873,16 @@ its own.
      - 5.3
      - pass
    * - ``alp_slice``
-     - 3bc7eb3
-     - 99,513
-     - 339.2 by 208.6
-     - 46.6
-     - +96.4
-     - +11.1
-     - +37.5, +656.8
-     - 159,149 of 159,149
+     - 7a306ce
+     - 99,462
+     - 339.0 by 208.6
+     - 46.7
+     - +89.9
+     - +14.1
+     - +37.1, +699.0
+     - 159,922 of 159,922
      - 0, 0
-     - 4.4
+     - 2.6
      - pass
    * - ``alp_cache_switch``
      - 4686a89
@@ -1884,7 +1915,7 @@ the governing checks (setup at ``WC``, hold at ``BC``) come first. Violations ar
 by the router and those found by the design-rule check of the final layout. The run time is
 the wall time of ``make pnr`` with three cores (``PNR_CORES=3``), two layouts at a time on a
 shared machine, and synthesis added between 1 s and 93 s per unit. For the rows of commits
-4686a89, b2bb84d, 3bc7eb3 and 2230f8e it is the sum of the wall times of the flow steps,
+4686a89, b2bb84d, 3bc7eb3, 2230f8e and 7a306ce it is the sum of the wall times of the flow steps,
 without synthesis, and the quad ran alone. Every routed netlist of the table was proved equal to its RTL, the
 quad's through its synthesized netlist (section Equivalence and gate-level simulation).
 
@@ -2012,6 +2043,13 @@ missed bit, its synthesis has 25,924 cells, and it passes with +8.7 ps.
      - +96.4, +37.5
      - +656.8, +11.1
      - 4.4 min of flow steps, 1.1 of them in detailed routing, on three cores
+   * - Eighth (RTL of commit 7a306ce), hold margin of 20 ps
+     - 339.0 by 208.6, 46.7%
+     - the same
+     - 9,400 after the first pass, none at the end, and none on the final layout
+     - +89.9, +37.1
+     - +699.0, +14.1
+     - 2.6 min of flow steps, 1.0 of them in detailed routing, on three cores
 
 The first two runs had four cores each.
 
