@@ -339,14 +339,33 @@ not been measured yet, because the trace unit had not been merged.
        dropped. The late-sender phase of the router testbench hits it after
        one-cycle resets
 
+The slice's replay-queue passes have cover points of their own in ``alp_cov_slice``, bound
+into the slice in the coverage build of ``make test-slice-directed``, whose stream and pass
+tests hit them.
+
+.. list-table:: Slice cover points
+   :header-rows: 1
+
+   * - cover point
+     - event
+   * - ``c_rq_follower_issued``
+     - a replay-queue retry issued behind one in flight
+   * - ``c_rq_stale_dropped``
+     - a stale retry dropped in S2
+   * - ``c_rq_pass_empties_full_queue``
+     - a pass that started on a full queue pops its last entry
+   * - ``c_rq_fail_inside_pass``
+     - a retry that fails behind a successful one of its pass, with another in flight
+   * - ``c_mshr_drained_hit``
+     - a request that hits its line in the cycle in which its MSHR is released
+
 Measured figures
 ----------------
 
-The figures below are from the ``coverage`` job of ``.ci/run`` on commit 2d8e03d, which merged
+The figures below are from the ``coverage`` job of ``.ci/run`` on commit fc082f0, which merged
 the data of every suite that runs on the instrumented models: the unit testbenches, the trace
 unit testbench and the top-level suites on the reduced build. Every unit is at 94% or more,
-and all 165 cover points were hit. One suite of that run, ``test-top-trace``, failed a test of
-the full build, which carries no coverage counters, so the figures are not touched by it. 19 line points and
+and all 170 cover points were hit. 19 line points and
 20 branch points are excluded, each with its reason in ``dv/coverage/exclusions.txt``.
 
 .. list-table:: Line and branch coverage (``make coverage``)
@@ -383,8 +402,8 @@ the full build, which carries no coverage counters, so the figures are not touch
      - 21 of 21 (100.0%)
      - none
    * - slice
-     - 516 of 519 (99.4%)
-     - 342 of 342 (100.0%)
+     - 515 of 518 (99.4%)
+     - 344 of 344 (100.0%)
    * - switch
      - 100 of 100 (100.0%)
      - 49 of 52 (94.2%)
@@ -395,5 +414,5 @@ the full build, which carries no coverage counters, so the figures are not touch
      - 110 of 114 (96.5%)
      - 86 of 86 (100.0%)
    * - total
-     - 3,590 of 3,599 (99.7%)
-     - 1,856 of 1,870 (99.3%)
+     - 3,589 of 3,598 (99.7%)
+     - 1,858 of 1,872 (99.3%)

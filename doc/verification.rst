@@ -1705,6 +1705,30 @@ The following were tried and not taken.
 Measured runs
 ~~~~~~~~~~~~~
 
+After the slice's replay-queue passes and the release of an emptied MSHR, ``.ci/run`` ran on a
+fresh clone of commit fc082f0 under ``env -i`` with a plain ``PATH`` and an empty ``HOME``,
+limited to two cores (``taskset -c 0,1``) while other jobs ran on the other six. Every one of
+the 42 jobs passed in 55.4 minutes of wall time and 110.4 minutes of processor time. The
+longest jobs, in wall and processor minutes: ``mutants-ci`` 18.0 and 19.9, ``formal`` 14.5 and
+13.7, ``test-top`` 12.2 and 24.2, the full model 10.8 and 10.8, the 2 x 2 model 10.6 and 9.4,
+the reduced model 4.6 and 4.6, ``test-top-trace`` 2.9 and 2.9. A run of commit 43d921e, the
+first landing of the change, on a fresh clone with all eight cores passed every job in 19.2
+minutes of wall time and 104.1 minutes of processor time.
+
+The tests of the change were run on the RTL before it (commit aa7b49e) and failed there:
+``top-fairness_fill`` missed all ten of its targets at 83 to 108 cycles, ``top-fairness_cold``
+missed beside stores (92), LR/SC (169), ``amoadd.w`` to one word (147) and AMOs in the probe's
+own slice (91), seven of the eight hot-line seeds of ``make test-slice`` refused up to 43 of 64
+offered requests in settled streams, and in ``make test-slice-directed``
+``replay_queue_amo_stream`` and ``replay_queue_mixed_stream`` found 134 of 200 cycles closed,
+``mshr_stream_release`` took 898 cycles for the last 300 AMOs and 597 for the last 300 loads,
+``partition_beside_stream`` ended its walk after 8,247 cycles, and ``replay_queue_failed_retry``
+found no retry issued behind another. ``rq_pass_fail`` failed on the passes before the kick
+rule (two passes and three closed cycles). ``rq_pass_join``, ``rq_pass_response_full``,
+``mshr_fill_pass_over``, ``model_kick_at_failed_retry`` and ``mshr_flush_pass_over`` passed
+on the RTL they were written for, and the first four failed on copies of the slice, which are
+not kept, with the fault of their review case or model decision.
+
 After the mesh fabric's own reset, the run rule and the slice's late followers, ``.ci/run`` ran
 on a fresh clone of commit 2d8e03d under ``env -i`` with a plain ``PATH`` and an empty ``HOME``,
 limited to two cores (``taskset -c 0,1``) with no other job on them. It took 57.1 minutes of
@@ -1916,6 +1940,14 @@ by a request.
 
 Release sweep
 ~~~~~~~~~~~~~
+
+After the slice's replay-queue passes, ``make top-sweep TOP_JOBS=3`` ran ``top-fairness_fill``,
+``top-fairness_cold`` and its reduced run, ``top-fairness_atomic``, ``top-fairness``,
+``top-stop_atomics`` on both builds, ``top-load_check`` on both builds and
+``top-litmus-reduced`` on the 16 default seeds, 160 runs on the RTL of commit 7a306ce, and all
+passed. The worst fairness figures over the sweep were 51 cycles for ``top-fairness_fill`` and
+53 for ``top-fairness_cold``, ``top-fairness_atomic`` and ``top-fairness``, the same as on seed
+7. The earlier sweeps below were not repeated.
 
 After the mesh fabric's own reset and the slice's late followers, ``make top-sweep TOP_JOBS=7``
 ran 38 targets that a cluster reset, the mesh or AMOs to one word concern on the 16 default
