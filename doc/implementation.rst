@@ -149,13 +149,30 @@ halo on its pin side and keeps the others narrow, and the cell rows are cut back
 halo, so that the channel beside the pins holds wires only.
 Setup and hold are both checked at both corners.
 
-After the final step a hook (``syn/pnr/signoff_report.tcl``) writes the worst setup and
-hold slack of each corner, the count of signal nets with and without wire, a design-rule
-check of the final layout, the die, the cell and macro areas and the core utilization.
-``make pnr`` ends with ``syn/check_pnr.py``, which reads that report and the router's own
-violation report, prints the figures and fails if one misses its goal or if a figure is
-missing or a line is not understood. The goals are every signal net routed, no violation
-in either report, and no negative setup or hold slack at either corner.
+After the final step a hook (``syn/pnr/signoff_report.tcl``) writes the figures below,
+the die, the cell and macro areas and the core utilization. ``make pnr`` ends with
+``syn/check_pnr.py``, which reads that report and the router's own violation report, prints
+the figures and fails if one misses its goal, if a figure is missing or if a line is not
+understood. A check that could not run, such as a design-rule check of the final layout
+that gave no count, is reported as unchecked and fails the layout.
+
+=============== ============================================================================
+Figure          Goal
+=============== ============================================================================
+Slack           No negative setup or hold slack at either corner, and at least one path
+                timed at each
+Clocks          Those that the SDC creates, each with its period and port (none for a
+                virtual clock), and no other
+Port delays     A minimum and a maximum delay on every input but the clock and on every
+                output
+Timed paths     No register clock pin without a clock, no endpoint without a required time
+                and no combinational loop
+Parasitics      Extracted in the final step, not estimated
+Routing         Wire on every signal net
+Supply grid     No unconnected shape or instance on any supply net (``check_power_grid``)
+Supply pins     Every supply pin of an instance or hard block on a supply net
+Design rules    No violation in the router's report or in a check of the final layout
+=============== ============================================================================
 
 Layout unit by unit
 -------------------
