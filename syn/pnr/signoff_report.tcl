@@ -109,14 +109,12 @@ foreach name [lrange $unrouted 0 19] {
 }
 
 # supply grid, one check per supply net
-set supply_pins 0
 foreach net [$block getNets] {
   set type [$net getSigType]
   if {$type ni {POWER GROUND}} {
     continue
   }
   set name [$net getName]
-  incr supply_pins [llength [$net getITerms]]
   set error_file $reports/6_supply_$name.rpt
   file delete $error_file
   set failed [catch {check_power_grid -net $name -error_file $error_file}]
@@ -143,33 +141,27 @@ foreach net [$block getNets] {
   }
 }
 
-# supply pins of every instance, hard blocks included, that are on no supply net; the
-# pins are counted per master first, and named only when the sums differ
-set supply_masters [dict create]
+# supply pins of every instance, hard blocks included, that are on no supply net
+set supply_terms [dict create]
 set expected 0
+set unpowered {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set master_name [$master getName]
-  if {![dict exists $supply_masters $master_name]} {
+  if {![dict exists $supply_terms $master_name]} {
     set terms {}
     foreach mterm [$master getMTerms] {
       if {[$mterm getSigType] in {POWER GROUND}} {
         lappend terms [$mterm getName]
       }
     }
-    dict set supply_masters $master_name $terms
+    dict set supply_terms $master_name $terms
   }
-  incr expected [llength [dict get $supply_masters $master_name]]
-}
-set unpowered {}
-if {$expected != $supply_pins} {
-  foreach inst [$block getInsts] {
-    foreach term [dict get $supply_masters [[$inst getMaster] getName]] {
-      set iterm [$inst findITerm $term]
-      set net [$iterm getNet]
-      if {$net eq "NULL" || [$net getSigType] ni {POWER GROUND}} {
-        lappend unpowered [$inst getName]/$term
-      }
+  foreach term [dict get $supply_terms $master_name] {
+    incr expected
+    set net [[$inst findITerm $term] getNet]
+    if {$net eq "NULL" || [$net getSigType] ni {POWER GROUND}} {
+      lappend unpowered [$inst getName]/$term
     }
   }
 }
