@@ -176,7 +176,8 @@ def main():
 
     if "registers" in figures:
         total, count = figures["registers"]
-        check_count(rows, misses, errors, "registers without clock", count, total,
+        rows.append(("registers", total))
+        check_count(rows, misses, errors, "register clock pins without clock", count, None,
                     "register clock pins without clock", [n for n, in figures["unclocked"]])
     else:
         errors.append("no count of registers without clock")
