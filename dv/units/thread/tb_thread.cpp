@@ -431,6 +431,8 @@ class Bench {
   void mem_write(std::vector<uint8_t>& m, uint32_t off, unsigned size, uint64_t v);
   void trace();
   void check_trace_event();
+  void check_late_writes();
+  void check_products();
   void fail(const char* msg) {
     if (!error_) fprintf(stderr, "ERROR cycle %" PRIu64 ": %s\n", cycle_, msg);
     error_ = true;
@@ -533,6 +535,36 @@ class Bench {
   uint64_t hold_cycles_ = 0;
   unsigned evt_lost_ = 0;
 
+  // late writes of the integer file, in the order of their instructions per register
+  struct Operand {
+    bool known;
+    size_t late;  // index into late_writes_ when the value was still to come
+    uint64_t value;
+  };
+  struct LateWrite {
+    bool written;
+    uint64_t value;
+    long product;  // index into products_, or -1
+  };
+  struct Product {
+    uint64_t due;
+    uint64_t pc;
+    uint32_t insn;
+    Operand source[2];
+    bool seen;
+    bool checked;
+    uint64_t value;
+  };
+  std::vector<LateWrite> late_writes_;
+  std::deque<size_t> late_pending_[32];
+  std::vector<Product> products_;
+  size_t products_open_ = 0;
+  uint64_t shadow_x_[32] = {};
+  bool shadow_known_[32] = {true};
+  uint64_t products_checked_ = 0;
+  uint64_t products_unknown_ = 0;
+  uint64_t late_writes_seen_ = 0;
+
  public:
   bool verbose_ = false;
   bool measure_ = false;
@@ -592,6 +624,11 @@ void Bench::clear_in_flight() {
   reservation_valid_ = false;
   msip_ = 0;
   for (auto& m : mbar_pipe_) m = 0;
+  // results in flight are lost, and the register file is no longer known
+  for (auto& q : late_pending_) q.clear();
+  for (Product& p : products_) p.seen = p.checked = true;
+  products_open_ = products_.size();
+  for (unsigned r = 1; r < 32; r++) shadow_known_[r] = false;
   // a reset clears the event of the last instruction that left WB
   evt_lost_ += prev_wb_valid_;
   prev_wb_valid_ = false;
@@ -1050,6 +1087,7 @@ void Bench::trace() {
     }
   }
   check_trace_event();
+  check_late_writes();
   if (!top_->o_probe_retire_valid) return;
   uint32_t insn = top_->o_probe_retire_insn;
   bool trap = top_->o_probe_retire_trap;
@@ -1090,6 +1128,160 @@ void Bench::trace() {
     last_load_rd_ = rd;
     last_load_retire_ = cycle_;
   }
+}
+
+namespace {
+
+enum LateKind { WRITE_IN_ORDER, WRITE_LATE, WRITE_PRODUCT };
+
+// the integer destinations that the second write port fills
+LateKind late_kind(uint32_t insn) {
+  const unsigned opcode = insn & 0x7F, funct3 = (insn >> 12) & 7, funct7 = insn >> 25;
+  switch (opcode) {
+    case 0x03:
+    case 0x2F:
+      return WRITE_LATE;
+    case 0x33:
+      if (funct7 != 1) return WRITE_IN_ORDER;
+      return funct3 < 4 ? WRITE_PRODUCT : WRITE_LATE;
+    case 0x3B:
+      if (funct7 != 1) return WRITE_IN_ORDER;
+      return funct3 == 0 ? WRITE_PRODUCT : WRITE_LATE;
+    case 0x53:
+      return ((funct7 >> 2) == 0x14 || (funct7 >> 2) == 0x18) ? WRITE_LATE : WRITE_IN_ORDER;
+    default:
+      return WRITE_IN_ORDER;
+  }
+}
+
+uint64_t product_of(uint32_t insn, uint64_t a, uint64_t b) {
+  using u128 = unsigned __int128;
+  using s128 = __int128;
+  if ((insn & 0x7F) == 0x3B) return uint64_t(int64_t(int32_t(uint32_t(a) * uint32_t(b))));
+  switch ((insn >> 12) & 7) {
+    case 0:
+      return a * b;
+    case 1:
+      return uint64_t(u128(s128(int64_t(a)) * s128(int64_t(b))) >> 64);
+    case 2:
+      return uint64_t(u128(s128(int64_t(a)) * s128(u128(b))) >> 64);
+    default:
+      return uint64_t((u128(a) * u128(b)) >> 64);
+  }
+}
+
+}  // namespace
+
+// Every port 1 write of an integer register belongs to the oldest retired load, AMO, LR, SC,
+// FPU operation or multiply still owed to that register. A product comes in the cycle after
+// its multiply retires, unpoisoned, and equals the product of the values that its sources
+// held in program order.
+void Bench::check_late_writes() {
+  const unsigned valid = top_->o_probe_wb_valid;
+  for (unsigned port = 0; port < 2; port++) {
+    if (!((valid >> port) & 1) || ((top_->o_probe_wb_fp >> port) & 1)) continue;
+    const unsigned rd = unsigned(top_->o_probe_wb_rd >> (5 * port)) & 31;
+    const uint64_t data = (uint64_t(top_->o_probe_wb_data[2 * port + 1]) << 32) | top_->o_probe_wb_data[2 * port];
+    if (rd == 0) continue;
+    if (port == 1) {
+      late_writes_seen_++;
+      if (late_pending_[rd].empty()) {
+        fail("late write of an integer register that no retired instruction owes");
+        return;
+      }
+      LateWrite& w = late_writes_[late_pending_[rd].front()];
+      late_pending_[rd].pop_front();
+      w.written = true;
+      w.value = data;
+      if (w.product >= 0) {
+        Product& p = products_[size_t(w.product)];
+        if (p.due != cycle_) fail("product written in another cycle than the one after its multiply");
+        if ((top_->o_probe_wb_poison >> 1) & 1) fail("product written poisoned");
+        p.seen = true;
+        p.value = data;
+      }
+    }
+    shadow_x_[rd] = data;
+    shadow_known_[rd] = true;
+  }
+
+  const uint32_t insn = top_->o_probe_retire_insn;
+  const unsigned rd = (insn >> 7) & 31;
+  if (top_->o_probe_retire_valid && !top_->o_probe_retire_trap && rd != 0) {
+    const LateKind kind = late_kind(insn);
+    if (kind != WRITE_IN_ORDER) {
+      long product = -1;
+      if (kind == WRITE_PRODUCT) {
+        Product p{};
+        p.due = cycle_ + 1;
+        p.pc = top_->o_probe_retire_pc;
+        p.insn = insn;
+        const unsigned sources[2] = {(insn >> 15) & 31, (insn >> 20) & 31};
+        for (unsigned i = 0; i < 2; i++) {
+          const unsigned r = sources[i];
+          if (r != 0 && !late_pending_[r].empty()) {
+            p.source[i] = {false, late_pending_[r].back(), 0};
+          } else {
+            p.source[i] = {r == 0 || shadow_known_[r], 0, r == 0 ? 0 : shadow_x_[r]};
+            if (!p.source[i].known) p.source[i].late = SIZE_MAX;
+          }
+        }
+        product = long(products_.size());
+        products_.push_back(p);
+      }
+      late_pending_[rd].push_back(late_writes_.size());
+      late_writes_.push_back({false, 0, product});
+    }
+  }
+  check_products();
+}
+
+void Bench::check_products() {
+  for (size_t i = products_open_; i < products_.size(); i++) {
+    Product& p = products_[i];
+    if (p.checked) continue;
+    if (!p.seen) {
+      if (p.due < cycle_) {
+        char msg[160];
+        snprintf(msg, sizeof msg, "product of %08x at pc %016" PRIx64 " not written in the cycle after it retired",
+                 p.insn, p.pc);
+        fail(msg);
+        p.checked = true;
+      }
+      continue;
+    }
+    uint64_t operand[2];
+    bool ready = true, unknown = false;
+    for (unsigned s = 0; s < 2; s++) {
+      const Operand& o = p.source[s];
+      if (o.known) {
+        operand[s] = o.value;
+      } else if (o.late == SIZE_MAX) {
+        unknown = true;
+      } else if (late_writes_[o.late].written) {
+        operand[s] = late_writes_[o.late].value;
+      } else {
+        ready = false;
+      }
+    }
+    if (!ready) continue;
+    p.checked = true;
+    if (unknown) {
+      products_unknown_++;
+      continue;
+    }
+    products_checked_++;
+    const uint64_t expected = product_of(p.insn, operand[0], operand[1]);
+    if (p.value != expected) {
+      char msg[240];
+      snprintf(msg, sizeof msg,
+               "product of %08x at pc %016" PRIx64 " is %016" PRIx64 ", expected %016" PRIx64 " from %016" PRIx64
+               " and %016" PRIx64,
+               p.insn, p.pc, p.value, expected, operand[0], operand[1]);
+      fail(msg);
+    }
+  }
+  while (products_open_ < products_.size() && products_[products_open_].checked) products_open_++;
 }
 
 // The event register shows what WB did one cycle earlier. The target of a retirement or a
@@ -1320,6 +1512,12 @@ int Bench::run() {
     pass = false;
   }
   printf("fences checked: %u\n", fences_checked_);
+  printf("late integer writes: %" PRIu64 ", products checked: %" PRIu64 ", with a source unknown after a reset: %" PRIu64
+         "\n", late_writes_seen_, products_checked_, products_unknown_);
+  if (pass && products_open_ != products_.size()) {
+    printf("FAIL: %zu products never checked\n", products_.size() - products_open_);
+    pass = false;
+  }
   printf("trace events: %" PRIu64 " retirements, %" PRIu64 " traps, %u starts, %u stops, %" PRIu64
          " cycles held\n", evt_retires_, evt_traps_, evt_starts_, evt_stops_, hold_cycles_);
   if (evt_retires_ + evt_traps_ + evt_lost_ != retired_ + traps_ || evt_lost_ > resets_) {
