@@ -667,6 +667,85 @@ answer: its data, or an error answer from the cluster in the form the specificat
 never before the units' reset began. A request or line write through the cluster is never
 touched by the reset.
 
+Arithmetic sweeps
+~~~~~~~~~~~~~~~~~
+
+The thread's multiplier and the FPU pipe's wide add (stage A, Quad FPU chapter) are checked bit
+for bit, so that either datapath can be rebuilt for timing with its ports and latency kept.
+Operands are placed so that the sum or the product carries or borrows into every bit position,
+across every part of the split add, in every sign, and random streams follow. Expected values
+come from ``__int128`` arithmetic, Python integers and SoftFloat on the host, and on the cluster
+from the integer models of ``dv/tests/cases/arith_model.h``, which form products by shift and
+add and round exact sums by comparison. ``make test-arith`` runs the four unit suites below one
+after another, and ``top-arith`` is part of ``make test-top``.
+
+.. list-table:: Arithmetic sweep targets
+   :header-rows: 1
+
+   * - target
+     - bench
+     - checks
+   * - ``test-arith-mul``
+     - ``alp_thread_mul`` alone
+     - Every form against ``__int128`` for (2^k - 1)(2^j + 1), (2^k - 1)(2^j - 1) and
+       2^k 2^j with every k and j from 0 to 64 and both operands negated in turn, operands
+       built from the 16-bit digits 0, 1, ``0x7FFF``, ``0x8000``, ``0xFFFE`` and ``0xFFFF``,
+       and 400,000 random operations, on two seeds. EX is held at random for one to four
+       cycles, with the held operands kept or changed, and every product must appear in the
+       product register in its own cycle.
+   * - ``test-arith-thread``
+     - one thread, and one thread of a quad
+     - A generated program runs about 2,700 operand pairs through all five forms, once
+       back to back and once with stores, FENCE, loads and FPU requests between them, then
+       dependent chains, overwrites of a product's register right after its multiply, and
+       streams of up to 68 products beside four answers of the slow remote cluster. It runs
+       with the trace hold, with interrupts and on the quad.
+   * - ``test-arith-fpu``
+     - ``alp_fpu``
+     - About 164,000 vectors per seed from ``dv/units/fpu/gen_carry.py`` beside the unit's
+       own vectors at scale 1, on two seeds. FADD, FSUB and the fused forms with a
+       multiplier of one add significands of eight shapes (1.0, all ones and 1.0 plus one
+       unit in the last place) at every distance from 2p + 8 places above to 3p + 8 below,
+       in all sign pairs, and k trailing ones at every distance, p being the precision (24
+       or 53). The fused forms add a one at
+       the start of each run of (2^u + 1)(2^v - 1), and addends that complete or cancel the
+       low part of random products. Random operands made of runs of ones follow. SoftFloat
+       gives every result and its flags.
+   * - ``test-arith-model``
+     - host
+     - The integer models against SoftFloat on about 109,000 vectors of both generators
+       and against Python integers on 269,000 products.
+   * - ``top-arith``
+     - full
+     - Every thread takes its share of the chain-end and 2^k - 1 sweeps of the multiplier
+       in every sign and 128 random pairs, in four kinds of block: five forms back to back,
+       in both operand orders, beside two loads from another quad's slice, and as a
+       chain of dependent products. It then runs the distance, trailing-ones and product
+       sweeps and 128 random operations of each FP format in every rounding mode, and
+       checks every result and its flags against the models. The build step fails if a
+       model function holds a multiply, divide or FP instruction or calls outside the models.
+
+In every run of ``make test-thread`` and ``test-arith-thread`` the thread testbench also
+checks the second write port. Each integer write on it must belong to the oldest retired load,
+AMO, LR, SC, FPU operation or multiply still owed to that register. A product must come in the
+cycle after its multiply retires, unpoisoned, and equal to the product of the values that its
+sources held in program order, so a product that is lost, late, doubled or written for a
+trapped multiply fails the run.
+
+On commit 1c92834, on a machine shared with other jobs, the four unit suites ran in 3, 18, 13
+and 5 s of one core once built, and ``make test-arith`` with its builds took 7.0 minutes of wall
+time and 3.3 of processor time. ``top-arith`` ran 178,576 cycles, checking 5,780 products and
+2,010 FP results, in 2.2 minutes of one core.
+
+``make mutants-arith`` runs the mutant rows of the FPU pipe (M06, M17 and M23) against
+``test-arith-fpu`` and ``top-arith``, each on a copy of the tree that is removed after its run.
+On commit 1c92834 both targets killed all three rows, ``top-arith`` in 14 to 18 processor
+minutes a row, most of it the model build. No row of the mutant table lies in the thread's
+multiplier, in the FPU's multiplier or in the parts of stage A, so the sweeps have not been
+shown to find a fault there. Their reach into the parts of stage A is argued from the
+distances they cover, which exceed the 163-bit sum on both sides, and was not measured, because
+the testbenches read no signal inside the pipe.
+
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
 

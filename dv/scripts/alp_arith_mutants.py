@@ -3,11 +3,13 @@
 
 Each row is applied to a copy of the tree by the mutant runner's own functions, and every
 named target runs on that copy. A failing target is a kill. A build error or a time-out is
-not, and neither is a row whose line is gone.
+not, and neither is a row whose line is gone. Each copy is removed after its run, and its log
+is kept beside the copies.
 """
 
 import argparse
 import pathlib
+import shutil
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "mutants"))
@@ -30,7 +32,15 @@ def main():
     results = []
     for row_id in args.ids:
         for target in args.targets:
-            outcome, seconds = mutants.run(rows[row_id], args.timeout, args.build.resolve() / target, target)
+            copies = args.build.resolve() / target
+            try:
+                outcome, seconds = mutants.run(rows[row_id], args.timeout, copies, target)
+            except OSError as error:
+                outcome, seconds = f"error (not a kill): {error}", 0.0
+            log = copies / row_id / "mutant.log"
+            if log.exists():
+                shutil.copy2(log, copies / f"{row_id}.log")
+            shutil.rmtree(copies / row_id, ignore_errors=True)
             results.append((row_id, target, outcome, seconds))
             print(f"{row_id} {rows[row_id]['file']}:{rows[row_id]['line']} {target}: {outcome}, "
                   f"{seconds:.0f} processor s", flush=True)
