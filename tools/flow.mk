@@ -70,10 +70,26 @@ FULL_KEEP ?= -ports alp_quad alp_slice
 
 synth: synth-full
 
+# the run fails unless FLOW-040 is found once and says that the clock is met
 synth-full:
 	$(call run_synth,$(TOP),$(BUILD)/synth_full,$(RTL_F),$(FULL_KEEP))
 	@awk '/design hierarchy/ {whole = 1} whole && / fake/ {print "macros:", $$1, $$3; sum += $$1} \
 	  END {print "macros: total", sum}' $(BUILD)/synth_full/cells.txt
+	@lines=$$(grep -c '\[FLOW-040\]' $(BUILD)/synth_full/synth.log || true); \
+	if [ "$$lines" != 1 ]; then \
+	  echo "synth: $${lines:-no} FLOW-040 lines in $(BUILD)/synth_full/synth.log, expected one"; exit 1; \
+	fi; \
+	line=$$(grep '\[FLOW-040\]' $(BUILD)/synth_full/synth.log); \
+	met=$$(echo "$$line" | sed -nE 's/.* the clock of ([0-9.]+) ps is met with ([0-9.]+) ps to spare.*/\1 \2/p'); \
+	missed=$$(echo "$$line" | sed -nE 's/.* the clock of ([0-9.]+) ps is missed by ([0-9.]+) ps.*/\1 \2/p'); \
+	if [ -n "$$met" ] && [ -z "$$missed" ]; then \
+	  set -- $$met; echo "synth: slack +$$2 ps at a period of $$1 ps (FLOW-040)"; \
+	elif [ -n "$$missed" ] && [ -z "$$met" ]; then \
+	  set -- $$missed; echo "synth: slack -$$2 ps at a period of $$1 ps (FLOW-040), the clock is missed"; \
+	  exit 1; \
+	else \
+	  echo "synth: FLOW-040 not understood: $$line"; exit 1; \
+	fi
 
 synth-reduced:
 	$(call run_synth,$(TOP),$(BUILD)/synth_reduced,$(RTL_REDUCED_F))
