@@ -112,10 +112,10 @@ I     Round-robin issue, operand unpacking, subnormal normalization, special val
       compares, min and max, integer operand magnitude
 M     Sixteen 16 x 16 partial products, addend alignment, F2I shift
 T     Carry-save tree of the products and the aligned addend, F2I rounding decision
-A     Carry-propagate add of the low 55 bits of the 163-bit sum and of their inverses, the
-      middle and upper 54 bits each added with and without a carry in, F2I rounding
-      increment, negation and limit check
-L     Sum and its negation chosen from the registered parts, leading-zero count, F2I
+A     Carry-propagate add of the 163-bit sum in six segments, the low one also of its
+      inverses and the others each with and without a carry in, the carry into each
+      segment, F2I rounding increment, negation and limit check
+L     Sum and its negation chosen segment by segment, leading-zero counts of both, F2I
       result into the bypass field
 N     Normalizing shift, stopped at the subnormal boundary
 R     Rounding, overflow and underflow, result select, write into the result register
@@ -127,23 +127,26 @@ integer magnitude in the addend position with a zero product.
 The sum of stage T's carry-save pair is split over stages A and L, so that no stage adds or
 negates across the whole field in one cycle. The +1 of an effective subtraction without
 sticky bits is registered at the end of stage T as bit 0 of the carry vector, which the tree
-always leaves at zero, so the low part has no carry in. Stage A adds the pair in three parts
-of 55, 54 and 54 bits. It registers the low part of the sum with its carry out, the middle
-and upper parts each with and without a carry in (the middle ones with their carries out),
-and the low part of the negated sum with its carry out. The negated low part is the sum of
-the inverted low parts of the pair and a carry in, with bit 0 of the inverted carry vector
-forced to 1. A negative sum only comes from an effective subtraction without sticky bits,
-whose +1 is set, so this is exactly the low part of the negation. Stage L selects the middle
-part by the low carry and the upper part by the carry of the chosen middle candidate. For a
-negative sum it takes inverted candidates instead. A negated part is the inverted candidate
-without carry in when the negated part below it carries out, and the inverted candidate with
-carry in otherwise. The negated middle part carries out when the candidate that it inverts
-does not.
+always leaves at zero, so the low segment has no carry in. Stage A adds the pair in six
+segments, the low one of 28 bits and five of 27 bits. It registers the low segment of the sum,
+every other segment with and without a carry in, and the low segment of the negated sum. The
+negated low segment is the sum of the inverted low segments of the pair and a carry in, with
+bit 0 of the inverted carry vector forced to 1. A negative sum only comes from an effective
+subtraction without sticky bits, whose +1 is set, so this is exactly the low segment of the
+negation. Stage A also resolves the carry into each segment from the carries out of the
+segments below, once for the sum and once for its negation, and registers both. A segment of
+the sum carries out as its candidate with carry in does when it receives a carry, and as the
+candidate without otherwise. A segment of the negation is the inverted candidate without
+carry in when the negated segments below carry out, and the inverted candidate with carry in
+otherwise, and it carries out exactly when the candidate that it inverts does not. Stage L
+then only selects. It counts the leading zeros of both the
+sum and its negation, and the sign of the sum selects the count and the magnitude, so that the
+sign does not drive the 162 selects in front of the count.
 
 The negation is formed in stage A rather than kept as a one's complement with the +1 folded
 into the rounding increment, because the one's complement of a negative sum whose magnitude
 is a power of two has one more leading zero than that magnitude, so stage N would need a
-correction of its shift and of the sticky bits below it. The extra 55-bit adder in stage A
+correction of its shift and of the sticky bits below it. The extra adder of the low segment
 runs beside the other adders and adds no logic to the path of that stage.
 
 Latency

@@ -18,11 +18,9 @@ module alp_fpu_pipe
   // sum field: the addend enters at bits 160:108 before alignment, the product at 105:0
   localparam int unsigned FIELD_W = 162;
   localparam int unsigned ADD_W = FIELD_W + 1;
-  localparam int unsigned LOW_W = (ADD_W + 2) / 3;
-  localparam int unsigned MID_W = (ADD_W - LOW_W) / 2;
-  localparam int unsigned HIGH_W = ADD_W - LOW_W - MID_W;
-  localparam int unsigned MID_LSB = LOW_W;
-  localparam int unsigned HIGH_LSB = LOW_W + MID_W;
+  localparam int unsigned SEGS = 6;
+  localparam int unsigned SEG_W = ADD_W / SEGS;
+  localparam int unsigned LOW_W = ADD_W - (SEGS - 1) * SEG_W;
   localparam int unsigned LZ_W = 8;
   localparam int unsigned WIDE_W = FIELD_W - 1 + MANT_W;
   localparam int unsigned MAX_ALIGN = FIELD_W - 1;
@@ -365,42 +363,58 @@ module alp_fpu_pipe
   end
 
   // stage A
-  // The add is split into three parts. The middle and upper parts are formed with and
-  // without a carry in, and stage L chooses by the carries below, so no carry chain runs
-  // over more than a third of the field in one cycle. The low part is also formed negated,
-  // as ~sum + ~carry + 1 with bit 0 of the inverted carry forced to one, which undoes the
-  // +1 held in that bit. A negative total only comes from a subtraction with that +1 set,
-  // so this is the low part of -total, and its carry out tells stage L which of the
-  // candidates above to invert.
+  // The add is split into six segments. The low one is added as it is, every other one
+  // with and without a carry in, and the carries into the segments are resolved here, so
+  // that stage L only chooses. The low segment is also formed negated, as ~sum + ~carry + 1
+  // with bit 0 of the inverted carry forced to one, which undoes the +1 held in that bit.
+  // A negative total only comes from a subtraction with that +1 set, so this is the low
+  // segment of -total. A segment of -total is its inverted candidate without carry in when
+  // the negated segments below carry out, and the inverted candidate with carry in
+  // otherwise. The negated segment carries out exactly when the candidate that it inverts
+  // does not.
   logic [LOW_W:0] low_total;
   logic [LOW_W:0] low_negated;
-  logic [MID_W:0] mid_total;
-  logic [MID_W:0] mid_total_one;
-  logic [HIGH_W-1:0] high_total;
-  logic [HIGH_W-1:0] high_total_one;
+  logic [SEGS-1:1][SEG_W:0] seg_plain;
+  logic [SEGS-1:1][SEG_W:0] seg_one;
+  logic [SEGS-1:1] seg_carry;
+  logic [SEGS-1:1] seg_negated_carry;
 
   assign low_total = {1'b0, sum_3_r[LOW_W-1:0]} + {1'b0, carry_3_r[LOW_W-1:0]};
   assign low_negated = {1'b0, ~sum_3_r[LOW_W-1:0]} + {1'b0, ~carry_3_r[LOW_W-1:1], 1'b1}
                      + (LOW_W + 1)'(1);
-  assign mid_total = {1'b0, sum_3_r[HIGH_LSB-1:MID_LSB]} + {1'b0, carry_3_r[HIGH_LSB-1:MID_LSB]};
-  assign mid_total_one = {1'b0, sum_3_r[HIGH_LSB-1:MID_LSB]} + {1'b0, carry_3_r[HIGH_LSB-1:MID_LSB]}
-                       + (MID_W + 1)'(1);
-  assign high_total = sum_3_r[ADD_W-1:HIGH_LSB] + carry_3_r[ADD_W-1:HIGH_LSB];
-  assign high_total_one = sum_3_r[ADD_W-1:HIGH_LSB] + carry_3_r[ADD_W-1:HIGH_LSB] + HIGH_W'(1);
+
+  always_comb begin
+    for (int k = 1; k < SEGS; k++) begin
+      seg_plain[k] = {1'b0, sum_3_r[LOW_W+(k-1)*SEG_W+:SEG_W]}
+                   + {1'b0, carry_3_r[LOW_W+(k-1)*SEG_W+:SEG_W]};
+      seg_one[k] = {1'b0, sum_3_r[LOW_W+(k-1)*SEG_W+:SEG_W]}
+                 + {1'b0, carry_3_r[LOW_W+(k-1)*SEG_W+:SEG_W]} + (SEG_W + 1)'(1);
+    end
+  end
+
+  // carries into each segment, of the sum and of its negation
+  always_comb begin
+    logic carry;
+    logic negated_carry;
+    carry = low_total[LOW_W];
+    negated_carry = low_negated[LOW_W];
+    for (int k = 1; k < SEGS; k++) begin
+      seg_carry[k] = carry;
+      seg_negated_carry[k] = negated_carry;
+      carry = carry ? seg_one[k][SEG_W] : seg_plain[k][SEG_W];
+      negated_carry = negated_carry ? !seg_plain[k][SEG_W] : !seg_one[k][SEG_W];
+    end
+  end
 
   logic valid_4_r;
   ctl_t ctl_4_r;
   logic f2i_4_r;
   logic [LOW_W-1:0] low_4_r;
-  logic low_carry_4_r;
   logic [LOW_W-1:0] low_negated_4_r;
-  logic low_negated_carry_4_r;
-  logic [MID_W-1:0] mid_4_r;
-  logic mid_carry_4_r;
-  logic [MID_W-1:0] mid_one_4_r;
-  logic mid_one_carry_4_r;
-  logic [HIGH_W-1:0] high_4_r;
-  logic [HIGH_W-1:0] high_one_4_r;
+  logic [SEGS-1:1][SEG_W-1:0] plain_4_r;
+  logic [SEGS-1:1][SEG_W-1:0] one_4_r;
+  logic [SEGS-1:1] carry_4_r;
+  logic [SEGS-1:1] negated_carry_4_r;
   logic sticky_4_r;
   logic sub_4_r;
   logic prod_sign_4_r;
@@ -419,15 +433,13 @@ module alp_fpu_pipe
     ctl_4_r <= ctl_3_r;
     f2i_4_r <= f2i_3_r;
     low_4_r <= low_total[LOW_W-1:0];
-    low_carry_4_r <= low_total[LOW_W];
     low_negated_4_r <= low_negated[LOW_W-1:0];
-    low_negated_carry_4_r <= low_negated[LOW_W];
-    mid_4_r <= mid_total[MID_W-1:0];
-    mid_carry_4_r <= mid_total[MID_W];
-    mid_one_4_r <= mid_total_one[MID_W-1:0];
-    mid_one_carry_4_r <= mid_total_one[MID_W];
-    high_4_r <= high_total;
-    high_one_4_r <= high_total_one;
+    for (int k = 1; k < SEGS; k++) begin
+      plain_4_r[k] <= seg_plain[k][SEG_W-1:0];
+      one_4_r[k] <= seg_one[k][SEG_W-1:0];
+    end
+    carry_4_r <= seg_carry;
+    negated_carry_4_r <= seg_negated_carry;
     sticky_4_r <= sticky_3_r;
     sub_4_r <= sub_3_r;
     prod_sign_4_r <= prod_sign_3_r;
@@ -437,29 +449,27 @@ module alp_fpu_pipe
 
   // stage L
   // The sum is negative only when the addend was not shifted past the product, so no
-  // sticky bits are set and the negated parts give the magnitude exactly. A part of -total
-  // is its inverted candidate without carry in when the negated part below carries out,
-  // and the inverted candidate with carry in otherwise. The negated middle part carries out
-  // exactly when the candidate that it inverts does not.
+  // sticky bits are set and the negated segments give the magnitude exactly.
   logic [ADD_W-1:0] total;
-  logic high_carry;
+  logic [ADD_W-1:0] negated;
   logic negative;
-  logic [MID_W-1:0] negated_mid;
-  logic negated_mid_carry;
-  logic [HIGH_W-1:0] negated_high;
   logic [FIELD_W-1:0] magnitude;
   lz_t lead_zeros;
   ctl_t ctl_l;
 
-  assign high_carry = low_carry_4_r ? mid_one_carry_4_r : mid_carry_4_r;
-  assign total = {high_carry ? high_one_4_r : high_4_r, low_carry_4_r ? mid_one_4_r : mid_4_r, low_4_r};
+  always_comb begin
+    total[LOW_W-1:0] = low_4_r;
+    negated[LOW_W-1:0] = low_negated_4_r;
+    for (int k = 1; k < SEGS; k++) begin
+      total[LOW_W+(k-1)*SEG_W+:SEG_W] = carry_4_r[k] ? one_4_r[k] : plain_4_r[k];
+      negated[LOW_W+(k-1)*SEG_W+:SEG_W] = ~(negated_carry_4_r[k] ? plain_4_r[k] : one_4_r[k]);
+    end
+  end
+
+  // both candidates are counted, so that the sign selects only the finished counts
   assign negative = total[ADD_W-1];
-  assign negated_mid = ~(low_negated_carry_4_r ? mid_4_r : mid_one_4_r);
-  assign negated_mid_carry = low_negated_carry_4_r ? !mid_carry_4_r : !mid_one_carry_4_r;
-  assign negated_high = ~(negated_mid_carry ? high_4_r : high_one_4_r);
-  assign magnitude = negative ? {negated_high[HIGH_W-2:0], negated_mid, low_negated_4_r}
-                              : total[FIELD_W-1:0];
-  assign lead_zeros = lzc_field(magnitude);
+  assign magnitude = negative ? negated[FIELD_W-1:0] : total[FIELD_W-1:0];
+  assign lead_zeros = negative ? lzc_field(negated[FIELD_W-1:0]) : lzc_field(total[FIELD_W-1:0]);
 
   always_comb begin
     ctl_l = ctl_4_r;
@@ -626,7 +636,7 @@ module alp_fpu_pipe
     valid_5_r && !ctl_5_r.bypass && negative_5_r |-> !sticky_5_r);
   a_negated_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    valid_4_r && !ctl_4_r.bypass && !f2i_4_r && negative |-> {negated_high, negated_mid, low_negated_4_r} == -total);
+    valid_4_r && !ctl_4_r.bypass && !f2i_4_r && negative |-> negated == -total);
   a_no_overflow_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_4_r && !ctl_4_r.bypass && !f2i_4_r && !sub_4_r |-> !total[ADD_W-1]);
