@@ -91,8 +91,12 @@ synth-full:
 	  echo "synth: FLOW-040 not understood: $$line"; exit 1; \
 	fi
 
+# REDUCED_KEEP='$(FULL_KEEP)' builds the reduced cluster as the full one is built, which shows
+# the same loss in the timing of the whole design in less than half the memory
+REDUCED_KEEP ?=
+
 synth-reduced:
-	$(call run_synth,$(TOP),$(BUILD)/synth_reduced,$(RTL_REDUCED_F))
+	$(call run_synth,$(TOP),$(BUILD)/synth_reduced,$(RTL_REDUCED_F),$(REDUCED_KEEP))
 
 # synth-reduced-hier: the reduced cluster built unit by unit, each module of REDUCED_UNITS
 # by synth-reduced-unit and the top level apart with those modules as black boxes, joined
