@@ -248,6 +248,15 @@ stage A), +63 ps (quad) and -82 ps (reduced cluster, on the carry out of the low
 two halves the FPU and quad runs gave +75 ps and +77 ps, and the full cluster missed by
 196 ps on the upper half.
 
+With the add in six segments and the carries resolved in stage A (commit 73b9317), the FPU
+meets the clock by 69 ps (``make synth-unit UNIT=alp_fpu``), on stage L
+(``u_pipe.carry_4_r`` to ``u_pipe.lead_zeros_5_r``), and the quad by 60 ps (``make
+synth-unit UNIT=alp_quad``), on a thread's fetch request at its border. Stages A and L are no
+longer the latest paths of the full cluster, which misses the clock by 131 ps (``make
+synth``) on the FPU's operands from the issue slots into stage I (``u_fpu.u_issue.slot_r`` to
+``u_fpu.u_pipe.x_1_r``), the normalization of a subnormal operand. With the three-part add
+the full cluster had missed by 126 and 137 ps on stage A (commits 2230f8e and efd0e8b).
+
 Reset
 -----
 

@@ -117,6 +117,28 @@ nearly the same RTL (the thread unit gave +67 ps and then +24 ps, before and aft
 change, with no change on its latest path). Every run therefore aims at 98% of the period and
 keeps the other 50 ps in reserve (``SYNTH_AIM``, ``tools/README.rst``). The slacks below are
 still against the full 2,500 ps. The goal for every run is a slack of at least 20 ps.
+``make synth`` prints the slack of the full cluster and fails when the clock is missed, and
+also when that figure is missing from the log or cannot be read.
+
+The quad and the slice of the full cluster are each built once against a wire estimate of
+their own area. The whole cluster is then timed again with the wires of its much larger die,
+which are longer on every net, and with less repair of nets with many loads. The slack of
+the run is the lower of that timing and the estimates of the modules, so a miss is reported
+on a path that the quad's own estimate meets. A quad path that its build ends near its aim
+is 150 to 270 ps later in the timing of the whole cluster. The reduced cluster shows the
+same loss when it keeps the same modules (``make synth-reduced
+REDUCED_KEEP='$(FULL_KEEP)'``), missing by 134 ps where the flat build meets by 78 ps, in
+4.5 GB and 6 minutes against the 11 GB and 8 minutes of the full build.
+
+Neither a lower aim nor a change of the failing path has closed that gap. At 98% the quad's
+adders and counters are built as long chains of small cells that just meet the aim, and these
+lose the most. At 94% and 90% the quad's build meets the period by 63 and 108 ps rather than
+the 150 and 250 ps it aims at, because the thread's fetch pc, its result into MEM, its
+performance counters, the multiplier's digit products and the FPU's operands into stage I
+reach no further at the standard effort, and the timing of the whole cluster then adds as much
+to those paths. Each change of the RTL moves the latest path to the next path of this kind.
+The figures of the same path also move by up to 50 ps between runs of RTL that differs
+elsewhere, as the divider step shows in the table of section Results.
 
 Reduced layout build
 --------------------
@@ -401,6 +423,85 @@ unit's RTL changed, so their layouts stand, and ``make gls-ctrl`` was not repeat
 
 On this commit the top level of ``make synth`` misses its aim by 40 ps on the control block's
 tick to a quad (``u_ctrl.u_regs.tick_r`` to ``g_quad[7]`` ``i_tick``).
+
+The FPU's stage A add in six segments, with the carries into the segments resolved in stage A
+and the leading zeros of the sum and of its negation counted apart in stage L, is the RTL of
+commit 73b9317. The runs below were taken on it, those marked 7a306ce on the RTL before it.
+Runs with ``REDUCED_KEEP`` keep the quad and the slice as the full build does (section
+Synthesis). The run with ``SYNTH_AIM=0.94`` wrote its reports but not its netlist, as the
+disk was full at its end.
+
+.. list-table:: Synthesis on commit 73b9317 (slack against 2,500 ps)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Slack (ps)
+     - Latest path
+   * - ``make synth``
+     - 3,718,631
+     - -131
+     - ``g_quad[7]`` ``u_fpu.u_issue.slot_r`` to ``u_fpu.u_pipe.x_1_r``, an operand from the
+       issue slots through the normalization of stage I
+   * - ``make synth SYNTH_AIM=0.94``
+     - 3,709,569
+     - -170
+     - ``g_quad[7]`` ``u_fpu.u_issue.slot_r`` to ``u_fpu.u_pipe.y_1_r``, the same path of the
+       second operand
+   * - ``make synth SYNTH_AIM=0.90``
+     - 3,718,499
+     - -113
+     - ``g_quad[7]`` thread 1's ``ex_pc_r`` to ``u_fetch.pc_r``, a jump or branch target into
+       the fetch pc
+   * - ``make synth-reduced``
+     - 978,341
+     - +105
+     - a thread's ``ex_source_r`` to its ``mem_result_r``
+   * - ``make synth-reduced REDUCED_KEEP='$(FULL_KEEP)' SYNTH_AIM=0.90``
+     - 979,086
+     - +19
+     - ``g_quad[0]`` ``u_fpu.u_divsqrt.rem_r`` to ``u_fpu.u_divsqrt.rem_r``, a divider step
+   * - ``make synth-reduced REDUCED_KEEP='$(FULL_KEEP)'``, 7a306ce
+     - 975,954
+     - -134
+     - ``g_quad[0]`` ``u_fpu.u_pipe.carry_3_r`` to ``u_fpu.u_pipe.low_carry_4_r``, the low part
+       of the three-part add
+   * - ``make synth-reduced REDUCED_KEEP='$(FULL_KEEP)' SYNTH_AIM=0.90``, 7a306ce
+     - 974,694
+     - -29
+     - ``g_quad[0]`` ``u_fpu.u_divsqrt.rem_r`` to ``u_fpu.u_divsqrt.rem_r``
+   * - ``make synth-unit UNIT=alp_fpu``
+     - 42,000
+     - +69
+     - ``u_pipe.carry_4_r`` to ``u_pipe.lead_zeros_5_r``
+   * - ``make synth-unit UNIT=alp_quad``
+     - 270,673
+     - +60
+     - a thread's ``u_fetch.pc_r`` to ``o_fetch_valid``
+   * - ``make synth-unit UNIT=alp_thread``
+     - 56,122
+     - +108
+     - ``ex_source_r`` to ``mem_tval_r``
+
+``make synth`` took 460 s with 4 threads and 11.0 GB at its peak, with ``SYNTH_AIM=0.90``
+503 s and 10.5 GB. The reduced cluster with ``REDUCED_KEEP`` took 367 s and 4.5 GB. The top
+level of ``make synth`` misses its aim by 25 ps on the memory switch's answer valid to a slice
+(``u_mem_switch.g_response[7].rsp_valid_r`` to ``g_slice[7]`` ``i_mrsp_valid``), and the
+quad's own estimate meets its aim by 24 ps or more on every path that ends at a register.
+
+A multiplier that reduces the digit products to a carry-save pair in MEM and registers the
+pair in place of the 512 bits of products, so that WB holds only the 128-bit add and the
+result choice, was built and not kept. With the reduced cluster keeping the quad it missed by
+120 ps on MEM (``u_mul.a_r`` to the registered pair) at the aim of 98%, and by 67 ps on the
+add in WB at 90%, where the multiplier of this commit is not the latest path. With the two
+sign corrections also added up in MEM it had missed by 194 ps on that addition (``u_mul.b_r``
+to the registered pair).
+
+On commit 73b9317 ``make test-fpu``, ``make test-thread``, ``make test-csr``, ``make test-top``
+(207 runs) and ``make test-isa-qemu`` passed, and the FPU pipe's mutant rows M06, M17 and M23
+were killed. The quad and the FPU were not laid out, proved or simulated at gate level on this
+commit, so the layouts, proofs and gate-level runs of the reduced cluster stand for the RTL
+before it.
 
 .. list-table:: Unit synthesis at 2.5 ns, full configuration (``make synth-units``,
    RTL of commit 3c78a3f)
