@@ -178,6 +178,51 @@ pnr-units:
 
 .PHONY: pnr pnr-units
 
+# pnr-top: the top level of the reduced build with every module of REDUCED_UNITS as a block,
+# from the LEF and WC/BC Liberty views that each unit's layout wrote below PNR_UNIT_VIEWS;
+# the top netlist is that of synth-reduced-hier, built here alone if it is missing
+PNR_UNIT_VIEWS ?= $(BUILD)/pnr_unit
+top_work := $(abspath $(BUILD)/pnr_top)
+top_results := $(top_work)/results/asap7/alp_cluster_reduced/base
+top_reports := $(top_work)/reports/asap7/alp_cluster_reduced/base
+top_netlist := $(abspath $(hier_dir)/top_plain.v)
+top_views := $(foreach u,$(REDUCED_UNITS),$(foreach v,.lef _WC.lib _BC.lib,\
+  $(abspath $(PNR_UNIT_VIEWS))/$(u)/results/asap7/$(u)/base/$(u)$(v)))
+ifeq ($(PNR_TARGET),report)
+top_goal := $(top_work)/logs/asap7/alp_cluster_reduced/base/6_report.log $(top_results)/6_final.v
+else
+top_goal := $(PNR_TARGET)
+endif
+
+$(top_netlist):
+	$(call run_synth,$(TOP),$(hier_dir)/top,$(RTL_REDUCED_F),,,$(REDUCED_UNITS))
+	sed -E 's/^(  ($(subst $(space),|,$(strip $(REDUCED_UNITS))))) #\(.*\) /\1 /' \
+	  $(hier_dir)/top/$(TOP).v > $@
+
+pnr-top: $(top_netlist)
+	@missing=""; for view in $(top_views); do test -f $$view || missing="$$missing $$view"; done; \
+	  if [ -n "$$missing" ]; then echo "pnr-top: FAIL, no unit view:$$missing"; exit 1; fi
+	@mkdir -p $(top_results)
+	@rm -f $(top_work)/route.stop
+	cp $(top_netlist) $(top_results)/1_2_yosys.v
+	cp $(SDC) $(top_results)/1_2_yosys.sdc
+	MAKEFLAGS= make -C $(top_work) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(top_work) DESIGN_NAME=$(TOP) \
+	  PNR_UNIT_VIEWS=$(abspath $(PNR_UNIT_VIEWS)) PNR_UNITS='$(REDUCED_UNITS)' \
+	  SYNTH_NETLIST_FILES=$(top_netlist) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	  $(pnr_hooks) DETAILED_ROUTE_ARGS='-verbose 1 -drc_report_iter_step 5 -droute_stop_file $(top_work)/route.stop' \
+	  -o $(top_results)/1_2_yosys.v -o $(top_results)/1_2_yosys.sdc $(top_goal) \
+	  2>&1 | tee $(top_work)/pnr_$(PNR_TARGET).log
+	@if [ "$(PNR_TARGET)" = finish ] || [ "$(PNR_TARGET)" = report ]; then \
+	  python3 syn/check_pnr.py --signoff $(top_reports)/6_signoff.rpt \
+	    --route-drc $(top_reports)/5_route_drc.rpt --corners WC BC \
+	    | tee $(top_work)/check.txt; \
+	else \
+	  echo "pnr-top: stopped at $(PNR_TARGET), figures not checked"; \
+	fi
+
+.PHONY: pnr-top
+
 # equiv-unit: the netlist of synth-unit proved against its RTL; eqcheck wants its inputs one
 # folder below the real folder it runs in. EQ_FROM=reduced takes instead the netlist of
 # synth-reduced-unit, and EQ_FROM=routed the routed netlist of pnr PNR_UNIT=$(EQ_UNIT), both
