@@ -1,5 +1,6 @@
-# reduced cluster for layout, two quads, two slices and two 16 KB banks, or one module of
-# its top level (DESIGN_NAME) with its own netlist
+# reduced cluster for layout, two quads, two slices and two 16 KB banks: its top level
+# (DESIGN_NAME alp_cluster) with the modules of REDUCED_UNITS as blocks, or one of those
+# modules (DESIGN_NAME) with its own netlist
 repo_root := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
 export DESIGN_NAME ?= alp_cluster
@@ -11,23 +12,29 @@ endif
 export PLATFORM = asap7
 
 # the netlist comes from the synthesis step of the repository, not from the flow
-export SYNTH_NETLIST_FILES ?= $(repo_root)/build/synth_reduced/alp_cluster.v
+export SYNTH_NETLIST_FILES ?= $(repo_root)/build/synth_reduced_hier/top_plain.v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(repo_root)/syn/alp_cluster.sdc
+
+# slow corner for setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+
+export CORE_MARGIN = 4
+
+ifneq ($(DESIGN_NAME),alp_cluster)
 
 # macros behind the RAM wrappers of the reduced build
 macros = fakeram7_256x256 fakeram7_128x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(macros),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-
-# slow corner for setup, fast corner for hold
-export CORNER = WC
-export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_MARGIN = 4
+# a unit's supply reaches the top level through M7 straps, its power pins
+export PDN_TCL = $(repo_root)/syn/pnr/unit_grid.tcl
+
 export PLACE_DENSITY = 0.55
 
 # a unit gets a square core from its synthesized areas (UNIT_CELL_AREA, UNIT_MACRO_AREA in
@@ -69,16 +76,57 @@ export MACRO_PLACE_HALO = 12 4
 export MACRO_ROWS_HALO_X = 12
 export MACRO_ROWS_HALO_Y = 4
 
-# the macro placer sets the register-file macros along the left edge, where they block
-# M4, the layer of the pins on that edge, so no pin is placed there or beside the
-# I-cache macros at the foot of the right edge
-ifeq ($(DESIGN_NAME),alp_cluster)
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:0-160
+# The slice's outer macro columns stand on its left and right core edges, so its pins go on
+# the top edge, which faces the memory switch in the top level's plan. The quad's pins go on
+# its top and right edges, which face the other quad and the spine.
+ifeq ($(DESIGN_NAME),alp_slice)
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:*
+endif
+ifeq ($(DESIGN_NAME),alp_quad)
+export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:*
 endif
 
-# the slice's outer macro columns stand on its left and right core edges
-ifeq ($(DESIGN_NAME),alp_slice)
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+else
+
+# The top level holds the units as blocks, from the views that each unit's own layout wrote
+# below PNR_UNIT_VIEWS, one folder per unit as make pnr PNR_UNIT=<unit> leaves it. Their
+# models give the units' internal timing at each corner.
+unit_base = $(PNR_UNIT_VIEWS)/$(1)/results/asap7/$(1)/base
+export ADDITIONAL_LEFS = $(foreach u,$(PNR_UNITS),$(call unit_base,$(u))/$(u).lef)
+export ADDITIONAL_LIBS = $(foreach u,$(PNR_UNITS),$(call unit_base,$(u))/$(u)_WC.lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) \
+  $(foreach u,$(PNR_UNITS),$(call unit_base,$(u))/$(u)_BC.lib)
+
+# a unit's GDS goes into the top level's where its layout ran to the end, and the others
+# stay empty cells
+empty :=
+space := $(empty) $(empty)
+unit_gds := $(wildcard $(foreach u,$(PNR_UNITS),$(call unit_base,$(u))/6_final.gds))
+export ADDITIONAL_GDS = $(unit_gds)
+export GDS_ALLOW_EMPTY = $(subst $(space),|,$(strip fake.* $(foreach u,$(PNR_UNITS),\
+  $(if $(filter $(call unit_base,$(u))/6_final.gds,$(unit_gds)),,$(u)))))
+
+# the core follows from the units' sizes by the plan of top_plan.tcl, which also places them
+top_core := $(shell tclsh $(repo_root)/syn/pnr/top_plan.tcl $(ADDITIONAL_LEFS))
+ifeq ($(top_core),)
+$(error the top level's plan has no size, see the message of top_plan.tcl above)
+endif
+top_edge := $(shell awk 'BEGIN {split("$(top_core)", core, " "); \
+  printf "%.3f %.3f %.3f %.3f", core[1] + $(CORE_MARGIN), core[2] + $(CORE_MARGIN), \
+  core[1] + 2 * $(CORE_MARGIN), core[2] + 2 * $(CORE_MARGIN)}')
+export DIE_AREA = 0 0 $(word 3,$(top_edge)) $(word 4,$(top_edge))
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(word 1,$(top_edge)) $(word 2,$(top_edge))
+export MACRO_PLACEMENT_TCL = $(repo_root)/syn/pnr/top_macros.tcl
+export MACRO_PLACE_HALO = 4 4
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 4
+
+# the grid reaches the units from M8, and the floorplan fails unless every supply shape,
+# the units' pins among them, is joined
+export PDN_TCL = $(repo_root)/syn/pnr/top_grid.tcl
+export POST_PDN_TCL = $(repo_root)/syn/pnr/power_check.tcl
+
 endif
 
 export TNS_END_PERCENT = 100
