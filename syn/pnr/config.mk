@@ -107,14 +107,15 @@ export ADDITIONAL_GDS = $(unit_gds)
 export GDS_ALLOW_EMPTY = $(subst $(space),|,$(strip fake.* $(foreach u,$(PNR_UNITS),\
   $(if $(filter $(call unit_base,$(u))/6_final.gds,$(unit_gds)),,$(u)))))
 
-# the core follows from the units' sizes by the plan of top_plan.tcl, which also places them
+# the core follows from the units' sizes by the plan of top_plan.tcl, which also places them;
+# 1 um more on each side leaves room for the snapping of the core to the rows and sites
 top_core := $(shell tclsh $(repo_root)/syn/pnr/top_plan.tcl $(ADDITIONAL_LEFS))
 ifeq ($(top_core),)
 $(error the top level's plan has no size, see the message of top_plan.tcl above)
 endif
 top_edge := $(shell awk 'BEGIN {split("$(top_core)", core, " "); \
-  printf "%.3f %.3f %.3f %.3f", core[1] + $(CORE_MARGIN), core[2] + $(CORE_MARGIN), \
-  core[1] + 2 * $(CORE_MARGIN), core[2] + 2 * $(CORE_MARGIN)}')
+  printf "%.3f %.3f %.3f %.3f", core[1] + 2 + $(CORE_MARGIN), core[2] + 2 + $(CORE_MARGIN), \
+  core[1] + 2 + 2 * $(CORE_MARGIN), core[2] + 2 + 2 * $(CORE_MARGIN)}')
 export DIE_AREA = 0 0 $(word 3,$(top_edge)) $(word 4,$(top_edge))
 export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(word 1,$(top_edge)) $(word 2,$(top_edge))
 export MACRO_PLACEMENT_TCL = $(repo_root)/syn/pnr/top_macros.tcl

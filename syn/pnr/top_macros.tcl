@@ -44,12 +44,27 @@ if {[lindex $core_size 0] > [microns [$core dx]] + 1e-3 ||
   error "top_macros: the plan needs a core of $core_size um"
 }
 
-# the lower left corner of the outline goes to the planned place, whatever the orientation
+# A unit's pins lie on its own M4 and M5 tracks, 0.012 um past a multiple of 0.048 um from
+# its origin, and must fall on the same tracks of the top level. The outline's lower left
+# corner therefore goes to a multiple of 0.048 um, less the outline's size along an axis
+# that the orientation mirrors, plus twice the track offset.
+set pitch [expr {round(0.048 * $dbu)}]
+set offset [expr {round(0.012 * $dbu)}]
+
+proc track_snap {value size mirrored} {
+  global pitch offset
+  set shift [expr {$mirrored ? (2 * $offset - $size) % $pitch : 0}]
+  return [expr {int(ceil(double($value - $shift) / $pitch)) * $pitch + $shift}]
+}
+
 dict for {name place} $places {
   lassign $place x y orient
   set inst [dict get $planned $name]
-  set x [expr {round(($core_x + $x) * $dbu)}]
-  set y [expr {round(($core_y + $y) * $dbu)}]
+  set master [$inst getMaster]
+  set x [track_snap [expr {round(($core_x + $x) * $dbu)}] [$master getWidth] \
+    [expr {$orient in {MY R180}}]]
+  set y [track_snap [expr {round(($core_y + $y) * $dbu)}] [$master getHeight] \
+    [expr {$orient in {MX R180}}]]
   $inst setOrient $orient
   $inst setLocation $x $y
   set box [$inst getBBox]
