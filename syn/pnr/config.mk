@@ -128,6 +128,10 @@ export MACRO_ROWS_HALO_Y = 4
 export PDN_TCL = $(repo_root)/syn/pnr/top_grid.tcl
 export POST_PDN_TCL = $(repo_root)/syn/pnr/power_check.tcl
 
+# the platform sets its wire values after this file, so the M8 value of the grid needs
+# override to stand
+override export SET_RC_TCL = $(repo_root)/syn/pnr/top_rc.tcl
+
 endif
 
 export TNS_END_PERCENT = 100
