@@ -128,9 +128,8 @@ export MACRO_ROWS_HALO_Y = 4
 export PDN_TCL = $(repo_root)/syn/pnr/top_grid.tcl
 export POST_PDN_TCL = $(repo_root)/syn/pnr/power_check.tcl
 
-# the platform sets its wire values after this file, so the M8 value of the grid needs
-# override to stand
-override export SET_RC_TCL = $(repo_root)/syn/pnr/top_rc.tcl
+# wire values of the platform, with the M8 resistance that its IR drop analysis needs
+export LAYER_PARASITICS_FILE = $(repo_root)/syn/pnr/top_rc.tcl
 
 endif
 
