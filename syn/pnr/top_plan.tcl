@@ -1,12 +1,5 @@
-# Floorplan of the reduced cluster's top level. Units stand in columns, left to right, and
-# each column is a stack of rows, bottom to top; a row lists its instances with their
-# orientation. Every position follows from the units' sizes and the channel widths below,
-# so the plan holds when a unit grows.
-#
-# The quads face the spine (trace, cache switch, I-cache, control) with their top and right
-# pins, the second quad mirrored so that its pins face down. The slices face the memory
-# switch in the row between them, the second one mirrored, and the banks sit beside them.
-
+# units in columns, left to right, each a stack of rows, bottom to top, with the
+# orientation of every unit; the quads face the spine, the slices the memory switch
 set top_plan_columns {
   {
     {{g_quad[0].u_quad R0}}
