@@ -30,6 +30,9 @@ Target                          Step
                                 the check of the figures of the reduced cluster, or of one
                                 module of its top level (``PNR_UNIT``)
 ``make pnr-units``              ``make pnr`` on every module of ``REDUCED_UNITS`` in turn
+``make pnr-top``                The top level of the reduced cluster with every module of
+                                ``REDUCED_UNITS`` as a block, from the views of their own
+                                layouts, and the check of its figures
 ``make equiv-unit``             Equivalence of one unit's netlist with its RTL (``EQ_UNIT``,
                                 default ``alp_ctrl``), the netlist of
                                 ``make synth-reduced-unit`` with ``EQ_FROM=reduced`` and the
@@ -138,8 +141,9 @@ Macros                               ``fakeram7_256x256`` (banks, trace buffer),
 Core utilization, placement density  40%, 0.55
 Core margin                          4 um
 Macro halo                           12 um by 4 um, with the cell rows cut back to it
-Port pins                            none on the left edge or on the lowest 160 um of the
-                                     right edge
+Port pins of a unit                  the quad's on its top and right edges, the slice's on
+                                     its top edge, the others' on any edge
+Supply pins of a unit                M7 straps, 0.288 um wide at a pitch of 21.6 um
 Macros without GDS                   ``fake.*``
 ==================================== ======================================================
 
@@ -187,10 +191,11 @@ differs from a default is the banks' tag width, which is 7 bits in the reduced c
 A unit gets a square core whose side in micrometres is the square root of its cell area
 divided by 0.40 plus three times its macro area, and at least 20 um. The factor of three
 leaves room for the halos of the macros. The die adds the 4 um core margin on each side.
-A unit's port pins may go on any edge, because the edges that the whole cluster keeps free
-are set for its own macro placement. The slice is the exception to both rules, and is
-floorplanned around its macro array as described below. The trace unit, with its one buffer
-macro, follows both rules.
+The slice is the exception to this rule, and is floorplanned around its macro array as
+described below. The trace unit, with its one buffer macro, follows it. A unit's port pins
+may go on any edge, except in the quad and the slice, whose pins face their neighbours in
+the top level (section Top-level assembly). The unit's power grid is the platform's, with
+M7 straps added as its supply pins.
 
 The hold repair after the clock tree works to a margin of 0, except in five units whose
 thin hold slack at ``BC`` after routing set a margin of their own in ``syn/pnr/config.mk``:
@@ -2166,3 +2171,294 @@ every input path to a register misses hold by about the tree's insertion delay l
 minimum input delay. Such paths are padded by the hold repair. The port delays are now
 given against the aligned virtual clock ``io_clk`` (see Constraints). The whole reduced
 cluster has not been laid out again since, and is laid out unit by unit instead.
+
+Top-level assembly
+------------------
+
+The reduced cluster is laid out as one top level that holds every module of
+``REDUCED_UNITS`` as a block. The top level carries the wires between the units and its own
+logic, which is the two reset pipelines, ``alp_mesh_run``, the count of mesh errors and the
+port ties (428 cells in synthesis). ``make pnr-top`` takes the top module of ``make
+synth-reduced-hier`` (``top_plain.v``), synthesizing it with the units as black boxes if it
+is missing, and ``syn/alp_cluster.sdc`` at its ports. Each unit is read as the LEF abstract
+and the ``WC`` and ``BC`` timing models that the flow's abstract step writes from the unit's
+routed layout (``ABSTRACT_SOURCE=6_final``), below ``PNR_UNIT_VIEWS``, which defaults to
+``$(BUILD)/pnr_unit``. The models carry the units' internal timing, their clock trees
+included, so paths between units are timed through them. A unit's GDS is merged where its
+layout ran to the end, and the unit is left an empty cell otherwise. The target fails if a
+view of a unit is missing, and it ends with ``syn/check_pnr.py`` on the goals of a unit.
+
+Floorplan
+~~~~~~~~~
+
+The units stand in four columns, and each column is a stack of rows
+(``syn/pnr/top_plan.tcl``).
+
+====== =====================================================================================
+Column Rows, bottom to top
+====== =====================================================================================
+1      quad 0, quad 1 (mirrored about the x axis)
+2      trace unit, cache switch, instruction cache, a row of the control block, the
+       AXI4-Lite isolation, the barrier and the barrier tree
+3      slice 0, a row of the mesh interface, the memory switch and the block engine,
+       slice 1 (mirrored about the x axis)
+4      bank 0, a row of the router and the AXI4 isolation, bank 1
+====== =====================================================================================
+
+Every unit is centred in its row, every row in its column and every column in the core
+height. The channels are 30 um between the core edge and the units, 70 um between the first
+two columns and 50 um between the others, 80 um between the two quads, 40 um between the
+other rows and 30 um between the units of a row. The core is the sum of the units and the
+channels, so a unit that grows moves its neighbours and the die grows with it. The same
+script gives the core size to ``syn/pnr/config.mk``, from the sizes in the units' LEF files,
+and places the units from the database through ``MACRO_PLACEMENT_TCL``
+(``syn/pnr/top_macros.tcl``). The core gets 2 um more in each direction than the plan, for
+the snapping of its corners to the rows and sites.
+
+The quads' widest buses go to the cache switch (1,215 nets from each quad) and the
+instruction cache (1,111), which stand in the second column at the height of the channel
+between the quads. The memory switch has 607 to 617 nets to each of the slices, the banks,
+the instruction cache, the block engine and the control block, and stands between the slices
+with the banks in the next column.
+
+A unit's pins lie on its own M4 and M5 tracks, 0.012 um past a multiple of 0.048 um from its
+origin. The lower left corner of a unit is therefore placed on a multiple of 0.048 um, and
+along an axis that the orientation mirrors it is shifted by 0.024 um less the unit's size.
+Without this the router found no access to 11,578 pins of the units.
+
+============================ ===============================================================
+Setting                      Value
+============================ ===============================================================
+Unit placement               ``syn/pnr/top_macros.tcl`` from the plan of
+                             ``syn/pnr/top_plan.tcl``
+Cell rows                    cut 4 um around every unit
+Power grid                   ``syn/pnr/top_grid.tcl``, checked by
+                             ``syn/pnr/power_check.tcl``
+Unit views                   ``PNR_UNIT_VIEWS``, one folder per unit as ``make pnr
+                             PNR_UNIT=<unit>`` leaves it
+Units without GDS            empty cells (``GDS_ALLOW_EMPTY``)
+Hold repair margin           0
+============================ ===============================================================
+
+Power grid
+~~~~~~~~~~
+
+A unit routes its signals up to M7, and its abstract obstructs M1 to M7 over the whole
+outline, so the top level can reach the unit's supply only from M8. Every unit therefore
+adds M7 straps to the platform's grid and makes them its supply pins
+(``syn/pnr/unit_grid.tcl``), which takes about 4% of its M7 tracks. All fifteen units were
+laid out again with this grid and the pin sides below (section Top-level results).
+
+===== ========== ========== ==========================================================
+Layer Width (um) Pitch (um) Extent
+===== ========== ========== ==========================================================
+M1    0.018      0.54       rails of the cell rows in the channels
+M2    0.018      0.54       rails of the cell rows in the channels
+M5    0.12       5.4        channels, stopping 2 um from every unit
+M6    0.288      5.4        channels, stopping 2 um from every unit
+M7    0.288      10.8       channels, stopping 2 um from every unit
+M8    0.32       10.8       the whole core, the top level's supply pins
+===== ========== ========== ==========================================================
+
+Vias join M1 to M2, M2 to M5 and each layer from M5 up to the next, and M8 to the M7
+straps of every unit. After the grid is built a hook runs the flow's power-grid check
+(``check_power_grid``) on ``VDD`` and ``VSS``. It fails the floorplan unless every shape of
+each net, the units' M7 pins included, is joined to the rest.
+
+Pins
+~~~~
+
+The quad has its pins on its top and right edges. The first quad stands in the R0
+orientation and the second is mirrored about the x axis, so the two face each other across
+their channel and both face the second column. The slice has its pins on its top edge only,
+because its outer macro columns block M4 along its sides, and the second slice is mirrored,
+so both face the row of the memory switch. The other units have pins on every edge, and the
+pin placer puts the die's pins on every edge.
+
+Top-level results
+~~~~~~~~~~~~~~~~~
+
+Every module of ``REDUCED_UNITS`` was synthesized with ``make synth-reduced-unit`` and laid
+out with ``make pnr PNR_UNIT=<module> PNR_TARGET=report`` on the RTL of commit 1c92834, with
+the unit grid and the pin sides above, and its abstract was written from the routed layout.
+All fifteen pass ``syn/check_pnr.py`` with no router violation and no violation on the final
+layout. The run time is the wall time of ``make pnr`` and of the abstract step with two
+cores, two layouts at a time on a shared machine, synthesis included.
+
+.. list-table:: Units with the top level's grid and pins (RTL of commit 1c92834)
+   :header-rows: 1
+
+   * - Module
+     - WC setup (ps)
+     - BC hold (ps)
+     - Signal nets routed
+     - Run time (min)
+   * - ``alp_barrier``
+     - +625.7
+     - +4.6
+     - 844 of 844
+     - 1.0
+   * - ``alp_axi_iso_lite``
+     - +708.2
+     - +6.8
+     - 896 of 896
+     - 0.9
+   * - ``alp_barrier_tree``
+     - +1414.3
+     - +7.2
+     - 382 of 382
+     - 1.0
+   * - ``alp_axi_iso_master``
+     - +593.6
+     - +7.8
+     - 7,160 of 7,160
+     - 1.7
+   * - ``alp_bank``
+     - +1195.2
+     - +3.8
+     - 4,622 of 4,622
+     - 1.2
+   * - ``alp_ctrl``
+     - +307.9
+     - +5.1
+     - 13,717 of 13,717
+     - 1.9
+   * - ``alp_trace``
+     - +848.7
+     - +5.0
+     - 54,586 of 54,586
+     - 3.6
+   * - ``alp_router``
+     - +380.2
+     - +1.6
+     - 64,568 of 64,568
+     - 4.4
+   * - ``alp_mesh_if``
+     - +376.8
+     - +5.1
+     - 33,251 of 33,251
+     - 2.4
+   * - ``alp_block_engine``
+     - +82.9
+     - +7.2
+     - 29,923 of 29,923
+     - 2.9
+   * - ``alp_icache``
+     - +263.3
+     - +13.0
+     - 57,950 of 57,950
+     - 3.1
+   * - ``alp_mem_switch``
+     - +795.2
+     - +7.0
+     - 40,614 of 40,614
+     - 2.5
+   * - ``alp_slice``
+     - +129.8
+     - +9.9
+     - 159,922 of 159,922
+     - 19.4
+   * - ``alp_cache_switch``
+     - +137.2
+     - +8.2
+     - 42,509 of 42,509
+     - 5.9
+   * - ``alp_quad``
+     - +81.1
+     - +6.6
+     - 368,983 of 368,983
+     - 30.5
+
+The top level was laid out with ``make pnr-top PNR_CORES=4`` on the same RTL, from the
+views of these runs. The run stopped in the final report, because the platform gives M8 no
+resistance and the IR drop analysis refused the grid. With the M8 value of
+``syn/pnr/top_rc.tcl`` the final report and the GDS merge were run again on the same routed
+layout, and ``syn/check_pnr.py`` was run on their reports. The flow steps took 13 minutes
+and at most 4.8 GB.
+
+=================================== ===========================================================
+Figure                              Value
+=================================== ===========================================================
+Die                                 1,379.4 um by 785.7 um
+Core utilization                    54.5% (569,253 um2 of units, 11,737 um2 of cells)
+Signal nets routed                  132,870 of 132,870
+Violations (router, final layout)   0, 0
+Supply grid, supply pins            every shape and pin of ``VDD`` and ``VSS`` connected
+Worst IR drop (``VDD``, ``VSS``)    1.0 mV, 0.9 mV
+WC setup, hold                      -1,524.5 ps (1,249 endpoints), +66.3 ps
+BC setup, hold                      -583.5 ps, +2.4 ps
+Unconstrained endpoints             607
+Check                               fail
+=================================== ===========================================================
+
+Routing, the design rules and the supply grid meet their goals, and hold is met at both
+corners. The repair of wires and slews inserted 11,801 buffers after placement and 21,528
+after global routing, and the timing repairs after the clock tree and after global routing
+inserted 14,825 buffers for setup and 27,096 for hold. The clock tree (234 buffers) reaches
+the units' clock pins after 490 ps to 835 ps at ``WC``, which balances the units' own
+trees.
+
+Setup fails on paths between units, and on most of them the units' own shares of the period
+exceed it. Each unit was synthesized and laid out against the port delays of the SDC, which
+leave a unit 1,700 ps of the period on each side of a path between two units and 950 ps
+through a unit. Synthesis and layout spend what a path has to spare on area, so the paths
+of a unit's ports come out close to those budgets, and a path through two or three units
+needs up to their sum. The table gives the worst path of each kind at ``WC``, with the
+delays that the units' models give (clock pin to output, input to output, and the setup
+time at the input, which includes the logic behind it) and the delay of the top level's
+wires and buffers.
+
+.. list-table:: Worst setup paths between units at WC (``make pnr-top``, RTL of commit 1c92834)
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+     - In the units (ps)
+     - Wires (ps)
+   * - slice 1 ``o_rsp`` through the cache switch (``i_slice_rsp`` to ``o_lrsp_valid``)
+       to quad 1 ``i_lrsp_valid``
+     - -1,524.5
+     - 1,694 + 312 + 966
+     - 792
+   * - quad 1 ``o_req_valid`` through the cache switch (``i_req_valid`` to
+       ``o_slice_req``) to slice 1 ``i_req``
+     - -1,510.2
+     - 1,763 + 731 + 788
+     - 866
+   * - quad 0 ``o_req_valid`` to cache switch ``i_req_valid``
+     - -442.1
+     - 1,797 + 850
+     - 457
+   * - quad 0 ``o_mbar`` through the barrier to quad 0 ``i_mbar_view``
+     - -1,259.7
+     - 861 + 139 + 407
+     - 2,301
+   * - instruction cache ``o_fetch_rsp_data`` to quad 0 ``i_fetch_rsp_data``
+     - -655.3
+     - 1,036 + 214
+     - 1,688
+   * - port ``i_axi_rst_n`` through the AXI4-Lite isolation to port ``o_lite_arready``
+     - -1,506.1
+     - 188
+     - 1,920
+   * - router's feedthrough to the ``o_mesh_credit`` ports
+     - -280.5
+     -
+     -
+
+The paths through the cache switch and between a quad and the cache switch miss the period
+in the units alone, by 197 ps to 832 ps, whatever the placement, so no setting of the top level
+can meet them. They need the ports' budgets of the units set from the paths between them,
+or registers at the units' boundaries. The paths through the barrier, from the instruction
+cache and through the isolation units lose most of their time in wires, because the barrier
+and the AXI4-Lite isolation stand at the top of the second column, far from the quads and
+from the die's pins, and the instruction cache has its fetch pins on every edge. These can
+be shortened in the plan. The port-to-port paths also lose 535 ps to the spread of the
+virtual clock's latency (523 ps early, 1,058 ps late), which spans the arrival of the clock
+at every register inside the units.
+
+The 607 unconstrained endpoints are unit input pins for which the units' models hold no
+timing check (290 of them are request inputs of the memory switch), and output ports driven
+by pins of the barrier tree that have no arc in its model (``o_bar_up``, ``o_bar_down``).
+No path ends at them, and the check counts each as a miss. ``make pnr-top``
+therefore fails its check on the setup slack and on these endpoints.
