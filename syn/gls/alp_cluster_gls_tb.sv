@@ -5,6 +5,7 @@ module alp_cluster_gls_tb;
   localparam int unsigned REG_TIMEOUT = 4000;
   localparam int unsigned MEM_TIMEOUT = 40000;
   localparam int unsigned RUN_TIMEOUT = 400000;
+  localparam int unsigned UNKNOWN_LIMIT = 64;
 
   localparam logic [31:0] CLUSTER_MAGIC = 32'h414C_0101;
   localparam logic [31:0] WINDOW_BIT = 32'h0020_0000;
@@ -213,6 +214,13 @@ module alp_cluster_gls_tb;
         if (unknown_cycles <= 8) begin
           $display("gls: cycle %0d: unknown control outputs %b", cycle, control);
         end
+      end
+      // Such a run can no longer pass, and without reset every register read would wait out
+      // its timeout, so it ends here.
+      if (unknown_cycles == UNKNOWN_LIMIT) begin
+        $error("gls alp_cluster: FAIL, unknown control outputs in %0d of %0d cycles after reset",
+               unknown_cycles, checked_cycles);
+        $finish;
       end
       if (o_axi_awvalid === 1'b1 || o_axi_arvalid === 1'b1 || o_axi_wvalid === 1'b1) begin
         fail("request on the AXI4 master port, which the program does not use");
