@@ -184,9 +184,10 @@ pnr-units:
 # against the RTL of the reduced build with the instance's parameters
 EQ_UNIT ?= alp_ctrl
 EQ_FROM ?= synth
+EQ_DIR ?= $(BUILD)/equiv
 EQ_UNIT_BUDGET ?= 1200
 ifneq ($(filter routed reduced,$(EQ_FROM)),)
-eq_dir := $(BUILD)/equiv/$(EQ_FROM)/$(EQ_UNIT)
+eq_dir := $(EQ_DIR)/$(EQ_FROM)/$(EQ_UNIT)
 eq_stages := $(call reduced_unit_dir,$(EQ_UNIT))/stages
 eq_rtl_f := $(RTL_REDUCED_F)
 eq_params := $(foreach p,$(unit_params_$(EQ_UNIT)),-G $(p))
@@ -196,7 +197,7 @@ else
 eq_netlist := $(call reduced_unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v
 endif
 else
-eq_dir := $(BUILD)/equiv/$(EQ_UNIT)
+eq_dir := $(EQ_DIR)/$(EQ_UNIT)
 eq_netlist := $(call unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v
 eq_stages := $(call unit_dir,$(EQ_UNIT))/stages
 eq_rtl_f := $(RTL_F)
@@ -209,6 +210,9 @@ endif
 # ref finds x, undriven nets or case pragmas, the x is taken as don't care instead.
 EQ_THREADS ?= 2
 eq_golden_x = $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(1) && echo dont_care || echo free)
+
+# time and memory of a job, from its report
+eq_figures = sed -nE 's/.*"resources":\{"wall_s":([0-9]+)[0-9.]*,"cpu_s":([0-9]+)[0-9.]*,"peak_rss_mb":([0-9]+).*/eqcheck: \1 s wall, \2 s processor, \3 MB peak/p' report.json;
 
 # eq_job: the job file of eqcheck; $(1) top, $(2) budget in seconds, $(3) further lines,
 # $(4) the findings of gatesyn ref
@@ -244,7 +248,7 @@ equiv-unit:
 	  $(eq_params) -f $(eq_rtl_f) > $(eq_dir)/ref.log 2>&1
 	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),echo "budget_rss_gb: $(EQ_RSS_GB)";,$(eq_dir)/in/ref.found) > $(eq_dir)/job.yaml
 	cd $(eq_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
-	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  grep -m 1 "Verdict" eqcheck.log || true; $(eq_figures) \
 	  if [ $$status -eq 0 ]; then echo "equiv-unit $(EQ_UNIT): PASS"; else \
 	    echo "equiv-unit $(EQ_UNIT): FAIL, exit code $$status"; exit 1; fi
 
@@ -267,7 +271,7 @@ define eq_netlists
 	  echo "budget_rss_gb: $(EQ_RSS_GB)"; \
 	  echo "report_json: report.json"; } > $(4)/job.yaml
 	cd $(4) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
-	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  grep -m 1 "Verdict" eqcheck.log || true; $(eq_figures) \
 	  if [ $$status -eq 0 ]; then echo "$(5): PASS"; else \
 	    echo "$(5): FAIL, exit code $$status"; exit 1; fi
 endef
@@ -276,31 +280,34 @@ endef
 # the second half of the proof of a unit whose stages this checker cannot read (alp_quad);
 # the first half is equiv-unit EQ_FROM=reduced or equiv-reduced-parts
 equiv-routed-synth:
-	$(call eq_netlists,$(BUILD)/pnr_unit/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v,$(call reduced_unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v,$(EQ_UNIT),$(BUILD)/equiv/routed_synth/$(EQ_UNIT),equiv-routed-synth $(EQ_UNIT))
+	$(call eq_netlists,$(BUILD)/pnr_unit/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v,$(call reduced_unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v,$(EQ_UNIT),$(EQ_DIR)/routed_synth/$(EQ_UNIT),equiv-routed-synth $(EQ_UNIT))
 
 # synth-reduced-parts: a unit of the reduced build (UNIT) built again from its parts, as
 # synth-reduced-hier builds the cluster: each module of unit_parts_<unit> (syn/units.mk) by
-# synth-reduced-unit, the unit's own logic with those as black boxes, and the netlists joined
-parts_dir = $(BUILD)/synth_reduced_parts/$(1)
+# synth-reduced-unit, the unit's own logic with those as black boxes, and the netlists joined.
+# PARTS_BUILD keeps the parts and the joined netlist in another build than the unit's layout
+PARTS_BUILD ?= $(BUILD)
+parts_dir = $(PARTS_BUILD)/synth_reduced_parts/$(1)
+part_netlist = $(PARTS_BUILD)/synth_reduced_unit/$(1)/$(1).v
 unit_parts = $(unit_parts_$(1))
 
 synth-reduced-parts:
 	@test -n "$(call unit_parts,$(UNIT))" || { echo "synth-reduced-parts: FAIL, $(UNIT) has no parts"; exit 1; }
 	@for part in $(call unit_parts,$(UNIT)); do \
-	  test -f $(call reduced_unit_dir,$$part)/$$part.v || \
-	    $(MAKE) --no-print-directory synth-reduced-unit UNIT=$$part; \
+	  test -f $(call part_netlist,$$part) || \
+	    $(MAKE) --no-print-directory synth-reduced-unit UNIT=$$part BUILD=$(PARTS_BUILD); \
 	done
 	$(call run_synth,$(UNIT),$(call parts_dir,$(UNIT))/glue,$(RTL_REDUCED_F),,$(unit_params_$(UNIT)),$(call unit_parts,$(UNIT)))
 	sed -E 's/^(  ($(subst $(space),|,$(strip $(call unit_parts,$(UNIT)))))) #\(.*\) /\1 /' \
 	  $(call parts_dir,$(UNIT))/glue/$(UNIT).v > $(call parts_dir,$(UNIT))/glue_plain.v
 	cat $(call parts_dir,$(UNIT))/glue_plain.v \
-	  $(foreach p,$(call unit_parts,$(UNIT)),$(call reduced_unit_dir,$(p))/$(p).v) \
+	  $(foreach p,$(call unit_parts,$(UNIT)),$(call part_netlist,$(p))) \
 	  > $(call parts_dir,$(UNIT))/$(UNIT).v
 
 # equiv-reduced-parts: the unit built from its parts proved part by part (equiv-unit
 # EQ_FROM=reduced on each), its own logic against its RTL with the parts as black boxes on
 # both sides, and the joined netlist against the unit's flat netlist of synth-reduced-unit
-eq_glue_dir = $(BUILD)/equiv/parts/$(EQ_UNIT)/glue
+eq_glue_dir = $(EQ_DIR)/parts/$(EQ_UNIT)/glue
 
 equiv-reduced-parts-glue:
 	@test -f $(call parts_dir,$(EQ_UNIT))/glue/$(EQ_UNIT).v || { echo "equiv-reduced-parts-glue: FAIL, no netlist"; exit 1; }
@@ -313,17 +320,18 @@ equiv-reduced-parts-glue:
 	  $(foreach p,$(call unit_parts,$(EQ_UNIT)),--blackbox $(p)) -f $(RTL_REDUCED_F) > $(eq_glue_dir)/ref.log 2>&1
 	$(call eq_job,$(EQ_UNIT),$(EQ_UNIT_BUDGET),echo "budget_rss_gb: $(EQ_RSS_GB)";,$(eq_glue_dir)/in/ref.found) > $(eq_glue_dir)/job.yaml
 	cd $(eq_glue_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
-	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  grep -m 1 "Verdict" eqcheck.log || true; $(eq_figures) \
 	  if [ $$status -eq 0 ]; then echo "equiv-reduced-parts-glue $(EQ_UNIT): PASS"; else \
 	    echo "equiv-reduced-parts-glue $(EQ_UNIT): FAIL, exit code $$status"; exit 1; fi
 
 equiv-reduced-parts-flat:
-	$(call eq_netlists,$(call reduced_unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v,$(call parts_dir,$(EQ_UNIT))/$(EQ_UNIT).v,$(EQ_UNIT),$(BUILD)/equiv/parts/$(EQ_UNIT)/flat,equiv-reduced-parts-flat $(EQ_UNIT))
+	$(call eq_netlists,$(call reduced_unit_dir,$(EQ_UNIT))/$(EQ_UNIT).v,$(call parts_dir,$(EQ_UNIT))/$(EQ_UNIT).v,$(EQ_UNIT),$(EQ_DIR)/parts/$(EQ_UNIT)/flat,equiv-reduced-parts-flat $(EQ_UNIT))
 
 equiv-reduced-parts:
 	@failed=""; \
 	for part in $(call unit_parts,$(EQ_UNIT)); do \
-	  $(MAKE) --no-print-directory equiv-unit EQ_FROM=reduced EQ_UNIT=$$part || failed="$$failed $$part"; \
+	  $(MAKE) --no-print-directory equiv-unit EQ_FROM=reduced EQ_UNIT=$$part BUILD=$(PARTS_BUILD) \
+	    EQ_DIR=$(EQ_DIR) || failed="$$failed $$part"; \
 	done; \
 	$(MAKE) --no-print-directory equiv-reduced-parts-glue || failed="$$failed glue"; \
 	$(MAKE) --no-print-directory equiv-reduced-parts-flat || failed="$$failed flat"; \
@@ -338,7 +346,7 @@ equiv-reduced-parts:
 EQ_NETLIST ?= $(pnr_results)/6_final.v
 EQ_BUDGET ?= 5400
 EQ_RSS_GB ?= 8
-eq_reduced_dir := $(BUILD)/equiv/reduced
+eq_reduced_dir := $(EQ_DIR)/reduced
 
 equiv-reduced:
 	@test -f $(EQ_NETLIST) || { echo "equiv-reduced: FAIL, no netlist $(EQ_NETLIST)"; exit 1; }
@@ -352,7 +360,7 @@ equiv-reduced:
 	$(call eq_job,$(TOP),$(EQ_BUDGET),echo "budget_rss_gb: $(EQ_RSS_GB)";,$(eq_reduced_dir)/in/ref.found) > $(eq_reduced_dir)/job.yaml
 	@echo "equiv-reduced: $(EQ_NETLIST)" > $(eq_reduced_dir)/netlist.txt
 	cd $(eq_reduced_dir) && { $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; }; \
-	  grep -m 1 "Verdict" eqcheck.log || true; \
+	  grep -m 1 "Verdict" eqcheck.log || true; $(eq_figures) \
 	  if [ $$status -eq 0 ]; then echo "equiv-reduced: PASS"; else \
 	    echo "equiv-reduced: FAIL, exit code $$status"; exit 1; fi
 
@@ -361,21 +369,27 @@ equiv-reduced:
 # equiv-reduced-units: the netlist of synth-reduced-hier proved part by part, each module of
 # REDUCED_UNITS as equiv-unit EQ_FROM=reduced, then the top level against its RTL with
 # those modules as black boxes on both sides
-eq_top_dir := $(BUILD)/equiv/reduced_top
+
+# eq_top: the top level's netlist $(1), its modules of REDUCED_UNITS left as black boxes,
+# against the RTL with the same black boxes, in the folder $(2); $(3) names the target
+define eq_top
+	@test -f $(1) || { echo "$(3): FAIL, no netlist $(1)"; exit 1; }
+	@test -d $(hier_dir)/top/stages || { echo "$(3): FAIL, no stages of the top level"; exit 1; }
+	@rm -rf $(2) && mkdir -p $(2)/in
+	cp $(1) $(2)/in/net.v
+	cp -r $(hier_dir)/top/stages $(2)/in/stages
+	$(GATESYN) ref --top $(TOP) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
+	  --ignore-assertions -o $(2)/in/ref.v --findings $(2)/in/ref.found \
+	  $(foreach u,$(REDUCED_UNITS),--blackbox $(u)) -f $(RTL_REDUCED_F) > $(2)/ref.log 2>&1
+	$(call eq_job,$(TOP),$(EQ_UNIT_BUDGET),echo "budget_rss_gb: $(EQ_RSS_GB)";,$(2)/in/ref.found) > $(2)/job.yaml
+	cd $(2) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
+	  grep -m 1 "Verdict" eqcheck.log || true; $(eq_figures) \
+	  if [ $$status -eq 0 ]; then echo "$(3): PASS"; else \
+	    echo "$(3): FAIL, exit code $$status"; exit 1; fi
+endef
 
 equiv-reduced-top:
-	@test -f $(hier_dir)/top_plain.v || { echo "equiv-reduced-top: FAIL, no netlist"; exit 1; }
-	@rm -rf $(eq_top_dir) && mkdir -p $(eq_top_dir)/in
-	cp $(hier_dir)/top_plain.v $(eq_top_dir)/in/net.v
-	cp -r $(hier_dir)/top/stages $(eq_top_dir)/in/stages
-	$(GATESYN) ref --top $(TOP) $(foreach l,$(slow_libs) $(macro_libs),--lib $(l)) \
-	  --ignore-assertions -o $(eq_top_dir)/in/ref.v --findings $(eq_top_dir)/in/ref.found \
-	  $(foreach u,$(REDUCED_UNITS),--blackbox $(u)) -f $(RTL_REDUCED_F) > $(eq_top_dir)/ref.log 2>&1
-	$(call eq_job,$(TOP),$(EQ_UNIT_BUDGET),echo "budget_rss_gb: $(EQ_RSS_GB)";,$(eq_top_dir)/in/ref.found) > $(eq_top_dir)/job.yaml
-	cd $(eq_top_dir) && { status=0; $(EQCHECK) --config job.yaml > eqcheck.log 2>&1 || status=$$?; }; \
-	  grep -m 1 "Verdict" eqcheck.log || true; \
-	  if [ $$status -eq 0 ]; then echo "equiv-reduced-top: PASS"; else \
-	    echo "equiv-reduced-top: FAIL, exit code $$status"; exit 1; fi
+	$(call eq_top,$(hier_dir)/top_plain.v,$(EQ_DIR)/reduced_top,equiv-reduced-top)
 
 # a unit with parts in syn/units.mk is proved by equiv-reduced-parts, built first if need be
 parted_units := $(foreach u,$(REDUCED_UNITS),$(if $(unit_parts_$(u)),$(u)))
@@ -397,6 +411,43 @@ equiv-reduced-units:
 	echo "equiv-reduced-units: PASS"
 
 .PHONY: equiv-reduced-units equiv-reduced-top
+
+# equiv-routed-unit: the routed netlist of one unit (EQ_UNIT) proved against its RTL. A unit
+# with parts is proved as equiv-reduced-parts and equiv-routed-synth, its parts and the joined
+# netlist built first if need be
+equiv-routed-unit:
+	@start=$$(date +%s); status=0; \
+	case " $(parted_units) " in \
+	*" $(EQ_UNIT) "*) \
+	  { test -f $(call parts_dir,$(EQ_UNIT))/$(EQ_UNIT).v || \
+	      $(MAKE) --no-print-directory synth-reduced-parts UNIT=$(EQ_UNIT); } && \
+	  $(MAKE) --no-print-directory equiv-reduced-parts && \
+	  $(MAKE) --no-print-directory equiv-routed-synth || status=1;; \
+	*) \
+	  $(MAKE) --no-print-directory equiv-unit EQ_FROM=routed || status=1;; \
+	esac; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then echo "equiv-routed-unit $(EQ_UNIT): PASS, $$seconds s"; else \
+	  echo "equiv-routed-unit $(EQ_UNIT): FAIL, $$seconds s"; exit 1; fi
+
+# equiv-routed-top: the top level's routed netlist, with every module of REDUCED_UNITS a hard
+# block, against the RTL with those modules as black boxes
+EQ_TOP_NETLIST ?= $(BUILD)/pnr_top/results/asap7/alp_cluster_reduced/base/6_final.v
+
+equiv-routed-top:
+	$(call eq_top,$(EQ_TOP_NETLIST),$(EQ_DIR)/routed_top,equiv-routed-top)
+
+# equiv-routed: every unit and the top level, each proved even after a failure
+equiv-routed:
+	@failed=""; \
+	for unit in $(REDUCED_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-routed-unit EQ_UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory equiv-routed-top || failed="$$failed top"; \
+	if [ -n "$$failed" ]; then echo "equiv-routed: FAIL:$$failed"; exit 1; fi; \
+	echo "equiv-routed: PASS"
+
+.PHONY: equiv-routed-unit equiv-routed-top equiv-routed
 
 # gls: the control block and the reduced cluster, synthesized, from unknown state in the
 # simulator with the cell models and no timing
@@ -438,6 +489,7 @@ gls-ctrl-noreset:
 GLS_PROGRAM ?= atomics
 GLS_NETLIST ?= $(abspath $(BUILD)/synth_reduced/$(TOP).v)
 GLS_SEED ?= 1
+GLS_LOG ?= $(BUILD)/gls/alp_cluster.log
 gls_prog := $(BUILD)/gls/prog/$(GLS_PROGRAM)
 gls_cluster_pkgs := rtl/pkg/alp_cfg_reduced_pkg.sv rtl/pkg/alp_pkg.sv
 gls_cluster_args = syn/gls/alp_cluster_gls_tb.sv --top alp_cluster_gls_tb --timescale 1ns/1ps \
@@ -455,8 +507,46 @@ gls-cluster: gls-program
 	@mkdir -p $(BUILD)/gls
 	$(POPPY) sim $(stdcell_models) -f $(MACROS_F) $(gls_cluster_pkgs) $(GLS_NETLIST) \
 	  $(gls_cluster_args) -nospecify \
-	  2>&1 | tee $(BUILD)/gls/alp_cluster.log
-	@grep -q "gls alp_cluster: PASS" $(BUILD)/gls/alp_cluster.log
+	  2>&1 | tee $(GLS_LOG)
+	@grep -q "gls alp_cluster: PASS" $(GLS_LOG)
+
+# the same netlist on a copy of the testbench that never asserts either reset must end on
+# unknown control outputs, or the pass of gls-cluster does not show that reset sets them
+gls_cluster_noreset_tb := $(BUILD)/gls/alp_cluster_noreset_tb.sv
+gls_cluster_noreset_log := $(basename $(GLS_LOG))_noreset.log
+
+gls-cluster-noreset: gls-program
+	@test -f $(GLS_NETLIST) || { echo "gls-cluster-noreset: FAIL, no netlist $(GLS_NETLIST)"; exit 1; }
+	@mkdir -p $(BUILD)/gls
+	sed -e "s/^    i_rst_n = 1'b0;/    i_rst_n = 1'b1;/" \
+	  -e "s/^    i_axi_rst_n = 1'b0;/    i_axi_rst_n = 1'b1;/" \
+	  syn/gls/alp_cluster_gls_tb.sv > $(gls_cluster_noreset_tb)
+	@if [ $$(diff syn/gls/alp_cluster_gls_tb.sv $(gls_cluster_noreset_tb) | grep -c '^>') -ne 2 ]; then \
+	  echo "gls-cluster-noreset: FAIL, the two reset lines were not found in the testbench"; exit 1; fi
+	status=0; $(POPPY) sim $(stdcell_models) -f $(MACROS_F) $(gls_cluster_pkgs) $(GLS_NETLIST) \
+	  $(subst syn/gls/alp_cluster_gls_tb.sv,$(gls_cluster_noreset_tb),$(gls_cluster_args)) -nospecify \
+	  > $(gls_cluster_noreset_log) 2>&1 || status=$$?; \
+	grep -m 1 "gls alp_cluster: " $(gls_cluster_noreset_log) || true; \
+	if [ $$status -ne 0 ] && grep -q "gls alp_cluster: FAIL, unknown control outputs" $(gls_cluster_noreset_log); then \
+	  echo "gls-cluster-noreset: PASS, unknown control outputs without reset"; else \
+	  echo "gls-cluster-noreset: FAIL, exit code $$status without the expected unknown outputs"; exit 1; fi
+
+# gls-pnr: both runs on the netlist of synth-reduced-hier, whose units and top level are the
+# netlists that are laid out, built first if need be
+gls_hier_netlist := $(abspath $(hier_dir)/$(TOP).v)
+
+gls-pnr:
+	@start=$$(date +%s); status=0; mkdir -p $(BUILD)/gls; rm -f $(BUILD)/gls/alp_cluster_hier*.log; \
+	{ test -f $(gls_hier_netlist) || $(MAKE) --no-print-directory synth-reduced-hier; } && \
+	$(MAKE) --no-print-directory gls-cluster GLS_NETLIST=$(gls_hier_netlist) \
+	  GLS_LOG=$(BUILD)/gls/alp_cluster_hier.log > $(BUILD)/gls/gls-pnr.log 2>&1 || \
+	  { status=1; tail -20 $(BUILD)/gls/gls-pnr.log; }; \
+	grep -m 1 "gls alp_cluster: " $(BUILD)/gls/alp_cluster_hier.log || true; \
+	$(MAKE) --no-print-directory gls-cluster-noreset GLS_NETLIST=$(gls_hier_netlist) \
+	  GLS_LOG=$(BUILD)/gls/alp_cluster_hier.log || status=1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then echo "gls-pnr: PASS, $$seconds s"; else \
+	  echo "gls-pnr: FAIL, $$seconds s"; exit 1; fi
 
 # the same testbench on the RTL, to tell a testbench fault from a netlist fault
 gls-cluster-rtl: gls-program
@@ -465,4 +555,5 @@ gls-cluster-rtl: gls-program
 	  2>&1 | tee $(BUILD)/gls/alp_cluster_rtl.log
 	@grep -q "gls alp_cluster: PASS" $(BUILD)/gls/alp_cluster_rtl.log
 
-.PHONY: equiv-unit gls gls-ctrl gls-ctrl-noreset gls-cluster gls-cluster-rtl gls-program
+.PHONY: equiv-unit gls gls-ctrl gls-ctrl-noreset gls-cluster gls-cluster-rtl gls-program \
+  gls-cluster-noreset gls-pnr
