@@ -1096,6 +1096,16 @@ Each unit netlist is compared with a reference built from its RTL. Registers may
 merged or moved, and macros are compared at their pins. How an unknown value of the
 reference is compared is given with the unit-by-unit results of the reduced cluster.
 
+``make pnr`` proves every netlist that it lays out and simulates the cluster that those
+netlists make up. After the layout of each unit it runs ``make equiv-routed-unit
+EQ_UNIT=<module>``, which proves the routed netlist against the RTL. After the layout of the
+top level it runs ``make equiv-routed-top``, which proves the top level's routed netlist
+against the RTL of ``alp_cluster`` with the units as black boxes on both sides. It then runs
+``make gls-pnr`` on the netlist of ``make synth-reduced-hier``, which joins the synthesized
+netlists of the units and of the top level that were laid out. A failure of any of these
+fails ``make pnr``. The figures are given in sections Routed netlists of the hierarchical
+layout and Gate-level simulation.
+
 .. list-table:: Equivalence of unit netlists (``make equiv-unit EQ_UNIT=<module>``)
    :header-rows: 1
 
@@ -1552,6 +1562,164 @@ netlist of the first layout passed as well. The slice was laid out twice on comm
 and the table gives the netlist of its second layout, whose check passes. The netlist of
 its first layout was not proved.
 
+Routed netlists of the hierarchical layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make equiv-routed-unit`` proves a unit as ``make equiv-unit EQ_FROM=routed`` does, and the
+quad as ``make equiv-reduced-parts`` followed by ``make equiv-routed-synth``, with the parts
+of the quad synthesized first where they are missing. It ends with one pass or fail line
+that gives its wall time. Each of its jobs has a budget of 1,200 s and 8 GB, and a job that
+ends without an answer fails. ``make equiv-routed`` runs it on every module of
+``REDUCED_UNITS`` and then runs ``make equiv-routed-top``.
+
+Every module of ``REDUCED_UNITS`` was laid out with ``make pnr PNR_UNIT=<module>
+PNR_TARGET=report`` on the RTL of commit 7a306ce, and every layout passed its check. Each
+routed netlist was then proved with ``make equiv-routed-unit`` on the same RTL, one target
+at a time, with two threads on a machine shared with the layout runs. The synthesized
+netlist of every unit that was laid out is identical to the one that ``make
+synth-reduced-unit`` gives again on that RTL.
+
+.. list-table:: Equivalence of the routed unit netlists (``make equiv-routed-unit``, RTL of
+   commit 7a306ce)
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Unknown values
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``alp_barrier``
+     - 757
+     - strict
+     - equivalent
+     - 1 s
+     - 189 MB
+   * - ``alp_axi_iso_lite``
+     - 770
+     - strict
+     - equivalent
+     - 2 s
+     - 217 MB
+   * - ``alp_barrier_tree``
+     - 347
+     - strict
+     - equivalent
+     - 2 s
+     - 174 MB
+   * - ``alp_axi_iso_master``
+     - 6,721
+     - don't care
+     - equivalent
+     - 4 s
+     - 284 MB
+   * - ``alp_bank``
+     - 3,790
+     - strict
+     - equivalent
+     - 3 s
+     - 193 MB
+   * - ``alp_ctrl``
+     - 13,108
+     - don't care
+     - equivalent
+     - 7 s
+     - 457 MB
+   * - ``alp_trace``
+     - 53,995
+     - don't care
+     - equivalent
+     - 35 s
+     - 1,419 MB
+   * - ``alp_router``
+     - 64,193
+     - don't care
+     - equivalent
+     - 52 s
+     - 1,723 MB
+   * - ``alp_mesh_if``
+     - 32,826
+     - don't care
+     - equivalent
+     - 33 s
+     - 983 MB
+   * - ``alp_block_engine``
+     - 29,234
+     - don't care
+     - equivalent
+     - 16 s
+     - 790 MB
+   * - ``alp_icache``
+     - 55,382
+     - don't care
+     - equivalent
+     - 77 s
+     - 907 MB
+   * - ``alp_mem_switch``
+     - 38,366
+     - don't care
+     - equivalent
+     - 15 s
+     - 764 MB
+   * - ``alp_slice``
+     - 157,147
+     - don't care
+     - equivalent
+     - 169 s
+     - 3,415 MB
+   * - ``alp_cache_switch``
+     - 40,509
+     - strict
+     - equivalent
+     - 15 s
+     - 680 MB
+   * - ``alp_quad``, in parts and through its synthesized netlist
+     - 355,487
+     - don't care for the thread and the FPU, no x in the other steps
+     - equivalent
+     - 212 s
+     - 1,877 MB
+
+Cells are those of the routed netlist. The wall time is that of the whole target, the build
+of the reference included. Peak memory is the largest that the check reported for any job
+of the target. The 15 targets took 643 s of wall time together. The quad's time holds the
+synthesis of its parts, the thread (56,122 cells), the FPU (42,209) and the quad's own logic
+(19), and five proofs: the thread in 51 s, the FPU in 31 s, the quad's logic in 1 s, the
+flat netlist against the joined one in 59 s and the routed netlist against the flat one in
+30 s.
+
+``make equiv-routed-top`` takes the routed netlist of ``make pnr-top`` (``EQ_TOP_NETLIST``)
+with the stages of the top level's synthesis in ``make synth-reduced-hier`` as hints. The
+stock flow leaves tap, fill and decap cells out of the routed netlist. A netlist that keeps
+them still passes, because the check drops an instance of a cell that has no model only
+when none of its pins is connected, and its verdict then gives the number of instances
+dropped. Until the top level was laid out, the target was run on the synthesized top level
+of ``make synth-reduced-hier``. With one AND gate of that netlist changed to an OR gate the
+target fails as not equivalent.
+
+.. list-table:: Equivalence of the top level with the units as black boxes
+   (``make equiv-routed-top``, RTL of commit 7a306ce)
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Unknown values
+     - Result
+     - Wall time
+     - Peak memory
+   * - Synthesized top level of ``make synth-reduced-hier``
+     - 428, of which 18 are unit instances
+     - strict
+     - equivalent
+     - 5 s
+     - 240 MB
+   * - Routed top level of ``make pnr-top``
+     - not run, the top level had not been laid out
+     -
+     -
+     -
+     -
+
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1661,6 +1829,16 @@ outputs, mesh valid, credit and link-up, and ``o_irq`` low).
        reset hold
      - pass, no assertion fails
      - the same
+   * - ``make gls-pnr``, netlist of ``make synth-reduced-hier`` (977,271 cells), RTL of
+       commit 7a306ce
+     - pass, 8 threads, 31 words compared, control outputs known in every cycle from the
+       release of ``i_rst_n``
+     - 28,213 from the release of ``i_rst_n``, of which 7,441 from the start of the threads
+       to the last pass
+   * - ``make gls-pnr``, the same netlist with neither reset asserted
+       (``make gls-cluster-noreset``)
+     - fail as required, unknown control outputs in all 64 checked cycles
+     - 64 from the cycle in which ``i_rst_n`` would have risen
 
 The testbench compared ``ID`` with a value of its own, ``0x414C_0100``, and the first run on
 commit 4686a89 failed on that read alone, since the ID register of release 1.1 reads
@@ -1690,6 +1868,18 @@ A netlist run took 8 to 13 minutes on a loaded machine. The run on commit 3c78a3
 program, on six cores that it shared with other jobs. A run with one expected word changed
 fails on that word, and a run of the RTL with both resets never asserted reports unknown
 control outputs from the first cycle on.
+
+``make gls-pnr`` runs ``make gls-cluster`` on the netlist of ``make synth-reduced-hier``,
+whose units and top level are the netlists that are laid out, and then ``make
+gls-cluster-noreset`` on the same netlist. The second run asserts neither reset and passes
+only when the simulator fails the testbench on unknown control outputs. It shows that the
+first run started from an unknown state and that reset sets every control output of the
+whole netlist. The testbench ends a run once 64 checked cycles have shown unknown control
+outputs, because without reset every register read would otherwise wait out its timeout.
+The cells of the netlist count each unit once for every instance, and the top level holds
+410 cells of its own. On the RTL of commit 7a306ce ``make gls-pnr`` took 108 s of wall time
+with two simulator threads and 1.9 GB peak, of which 96 s for the run with reset and the
+build of the program and 12 s for the run without reset.
 
 Unit layout results
 -------------------
