@@ -532,12 +532,16 @@ gls-cluster-noreset: gls-program
 	  echo "gls-cluster-noreset: FAIL, exit code $$status without the expected unknown outputs"; exit 1; fi
 
 # gls-pnr: both runs on the netlist of synth-reduced-hier, whose units and top level are the
-# netlists that are laid out, built first if need be
+# netlists that are laid out. The netlists are joined again on every call, so that the run
+# never takes a stale join, and only what is missing is synthesized
 gls_hier_netlist := $(abspath $(hier_dir)/$(TOP).v)
 
 gls-pnr:
 	@start=$$(date +%s); status=0; mkdir -p $(BUILD)/gls; rm -f $(BUILD)/gls/alp_cluster_hier*.log; \
-	{ test -f $(gls_hier_netlist) || $(MAKE) --no-print-directory synth-reduced-hier; } && \
+	missing=""; for netlist in $(hier_dir)/top_plain.v $(hier_unit_netlists); do \
+	  test -f $$netlist || missing=yes; done; \
+	if [ -n "$$missing" ]; then $(MAKE) --no-print-directory synth-reduced-hier; else \
+	  cat $(hier_dir)/top_plain.v $(hier_unit_netlists) > $(gls_hier_netlist); fi && \
 	$(MAKE) --no-print-directory gls-cluster GLS_NETLIST=$(gls_hier_netlist) \
 	  GLS_LOG=$(BUILD)/gls/alp_cluster_hier.log > $(BUILD)/gls/gls-pnr.log 2>&1 || \
 	  { status=1; tail -20 $(BUILD)/gls/gls-pnr.log; }; \
