@@ -1879,7 +1879,8 @@ outputs, because without reset every register read would otherwise wait out its 
 The cells of the netlist count each unit once for every instance, and the top level holds
 410 cells of its own. On the RTL of commit 7a306ce ``make gls-pnr`` took 108 s of wall time
 with two simulator threads and 1.9 GB peak, of which 96 s for the run with reset and the
-build of the program and 12 s for the run without reset.
+build of the program and 12 s for the run without reset. A second run, which joined the
+netlists again, took 118 s with the same results.
 
 Unit layout results
 -------------------
