@@ -1694,8 +1694,9 @@ stock flow leaves tap, fill and decap cells out of the routed netlist. A netlist
 them still passes, because the check drops an instance of a cell that has no model only
 when none of its pins is connected, and its verdict then gives the number of instances
 dropped. Until the top level was laid out, the target was run on the synthesized top level
-of ``make synth-reduced-hier``. With one AND gate of that netlist changed to an OR gate the
-target fails as not equivalent.
+of ``make synth-reduced-hier`` and on the netlist that the router's database held after the
+clock tree of a first layout of the top level, written out with its tap cells. With one AND
+gate of the synthesized netlist changed to an OR gate the target fails as not equivalent.
 
 .. list-table:: Equivalence of the top level with the units as black boxes
    (``make equiv-routed-top``, RTL of commit 7a306ce)
@@ -1713,6 +1714,13 @@ target fails as not equivalent.
      - equivalent
      - 5 s
      - 240 MB
+   * - Top level after the clock tree of ``make pnr-top``, tap cells kept
+     - 145,679, of which 56,863 are tap cells, dropped by the check, and 18 are unit
+       instances
+     - strict
+     - equivalent
+     - 5 s
+     - 294 MB
    * - Routed top level of ``make pnr-top``
      - not run, the top level had not been laid out
      -
