@@ -99,36 +99,37 @@ synth-reduced-hier:
 
 .PHONY: elab synth synth-unit synth-units synth-full synth-reduced synth-reduced-hier
 
-# pnr: the reduced build, or one module of its top level (PNR_UNIT), through the stock flow
-# on the router; the netlist and SDC are put in place as the flow's synthesis results, and -o
-# keeps the flow from redoing them
+# pnr: every module of REDUCED_UNITS laid out alone, several at a time, then the top level of
+# the reduced cluster with those modules as hard blocks, the proofs of the routed netlists and
+# the gate-level run. PNR_UNIT lays out one module alone. Each layout gets the netlist and SDC
+# as the flow's synthesis results, and -o keeps the flow from redoing them
 PNR_UNIT ?=
 PNR_CORES ?= 4
 PNR_TARGET ?= finish
-ifeq ($(PNR_UNIT),)
-PNR_DIR := $(BUILD)/pnr
-pnr_design := $(TOP)
-pnr_nickname := alp_cluster_reduced
-pnr_synth_dir := $(BUILD)/synth_reduced
-pnr_synth_target := synth-reduced
-else
-PNR_DIR := $(BUILD)/pnr_unit/$(PNR_UNIT)
-pnr_design := $(PNR_UNIT)
-pnr_nickname := $(PNR_UNIT)
+PNR_JOB_GB ?= 6
+PNR_JOBS ?= $(shell awk -v cores=$$(nproc) -v each=$(PNR_CORES) -v size=$(PNR_JOB_GB) \
+  '/^MemAvailable:/ {jobs = int(cores / each); memory = int($$2 / 1048576 / size); \
+  if (memory < jobs) jobs = memory; print (jobs < 1 ? 1 : jobs)}' /proc/meminfo)
+
+pnr_units_dir := $(BUILD)/pnr_unit
+pnr_steps_dir := $(BUILD)/pnr_steps
+pnr_top_dir ?= $(BUILD)/pnr_top
+PNR_DIR := $(pnr_units_dir)/$(PNR_UNIT)
+pnr_work := $(abspath $(PNR_DIR))
+pnr_results := $(pnr_work)/results/asap7/$(PNR_UNIT)/base
+pnr_reports := $(pnr_work)/reports/asap7/$(PNR_UNIT)/base
+pnr_logs := $(pnr_work)/logs/asap7/$(PNR_UNIT)/base
 pnr_synth_dir := $(call reduced_unit_dir,$(PNR_UNIT))
-pnr_synth_target := synth-reduced-unit UNIT=$(PNR_UNIT)
-endif
+pnr_netlist := $(abspath $(pnr_synth_dir)/$(PNR_UNIT).v)
+pnr_views := $(addprefix $(pnr_results)/$(PNR_UNIT),.lef _WC.lib _BC.lib)
+
 # creating the file route.stop in the layout folder ends detailed routing early, with the
 # violations that are left, so that a long run still reaches the final reports
-PNR_ROUTE_ARGS ?= -verbose 1 -drc_report_iter_step 5 -droute_stop_file $(abspath $(PNR_DIR))/route.stop
-pnr_work := $(abspath $(PNR_DIR))
-pnr_results := $(pnr_work)/results/asap7/$(pnr_nickname)/base
-pnr_reports := $(pnr_work)/reports/asap7/$(pnr_nickname)/base
-pnr_netlist := $(abspath $(pnr_synth_dir)/$(pnr_design).v)
+PNR_ROUTE_ARGS ?= -verbose 1 -drc_report_iter_step 5 -droute_stop_file $(pnr_work)/route.stop
 
 # PNR_TARGET=report ends after the final reports and the routed netlist, without the GDS
 ifeq ($(PNR_TARGET),report)
-pnr_goal := $(pnr_work)/logs/asap7/$(pnr_nickname)/base/6_report.log $(pnr_results)/6_final.v
+pnr_goal := $(pnr_logs)/6_report.log $(pnr_results)/6_final.v
 else
 pnr_goal := $(PNR_TARGET)
 endif
@@ -140,43 +141,111 @@ pnr_align_steps := FLOORPLAN GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST
 pnr_hooks := $(foreach step,$(pnr_align_steps),PRE_$(step)_TCL=$(abspath tools/pnr_align.tcl))
 
 # a unit's die follows its cell and macro areas from synthesis
-pnr_unit_areas = $(if $(PNR_UNIT),$(shell awk '$$3 == "cells" && !total {total = $$2} \
+pnr_unit_areas = $(shell awk '$$3 == "cells" && !total {total = $$2} \
   $$3 ~ /^fake/ {macros += $$2} END {printf "UNIT_CELL_AREA=%.3f UNIT_MACRO_AREA=%.3f", \
-  total - macros, macros}' $(pnr_synth_dir)/cells.txt))
+  total - macros, macros}' $(pnr_synth_dir)/cells.txt)
 
-$(pnr_netlist):
-	$(MAKE) --no-print-directory $(pnr_synth_target)
+pnr_flow = MAKEFLAGS= make -C $(pnr_work) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(pnr_work) DESIGN_NAME=$(PNR_UNIT) \
+  $(pnr_unit_areas) SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(LAYPNR) \
+  NUM_CORES=$(PNR_CORES) $(pnr_hooks) DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)'
 
-pnr: $(pnr_netlist)
+ifneq ($(PNR_UNIT),)
+
+# The flow's results are made again only when its own inputs change, and -o hides the new
+# netlist from it, so a layout over an old one would check the old figures. Each run
+# therefore starts from empty synthesis and layout folders.
+pnr-unit-synth:
+	rm -rf $(pnr_work) $(pnr_synth_dir)
+	$(MAKE) --no-print-directory synth-reduced-unit UNIT=$(PNR_UNIT)
+
+pnr: pnr-unit-synth
 	@mkdir -p $(pnr_results)
-	@rm -f $(pnr_work)/route.stop
 	cp $(pnr_netlist) $(pnr_results)/1_2_yosys.v
 	cp $(SDC) $(pnr_results)/1_2_yosys.sdc
-	MAKEFLAGS= make -C $(pnr_work) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(pnr_work) DESIGN_NAME=$(pnr_design) \
-	  $(pnr_unit_areas) SYNTH_NETLIST_FILES=$(pnr_netlist) OPENROAD_EXE=$(LAYPNR) \
-	  NUM_CORES=$(PNR_CORES) $(pnr_hooks) DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)' \
-	  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc $(pnr_goal) \
+	$(pnr_flow) -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc $(pnr_goal) \
 	  2>&1 | tee $(pnr_work)/pnr_$(PNR_TARGET).log
-	@if [ "$(PNR_TARGET)" = finish ] || [ "$(PNR_TARGET)" = report ]; then \
-	  python3 syn/check_pnr.py --signoff $(pnr_reports)/6_signoff.rpt \
-	    --route-drc $(pnr_reports)/5_route_drc.rpt --corners WC BC \
-	    | tee $(pnr_work)/check.txt; \
-	else \
-	  echo "pnr: stopped at $(PNR_TARGET), figures not checked"; \
-	fi
-
-# pnr-units: every module of REDUCED_UNITS in turn; a unit that fails does not stop the rest
-pnr-units:
-	@failed=""; \
-	for unit in $(REDUCED_UNITS); do \
-	  echo "== $$unit"; \
-	  $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit > /dev/null 2>&1 || failed="$$failed $$unit"; \
-	  cat $(BUILD)/pnr_unit/$$unit/check.txt 2>/dev/null || echo "no check of $$unit"; \
+	@if [ "$(PNR_TARGET)" != finish ] && [ "$(PNR_TARGET)" != report ]; then \
+	  echo "pnr: stopped at $(PNR_TARGET), figures not checked and no views written"; exit 0; fi; \
+	status=0; python3 syn/check_pnr.py --signoff $(pnr_reports)/6_signoff.rpt \
+	  --route-drc $(pnr_reports)/5_route_drc.rpt --corners WC BC > $(pnr_work)/check.txt || status=$$?; \
+	cat $(pnr_work)/check.txt; \
+	if [ $$status -ne 0 ]; then echo "pnr $(PNR_UNIT): FAIL, no views written"; exit $$status; fi; \
+	$(pnr_flow) ABSTRACT_SOURCE=6_final do-generate_abstract > $(pnr_work)/pnr_abstract.log 2>&1 || \
+	  { tail -20 $(pnr_work)/pnr_abstract.log; echo "pnr $(PNR_UNIT): FAIL, views not written"; exit 1; }; \
+	for view in $(pnr_views); do \
+	  test -s $$view || { echo "pnr $(PNR_UNIT): FAIL, no view $$view"; exit 1; }; \
 	done; \
-	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+	echo "pnr $(PNR_UNIT): PASS, views $(notdir $(pnr_views))"
 
-.PHONY: pnr pnr-units
+else
+
+# every unit at once as far as cores and memory allow, the largest first; each job writes
+# its exit code, and its wall time and largest process in seconds and KB
+pnr_unit_jobs := $(addprefix pnr-job-,$(REDUCED_UNITS))
+pnr_fresh := $(pnr_units_dir) $(pnr_steps_dir) $(pnr_top_dir) $(hier_dir) $(BUILD)/synth_reduced_parts \
+  $(foreach u,$(REDUCED_UNITS) $(foreach u,$(REDUCED_UNITS),$(unit_parts_$(u))),$(call reduced_unit_dir,$(u)))
+
+pnr-job-%:
+	@echo "pnr: $* started $$(date +%T)"
+	@status=0; env time -f '%e %M' -o $(pnr_units_dir)/$*.time \
+	  $(MAKE) --no-print-directory pnr PNR_UNIT=$* > $(pnr_units_dir)/$*.log 2>&1 || status=$$?; \
+	echo $$status > $(pnr_units_dir)/$*.rc; \
+	echo "pnr: $* ended $$(date +%T), $$(tail -1 $(pnr_units_dir)/$*.log)"
+
+# the other steps of make pnr in the same way, the top level only once every unit passed
+pnr_step = status=0; env time -f '%e %M' -o $(pnr_steps_dir)/$(1).time \
+  $(MAKE) --no-print-directory $(2) > $(pnr_steps_dir)/$(1).log 2>&1 || status=$$?; \
+  echo $$status > $(pnr_steps_dir)/$(1).rc; echo "pnr: $(1) ended $$(date +%T) with exit code $$status"
+
+pnr-step-top:
+	@failed=""; for unit in $(REDUCED_UNITS); do \
+	  [ "$$(cat $(pnr_units_dir)/$$unit.rc 2>/dev/null)" = 0 ] || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then \
+	  echo "pnr-top: not run, units failed:$$failed" | tee $(pnr_steps_dir)/top.log; \
+	  echo 1 > $(pnr_steps_dir)/top.rc; \
+	else $(call pnr_step,top,pnr-top); fi
+
+pnr-step-equiv-top: pnr-step-top
+	@if [ "$$(cat $(pnr_steps_dir)/top.rc)" != 0 ]; then \
+	  echo "equiv-routed-top: not run, no top layout" > $(pnr_steps_dir)/equiv-top.log; \
+	  echo 1 > $(pnr_steps_dir)/equiv-top.rc; echo "pnr: equiv-top not run, no top layout"; \
+	else $(call pnr_step,equiv-top,equiv-routed-top EQ_RSS_GB=$(PNR_JOB_GB)); fi
+
+pnr-step-equiv-%:
+	@$(call pnr_step,equiv-$*,equiv-routed-unit EQ_UNIT=$* EQ_RSS_GB=$(PNR_JOB_GB))
+
+pnr-step-gls:
+	@$(call pnr_step,gls,gls-pnr)
+
+pnr_summary = python3 syn/pnr_summary.py --units-dir $(pnr_units_dir) --units $(REDUCED_UNITS)
+
+pnr-units-run:
+	@echo "pnr: removing the results of the last run"
+	@rm -rf $(pnr_fresh)
+	@mkdir -p $(pnr_units_dir) $(pnr_steps_dir)
+	@echo "pnr: $(words $(REDUCED_UNITS)) units, $(PNR_JOBS) at a time with $(PNR_CORES) cores each"
+	@$(MAKE) --no-print-directory -j $(PNR_JOBS) $(pnr_unit_jobs)
+
+pnr-units: pnr-units-run
+	@$(pnr_summary)
+
+# the top level's netlist is made here once, so that the steps after it do not race for it
+pnr: pnr-units-run
+	@$(call pnr_step,synth-top,synth-reduced-hier)
+	@$(MAKE) --no-print-directory -j $(PNR_JOBS) pnr-step-top \
+	  $(addprefix pnr-step-equiv-,$(REDUCED_UNITS)) pnr-step-equiv-top pnr-step-gls
+	@$(pnr_summary) --top-dir $(pnr_top_dir) --steps-dir $(pnr_steps_dir) \
+	  --steps synth-top $(addprefix equiv-,$(REDUCED_UNITS)) equiv-top gls
+
+endif
+
+# pnr-top: the top level of the reduced cluster laid out with the units' views as hard blocks
+pnr-top:
+	@echo "pnr-top: FAIL, the layout of the top level is not set up"; exit 1
+
+.PHONY: pnr pnr-units pnr-units-run pnr-unit-synth pnr-top pnr-step-top pnr-step-equiv-top pnr-step-gls
 
 # equiv-unit: the netlist of synth-unit proved against its RTL; eqcheck wants its inputs one
 # folder below the real folder it runs in. EQ_FROM=reduced takes instead the netlist of
