@@ -26,10 +26,17 @@ Target                          Step
 ``make synth-reduced-hier``     The reduced cluster as one netlist that keeps the modules of
                                 its top level, each from ``make synth-reduced-unit``, and the
                                 top level synthesized with them as black boxes
-``make pnr``                    Floorplan, placement, clock tree, routing, final reports and
-                                the check of the figures of the reduced cluster, or of one
-                                module of its top level (``PNR_UNIT``)
-``make pnr-units``              ``make pnr`` on every module of ``REDUCED_UNITS`` in turn
+``make pnr``                    Layout of the reduced cluster: every module of its top level
+                                laid out alone and checked, with its abstract views, then
+                                the top level with those modules as hard blocks, the
+                                equivalence checks of the routed netlists and the
+                                gate-level run (section Layout unit by unit)
+``make pnr PNR_UNIT=<module>``  Synthesis, floorplan, placement, clock tree, routing, final
+                                reports, the check of the figures and the abstract views
+                                of one module of the reduced cluster's top level
+``make pnr-units``              The modules of ``make pnr`` alone, without the later steps
+``make pnr-top``                Layout of the reduced cluster's top level with its modules
+                                as hard blocks
 ``make equiv-unit``             Equivalence of one unit's netlist with its RTL (``EQ_UNIT``,
                                 default ``alp_ctrl``), the netlist of
                                 ``make synth-reduced-unit`` with ``EQ_FROM=reduced`` and the
@@ -123,8 +130,9 @@ Reduced layout build
 
 The reduced build (``rtl/alp_cluster_reduced.f``) has two quads, two slices, one
 instruction cache and two 16 KB banks. It is synthesized from the same RTL and SDC as the
-full cluster. Its netlist and the SDC are handed to the flow as the results of the flow's
-own synthesis step, and ``syn/pnr/config.mk`` sets the layout.
+full cluster, and laid out in two levels (section Layout unit by unit). Each layout takes its
+netlist and the SDC as the results of the flow's own synthesis step, and
+``syn/pnr/config.mk`` sets the layout.
 
 ==================================== ======================================================
 Setting                              Value
@@ -161,11 +169,21 @@ Layout unit by unit
 -------------------
 
 The reduced cluster has about 878,000 instances, far past the 40,000 cells above which a
-block is laid out at reduced size or unit by unit. It is laid out unit by unit. Each
-module of its top level (``REDUCED_UNITS`` in ``syn/units.mk``) is synthesized alone with
-the reduced configuration package and the parameters that its instance gets, and laid out
-with the same ``syn/pnr/config.mk`` and SDC as the whole cluster. The only parameter that
-differs from a default is the banks' tag width, which is 7 bits in the reduced cluster.
+block is laid out at reduced size or unit by unit. ``make pnr`` lays it out unit by unit
+and then assembles it. Each module of its top level (``REDUCED_UNITS`` in
+``syn/units.mk``) is synthesized alone with the reduced configuration package and the
+parameters that its instance gets, laid out with the same ``syn/pnr/config.mk`` and SDC as
+the whole cluster, and checked. A unit that passes gets abstract views of its final layout:
+a LEF view with its pins and obstructions, and a timing model at each corner. The top level
+is then synthesized with the units as black boxes and laid out with them as hard blocks,
+and checked with the same goals. The only parameter that differs from a default is the
+banks' tag width, which is 7 bits in the reduced cluster.
+
+The top level instantiates 17 modules. The 15 of ``REDUCED_UNITS`` are laid out alone.
+The two reset pipes (``alp_reset_pipe``) and the run register with its counts of owed
+answers (``alp_mesh_run``) are small, so they are synthesized and laid out as part of the
+top level's own logic, together with the wires between the units. Every block of the
+reduced cluster is therefore in one layout, and every layout is checked.
 
 A unit gets a square core whose side in micrometres is the square root of its cell area
 divided by 0.40 plus three times its macro area, and at least 20 um. The factor of three
@@ -180,6 +198,149 @@ thin hold slack at ``BC`` after routing set a margin of their own in ``syn/pnr/c
 20 ps for the bank, the instruction cache and the slice, whose worst hold paths end at the
 write data or write enable of a macro, and 10 ps for the cache switch and the quad (section
 Unit layout results).
+
+``make pnr`` runs the units several at a time, the largest first, each with ``PNR_CORES``
+cores. The number at a time is the smaller of the machine's cores divided by ``PNR_CORES``
+and its available memory divided by 6 GB (``PNR_JOB_GB``), which is above the quad's peak,
+and at least one. A unit that fails does not stop the others. Once every unit has passed,
+the top level is laid out, and the equivalence checks of the units' routed netlists run
+beside it within the same limit. The proof of the top level's routed netlist follows its
+layout, and the gate-level run takes the hierarchical netlist of ``make synth-reduced-hier``.
+The target ends with one table, a row for each layout with its check, its setup slack at
+``WC``, hold slack at ``BC``, routed signal nets, violations (router, final layout), wall
+time and largest process, and a row for each other step. It fails if a layout misses a goal,
+if a report, a view or a step's result is missing, or if a step fails.
+
+The flow remakes its results only when its own inputs change, and the netlist is handed to it
+as a result that it must not remake, so a second layout in the same folder would check the
+figures of the first. Every layout therefore starts from empty synthesis and layout folders,
+and ``make pnr`` first removes all that it writes, so that no result of an earlier run can
+reach its table.
+
+The units run to their GDS (``PNR_TARGET=finish``), so that the top level's GDS can take them
+in. The merge costs little: on the trace unit it took 12 s of 109 s of flow steps and 0.6 GB
+(``make pnr PNR_UNIT=alp_trace PNR_TARGET=finish``, three cores), and in the run of ``make
+pnr`` below 3.1 of the 58.4 minutes of flow steps of all units. The quad's merge took 71 s
+and 2.0 GB, under its routing peak of 4.6 GB, and wrote 437 MB, and the GDS of all units
+takes 1.0 GB (twice, with the flow's copy). The macros have no GDS of their own and are left
+out of the merge (``fake.*``). ``PNR_TARGET=report`` ends after the final reports and the
+routed netlist, and is checked and given views in the same way.
+
+``make pnr PNR_JOBS=2 PNR_CORES=2 SYNTH_THREADS=2`` on a clean clone of commit c64ebc2, whose
+RTL is that of commit 7a306ce, laid out every unit in 44.2 minutes of wall time, on a machine
+shared with other layout, synthesis and equivalence runs (load average 15 to 20 on eight
+cores). Every unit passed its check, with the figures and routed net counts of its row in
+section Unit layout results to the last digit, and was given its views. The processes of the
+whole run held at most 5.6 GB together (sampled every 5 s). The top level's synthesis with the
+units as black boxes took 2 s and gave 428 cells, 93 of them registers. The run then failed,
+as it must, at the top level, whose layout was not set up yet, and at the equivalence and
+gate-level steps, whose targets did not exist yet.
+
+.. list-table:: Units of ``make pnr`` (commit c64ebc2, RTL of commit 7a306ce, two at a time
+   on two cores each)
+   :header-rows: 1
+
+   * - Module
+     - Wall time (min)
+     - Flow steps (min)
+     - Largest process (GB)
+     - GDS merge (s)
+     - Views (s)
+   * - ``alp_quad``
+     - 31.4
+     - 24.4
+     - 4.6
+     - 71
+     - 176
+   * - ``alp_slice``
+     - 21.0
+     - 18.1
+     - 2.6
+     - 24
+     - 49
+   * - ``alp_router``
+     - 5.8
+     - 2.6
+     - 1.0
+     - 15
+     - 128
+   * - ``alp_trace``
+     - 4.9
+     - 3.1
+     - 0.9
+     - 11
+     - 33
+   * - ``alp_icache``
+     - 3.1
+     - 1.9
+     - 1.2
+     - 10
+     - 30
+   * - ``alp_cache_switch``
+     - 4.0
+     - 1.5
+     - 0.7
+     - 8
+     - 114
+   * - ``alp_mem_switch``
+     - 3.2
+     - 1.8
+     - 0.7
+     - 7
+     - 36
+   * - ``alp_mesh_if``
+     - 2.7
+     - 1.2
+     - 0.6
+     - 7
+     - 44
+   * - ``alp_block_engine``
+     - 3.0
+     - 1.1
+     - 0.5
+     - 8
+     - 69
+   * - ``alp_ctrl``
+     - 2.0
+     - 0.7
+     - 0.4
+     - 4
+     - 33
+   * - ``alp_axi_iso_master``
+     - 1.9
+     - 0.6
+     - 0.4
+     - 6
+     - 30
+   * - ``alp_bank``
+     - 1.5
+     - 0.6
+     - 0.4
+     - 6
+     - 5
+   * - ``alp_barrier``
+     - 1.0
+     - 0.3
+     - 0.4
+     - 5
+     - 3
+   * - ``alp_axi_iso_lite``
+     - 1.0
+     - 0.3
+     - 0.4
+     - 4
+     - 2
+   * - ``alp_barrier_tree``
+     - 0.9
+     - 0.2
+     - 0.4
+     - 3
+     - 2
+
+The wall time of a unit covers its synthesis, layout, check and views. Flow steps are the
+sum of the flow's own step times, with the GDS merge and without the views. The largest
+process is that of the whole unit, and only the quad comes near the 6 GB that each job is
+allowed. Because the machine was shared, the times are not representative of a free one.
 
 Slice floorplan
 ---------------
@@ -229,8 +390,7 @@ blockage over the pins and that gap, so that each pin leaves on M4 into its chan
 climbs to M5 there.
 
 ``make pnr PNR_UNIT=<unit>`` checks the same figures with the same goals as for the whole
-cluster. With ``PNR_TARGET=report`` the run ends after the final reports and the routed
-netlist, without the GDS, which the check does not read.
+cluster.
 
 Results
 -------
@@ -1712,6 +1872,8 @@ count of its row again in ``make synth-reduced-hier`` on that commit, so the row
 3c78a3f and 4686a89 stand for them. Every unit passes ``syn/check_pnr.py``, the bank on its
 second run and the slice on its second run of commit b2bb84d, each with a hold margin of
 its own.
+On the RTL of commit 7a306ce, ``make pnr`` laid out all 15 units again and gave every
+figure and routed net count of the table below (section Layout unit by unit).
 
 .. list-table:: Layout unit by unit (``make pnr PNR_UNIT=<module> PNR_TARGET=report``)
    :header-rows: 1
@@ -2148,4 +2310,4 @@ against ``core_clk`` at the port, while the registers see the clock after the tr
 every input path to a register misses hold by about the tree's insertion delay less the
 minimum input delay. Such paths are padded by the hold repair. The port delays are now
 given against the aligned virtual clock ``io_clk`` (see Constraints). The whole reduced
-cluster has not been laid out again since, and is laid out unit by unit instead.
+cluster has not been laid out flat again since, and ``make pnr`` no longer makes that layout.
