@@ -209,21 +209,24 @@ Layout unit by unit
 -------------------
 
 The reduced cluster has about 878,000 instances, far past the 40,000 cells above which a
-block is laid out at reduced size or unit by unit. ``make pnr`` lays it out unit by unit
-and then assembles it. Each module of its top level (``REDUCED_UNITS`` in
-``syn/units.mk``) is synthesized alone with the reduced configuration package and the
-parameters that its instance gets, laid out with the same ``syn/pnr/config.mk`` and SDC as
-the whole cluster, and checked. A unit that passes gets abstract views of its final layout:
-a LEF view with its pins and obstructions, and a timing model at each corner. The top level
-is then synthesized with the units as black boxes and laid out with them as hard blocks,
-and checked with the same goals. The only parameter that differs from a default is the
-banks' tag width, which is 7 bits in the reduced cluster.
+block is laid out at reduced size or unit by unit. ``make pnr`` lays it out unit by unit.
+Each module of its top level is synthesized alone with the reduced configuration package
+and the parameters that its instance gets, laid out with the same ``syn/pnr/config.mk``
+and SDC as the whole cluster, and checked. A unit that passes gets abstract views of its
+final layout: a LEF view with its pins and obstructions, and a timing model at each corner.
+The only parameters that differ from a default are the banks' tag width, which is 7 bits in
+the reduced cluster, and the 16 leaves of the cluster's reset pipe.
 
-The top level instantiates 17 modules. The 15 of ``REDUCED_UNITS`` are laid out alone.
-The two reset pipes (``alp_reset_pipe``) and the run register with its counts of owed
-answers (``alp_mesh_run``) are small, so they are synthesized and laid out as part of the
-top level's own logic, together with the wires between the units. Every block of the
-reduced cluster is therefore in one layout, and every layout is checked.
+The top level instantiates 17 modules, and every one of them is laid out. The 15 of
+``REDUCED_UNITS`` are also the black boxes of ``make synth-reduced-hier``. The reset pipe
+(``alp_reset_pipe``) and the run register with its counts of owed answers
+(``alp_mesh_run``) are listed apart (``PNR_ONLY_UNITS``), because the top level has two
+reset pipes with different numbers of leaves and ``make synth-reduced-hier`` builds both
+inside the top level. The cluster's pipe, with 16 leaves, is laid out, and the fabric's
+pipe, with three, is the same module. What no unit layout holds is the top level's own
+glue: the sum of the mesh error counts, the constant AXI4 attributes and the wires between
+the units. Those are laid out only by ``make pnr-top`` (section Top-level assembly), which
+misses the clock and is not part of ``make pnr``.
 
 A unit gets a square core whose side in micrometres is the square root of its cell area
 divided by 0.40 plus three times its macro area, and at least 20 um. The factor of three
@@ -241,16 +244,16 @@ write data or write enable of a macro, and 10 ps for the cache switch and the qu
 Unit layout results).
 
 ``make pnr`` runs the units several at a time, the largest first, each with ``PNR_CORES``
-cores. The number at a time is the smaller of the machine's cores divided by ``PNR_CORES``
-and its available memory divided by 6 GB (``PNR_JOB_GB``), which is above the quad's peak,
-and at least one. A unit that fails does not stop the others. Once every unit has passed,
-the top level is laid out, and the equivalence checks of the units' routed netlists run
-beside it within the same limit. The proof of the top level's routed netlist follows its
-layout, and the gate-level run takes the hierarchical netlist of ``make synth-reduced-hier``.
-The target ends with one table, a row for each layout with its check, its setup slack at
-``WC``, hold slack at ``BC``, routed signal nets, violations (router, final layout), wall
-time and largest process, and a row for each other step. It fails if a layout misses a goal,
-if a report, a view or a step's result is missing, or if a step fails.
+cores (4). The number at a time is the smaller of the machine's cores divided by
+``PNR_CORES`` and its available memory divided by 6 GB (``PNR_JOB_GB``), which is above the
+quad's peak, and at least one. A unit that fails does not stop the others. Once every unit
+has been laid out, the equivalence check of each unit's routed netlist
+(``make equiv-routed-unit``) and the gate-level run of the joined netlist (``make gls-pnr``)
+follow within the same limit (section Equivalence and gate-level simulation). The target ends
+with one table, a row for each layout with its check, its setup slack at ``WC``, hold slack
+at ``BC``, routed signal nets, violations (router, final layout), wall time and largest
+process, and a row for each other step. It fails if a layout misses a goal, if a report, a
+view or a step's result is missing, or if a step fails.
 
 The flow remakes its results only when its own inputs change, and the netlist is handed to it
 as a result that it must not remake, so a second layout in the same folder would check the
@@ -258,130 +261,152 @@ figures of the first. Every layout therefore starts from empty synthesis and lay
 and ``make pnr`` first removes all that it writes, so that no result of an earlier run can
 reach its table.
 
-The units run to their GDS (``PNR_TARGET=finish``), so that the top level's GDS can take them
-in. The merge costs little: on the trace unit it took 12 s of 109 s of flow steps and 0.6 GB
-(``make pnr PNR_UNIT=alp_trace PNR_TARGET=finish``, three cores), and in the run of ``make
-pnr`` below 3.1 of the 58.4 minutes of flow steps of all units. The quad's merge took 71 s
-and 2.0 GB, under its routing peak of 4.6 GB, and wrote 437 MB, and the GDS of all units
-takes 1.0 GB (twice, with the flow's copy). The macros have no GDS of their own and are left
-out of the merge (``fake.*``). ``PNR_TARGET=report`` ends after the final reports and the
-routed netlist, and is checked and given views in the same way.
+The units run to their GDS (``PNR_TARGET=finish``), which ``make pnr-top`` takes into the top
+level's GDS. The macros have no GDS of their own and are left out of the merge (``fake.*``).
+``PNR_TARGET=report`` ends after the final reports and the routed netlist, and is checked and
+given views in the same way.
 
-``make pnr PNR_JOBS=2 PNR_CORES=2 SYNTH_THREADS=2`` on a clean clone of commit c64ebc2, whose
-RTL is that of commit 7a306ce, laid out every unit in 44.2 minutes of wall time, on a machine
-shared with other layout, synthesis and equivalence runs (load average 15 to 20 on eight
-cores). Every unit passed its check, with the figures and routed net counts of its row in
-section Unit layout results to the last digit, and was given its views. The processes of the
-whole run held at most 5.6 GB together (sampled every 5 s). The top level's synthesis with the
-units as black boxes took 2 s and gave 428 cells, 93 of them registers. The run then failed,
-as it must, at the top level, whose layout was not set up yet, and at the equivalence and
-gate-level steps, whose targets did not exist yet.
+``make pnr`` on a clean clone of commit 3f9d646, whose RTL is that of commit 73b9317, passed
+in 27.0 minutes of wall time on eight cores, two units at a time, with the largest process
+at 4.9 GB. Every layout passed its check and every proof and the gate-level run passed.
+The machine was shared with one test run and no other layout.
 
-.. list-table:: Units of ``make pnr`` (commit c64ebc2, RTL of commit 7a306ce, two at a time
-   on two cores each)
+.. list-table:: Units of ``make pnr`` (commit 3f9d646, RTL of commit 73b9317)
    :header-rows: 1
 
    * - Module
+     - Cells
+     - WC setup (ps)
+     - BC hold (ps)
+     - Signal nets routed
      - Wall time (min)
-     - Flow steps (min)
      - Largest process (GB)
-     - GDS merge (s)
-     - Views (s)
    * - ``alp_quad``
-     - 31.4
-     - 24.4
+     - 270,673
+     - +120.7
+     - +6.7
+     - 362,557
+     - 12.3
      - 4.6
-     - 71
-     - 176
    * - ``alp_slice``
-     - 21.0
-     - 18.1
-     - 2.6
-     - 24
-     - 49
-   * - ``alp_router``
-     - 5.8
-     - 2.6
-     - 1.0
-     - 15
-     - 128
-   * - ``alp_trace``
-     - 4.9
-     - 3.1
-     - 0.9
-     - 11
-     - 33
-   * - ``alp_icache``
-     - 3.1
-     - 1.9
-     - 1.2
-     - 10
-     - 30
-   * - ``alp_cache_switch``
-     - 4.0
-     - 1.5
-     - 0.7
-     - 8
-     - 114
-   * - ``alp_mem_switch``
-     - 3.2
-     - 1.8
-     - 0.7
-     - 7
-     - 36
-   * - ``alp_mesh_if``
+     - 99,462
+     - +129.8
+     - +9.9
+     - 159,922
+     - 6.0
      - 2.7
-     - 1.2
-     - 0.6
-     - 7
-     - 44
-   * - ``alp_block_engine``
+   * - ``alp_router``
+     - 47,470
+     - +380.2
+     - +1.6
+     - 64,568
+     - 3.7
+     - 1.0
+   * - ``alp_trace``
+     - 40,783
+     - +848.7
+     - +5.0
+     - 54,586
      - 3.0
-     - 1.1
-     - 0.5
-     - 8
-     - 69
+     - 0.9
+   * - ``alp_icache``
+     - 33,918
+     - +263.3
+     - +13.0
+     - 57,950
+     - 2.6
+     - 1.3
+   * - ``alp_cache_switch``
+     - 25,924
+     - +137.2
+     - +8.2
+     - 42,509
+     - 3.4
+     - 0.7
+   * - ``alp_mem_switch``
+     - 25,416
+     - +795.2
+     - +7.0
+     - 40,614
+     - 2.4
+     - 0.7
+   * - ``alp_mesh_if``
+     - 24,186
+     - +376.8
+     - +5.1
+     - 33,251
+     - 2.3
+     - 0.6
+   * - ``alp_block_engine``
+     - 21,800
+     - +82.9
+     - +7.2
+     - 29,923
+     - 2.4
+     - 0.6
    * - ``alp_ctrl``
-     - 2.0
+     - 8,595
+     - +307.9
+     - +5.1
+     - 13,717
+     - 1.6
+     - 0.4
+   * - ``alp_axi_iso_master``
+     - 4,618
+     - +593.6
+     - +7.8
+     - 7,160
+     - 1.3
+     - 0.4
+   * - ``alp_bank``
+     - 1,586
+     - +1,195.2
+     - +3.8
+     - 4,622
+     - 1.0
+     - 0.4
+   * - ``alp_barrier``
+     - 518
+     - +625.7
+     - +4.6
+     - 844
      - 0.7
      - 0.4
-     - 4
-     - 33
-   * - ``alp_axi_iso_master``
-     - 1.9
-     - 0.6
-     - 0.4
-     - 6
-     - 30
-   * - ``alp_bank``
-     - 1.5
-     - 0.6
-     - 0.4
-     - 6
-     - 5
-   * - ``alp_barrier``
-     - 1.0
-     - 0.3
-     - 0.4
-     - 5
-     - 3
    * - ``alp_axi_iso_lite``
-     - 1.0
-     - 0.3
+     - 402
+     - +708.2
+     - +6.8
+     - 896
+     - 0.7
      - 0.4
-     - 4
-     - 2
    * - ``alp_barrier_tree``
-     - 0.9
-     - 0.2
+     - 251
+     - +1,414.3
+     - +7.2
+     - 382
+     - 0.7
      - 0.4
-     - 3
-     - 2
+   * - ``alp_reset_pipe``
+     - 34
+     - +1,541.8
+     - +17.7
+     - 55
+     - 0.7
+     - 0.4
+   * - ``alp_mesh_run``
+     - 315
+     - +365.8
+     - +7.7
+     - 441
+     - 0.7
+     - 0.4
 
-The wall time of a unit covers its synthesis, layout, check and views. Flow steps are the
-sum of the flow's own step times, with the GDS merge and without the views. The largest
-process is that of the whole unit, and only the quad comes near the 6 GB that each job is
-allowed. Because the machine was shared, the times are not representative of a free one.
+Cells are those of the unit's synthesis. The wall time of a unit covers its synthesis,
+layout, GDS, check and views. Every unit has no violation left by the router or found on
+its final layout, and every signal net routed. The router's hold slack at ``BC``, +1.6 ps, is
+the thinnest. The proofs took 2.4 minutes for the quad (its thread, its FPU, the logic
+between them and its routed netlist against its synthesized one), 1.5 minutes for the slice
+and under half a minute for every other unit, and the gate-level run took 0.7 minutes.
 
 Slice floorplan
 ---------------
@@ -1378,12 +1403,11 @@ reference is compared is given with the unit-by-unit results of the reduced clus
 
 ``make pnr`` proves every netlist that it lays out and simulates the cluster that those
 netlists make up. After the layout of each unit it runs ``make equiv-routed-unit
-EQ_UNIT=<module>``, which proves the routed netlist against the RTL. After the layout of the
-top level it runs ``make equiv-routed-top``, which proves the top level's routed netlist
-against the RTL of ``alp_cluster`` with the units as black boxes on both sides. It then runs
+EQ_UNIT=<module>``, which proves the routed netlist against the RTL. It then runs
 ``make gls-pnr`` on the netlist of ``make synth-reduced-hier``, which joins the synthesized
-netlists of the units and of the top level that were laid out. A failure of any of these
-fails ``make pnr``. The figures are given in sections Routed netlists of the hierarchical
+netlists of the units and of the top level. A failure of any of these fails ``make pnr``.
+``make equiv-routed-top`` proves the routed netlist of ``make pnr-top`` against the RTL of
+``alp_cluster`` with the units as black boxes on both sides, and is run after that target. The figures are given in sections Routed netlists of the hierarchical
 layout and Gate-level simulation.
 
 .. list-table:: Equivalence of unit netlists (``make equiv-unit EQ_UNIT=<module>``)
@@ -1850,7 +1874,7 @@ quad as ``make equiv-reduced-parts`` followed by ``make equiv-routed-synth``, wi
 of the quad synthesized first where they are missing. It ends with one pass or fail line
 that gives its wall time. Each of its jobs has a budget of 1,200 s and 8 GB, and a job that
 ends without an answer fails. ``make equiv-routed`` runs it on every module of
-``REDUCED_UNITS`` and then runs ``make equiv-routed-top``.
+``REDUCED_UNITS`` and then runs ``make equiv-routed-top`` on the layout of ``make pnr-top``.
 
 Every module of ``REDUCED_UNITS`` was laid out with ``make pnr PNR_UNIT=<module>
 PNR_TARGET=report`` on the RTL of commit 7a306ce, and every layout passed its check. Each
