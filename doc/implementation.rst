@@ -2761,99 +2761,13 @@ pin placer puts the die's pins on every edge.
 Top-level results
 ~~~~~~~~~~~~~~~~~
 
-Every module of ``REDUCED_UNITS`` was synthesized with ``make synth-reduced-unit`` and laid
-out with ``make pnr PNR_UNIT=<module> PNR_TARGET=report`` on the RTL of commit 1c92834, with
-the unit grid and the pin sides above, and its abstract was written from the routed layout.
-All fifteen pass ``syn/check_pnr.py`` with no router violation and no violation on the final
-layout. The run time is the wall time of ``make pnr`` and of the abstract step with two
-cores, two layouts at a time on a shared machine, synthesis included.
+The units' figures with this grid and these pin sides are those of section Layout unit by
+unit. On the RTL of commit 1c92834 the units were laid out the same way, two at a time, and
+passed with the same figures but for the quad, whose FPU has changed since (+81.1 ps of setup
+at ``WC``, +6.6 ps of hold at ``BC``).
 
-.. list-table:: Units with the top level's grid and pins (RTL of commit 1c92834)
-   :header-rows: 1
-
-   * - Module
-     - WC setup (ps)
-     - BC hold (ps)
-     - Signal nets routed
-     - Run time (min)
-   * - ``alp_barrier``
-     - +625.7
-     - +4.6
-     - 844 of 844
-     - 1.0
-   * - ``alp_axi_iso_lite``
-     - +708.2
-     - +6.8
-     - 896 of 896
-     - 0.9
-   * - ``alp_barrier_tree``
-     - +1414.3
-     - +7.2
-     - 382 of 382
-     - 1.0
-   * - ``alp_axi_iso_master``
-     - +593.6
-     - +7.8
-     - 7,160 of 7,160
-     - 1.7
-   * - ``alp_bank``
-     - +1195.2
-     - +3.8
-     - 4,622 of 4,622
-     - 1.2
-   * - ``alp_ctrl``
-     - +307.9
-     - +5.1
-     - 13,717 of 13,717
-     - 1.9
-   * - ``alp_trace``
-     - +848.7
-     - +5.0
-     - 54,586 of 54,586
-     - 3.6
-   * - ``alp_router``
-     - +380.2
-     - +1.6
-     - 64,568 of 64,568
-     - 4.4
-   * - ``alp_mesh_if``
-     - +376.8
-     - +5.1
-     - 33,251 of 33,251
-     - 2.4
-   * - ``alp_block_engine``
-     - +82.9
-     - +7.2
-     - 29,923 of 29,923
-     - 2.9
-   * - ``alp_icache``
-     - +263.3
-     - +13.0
-     - 57,950 of 57,950
-     - 3.1
-   * - ``alp_mem_switch``
-     - +795.2
-     - +7.0
-     - 40,614 of 40,614
-     - 2.5
-   * - ``alp_slice``
-     - +129.8
-     - +9.9
-     - 159,922 of 159,922
-     - 19.4
-   * - ``alp_cache_switch``
-     - +137.2
-     - +8.2
-     - 42,509 of 42,509
-     - 5.9
-   * - ``alp_quad``
-     - +81.1
-     - +6.6
-     - 368,983 of 368,983
-     - 30.5
-
-The top level was laid out with ``make pnr-top PNR_CORES=4`` on the same RTL, from the
-views of these runs. The run stopped in the final report, because the platform gives M8 no
+The top level was first laid out with ``make pnr-top PNR_CORES=4`` on the RTL of commit
+1c92834, from the views of these runs. The run stopped in the final report, because the platform gives M8 no
 resistance and the IR drop analysis refused the grid. With the M8 value of
 ``syn/pnr/top_rc.tcl`` the final report and the GDS merge were run again on the same routed
 layout, and ``syn/check_pnr.py`` was run on their reports. The flow steps took 13 minutes
@@ -2873,6 +2787,13 @@ BC setup, hold                      -583.5 ps, +2.4 ps
 Unconstrained endpoints             607
 Check                               fail
 =================================== ===========================================================
+
+On commit 3f9d646 (RTL of commit 73b9317) ``make pnr-top`` ran from end to end after the
+``make pnr`` of section Layout unit by unit, in 16.7 minutes and at most 5.8 GB. It routed
+all 131,539 signal nets with no violation, connected every supply pin, and met hold (+11.6
+ps at ``BC``, +80.9 ps at ``WC``), but missed setup by 1,549.4 ps at ``WC`` and 543.1 ps at
+``BC``, with the same 607 unconstrained endpoints, so its check fails. The figures below
+are those of the first run.
 
 Routing, the design rules and the supply grid meet their goals, and hold is met at both
 corners. The repair of wires and slews inserted 11,801 buffers after placement and 21,528
