@@ -275,8 +275,8 @@ $(top_netlist):
 pnr-top: $(top_netlist)
 	@missing=""; for view in $(top_views); do test -f $$view || missing="$$missing $$view"; done; \
 	  if [ -n "$$missing" ]; then echo "pnr-top: FAIL, no unit view:$$missing"; exit 1; fi
+	@rm -rf $(top_work)
 	@mkdir -p $(top_results)
-	@rm -f $(top_work)/route.stop
 	cp $(top_netlist) $(top_results)/1_2_yosys.v
 	cp $(SDC) $(top_results)/1_2_yosys.sdc
 	MAKEFLAGS= make -C $(top_work) -f $(FLOW_HOME)/Makefile \
