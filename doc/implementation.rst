@@ -2792,8 +2792,10 @@ On commit 3f9d646 (RTL of commit 73b9317) ``make pnr-top`` ran from end to end a
 ``make pnr`` of section Layout unit by unit, in 16.7 minutes and at most 5.8 GB. It routed
 all 131,539 signal nets with no violation, connected every supply pin, and met hold (+11.6
 ps at ``BC``, +80.9 ps at ``WC``), but missed setup by 1,549.4 ps at ``WC`` and 543.1 ps at
-``BC``, with the same 607 unconstrained endpoints, so its check fails. The figures below
-are those of the first run.
+``BC``, with the same 607 unconstrained endpoints, so its check fails. ``make
+equiv-routed-top`` proved its routed netlist against the RTL in 2 s. ``make pnr-top`` starts
+from an empty layout folder, because the flow would otherwise keep the figures of an earlier
+layout. The figures below are those of the first run.
 
 Routing, the design rules and the supply grid meet their goals, and hold is met at both
 corners. The repair of wires and slews inserted 11,801 buffers after placement and 21,528

@@ -1784,6 +1784,13 @@ The following were tried and not taken.
 Measured runs
 ~~~~~~~~~~~~~
 
+On commit 8260c80, with the arithmetic sweeps and the six-segment FPU add, ``.ci/run`` ran on a
+fresh clone the same way, limited to two cores, and every one of the 43 jobs passed in
+92.6 minutes of wall time and 183.0 minutes of processor time, over the 90 minutes allowed.
+The longest jobs, in wall and processor minutes: ``mutants-ci`` 29.8 and 32.1, ``formal``
+25.3 and 23.9, ``test-top`` 19.5 and 37.0, the full model 19.4 and 19.4, the 2 x 2 model
+18.1 and 17.1, the reduced model 8.1 and 8.1.
+
 After the slice's replay-queue passes and the release of an emptied MSHR, ``.ci/run`` ran on a
 fresh clone of commit fc082f0 under ``env -i`` with a plain ``PATH`` and an empty ``HOME``,
 limited to two cores (``taskset -c 0,1``) while other jobs ran on the other six. Every one of
